@@ -4,7 +4,10 @@ module pd_rst_sync (
     output wire rst_out_n
 );
 
+  // port-reset instances feed a synchronous control input, not an asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin

@@ -1,4 +1,6 @@
 // shared encodings and descriptor fields; included inside module bodies
+// shared constants: no module uses all of them
+/* verilator lint_off UNUSEDPARAM */
 
 // host opcodes
 localparam [1:0] PD_OP_RD = 2'd0;
@@ -85,3 +87,4 @@ localparam [2:0] PD_PERR_NO_WD_CDT = 3'd2;
 localparam [2:0] PD_PERR_BAD_OP = 3'd3;
 localparam [2:0] PD_PERR_SNP_RSP = 3'd4;
 localparam [2:0] PD_PERR_CDT_OVF = 3'd5;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,6 @@
 // release sizes; included inside module bodies
+// shared constants: no module uses all of them
+/* verilator lint_off UNUSEDPARAM */
 
 // hosts, requesters, channels
 localparam PD_HOSTS = 4;
@@ -76,3 +78,4 @@ localparam PD_WR_IDS = 256;
 localparam PD_FWD_W = 14;
 localparam PD_REV_W = 53;
 localparam PD_MAP_CMDS = 8;
+/* verilator lint_on UNUSEDPARAM */

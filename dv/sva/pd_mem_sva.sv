@@ -1,0 +1,217 @@
+module pd_mem_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         haz_iss_vld,
+    input logic [  2:0] iss_op,
+    input logic         rd_issue,
+    input logic         wr_issue,
+    input logic [  7:0] rd_id,
+    input logic [  7:0] wr_id,
+    input logic         rd_id_avail,
+    input logic         wr_id_avail,
+    input logic         mem_stop,
+    input logic         ar_full,
+    input logic         axi_awvalid,
+    input logic         axi_awready,
+    input logic [  7:0] axi_awid,
+    input logic [ 39:0] axi_awaddr,
+    input logic         axi_wvalid,
+    input logic         axi_wready,
+    input logic [511:0] axi_wdata,
+    input logic [ 63:0] axi_wstrb,
+    input logic         axi_bvalid,
+    input logic [  7:0] axi_bid,
+    input logic         axi_arvalid,
+    input logic         axi_arready,
+    input logic [  7:0] axi_arid,
+    input logic [ 39:0] axi_araddr,
+    input logic         axi_rvalid,
+    input logic [  7:0] axi_rid,
+    input logic         axi_rlast,
+    input logic         rsp_rdid_free_vld,
+    input logic [  7:0] rsp_rdid_free
+);
+
+  localparam logic [1:0] ID_FREE = 2'd0;
+  localparam logic [1:0] ID_ISSUED = 2'd1;
+  localparam logic [1:0] ID_RETURNED = 2'd2;
+  localparam int STOP_SLACK = 4;
+
+  // shadow id states
+  logic [1:0] rd_state       [256];
+  logic       wr_busy        [256];
+  int         issues_in_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 256; i++) begin
+        rd_state[i] <= ID_FREE;
+        wr_busy[i]  <= 1'b0;
+      end
+      issues_in_stop <= 0;
+    end else begin
+      if (axi_rvalid) rd_state[axi_rid] <= ID_RETURNED;
+      if (rsp_rdid_free_vld) rd_state[rsp_rdid_free] <= ID_FREE;
+      if (rd_issue) rd_state[rd_id] <= ID_ISSUED;
+      if (axi_bvalid) wr_busy[axi_bid] <= 1'b0;
+      if (wr_issue) wr_busy[wr_id] <= 1'b1;
+      issues_in_stop <= mem_stop ? issues_in_stop + int'(haz_iss_vld) : 0;
+    end
+  end
+
+  // issue
+  a_iss_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      haz_iss_vld |-> iss_op inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5});
+  a_rd_id_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> rd_id_avail);
+  a_wr_id_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> wr_id_avail);
+  a_rd_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> rd_state[rd_id] == ID_FREE);
+  a_wr_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wr_busy[wr_id]);
+  a_stop_slack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_stop && haz_iss_vld |-> issues_in_stop < STOP_SLACK);
+  a_arq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !ar_full);
+
+  // axi request channels hold still until taken
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      axi_arid
+  ) && $stable(
+      axi_araddr
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      axi_awid
+  ) && $stable(
+      axi_awaddr
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wstrb
+  ));
+  a_aw_with_w :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(axi_awvalid) |-> axi_wvalid);
+  a_w_with_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(axi_wvalid) |-> axi_awvalid);
+  a_addr_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_arvalid |-> axi_araddr[5:0] == 6'd0) and (axi_awvalid |-> axi_awaddr[5:0] == 6'd0));
+
+  // responses match an id in flight
+  a_r_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_rvalid |-> rd_state[axi_rid] == ID_ISSUED);
+  a_r_single :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid |-> axi_rlast);
+  a_b_known :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid |-> wr_busy[axi_bid]);
+  a_rdid_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_rdid_free_vld |-> rd_state[rsp_rdid_free] == ID_RETURNED);
+
+endmodule
+
+module pd_mem_wpath_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       wr_push,
+    input logic       wq_full,
+    input logic       wq_pop,
+    input logic       wq_empty,
+    input logic       mem_wd_rd_vld,
+    input logic       wds_wd_rd_gnt,
+    input logic       wds_wd_rd_dvld,
+    input logic       fetch_vld_s2,
+    input logic       fetch_zero,
+    input logic [2:0] reserved_q,
+    input logic [2:0] wbuf_count,
+    input logic       wbuf_full,
+    input logic       wbuf_pop,
+    input logic       aw_sent_q,
+    input logic       w_sent_q
+);
+
+  localparam int WBUF_DEPTH = 4;
+
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_push |-> !wq_full || wq_pop);
+  a_wq_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_pop |-> !wq_empty);
+  a_gnt_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) wds_wd_rd_gnt |-> mem_wd_rd_vld);
+  a_data_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wds_wd_rd_dvld == (fetch_vld_s2 && !fetch_zero));
+  a_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved_q <= WBUF_DEPTH && wbuf_count <= reserved_q);
+  a_wbuf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_vld_s2 |-> !wbuf_full || wbuf_pop);
+  a_not_both_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) !(aw_sent_q && w_sent_q));
+
+endmodule
+
+bind pd_mem pd_mem_sva u_pd_mem_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .haz_iss_vld      (haz_iss_vld),
+    .iss_op           (iss_op),
+    .rd_issue         (rd_issue),
+    .wr_issue         (wr_issue),
+    .rd_id            (rd_id),
+    .wr_id            (wr_id),
+    .rd_id_avail      (rd_id_avail),
+    .wr_id_avail      (wr_id_avail),
+    .mem_stop         (mem_stop),
+    .ar_full          (ar_full),
+    .axi_awvalid      (axi_awvalid),
+    .axi_awready      (axi_awready),
+    .axi_awid         (axi_awid),
+    .axi_awaddr       (axi_awaddr),
+    .axi_wvalid       (axi_wvalid),
+    .axi_wready       (axi_wready),
+    .axi_wdata        (axi_wdata),
+    .axi_wstrb        (axi_wstrb),
+    .axi_bvalid       (axi_bvalid),
+    .axi_bid          (axi_bid),
+    .axi_arvalid      (axi_arvalid),
+    .axi_arready      (axi_arready),
+    .axi_arid         (axi_arid),
+    .axi_araddr       (axi_araddr),
+    .axi_rvalid       (axi_rvalid),
+    .axi_rid          (axi_rid),
+    .axi_rlast        (axi_rlast),
+    .rsp_rdid_free_vld(rsp_rdid_free_vld),
+    .rsp_rdid_free    (rsp_rdid_free)
+);
+
+bind pd_mem_wpath pd_mem_wpath_sva u_pd_mem_wpath_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr_push       (wr_push),
+    .wq_full       (wq_full),
+    .wq_pop        (wq_pop),
+    .wq_empty      (wq_empty),
+    .mem_wd_rd_vld (mem_wd_rd_vld),
+    .wds_wd_rd_gnt (wds_wd_rd_gnt),
+    .wds_wd_rd_dvld(wds_wd_rd_dvld),
+    .fetch_vld_s2  (fetch_vld_s2),
+    .fetch_zero    (fetch_zero),
+    .reserved_q    (reserved_q),
+    .wbuf_count    (wbuf_count),
+    .wbuf_full     (wbuf_full),
+    .wbuf_pop      (wbuf_pop),
+    .aw_sent_q     (aw_sent_q),
+    .w_sent_q      (w_sent_q)
+);

@@ -1,0 +1,225 @@
+module pd_rsp_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] mem_r_vld,
+    input logic [21:0] mem_r_rid,
+    input logic [ 1:0] mem_b_vld,
+    input logic [21:0] mem_b_rid,
+    input logic [ 1:0] sel_vld,
+    input logic [ 3:0] sel_host,
+    input logic [ 3:0] hin_dc_cdt_ok,
+    input logic [ 3:0] hin_ndc_cdt_ok,
+    input logic [ 3:0] hin_port_rst,
+    input logic [ 3:0] rsp_dc_take,
+    input logic [ 3:0] rsp_ndc_take,
+    input logic [ 3:0] rsp_dc_free,
+    input logic [ 3:0] serve0,
+    input logic [ 3:0] serve1,
+    input logic [ 1:0] out_drop,
+    input logic [ 3:0] host_dc_vld,
+    input logic [ 3:0] host_ndc_vld
+);
+
+  // requests of the background source have no host port yet
+  for (genvar c = 0; c < 2; c++) begin : g_chan
+    a_r_host :
+    assert property (@(posedge clk) disable iff (!rst_n) mem_r_vld[c] |-> !mem_r_rid[c*11+10]);
+    a_b_host :
+    assert property (@(posedge clk) disable iff (!rst_n) mem_b_vld[c] |-> !mem_b_rid[c*11+10]);
+  end
+
+  // one data completion per port and cycle
+  a_sel_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_vld == 2'b11 |-> sel_host[1:0] != sel_host[3:2]);
+
+  for (genvar h = 0; h < 4; h++) begin : g_host
+    a_dc_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_dc_take[h] |-> hin_dc_cdt_ok[h]);
+    a_ndc_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_ndc_take[h] |-> hin_ndc_cdt_ok[h]);
+    a_dc_no_take_in_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_dc_take[h] |-> !hin_port_rst[h]);
+    a_ndc_no_take_in_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_ndc_take[h] |-> !hin_port_rst[h]);
+    a_one_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n) !(serve0[h] && serve1[h]));
+    a_take_then_free :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_dc_take[h] |-> ##2 rsp_dc_free[h]);
+    a_free_after_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        serve0[h] && !out_drop[0] || serve1[h] && !out_drop[1] |-> $past(
+        rsp_dc_take[h], 2
+    ));
+    a_dc_sent_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) host_dc_vld[h] |-> $past(
+        rsp_dc_free[h]
+    ) && !$past(
+        hin_port_rst[h]
+    ));
+    a_ndc_not_in_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) host_ndc_vld[h] |-> !$past(
+        hin_port_rst[h]
+    ));
+  end
+
+endmodule
+
+module pd_rsp_rbuf_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       wr_vld,
+    input logic [7:0] wr_rdid,
+    input logic [1:0] wr_host,
+    input logic [3:0] ready,
+    input logic       sel_vld,
+    input logic [1:0] sel_host,
+    input logic [7:0] sel_id,
+    input logic       out_vld,
+    input logic [7:0] out_rdid,
+    input logic [1:0] out_host
+);
+
+  localparam logic [1:0] ENTRY_EMPTY = 2'd0;
+  localparam logic [1:0] ENTRY_READY = 2'd1;
+  localparam logic [1:0] ENTRY_READ = 2'd2;
+
+  // shadow entry state and one arrival-order queue per host
+  logic [1:0] state   [256];
+  logic [1:0] owner   [256];
+  logic [7:0] order   [  4] [256];
+  logic [7:0] order_wr[  4];
+  logic [7:0] order_rd[  4];
+  int         queued  [  4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 256; i++) state[i] <= ENTRY_EMPTY;
+      for (int h = 0; h < 4; h++) begin
+        order_wr[h] <= 8'd0;
+        order_rd[h] <= 8'd0;
+        queued[h]   <= 0;
+      end
+    end else begin
+      if (out_vld) state[out_rdid] <= ENTRY_EMPTY;
+      if (sel_vld) begin
+        state[sel_id] <= ENTRY_READ;
+        order_rd[sel_host] <= order_rd[sel_host] + 8'd1;
+      end
+      if (wr_vld) begin
+        state[wr_rdid] <= ENTRY_READY;
+        owner[wr_rdid] <= wr_host;
+        order[wr_host][order_wr[wr_host]] <= wr_rdid;
+        order_wr[wr_host] <= order_wr[wr_host] + 8'd1;
+      end
+      for (int h = 0; h < 4; h++) begin
+        queued[h] <= queued[h] + int'(wr_vld && wr_host == h) - int'(sel_vld && sel_host == h);
+      end
+    end
+  end
+
+  a_write_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_vld |-> state[wr_rdid] == ENTRY_EMPTY);
+  a_sel_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_vld |-> ready[sel_host] && state[sel_id] == ENTRY_READY && owner[sel_id] == sel_host);
+  a_sel_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_vld |-> sel_id == order[sel_host][order_rd[sel_host]]);
+  a_out_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_vld |-> state[out_rdid] == ENTRY_READ && owner[out_rdid] == out_host);
+  for (genvar h = 0; h < 4; h++) begin : g_list
+    a_ready_count :
+    assert property (@(posedge clk) disable iff (!rst_n) ready[h] == (queued[h] != 0));
+  end
+
+endmodule
+
+module pd_rsp_ndc_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  1:0] b_vld,
+    input logic [ 15:0] b_idx,
+    input logic         err_vld,
+    input logic [  7:0] err_idx,
+    input logic [255:0] pend_q,
+    input logic         sel,
+    input logic [  7:0] pick,
+    input logic         cdt_ok,
+    input logic         port_rst,
+    input logic         take
+);
+
+  a_b0_new :
+  assert property (@(posedge clk) disable iff (!rst_n) b_vld[0] |-> !pend_q[b_idx[7:0]]);
+  a_b1_new :
+  assert property (@(posedge clk) disable iff (!rst_n) b_vld[1] |-> !pend_q[b_idx[15:8]]);
+  a_err_new :
+  assert property (@(posedge clk) disable iff (!rst_n) err_vld |-> !pend_q[err_idx]);
+  a_b_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_vld == 2'b11 |-> b_idx[7:0] != b_idx[15:8]);
+  a_err_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_vld |-> !(b_vld[0] && b_idx[7:0] == err_idx) && !(b_vld[1] && b_idx[15:8] == err_idx));
+  a_pick_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) sel |-> pend_q[pick]);
+  a_take_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> cdt_ok && !port_rst);
+  a_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) (|pend_q) && cdt_ok |-> sel);
+
+endmodule
+
+bind pd_rsp pd_rsp_sva u_pd_rsp_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mem_r_vld     (mem_r_vld),
+    .mem_r_rid     (mem_r_rid),
+    .mem_b_vld     (mem_b_vld),
+    .mem_b_rid     (mem_b_rid),
+    .sel_vld       (sel_vld),
+    .sel_host      (sel_host),
+    .hin_dc_cdt_ok (hin_dc_cdt_ok),
+    .hin_ndc_cdt_ok(hin_ndc_cdt_ok),
+    .hin_port_rst  (hin_port_rst),
+    .rsp_dc_take   (rsp_dc_take),
+    .rsp_ndc_take  (rsp_ndc_take),
+    .rsp_dc_free   (rsp_dc_free),
+    .serve0        (serve0),
+    .serve1        (serve1),
+    .out_drop      (out_drop),
+    .host_dc_vld   (host_dc_vld),
+    .host_ndc_vld  (host_ndc_vld)
+);
+
+bind pd_rsp_rbuf pd_rsp_rbuf_sva u_pd_rsp_rbuf_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_vld  (wr_vld),
+    .wr_rdid (wr_rdid),
+    .wr_host (wr_host),
+    .ready   (ready),
+    .sel_vld (sel_vld),
+    .sel_host(sel_host),
+    .sel_id  (sel_id),
+    .out_vld (out_vld),
+    .out_rdid(out_rdid),
+    .out_host(out_host)
+);
+
+bind pd_rsp_ndc pd_rsp_ndc_sva u_pd_rsp_ndc_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .b_vld   (b_vld),
+    .b_idx   (b_idx),
+    .err_vld (err_vld),
+    .err_idx (err_idx),
+    .pend_q  (pend_q),
+    .sel     (sel),
+    .pick    (pick),
+    .cdt_ok  (cdt_ok),
+    .port_rst(port_rst),
+    .take    (take)
+);

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/mem/mem.f
+dv/sva/pd_mem_sva.sv

@@ -1,0 +1,594 @@
+module tb_pd_mem;
+
+  localparam int WATCHDOG = 200000;
+  localparam int STOP_SLACK = 4;
+  localparam logic [2:0] LOP_RD = 3'd0;
+  localparam logic [2:0] LOP_WR = 3'd1;
+  localparam logic [2:0] LOP_PWR = 3'd2;
+  localparam logic [2:0] LOP_SAN_WR = 3'd5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic         haz_iss_vld;
+  logic [ 67:0] haz_iss_desc;
+  logic [  9:0] haz_iss_hidx;
+  logic         mem_stop;
+  logic         axi_awvalid;
+  logic         axi_awready;
+  logic [  7:0] axi_awid;
+  logic [ 39:0] axi_awaddr;
+  logic [  7:0] axi_awlen;
+  logic [  2:0] axi_awsize;
+  logic [  1:0] axi_awburst;
+  logic [  3:0] axi_awcache;
+  logic [  2:0] axi_awprot;
+  logic         axi_wvalid;
+  logic         axi_wready;
+  logic [511:0] axi_wdata;
+  logic [ 63:0] axi_wstrb;
+  logic         axi_wlast;
+  logic         axi_bvalid;
+  logic         axi_bready;
+  logic [  7:0] axi_bid;
+  logic [  1:0] axi_bresp;
+  logic         axi_arvalid;
+  logic         axi_arready;
+  logic [  7:0] axi_arid;
+  logic [ 39:0] axi_araddr;
+  logic [  7:0] axi_arlen;
+  logic [  2:0] axi_arsize;
+  logic [  1:0] axi_arburst;
+  logic [  3:0] axi_arcache;
+  logic [  2:0] axi_arprot;
+  logic         axi_rvalid;
+  logic         axi_rready;
+  logic [  7:0] axi_rid;
+  logic [511:0] axi_rdata;
+  logic [  1:0] axi_rresp;
+  logic         axi_rlast;
+  logic [  0:0] axi_ruser;
+  logic         mem_wd_rd_vld;
+  logic [  8:0] mem_wd_rd_slot;
+  logic         wds_wd_rd_gnt;
+  logic         wds_wd_rd_dvld;
+  logic [511:0] wds_wd_rd_data;
+  logic [ 63:0] wds_wd_rd_mask;
+  logic         mem_r_vld;
+  logic [  7:0] mem_r_rdid;
+  logic [ 10:0] mem_r_rid;
+  logic [  9:0] mem_r_hidx;
+  logic         mem_r_epoch;
+  logic [511:0] mem_r_data;
+  logic         mem_r_poison;
+  logic         mem_r_corr;
+  logic         mem_b_vld;
+  logic [ 10:0] mem_b_rid;
+  logic [  9:0] mem_b_hidx;
+  logic         mem_b_epoch;
+  logic         mem_b_err;
+  logic         mem_slot_free_vld;
+  logic [  8:0] mem_slot_free;
+  logic         rsp_rdid_free_vld;
+  logic [  7:0] rsp_rdid_free;
+
+  pd_mem #(.CHAN(0)) dut (.*);
+
+  // the store grants a read when the bank is free this cycle
+  logic bank_free;
+  assign wds_wd_rd_gnt = mem_wd_rd_vld && bank_free;
+
+  // requests as issued by the lane
+  typedef struct {
+    logic [2:0]  op;
+    logic [10:0] rid;
+    logic [30:0] cline;
+    logic [8:0]  slot;
+    logic [9:0]  hidx;
+    logic        epoch;
+    int          issued;
+  } req_t;
+
+  typedef struct {
+    int           id;
+    int           due;
+    logic [511:0] data;
+    logic [1:0]   resp;
+    logic         user;
+  } rsp_t;
+
+  typedef struct {
+    bit           vld;
+    logic [7:0]   id;
+    logic [511:0] data;
+    logic         poison;
+    logic         corr;
+    logic [1:0]   bresp;
+  } pend_t;
+
+  req_t          rd_wait           [  $];
+  req_t          wr_wait           [  $];
+  req_t          rd_by_id          [256];
+  req_t          wr_by_id          [256];
+  bit            rd_id_busy        [256];
+  bit            wr_id_busy        [256];
+  bit            line_busy         [logic [30:0]];
+  bit            slot_busy         [512];
+  logic  [511:0] store_data        [512];
+  logic  [ 63:0] store_mask        [512];
+  req_t          aw_order          [  $];
+  logic  [511:0] w_data_q          [  $];
+  logic  [ 63:0] w_strb_q          [  $];
+  int            w_at_q            [  $];
+  logic  [  8:0] slot_seen         [  $];
+  int            slot_seen_at      [  $];
+  rsp_t          r_pend            [  $];
+  rsp_t          b_pend            [  $];
+  int            rdid_rel          [  $];
+  int            slot_due          [  $];
+  int            slot_exp          [  $];
+  logic  [  8:0] gnt_slot          [  3];
+  bit            gnt_vld           [  3];
+  pend_t         r_exp;
+  pend_t         b_exp;
+
+  int            cycle;
+  int            passed;
+  int            failed;
+  int            rd_out;
+  int            wr_out;
+  int            rd_done;
+  int            wr_done;
+  int            issued_after_stop;
+  int            first_ar;
+  int            ar_count;
+  int            w_beats;
+
+  // knobs
+  int            iss_rate;
+  int            rd_share;
+  int            out_limit;
+  int            ar_ready_rate;
+  int            aw_ready_rate;
+  int            w_ready_rate;
+  int            gnt_rate;
+  int            lat_min;
+  int            lat_max;
+  int            rel_rate;
+  int            slack_use;
+  int            line_span;
+  int            rd_peak;
+  int            wr_peak;
+  bit            rd_rel_late;
+  int            rd_issued;
+  int            wr_issued;
+
+  task automatic fail(string msg);
+    failed++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic check(bit ok, string msg);
+    if (ok) passed++;
+    else fail(msg);
+  endtask
+
+  function automatic logic [511:0] rand_line();
+    logic [511:0] v;
+    for (int i = 0; i < 16; i++) v[i*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic logic [39:0] line_addr(logic [30:0] cline);
+    return {3'b000, cline, 6'b000000};
+  endfunction
+
+  // variables of the clocked block are static, so none is declared with an initializer
+  int           k;
+  int           found;
+  int           id;
+  bit           stop_seen;
+  bit           can_issue;
+  req_t         q;
+  rsp_t         m;
+  logic [511:0] exp_data;
+  logic [ 63:0] exp_mask;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // read and write returns one cycle after r and b
+      if (r_exp.vld) begin
+        check(mem_r_vld, "r not forwarded");
+        check(mem_r_rdid == r_exp.id, "mem_r_rdid mismatch");
+        check(mem_r_rid == rd_by_id[r_exp.id].rid, "mem_r_rid mismatch");
+        check(mem_r_hidx == rd_by_id[r_exp.id].hidx, "mem_r_hidx mismatch");
+        check(mem_r_epoch == rd_by_id[r_exp.id].epoch, "mem_r_epoch mismatch");
+        check(mem_r_data == r_exp.data, "mem_r_data mismatch");
+        check(mem_r_poison == r_exp.poison, "mem_r_poison mismatch");
+        check(mem_r_corr == r_exp.corr, "mem_r_corr mismatch");
+        line_busy.delete(rd_by_id[r_exp.id].cline);
+        rdid_rel.push_back(r_exp.id);
+        rd_done++;
+      end else begin
+        check(!mem_r_vld, "mem_r_vld with no r");
+      end
+      if (b_exp.vld) begin
+        check(mem_b_vld, "b not forwarded");
+        check(mem_b_rid == wr_by_id[b_exp.id].rid, "mem_b_rid mismatch");
+        check(mem_b_hidx == wr_by_id[b_exp.id].hidx, "mem_b_hidx mismatch");
+        check(mem_b_epoch == wr_by_id[b_exp.id].epoch, "mem_b_epoch mismatch");
+        check(mem_b_err == (b_exp.bresp != 2'b00), "mem_b_err mismatch");
+        line_busy.delete(wr_by_id[b_exp.id].cline);
+        wr_id_busy[b_exp.id] = 0;
+        wr_out--;
+        wr_done++;
+      end else begin
+        check(!mem_b_vld, "mem_b_vld with no b");
+      end
+      r_exp = '{axi_rvalid, axi_rid, axi_rdata, axi_rresp != 2'b00, axi_ruser[0], 2'b00};
+      b_exp = '{axi_bvalid, axi_bid, '0, 0, 0, axi_bresp};
+
+      // slot releases, in w beat order
+      if (mem_slot_free_vld) begin
+        slot_seen.push_back(mem_slot_free);
+        slot_seen_at.push_back(cycle);
+      end
+      while (slot_seen.size() != 0 && slot_exp.size() != 0) begin
+        k = slot_exp.pop_front();
+        found = slot_due.pop_front();
+        check(slot_seen[0] == 9'(k), $sformatf("slot %0d released, expected %0d", slot_seen[0], k));
+        check(slot_seen_at[0] == found, $sformatf(
+              "slot %0d released at %0d, expected %0d", k, slot_seen_at[0], found));
+        slot_busy[slot_seen[0]] = 0;
+        void'(slot_seen.pop_front());
+        void'(slot_seen_at.pop_front());
+      end
+
+      // constant fields
+      if (axi_arvalid)
+        check(
+            axi_arlen == 0 && axi_arsize == 6 && axi_arburst == 1 && axi_arcache == 4'b0011 &&
+              axi_arprot == 0,
+            "ar fields");
+      if (axi_awvalid)
+        check(
+            axi_awlen == 0 && axi_awsize == 6 && axi_awburst == 1 && axi_awcache == 4'b0011 &&
+              axi_awprot == 0,
+            "aw fields");
+      if (axi_wvalid) check(axi_wlast, "wlast");
+      check(axi_rready && axi_bready, "rready and bready held high");
+
+      // ar handshake: the line names the request
+      if (axi_arvalid && axi_arready) begin
+        found = -1;
+        foreach (rd_wait[i]) if (found < 0 && line_addr(rd_wait[i].cline) == axi_araddr) found = i;
+        check(found >= 0, $sformatf("ar to %h matches no issued read", axi_araddr));
+        if (found >= 0) begin
+          check(!rd_id_busy[axi_arid], $sformatf("read id %0d reused while busy", axi_arid));
+          rd_by_id[axi_arid]   = rd_wait[found];
+          rd_id_busy[axi_arid] = 1;
+          rd_wait.delete(found);
+          m.id   = axi_arid;
+          m.due  = cycle + $urandom_range(lat_min, lat_max);
+          m.data = rand_line();
+          m.resp = ($urandom_range(9) == 0) ? 2'b10 : 2'b00;
+          m.user = ($urandom_range(9) == 0);
+          r_pend.push_back(m);
+          if (first_ar < 0) first_ar = cycle;
+          ar_count++;
+        end
+      end
+
+      // aw handshake: the line names the request, w follows in aw order
+      if (axi_awvalid && axi_awready) begin
+        found = -1;
+        foreach (wr_wait[i]) if (found < 0 && line_addr(wr_wait[i].cline) == axi_awaddr) found = i;
+        check(found >= 0, $sformatf("aw to %h matches no issued write", axi_awaddr));
+        if (found >= 0) begin
+          check(!wr_id_busy[axi_awid], $sformatf("write id %0d reused while busy", axi_awid));
+          wr_by_id[axi_awid]   = wr_wait[found];
+          wr_id_busy[axi_awid] = 1;
+          aw_order.push_back(wr_wait[found]);
+          wr_wait.delete(found);
+        end
+      end
+      if (axi_wvalid && axi_wready) begin
+        w_data_q.push_back(axi_wdata);
+        w_strb_q.push_back(axi_wstrb);
+        w_at_q.push_back(cycle);
+        w_beats++;
+      end
+
+      // pair aw and w in order, then answer the write
+      while (aw_order.size() != 0 && w_data_q.size() != 0) begin
+        q = aw_order.pop_front();
+        if (q.op == LOP_SAN_WR) begin
+          exp_data = '0;
+          exp_mask = '1;
+        end else begin
+          exp_data = store_data[q.slot];
+          exp_mask = store_mask[q.slot];
+          slot_due.push_back(w_at_q[0] + 1);
+          slot_exp.push_back(q.slot);
+        end
+        check(w_data_q[0] == exp_data, $sformatf("wdata of line %h", q.cline));
+        check(w_strb_q[0] == exp_mask, $sformatf("wstrb of line %h", q.cline));
+        void'(w_data_q.pop_front());
+        void'(w_strb_q.pop_front());
+        void'(w_at_q.pop_front());
+        id = -1;
+        for (int i = 0; i < 256; i++)
+        if (wr_id_busy[i] && wr_by_id[i].cline == q.cline && wr_by_id[i].rid == q.rid) id = i;
+        m.id   = id;
+        m.due  = cycle + $urandom_range(lat_min, lat_max);
+        m.resp = ($urandom_range(9) == 0) ? 2'b10 : 2'b00;
+        b_pend.push_back(m);
+      end
+
+      // store read port, data two cycles after the grant
+      gnt_vld[2]  = gnt_vld[1];
+      gnt_slot[2] = gnt_slot[1];
+      gnt_vld[1]  = gnt_vld[0];
+      gnt_slot[1] = gnt_slot[0];
+      gnt_vld[0]  = mem_wd_rd_vld && wds_wd_rd_gnt;
+      gnt_slot[0] = mem_wd_rd_slot;
+      if (mem_wd_rd_vld && wds_wd_rd_gnt)
+        check(slot_busy[mem_wd_rd_slot], "store read of a free slot");
+      bank_free <= ($urandom_range(99) < gnt_rate);
+      wds_wd_rd_dvld <= gnt_vld[1];
+      wds_wd_rd_data <= gnt_vld[1] ? store_data[gnt_slot[1]] : rand_line();
+      wds_wd_rd_mask <= gnt_vld[1] ? store_mask[gnt_slot[1]] : 64'($urandom);
+
+      // memory returns, any order
+      axi_rvalid <= 1'b0;
+      found = -1;
+      foreach (r_pend[i])
+      if (found < 0 && r_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
+      if (found >= 0) begin
+        m = r_pend[found];
+        r_pend.delete(found);
+        axi_rvalid <= 1'b1;
+        axi_rid <= 8'(m.id);
+        axi_rdata <= m.data;
+        axi_rresp <= m.resp;
+        axi_rlast <= 1'b1;
+        axi_ruser <= m.user;
+      end
+      axi_bvalid <= 1'b0;
+      found = -1;
+      foreach (b_pend[i])
+      if (found < 0 && b_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
+      if (found >= 0) begin
+        m = b_pend[found];
+        b_pend.delete(found);
+        axi_bvalid <= 1'b1;
+        axi_bid <= 8'(m.id);
+        axi_bresp <= m.resp;
+      end
+      axi_arready <= ($urandom_range(99) < ar_ready_rate);
+      axi_awready <= ($urandom_range(99) < aw_ready_rate);
+      axi_wready  <= ($urandom_range(99) < w_ready_rate);
+
+      // read ids come back from the completion side, and the cap upstream sees them a cycle later
+      if (rd_rel_late) rd_out--;
+      rd_rel_late = 0;
+      rsp_rdid_free_vld <= 1'b0;
+      if (rdid_rel.size() != 0 && $urandom_range(99) < rel_rate) begin
+        k = rdid_rel.pop_front();
+        rsp_rdid_free_vld <= 1'b1;
+        rsp_rdid_free <= 8'(k);
+        rd_id_busy[k] = 0;
+        rd_rel_late   = 1;
+      end
+
+      if (rd_out > rd_peak) rd_peak = rd_out;
+      if (wr_out > wr_peak) wr_peak = wr_out;
+
+      // lane issue, obeying the stop with part of its slack
+      stop_seen = mem_stop;
+      if (!stop_seen) issued_after_stop = 0;
+      can_issue = !stop_seen || (issued_after_stop < slack_use);
+      haz_iss_vld <= 1'b0;
+      if (can_issue && $urandom_range(99) < iss_rate) begin
+        q.cline = 31'($urandom_range(line_span - 1));
+        q.rid = {1'b0, 2'($urandom), 8'($urandom)};
+        q.hidx = 10'($urandom);
+        q.epoch = 1'($urandom);
+        q.issued = cycle;
+        if (!line_busy.exists(q.cline)) begin
+          if ($urandom_range(99) < rd_share) begin
+            if (rd_out < out_limit) begin
+              q.op   = LOP_RD;
+              q.slot = 9'($urandom);
+              rd_wait.push_back(q);
+              rd_out++;
+              rd_issued++;
+              line_busy[q.cline] = 1;
+              haz_iss_vld <= 1'b1;
+            end
+          end else if (wr_out < out_limit) begin
+            k = $urandom_range(2);
+            q.op = (k == 0) ? LOP_WR : (k == 1) ? LOP_PWR : LOP_SAN_WR;
+            q.slot = 9'($urandom);
+            if (q.op == LOP_SAN_WR || !slot_busy[q.slot]) begin
+              if (q.op != LOP_SAN_WR) begin
+                slot_busy[q.slot]  = 1;
+                store_data[q.slot] = rand_line();
+                store_mask[q.slot] = (q.op == LOP_WR) ? '1 : {$urandom, $urandom};
+              end
+              wr_wait.push_back(q);
+              wr_out++;
+              wr_issued++;
+              line_busy[q.cline] = 1;
+              haz_iss_vld <= 1'b1;
+            end
+          end
+        end
+        if (stop_seen) issued_after_stop++;
+      end
+      haz_iss_desc <= {q.epoch, 11'($urandom), 2'b00, q.slot, q.cline, q.op, q.rid};
+      haz_iss_hidx <= q.hidx;
+
+      if (cycle > WATCHDOG) begin
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+      end
+    end
+  end
+
+  task automatic run(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic knobs(int iss, int rd, int ar, int aw, int w, int gnt);
+    iss_rate = iss;
+    rd_share = rd;
+    ar_ready_rate = ar;
+    aw_ready_rate = aw;
+    w_ready_rate = w;
+    gnt_rate = gnt;
+  endtask
+
+  task automatic drain(string phase);
+    int t0 = cycle;
+    iss_rate = 0;
+    ar_ready_rate = 100;
+    aw_ready_rate = 100;
+    w_ready_rate = 100;
+    gnt_rate = 100;
+    rel_rate = 100;
+    while ((rd_out != 0 || wr_out != 0) && cycle - t0 < 20000) @(posedge clk);
+    run(5);
+    check(rd_out == 0 && wr_out == 0, $sformatf(
+          "%s: %0d reads and %0d writes never completed", phase, rd_out, wr_out));
+    check(rd_wait.size() == 0 && wr_wait.size() == 0, $sformatf("%s: requests never issued", phase
+          ));
+    check(slot_seen.size() == 0 && slot_exp.size() == 0, $sformatf(
+          "%s: slot releases unmatched", phase));
+  endtask
+
+  int seed;
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    haz_iss_vld = 0;
+    haz_iss_desc = '0;
+    haz_iss_hidx = '0;
+    axi_awready = 0;
+    axi_wready = 0;
+    axi_arready = 0;
+    axi_bvalid = 0;
+    axi_rvalid = 0;
+    axi_bid = 0;
+    axi_bresp = 0;
+    axi_rid = 0;
+    axi_rdata = '0;
+    axi_rresp = 0;
+    axi_rlast = 1;
+    axi_ruser = 0;
+    bank_free = 0;
+    wds_wd_rd_dvld = 0;
+    wds_wd_rd_data = '0;
+    wds_wd_rd_mask = '0;
+    rsp_rdid_free_vld = 0;
+    rsp_rdid_free = 0;
+    r_exp.vld = 0;
+    b_exp.vld = 0;
+    first_ar = -1;
+    for (int i = 0; i < 3; i++) gnt_vld[i] = 0;
+    for (int i = 0; i < 256; i++) begin
+      rd_id_busy[i] = 0;
+      wr_id_busy[i] = 0;
+    end
+    for (int i = 0; i < 512; i++) slot_busy[i] = 0;
+    knobs(0, 50, 100, 100, 100, 100);
+    out_limit = 200;
+    lat_min   = 5;
+    lat_max   = 40;
+    rel_rate  = 100;
+    slack_use = 0;
+    line_span = 4096;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    run(5);
+
+    // one read alone: ar one cycle after the issue
+    begin
+      int t_iss;
+      rd_share = 100;
+      iss_rate = 100;
+      @(posedge clk);
+      iss_rate = 0;
+      wait (haz_iss_vld);
+      t_iss = cycle;
+      wait (axi_arvalid);
+      check(cycle - t_iss == 1, $sformatf("ar %0d cycles after the issue, expected 1", cycle - t_iss
+            ));
+      $display("issue to arvalid: %0d cycle", cycle - t_iss);
+      drain("single read");
+    end
+
+    // random traffic with backpressure on every channel
+    slack_use = 3;
+    knobs(80, 60, 60, 50, 50, 70);
+    rel_rate = 70;
+    run(8000);
+    drain("backpressure");
+
+    // heavy stalls fill the queues and the stop holds the lane
+    slack_use = STOP_SLACK - 1;
+    knobs(100, 50, 15, 10, 10, 40);
+    run(4000);
+    drain("stalls");
+
+    // every id in flight at once
+    out_limit = 256;
+    lat_min   = 300;
+    lat_max   = 400;
+    slack_use = 3;
+    rd_peak   = 0;
+    wr_peak   = 0;
+    knobs(100, 100, 100, 100, 100, 100);
+    run(600);
+    check(rd_peak == 256, $sformatf("all ids: at most %0d reads in flight, expected 256", rd_peak));
+    knobs(100, 0, 100, 100, 100, 100);
+    run(600);
+    check(wr_peak == 256, $sformatf("all ids: at most %0d writes in flight, expected 256", wr_peak
+          ));
+    drain("all ids");
+    lat_min = 5;
+    lat_max = 40;
+
+    // full rate reads, then full rate writes
+    begin
+      int n0;
+      int i0;
+      line_span = 1 << 24;
+      out_limit = 200;
+      knobs(100, 100, 100, 100, 100, 100);
+      n0 = ar_count;
+      i0 = rd_issued;
+      run(2000);
+      $display("reads: %0d issued, %0d ar in 2000 cycles", rd_issued - i0, ar_count - n0);
+      check(rd_issued - i0 >= 1990 && ar_count - n0 >= rd_issued - i0 - 2, $sformatf(
+            "read rate: %0d issued, %0d ar", rd_issued - i0, ar_count - n0));
+      drain("read rate");
+      knobs(100, 0, 100, 100, 100, 100);
+      n0 = w_beats;
+      i0 = wr_issued;
+      run(2000);
+      $display("writes: %0d issued, %0d w beats in 2000 cycles", wr_issued - i0, w_beats - n0);
+      check(wr_issued - i0 >= 1950 && w_beats - n0 >= wr_issued - i0 - 8, $sformatf(
+            "write rate: %0d issued, %0d w beats", wr_issued - i0, w_beats - n0));
+      drain("write rate");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "pd_mem unit test failed");
+    $finish;
+  end
+
+endmodule

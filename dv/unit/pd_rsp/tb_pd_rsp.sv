@@ -1,0 +1,501 @@
+module tb_pd_rsp;
+
+  localparam int H = 4;
+  localparam int C = 2;
+  localparam int WATCHDOG = 200000;
+
+  // an index freed in this cycle is never handed out again in the same cycle, because the
+  // tag table is written at once and the dut may still be reading that entry
+  localparam int POOL_SPARE = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // dut ports
+  logic [    C-1:0] mem_r_vld;
+  logic [  C*8-1:0] mem_r_rdid;
+  logic [ C*11-1:0] mem_r_rid;
+  logic [ C*10-1:0] mem_r_hidx;
+  logic [    C-1:0] mem_r_epoch;
+  logic [C*512-1:0] mem_r_data;
+  logic [    C-1:0] mem_r_poison;
+  logic [    C-1:0] mem_r_corr;
+  logic [    C-1:0] mem_b_vld;
+  logic [ C*11-1:0] mem_b_rid;
+  logic [ C*10-1:0] mem_b_hidx;
+  logic [    C-1:0] mem_b_epoch;
+  logic [    C-1:0] mem_b_err;
+  logic [    C-1:0] rsp_rdid_free_vld;
+  logic [  C*8-1:0] rsp_rdid_free;
+  logic [    C-1:0] rsp_rd_retire_vld;
+  logic [  C*3-1:0] rsp_rd_retire_src;
+  logic [    H-1:0] map_err_vld;
+  logic [  H*8-1:0] map_err_idx;
+  logic [  H*2-1:0] map_err_status;
+  logic [  H*8-1:0] rsp_dc_idx;
+  logic [  H*8-1:0] rsp_ndc_idx;
+  logic [ H*16-1:0] hin_dc_tag;
+  logic [ H*16-1:0] hin_ndc_tag;
+  logic [    H-1:0] rsp_dc_free;
+  logic [    H-1:0] rsp_ndc_free;
+  logic [    H-1:0] hin_dc_cdt_ok;
+  logic [    H-1:0] hin_ndc_cdt_ok;
+  logic [    H-1:0] rsp_dc_take;
+  logic [    H-1:0] rsp_ndc_take;
+  logic [    H-1:0] hin_port_rst;
+  logic [  H*2-1:0] qos_load;
+  logic [    H-1:0] host_ndc_vld;
+  logic [ H*16-1:0] host_ndc_tag;
+  logic [  H*2-1:0] host_ndc_status;
+  logic [    H-1:0] host_dc_vld;
+  logic [ H*16-1:0] host_dc_tag;
+  logic [H*512-1:0] host_dc_data;
+  logic [    H-1:0] host_dc_poison;
+  logic [  H*2-1:0] host_dc_load;
+
+  pd_rsp dut (.*);
+
+  // tracker model of pd_hin: tags by index, credits
+  logic [15:0] tag_tbl[H][256];
+  for (genvar h = 0; h < H; h++) begin : g_tag
+    assign hin_dc_tag[h*16+:16]  = tag_tbl[h][rsp_dc_idx[h*8+:8]];
+    assign hin_ndc_tag[h*16+:16] = tag_tbl[h][rsp_ndc_idx[h*8+:8]];
+  end
+
+  typedef struct {
+    bit           busy;
+    bit           is_dc;
+    logic [15:0]  tag;
+    logic [511:0] data;
+    bit           poison;
+    logic [1:0]   status;
+    int           born;
+  } entry_t;
+
+  typedef struct {
+    bit           vld;
+    logic [15:0]  tag;
+    logic [511:0] data;
+    bit           poison;
+    logic [1:0]   load;
+    logic [1:0]   status;
+  } expect_t;
+
+  entry_t         ent             [H] [256];
+  int             idx_pool        [H] [  $];
+  int             rdid_pool       [C] [  $];
+  int             rd_host         [C] [256];
+  int             rd_idx          [C] [256];
+  bit             rd_busy         [C] [256];
+  int             dc_cdt          [H];
+  int             ndc_cdt         [H];
+  int             dc_taken        [H];
+  int             dc_seen         [H];
+  int             ndc_taken       [H];
+  int             ndc_seen        [H];
+  expect_t        exp_dc          [H];
+  expect_t        exp_ndc         [H];
+  bit             rst_hist        [H] [  4];
+  int             outstanding     [H];
+  logic    [15:0] next_tag        [H];
+
+  // stimulus controls
+  int             r_rate;
+  int             b_rate;
+  int             e_rate;
+  int             cdt_rate;
+  bit             withhold_dc     [H];
+  bit             quiet           [H];
+  int             host_limit      [H];
+  int             dc_lat_max      [H];
+  int             cycle;
+  int             passed;
+  int             failed;
+  int             completions;
+  int             last_completion;
+
+  task automatic fail(string msg);
+    failed++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic check(bit ok, string msg);
+    if (ok) passed++;
+    else fail(msg);
+  endtask
+
+  function automatic logic [511:0] rand_line();
+    logic [511:0] d;
+    for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic int pick_host();
+    int cand[$];
+    for (int h = 0; h < H; h++)
+    if (!quiet[h] && idx_pool[h].size() > POOL_SPARE && outstanding[h] < host_limit[h])
+      cand.push_back(h);
+    if (cand.size() == 0) return -1;
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  function automatic int take_idx(int h, bit is_dc, logic [511:0] data, bit poison,
+                                  logic [1:0] status);
+    int idx = idx_pool[h].pop_front();
+    ent[h][idx].busy = 1;
+    ent[h][idx].is_dc = is_dc;
+    ent[h][idx].tag = next_tag[h];
+    ent[h][idx].data = data;
+    ent[h][idx].poison = poison;
+    ent[h][idx].status = status;
+    ent[h][idx].born = cycle;
+    tag_tbl[h][idx] = next_tag[h];
+    next_tag[h] = next_tag[h] + 16'd1;
+    outstanding[h]++;
+    return idx;
+  endfunction
+
+  // one clock of model, checks and stimulus
+  // variables of the clocked block are static, so none is declared with an initializer
+  bit           recent_rst;
+  int           idx;
+  int           id;
+  int           h;
+  logic [511:0] d;
+  bit           p;
+  bit           e;
+  logic [  1:0] st;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // completions registered last cycle
+      for (h = 0; h < H; h++) begin
+        recent_rst = hin_port_rst[h] || rst_hist[h][0] || rst_hist[h][1] || rst_hist[h][2];
+        if (host_dc_vld[h]) begin
+          dc_seen[h]++;
+          check(exp_dc[h].vld, $sformatf("host %0d data completion with nothing freed", h));
+          check(host_dc_tag[h*16+:16] == exp_dc[h].tag, $sformatf(
+                "host %0d data tag %h, expected %h", h, host_dc_tag[h*16+:16], exp_dc[h].tag));
+          check(host_dc_data[h*512+:512] == exp_dc[h].data, $sformatf("host %0d data mismatch", h));
+          check(host_dc_poison[h] == exp_dc[h].poison, $sformatf("host %0d poison mismatch", h));
+          check(host_dc_load[h*2+:2] == exp_dc[h].load, $sformatf("host %0d load mismatch", h));
+          check(dc_seen[h] <= dc_taken[h], $sformatf("host %0d data completion without credit", h));
+          completions++;
+          last_completion = cycle;
+        end else if (exp_dc[h].vld) begin
+          check(recent_rst, $sformatf("host %0d data completion %h lost", h, exp_dc[h].tag));
+        end
+        if (host_ndc_vld[h]) begin
+          ndc_seen[h]++;
+          check(exp_ndc[h].vld, $sformatf("host %0d no-data completion with nothing freed", h));
+          check(host_ndc_tag[h*16+:16] == exp_ndc[h].tag, $sformatf(
+                "host %0d no-data tag %h, expected %h", h, host_ndc_tag[h*16+:16], exp_ndc[h].tag));
+          check(host_ndc_status[h*2+:2] == exp_ndc[h].status, $sformatf(
+                "host %0d status mismatch", h));
+          check(ndc_seen[h] <= ndc_taken[h], $sformatf(
+                "host %0d no-data completion without credit", h));
+          completions++;
+          last_completion = cycle;
+        end else if (exp_ndc[h].vld) begin
+          check(recent_rst, $sformatf("host %0d no-data completion %h lost", h, exp_ndc[h].tag));
+        end
+        exp_dc[h].vld  = 0;
+        exp_ndc[h].vld = 0;
+      end
+
+      // tracker frees this cycle
+      for (h = 0; h < H; h++) begin
+        if (rsp_dc_free[h]) begin
+          idx = rsp_dc_idx[h*8+:8];
+          check(ent[h][idx].busy && ent[h][idx].is_dc, $sformatf(
+                "host %0d frees idle data index %0d", h, idx));
+          exp_dc[h] = '{
+              1,
+              ent[h][idx].tag,
+              ent[h][idx].data,
+              ent[h][idx].poison,
+              qos_load[h*2+:2],
+              2'd0
+          };
+          if (!hin_port_rst[h] && cycle - ent[h][idx].born > dc_lat_max[h])
+            dc_lat_max[h] = cycle - ent[h][idx].born;
+          ent[h][idx].busy = 0;
+          idx_pool[h].push_back(idx);
+          outstanding[h]--;
+        end
+        if (rsp_ndc_free[h]) begin
+          idx = rsp_ndc_idx[h*8+:8];
+          check(ent[h][idx].busy && !ent[h][idx].is_dc, $sformatf(
+                "host %0d frees idle no-data index %0d", h, idx));
+          exp_ndc[h] = '{1, ent[h][idx].tag, '0, 0, 2'd0, ent[h][idx].status};
+          ent[h][idx].busy = 0;
+          idx_pool[h].push_back(idx);
+          outstanding[h]--;
+        end
+      end
+
+      // read id release goes with the data completion
+      for (int c = 0; c < C; c++) begin
+        check(rsp_rdid_free_vld[c] == rsp_rd_retire_vld[c], "read id and cap release differ");
+        if (rsp_rdid_free_vld[c]) begin
+          id = rsp_rdid_free[c*8+:8];
+          h  = rd_host[c][id];
+          check(rd_busy[c][id], $sformatf("channel %0d frees idle read id %0d", c, id));
+          check(rsp_rd_retire_src[c*3+:3] == 3'(h), "cap release for the wrong source");
+          check(rsp_dc_free[h] && rsp_dc_idx[h*8+:8] == 8'(rd_idx[c][id]),
+                "read id freed apart from its tracker index");
+          rd_busy[c][id] = 0;
+          rdid_pool[c].push_back(id);
+        end
+      end
+
+      // credits inside pd_hin
+      for (h = 0; h < H; h++) begin
+        if (rsp_dc_take[h]) begin
+          check(dc_cdt[h] > 0, $sformatf("host %0d data credit taken at zero", h));
+          dc_cdt[h]--;
+          dc_taken[h]++;
+        end
+        if (rsp_ndc_take[h]) begin
+          check(ndc_cdt[h] > 0, $sformatf("host %0d no-data credit taken at zero", h));
+          ndc_cdt[h]--;
+          ndc_taken[h]++;
+        end
+        if (hin_port_rst[h]) begin
+          dc_cdt[h]  = 0;
+          ndc_cdt[h] = 0;
+        end else begin
+          if (!withhold_dc[h] && $urandom_range(99) < cdt_rate) dc_cdt[h] += $urandom_range(3);
+          if ($urandom_range(99) < cdt_rate) ndc_cdt[h] += $urandom_range(3);
+          if (dc_cdt[h] > 255) dc_cdt[h] = 255;
+          if (ndc_cdt[h] > 255) ndc_cdt[h] = 255;
+        end
+        hin_dc_cdt_ok[h]  <= dc_cdt[h] != 0;
+        hin_ndc_cdt_ok[h] <= ndc_cdt[h] != 0;
+        rst_hist[h][2] = rst_hist[h][1];
+        rst_hist[h][1] = rst_hist[h][0];
+        rst_hist[h][0] = hin_port_rst[h];
+        qos_load[h*2+:2] <= 2'($urandom);
+      end
+
+      // returns from memory
+      for (int c = 0; c < C; c++) begin
+        mem_r_vld[c] <= 1'b0;
+        mem_b_vld[c] <= 1'b0;
+        mem_r_hidx[c*10+:10] <= 10'($urandom);
+        mem_r_epoch[c] <= 1'($urandom);
+        mem_r_corr[c] <= 1'($urandom);
+        mem_b_hidx[c*10+:10] <= 10'($urandom);
+        mem_b_epoch[c] <= 1'($urandom);
+        h = pick_host();
+        if ($urandom_range(99) < r_rate && h >= 0 && rdid_pool[c].size() != 0) begin
+          id = rdid_pool[c].pop_front();
+          d = rand_line();
+          p = ($urandom_range(7) == 0);
+          idx = take_idx(h, 1, d, p, 2'd0);
+          rd_busy[c][id] = 1;
+          rd_host[c][id] = h;
+          rd_idx[c][id] = idx;
+          mem_r_vld[c] <= 1'b1;
+          mem_r_rdid[c*8+:8] <= 8'(id);
+          mem_r_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
+          mem_r_data[c*512+:512] <= d;
+          mem_r_poison[c] <= p;
+        end
+        h = pick_host();
+        if ($urandom_range(99) < b_rate && h >= 0) begin
+          e   = ($urandom_range(7) == 0);
+          idx = take_idx(h, 0, '0, 0, e ? 2'd1 : 2'd0);
+          mem_b_vld[c] <= 1'b1;
+          mem_b_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
+          mem_b_err[c] <= e;
+        end
+      end
+      for (h = 0; h < H; h++) begin
+        map_err_vld[h] <= 1'b0;
+        if ($urandom_range(
+                99
+            ) < e_rate && !quiet[h] && idx_pool[h].size() > POOL_SPARE &&
+                outstanding[h] < host_limit[h]) begin
+          st  = $urandom_range(1) ? 2'd1 : 2'd2;
+          idx = take_idx(h, 0, '0, 0, st);
+          map_err_vld[h] <= 1'b1;
+          map_err_idx[h*8+:8] <= 8'(idx);
+          map_err_status[h*2+:2] <= st;
+        end
+      end
+
+      if (cycle > WATCHDOG) begin
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+      end
+    end
+  end
+
+  task automatic set_rates(int r, int b, int e, int cdt);
+    r_rate   = r;
+    b_rate   = b;
+    e_rate   = e;
+    cdt_rate = cdt;
+  endtask
+
+  task automatic run(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(string phase, int limit);
+    int t0 = cycle;
+    set_rates(0, 0, 0, 100);
+    for (int h = 0; h < H; h++) withhold_dc[h] = 0;
+    while (cycle - t0 < limit) begin
+      int total = 0;
+      for (int h = 0; h < H; h++) total += outstanding[h];
+      if (total == 0) break;
+      @(posedge clk);
+    end
+    run(4);
+    for (int h = 0; h < H; h++)
+      check(outstanding[h] == 0, $sformatf(
+            "%s: host %0d left %0d requests", phase, h, outstanding[h]));
+  endtask
+
+  // one request alone, to time each path
+  task automatic latency_probe();
+    int t_in;
+    int t_out;
+    set_rates(0, 0, 0, 100);
+    run(20);
+    quiet  = '{0, 1, 1, 1};
+    r_rate = 100;
+    @(posedge clk);
+    r_rate = 0;
+    wait (mem_r_vld != 0);
+    t_in = cycle;
+    wait (host_dc_vld[0]);
+    t_out = cycle;
+    check(t_out - t_in == 4, $sformatf(
+          "data completion %0d cycles after mem_r_vld, expected 4", t_out - t_in));
+    $display("data completion latency %0d cycles from mem_r_vld", t_out - t_in);
+    run(10);
+    b_rate = 100;
+    @(posedge clk);
+    b_rate = 0;
+    wait (mem_b_vld != 0);
+    t_in = cycle;
+    wait (host_ndc_vld[0]);
+    t_out = cycle;
+    check(t_out - t_in == 3, $sformatf(
+          "no-data completion %0d cycles after mem_b_vld, expected 3", t_out - t_in));
+    run(10);
+    quiet = '{0, 0, 0, 0};
+  endtask
+
+  int seed;
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    mem_r_vld = '0;
+    mem_b_vld = '0;
+    map_err_vld = '0;
+    hin_port_rst = '0;
+    hin_dc_cdt_ok = '0;
+    hin_ndc_cdt_ok = '0;
+    qos_load = '0;
+    mem_r_rdid = '0;
+    mem_r_rid = '0;
+    mem_r_data = '0;
+    mem_r_poison = '0;
+    mem_b_rid = '0;
+    mem_b_err = '0;
+    map_err_idx = '0;
+    map_err_status = '0;
+    for (int h = 0; h < H; h++) begin
+      for (int i = 0; i < 256; i++) begin
+        idx_pool[h].push_back(i);
+        ent[h][i].busy = 0;
+        tag_tbl[h][i]  = '0;
+      end
+      dc_cdt[h] = 0;
+      ndc_cdt[h] = 0;
+      withhold_dc[h] = 0;
+      quiet[h] = 0;
+      host_limit[h] = 256;
+      next_tag[h] = 16'(h * 16'h4000);
+      exp_dc[h].vld = 0;
+      exp_ndc[h].vld = 0;
+      rst_hist[h] = '{0, 0, 0, 0};
+    end
+    for (int c = 0; c < C; c++)
+    for (int i = 0; i < 256; i++) begin
+      rdid_pool[c].push_back(i);
+      rd_busy[c][i] = 0;
+    end
+    set_rates(0, 0, 0, 0);
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    // idle latency of each path
+    latency_probe();
+
+    // random traffic with credit gaps
+    set_rates(60, 30, 10, 40);
+    run(6000);
+    drain("random", 5000);
+
+    // one host withholds data credits, the others keep their latency
+    for (int h = 0; h < H; h++) dc_lat_max[h] = 0;
+    withhold_dc[3] = 1;
+    host_limit[3]  = 64;
+    set_rates(50, 20, 5, 100);
+    run(6000);
+    for (int h = 0; h < 3; h++)
+    check(dc_lat_max[h] <= 12, $sformatf(
+          "host %0d read latency %0d while host 3 withholds", h, dc_lat_max[h]));
+    $display("max data completion latency with host 3 withholding: %0d %0d %0d", dc_lat_max[0],
+             dc_lat_max[1], dc_lat_max[2]);
+    check(outstanding[3] > 0, "host 3 withheld credits but holds nothing");
+    host_limit[3] = 256;
+    drain("withhold", 2000);
+
+    // port resets in mid-traffic
+    set_rates(60, 30, 10, 50);
+    for (int round = 0; round < 12; round++) begin
+      int h = $urandom_range(H - 1);
+      run($urandom_range(50, 300));
+      hin_port_rst[h] <= 1'b1;
+      run($urandom_range(5, 40));
+      quiet[h] = 1;
+      while (outstanding[h] != 0) @(posedge clk);
+      run($urandom_range(1, 20));
+      hin_port_rst[h] <= 1'b0;
+      quiet[h] = 0;
+    end
+    drain("port reset", 5000);
+
+    // both channels at full rate with every credit given
+    begin
+      int t0;
+      int n0;
+      set_rates(100, 0, 0, 100);
+      for (int h = 0; h < H; h++) dc_cdt[h] = 255;
+      n0 = completions;
+      t0 = cycle;
+      run(3000);
+      set_rates(0, 0, 0, 100);
+      drain("full rate", 2000);
+      check(completions - n0 == 6000, $sformatf("full rate: %0d completions", completions - n0));
+      check(last_completion - t0 <= 3000 + 20, $sformatf(
+            "full rate: 6000 completions took %0d cycles", last_completion - t0));
+      $display("full rate: %0d data completions in %0d cycles", completions - n0,
+               last_completion - t0);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "pd_rsp unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,320 @@
+module pd_mem #(
+    // channel number, read by the bound checker only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter CHAN = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // issue from the lane
+    input  wire        haz_iss_vld,
+    input  wire [67:0] haz_iss_desc,
+    input  wire [ 9:0] haz_iss_hidx,
+    output wire        mem_stop,
+
+    // axi write address and data
+    output wire         axi_awvalid,
+    input  wire         axi_awready,
+    output wire [  7:0] axi_awid,
+    output wire [ 39:0] axi_awaddr,
+    output wire [  7:0] axi_awlen,
+    output wire [  2:0] axi_awsize,
+    output wire [  1:0] axi_awburst,
+    output wire [  3:0] axi_awcache,
+    output wire [  2:0] axi_awprot,
+    output wire         axi_wvalid,
+    input  wire         axi_wready,
+    output wire [511:0] axi_wdata,
+    output wire [ 63:0] axi_wstrb,
+    output wire         axi_wlast,
+
+    // axi write response
+    input  wire       axi_bvalid,
+    output wire       axi_bready,
+    input  wire [7:0] axi_bid,
+    input  wire [1:0] axi_bresp,
+
+    // axi read address
+    output wire        axi_arvalid,
+    input  wire        axi_arready,
+    output wire [ 7:0] axi_arid,
+    output wire [39:0] axi_araddr,
+    output wire [ 7:0] axi_arlen,
+    output wire [ 2:0] axi_arsize,
+    output wire [ 1:0] axi_arburst,
+    output wire [ 3:0] axi_arcache,
+    output wire [ 2:0] axi_arprot,
+
+    // axi read data
+    input  wire         axi_rvalid,
+    output wire         axi_rready,
+    input  wire [  7:0] axi_rid,
+    input  wire [511:0] axi_rdata,
+    input  wire [  1:0] axi_rresp,
+    input  wire         axi_rlast,
+    input  wire [  0:0] axi_ruser,
+
+    // write-data store read
+    output wire         mem_wd_rd_vld,
+    output wire [  8:0] mem_wd_rd_slot,
+    input  wire         wds_wd_rd_gnt,
+    input  wire         wds_wd_rd_dvld,
+    input  wire [511:0] wds_wd_rd_data,
+    input  wire [ 63:0] wds_wd_rd_mask,
+
+    // read return
+    output wire         mem_r_vld,
+    output wire [  7:0] mem_r_rdid,
+    output wire [ 10:0] mem_r_rid,
+    output wire [  9:0] mem_r_hidx,
+    output wire         mem_r_epoch,
+    output wire [511:0] mem_r_data,
+    output wire         mem_r_poison,
+    output wire         mem_r_corr,
+
+    // write return
+    output wire        mem_b_vld,
+    output wire [10:0] mem_b_rid,
+    output wire [ 9:0] mem_b_hidx,
+    output wire        mem_b_epoch,
+    output wire        mem_b_err,
+
+    // store slot release
+    output wire       mem_slot_free_vld,
+    output wire [8:0] mem_slot_free,
+
+    // read id release from pd_rsp
+    input wire       rsp_rdid_free_vld,
+    input wire [7:0] rsp_rdid_free
+);
+
+  // shared sizes and encodings, not every one is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam AR_DEPTH = 16;
+  localparam AR_CNT_W = 5;
+  localparam ADDR_PAD_W = PD_AXI_ADDR_W - PD_CLINE_W - PD_LINE_OFF_W;
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [AR_CNT_W-1:0] AR_STOP_LEVEL = AR_DEPTH - PD_STOP_SLACK;
+
+  // id table entry: epoch, hazard entry, request id
+  localparam TBL_RID_LSB = 0;
+  localparam TBL_HIDX_LSB = TBL_RID_LSB + PD_RID_W;
+  localparam TBL_EPOCH = TBL_HIDX_LSB + PD_HAZ_W;
+  localparam TBL_W = TBL_EPOCH + 1;
+
+  // ar queue entry
+  localparam AQ_ID_LSB = 0;
+  localparam AQ_CLINE_LSB = AQ_ID_LSB + PD_AXI_ID_W;
+  localparam AQ_W = AQ_CLINE_LSB + PD_CLINE_W;
+
+  // issue decode
+  wire [2:0] iss_op = haz_iss_desc[PD_LD_OP_LSB+:3];
+  wire [PD_CLINE_W-1:0] iss_cline = haz_iss_desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
+  wire [TBL_W-1:0] iss_entry = {
+    haz_iss_desc[PD_LD_EPOCH], haz_iss_hidx, haz_iss_desc[PD_LD_RID_LSB+:PD_RID_W]
+  };
+  wire iss_is_rd = (iss_op == PD_LOP_RD) || (iss_op == PD_LOP_SCRUB_RD);
+  wire rd_issue = haz_iss_vld && iss_is_rd;
+  wire wr_issue = haz_iss_vld && !iss_is_rd;
+
+  // id free lists
+  wire [PD_AXI_ID_W-1:0] rd_id;
+  wire rd_id_avail;
+  wire [PD_AXI_ID_W-1:0] wr_id;
+  wire wr_id_avail;
+  reg b_vld_s1;
+  reg [PD_AXI_ID_W-1:0] b_id_s1;
+
+  pd_mem_idlist #(
+      .DEPTH(PD_RD_IDS),
+      .ID_W (PD_AXI_ID_W)
+  ) u_rd_ids (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .alloc   (rd_issue),
+      .alloc_id(rd_id),
+      .avail   (rd_id_avail),
+      .free_vld(rsp_rdid_free_vld),
+      .free_id (rsp_rdid_free)
+  );
+
+  pd_mem_idlist #(
+      .DEPTH(PD_WR_IDS),
+      .ID_W (PD_AXI_ID_W)
+  ) u_wr_ids (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .alloc   (wr_issue),
+      .alloc_id(wr_id),
+      .avail   (wr_id_avail),
+      .free_vld(b_vld_s1),
+      .free_id (b_id_s1)
+  );
+
+  // id tables
+  reg [TBL_W-1:0] rd_table_q[0:PD_RD_IDS-1];
+  reg [TBL_W-1:0] wr_table_q[0:PD_WR_IDS-1];
+
+  always @(posedge clk) begin
+    if (rd_issue) begin
+      rd_table_q[rd_id] <= iss_entry;
+    end
+    if (wr_issue) begin
+      wr_table_q[wr_id] <= iss_entry;
+    end
+  end
+
+  // ar queue
+  wire [    AQ_W-1:0] ar_head;
+  wire                ar_empty;
+  wire                ar_full;
+  wire [AR_CNT_W-1:0] ar_count;
+  wire                ar_pop = axi_arvalid && axi_arready;
+
+  pd_fifo #(
+      .DEPTH(AR_DEPTH),
+      .WIDTH(AQ_W)
+  ) u_arq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rd_issue),
+      .push_data({iss_cline, rd_id}),
+      .pop      (ar_pop),
+      .pop_data (ar_head),
+      .empty    (ar_empty),
+      .full     (ar_full),
+      .count    (ar_count)
+  );
+
+  assign axi_arvalid = !ar_empty;
+  assign axi_arid = ar_head[AQ_ID_LSB+:PD_AXI_ID_W];
+  assign axi_araddr = {
+    {ADDR_PAD_W{1'b0}}, ar_head[AQ_CLINE_LSB+:PD_CLINE_W], {PD_LINE_OFF_W{1'b0}}
+  };
+  assign axi_arlen = 8'd0;
+  assign axi_arsize = 3'd6;
+  assign axi_arburst = 2'b01;
+  assign axi_arcache = 4'b0011;
+  assign axi_arprot = 3'b000;
+
+  // write path
+  wire wr_stop;
+
+  pd_mem_wpath u_wpath (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_push          (wr_issue),
+      .wr_push_id       (wr_id),
+      .wr_push_cline    (iss_cline),
+      .wr_push_slot     (haz_iss_desc[PD_LD_SLOT_LSB+:PD_WSLOT_W]),
+      .wr_push_zero     (iss_op == PD_LOP_SAN_WR),
+      .wr_stop          (wr_stop),
+      .mem_wd_rd_vld    (mem_wd_rd_vld),
+      .mem_wd_rd_slot   (mem_wd_rd_slot),
+      .wds_wd_rd_gnt    (wds_wd_rd_gnt),
+      .wds_wd_rd_dvld   (wds_wd_rd_dvld),
+      .wds_wd_rd_data   (wds_wd_rd_data),
+      .wds_wd_rd_mask   (wds_wd_rd_mask),
+      .axi_awvalid      (axi_awvalid),
+      .axi_awready      (axi_awready),
+      .axi_awid         (axi_awid),
+      .axi_awaddr       (axi_awaddr),
+      .axi_awlen        (axi_awlen),
+      .axi_awsize       (axi_awsize),
+      .axi_awburst      (axi_awburst),
+      .axi_awcache      (axi_awcache),
+      .axi_awprot       (axi_awprot),
+      .axi_wvalid       (axi_wvalid),
+      .axi_wready       (axi_wready),
+      .axi_wdata        (axi_wdata),
+      .axi_wstrb        (axi_wstrb),
+      .axi_wlast        (axi_wlast),
+      .mem_slot_free_vld(mem_slot_free_vld),
+      .mem_slot_free    (mem_slot_free)
+  );
+
+  // issue stop
+  reg ar_stop_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_stop_q <= 1'b0;
+    end else begin
+      ar_stop_q <= (ar_count + {{(AR_CNT_W - 1) {1'b0}}, rd_issue}) >= AR_STOP_LEVEL;
+    end
+  end
+  assign mem_stop = ar_stop_q || wr_stop;
+
+  // r input register
+  reg                   r_vld_s1;
+  reg [PD_AXI_ID_W-1:0] r_id_s1;
+  reg [  PD_DATA_W-1:0] r_data_s1;
+  reg                   r_poison_s1;
+  reg                   r_corr_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_vld_s1 <= 1'b0;
+    end else begin
+      r_vld_s1 <= axi_rvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axi_rvalid) begin
+      r_id_s1     <= axi_rid;
+      r_data_s1   <= axi_rdata;
+      r_poison_s1 <= (axi_rresp != RESP_OKAY);
+      r_corr_s1   <= axi_ruser[0];
+    end
+  end
+
+  wire [TBL_W-1:0] r_entry = rd_table_q[r_id_s1];
+
+  assign axi_rready = 1'b1;
+  assign mem_r_vld = r_vld_s1;
+  assign mem_r_rdid = r_id_s1;
+  assign mem_r_rid = r_entry[TBL_RID_LSB+:PD_RID_W];
+  assign mem_r_hidx = r_entry[TBL_HIDX_LSB+:PD_HAZ_W];
+  assign mem_r_epoch = r_entry[TBL_EPOCH];
+  assign mem_r_data = r_data_s1;
+  assign mem_r_poison = r_poison_s1;
+  assign mem_r_corr = r_corr_s1;
+
+  // b input register
+  reg b_err_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_vld_s1 <= 1'b0;
+    end else begin
+      b_vld_s1 <= axi_bvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axi_bvalid) begin
+      b_id_s1  <= axi_bid;
+      b_err_s1 <= (axi_bresp != RESP_OKAY);
+    end
+  end
+
+  wire [TBL_W-1:0] b_entry = wr_table_q[b_id_s1];
+
+  assign axi_bready  = 1'b1;
+  assign mem_b_vld   = b_vld_s1;
+  assign mem_b_rid   = b_entry[TBL_RID_LSB+:PD_RID_W];
+  assign mem_b_hidx  = b_entry[TBL_HIDX_LSB+:PD_HAZ_W];
+  assign mem_b_epoch = b_entry[TBL_EPOCH];
+  assign mem_b_err   = b_err_s1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // rlast is always set on single-beat bursts, the rest is watched by the bound checker
+  wire unused_mem = axi_rlast ^ ar_full ^ rd_id_avail ^ wr_id_avail ^ (^haz_iss_desc);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

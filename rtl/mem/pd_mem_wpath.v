@@ -1,0 +1,224 @@
+module pd_mem_wpath (
+    input wire clk,
+    input wire rst_n,
+
+    // writes from the issue stage
+    input  wire        wr_push,
+    input  wire [ 7:0] wr_push_id,
+    input  wire [30:0] wr_push_cline,
+    input  wire [ 8:0] wr_push_slot,
+    input  wire        wr_push_zero,
+    output wire        wr_stop,
+
+    // write-data store read
+    output wire         mem_wd_rd_vld,
+    output wire [  8:0] mem_wd_rd_slot,
+    input  wire         wds_wd_rd_gnt,
+    input  wire         wds_wd_rd_dvld,
+    input  wire [511:0] wds_wd_rd_data,
+    input  wire [ 63:0] wds_wd_rd_mask,
+
+    // axi write address and data
+    output wire         axi_awvalid,
+    input  wire         axi_awready,
+    output wire [  7:0] axi_awid,
+    output wire [ 39:0] axi_awaddr,
+    output wire [  7:0] axi_awlen,
+    output wire [  2:0] axi_awsize,
+    output wire [  1:0] axi_awburst,
+    output wire [  3:0] axi_awcache,
+    output wire [  2:0] axi_awprot,
+    output wire         axi_wvalid,
+    input  wire         axi_wready,
+    output wire [511:0] axi_wdata,
+    output wire [ 63:0] axi_wstrb,
+    output wire         axi_wlast,
+
+    // store slot release
+    output reg       mem_slot_free_vld,
+    output reg [8:0] mem_slot_free
+);
+
+  // shared sizes, not every one is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WQ_DEPTH = 8;
+  localparam WQ_CNT_W = 4;
+  localparam WBUF_DEPTH = 4;
+  localparam WBUF_CNT_W = 3;
+  localparam ADDR_PAD_W = PD_AXI_ADDR_W - PD_CLINE_W - PD_LINE_OFF_W;
+
+  // write queue entry: zero flag, slot, line, id
+  localparam WQ_ID_LSB = 0;
+  localparam WQ_CLINE_LSB = WQ_ID_LSB + PD_AXI_ID_W;
+  localparam WQ_SLOT_LSB = WQ_CLINE_LSB + PD_CLINE_W;
+  localparam WQ_ZERO = WQ_SLOT_LSB + PD_WSLOT_W;
+  localparam WQ_W = WQ_ZERO + 1;
+
+  // write buffer entry: write queue fields, then mask and data
+  localparam WB_MASK_LSB = WQ_W;
+  localparam WB_DATA_LSB = WB_MASK_LSB + PD_MASK_W;
+  localparam WB_W = WB_DATA_LSB + PD_DATA_W;
+
+  localparam [WBUF_CNT_W-1:0] WBUF_ALL = WBUF_DEPTH;
+  localparam [WQ_CNT_W-1:0] WQ_STOP_LEVEL = WQ_DEPTH - PD_STOP_SLACK;
+
+  // write queue
+  wire [    WQ_W-1:0] wq_head;
+  wire                wq_empty;
+  wire                wq_full;
+  wire [WQ_CNT_W-1:0] wq_count;
+  wire                wq_pop;
+
+  pd_fifo #(
+      .DEPTH(WQ_DEPTH),
+      .WIDTH(WQ_W)
+  ) u_wq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wr_push),
+      .push_data({wr_push_zero, wr_push_slot, wr_push_cline, wr_push_id}),
+      .pop      (wq_pop),
+      .pop_data (wq_head),
+      .empty    (wq_empty),
+      .full     (wq_full),
+      .count    (wq_count)
+  );
+
+  reg stop_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= 1'b0;
+    end else begin
+      stop_q <= (wq_count + {{(WQ_CNT_W - 1) {1'b0}}, wr_push}) >= WQ_STOP_LEVEL;
+    end
+  end
+  assign wr_stop = stop_q;
+
+  // prefetch from the store
+  // a buffer place is reserved at the store read, so returning data always has room
+  reg  [WBUF_CNT_W-1:0] reserved_q;
+  wire                  wbuf_room = (reserved_q != WBUF_ALL);
+  wire                  head_zero = wq_head[WQ_ZERO];
+  wire                  wbuf_pop;
+
+  assign mem_wd_rd_vld = !wq_empty && !head_zero && wbuf_room;
+  assign mem_wd_rd_slot = wq_head[WQ_SLOT_LSB+:PD_WSLOT_W];
+  assign wq_pop = !wq_empty && wbuf_room && (head_zero || wds_wd_rd_gnt);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= {WBUF_CNT_W{1'b0}};
+    end else begin
+      reserved_q <= reserved_q + {{(WBUF_CNT_W - 1) {1'b0}}, wq_pop} -
+                    {{(WBUF_CNT_W - 1) {1'b0}}, wbuf_pop};
+    end
+  end
+
+  // store read latency
+  reg            fetch_vld_s1;
+  reg            fetch_vld_s2;
+  reg [WQ_W-1:0] fetch_info_s1;
+  reg [WQ_W-1:0] fetch_info_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_vld_s1 <= 1'b0;
+      fetch_vld_s2 <= 1'b0;
+    end else begin
+      fetch_vld_s1 <= wq_pop;
+      fetch_vld_s2 <= fetch_vld_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    fetch_info_s1 <= wq_head;
+    fetch_info_s2 <= fetch_info_s1;
+  end
+
+  // sanitize writes carry zeros with every strobe set
+  wire                  fetch_zero = fetch_info_s2[WQ_ZERO];
+  wire [ PD_DATA_W-1:0] fill_data = fetch_zero ? {PD_DATA_W{1'b0}} : wds_wd_rd_data;
+  wire [ PD_MASK_W-1:0] fill_mask = fetch_zero ? {PD_MASK_W{1'b1}} : wds_wd_rd_mask;
+
+  // write buffer
+  wire [      WB_W-1:0] wbuf_head;
+  wire                  wbuf_empty;
+  wire                  wbuf_full;
+  wire [WBUF_CNT_W-1:0] wbuf_count;
+
+  pd_fifo #(
+      .DEPTH(WBUF_DEPTH),
+      .WIDTH(WB_W)
+  ) u_wbuf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fetch_vld_s2),
+      .push_data({fill_data, fill_mask, fetch_info_s2}),
+      .pop      (wbuf_pop),
+      .pop_data (wbuf_head),
+      .empty    (wbuf_empty),
+      .full     (wbuf_full),
+      .count    (wbuf_count)
+  );
+
+  // aw and w of the head entry
+  reg  aw_sent_q;
+  reg  w_sent_q;
+  wire aw_hs = axi_awvalid && axi_awready;
+  wire w_hs = axi_wvalid && axi_wready;
+  wire aw_done = aw_sent_q || aw_hs;
+  wire w_done = w_sent_q || w_hs;
+
+  assign wbuf_pop = !wbuf_empty && aw_done && w_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_sent_q <= 1'b0;
+      w_sent_q  <= 1'b0;
+    end else if (wbuf_pop) begin
+      aw_sent_q <= 1'b0;
+      w_sent_q  <= 1'b0;
+    end else begin
+      aw_sent_q <= aw_done;
+      w_sent_q  <= w_done;
+    end
+  end
+
+  assign axi_awvalid = !wbuf_empty && !aw_sent_q;
+  assign axi_awid = wbuf_head[WQ_ID_LSB+:PD_AXI_ID_W];
+  assign axi_awaddr = {
+    {ADDR_PAD_W{1'b0}}, wbuf_head[WQ_CLINE_LSB+:PD_CLINE_W], {PD_LINE_OFF_W{1'b0}}
+  };
+  assign axi_awlen = 8'd0;
+  assign axi_awsize = 3'd6;
+  assign axi_awburst = 2'b01;
+  assign axi_awcache = 4'b0011;
+  assign axi_awprot = 3'b000;
+
+  assign axi_wvalid = !wbuf_empty && !w_sent_q;
+  assign axi_wdata = wbuf_head[WB_DATA_LSB+:PD_DATA_W];
+  assign axi_wstrb = wbuf_head[WB_MASK_LSB+:PD_MASK_W];
+  assign axi_wlast = 1'b1;
+
+  // slot release after the w beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_slot_free_vld <= 1'b0;
+    end else begin
+      mem_slot_free_vld <= w_hs && !wbuf_head[WQ_ZERO];
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_slot_free <= wbuf_head[WQ_SLOT_LSB+:PD_WSLOT_W];
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // full flags and the buffer count are watched by the bound checker only
+  wire unused_flags = wq_full ^ wbuf_full ^ (^wbuf_count) ^ wds_wd_rd_dvld;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,262 @@
+module pd_rsp (
+    input wire clk,
+    input wire rst_n,
+
+    // read and write returns of both channels
+    input wire [   2-1:0] mem_r_vld,
+    input wire [ 2*8-1:0] mem_r_rdid,
+    input wire [2*11-1:0] mem_r_rid,
+    input wire [2*10-1:0] mem_r_hidx,
+    input wire [   2-1:0] mem_r_epoch,
+    input wire [2*512-1:0] mem_r_data,
+    input wire [   2-1:0] mem_r_poison,
+    input wire [   2-1:0] mem_r_corr,
+    input wire [   2-1:0] mem_b_vld,
+    input wire [2*11-1:0] mem_b_rid,
+    input wire [2*10-1:0] mem_b_hidx,
+    input wire [   2-1:0] mem_b_epoch,
+    input wire [   2-1:0] mem_b_err,
+
+    // read id and cap release per channel
+    output wire [  2-1:0] rsp_rdid_free_vld,
+    output wire [2*8-1:0] rsp_rdid_free,
+    output wire [  2-1:0] rsp_rd_retire_vld,
+    output wire [2*3-1:0] rsp_rd_retire_src,
+
+    // map errors per host
+    input wire [  4-1:0] map_err_vld,
+    input wire [4*8-1:0] map_err_idx,
+    input wire [4*2-1:0] map_err_status,
+
+    // tracker and credits in pd_hin
+    output reg  [ 4*8-1:0] rsp_dc_idx,
+    output wire [ 4*8-1:0] rsp_ndc_idx,
+    input  wire [4*16-1:0] hin_dc_tag,
+    input  wire [4*16-1:0] hin_ndc_tag,
+    output wire [   4-1:0] rsp_dc_free,
+    output wire [   4-1:0] rsp_ndc_free,
+    input  wire [   4-1:0] hin_dc_cdt_ok,
+    input  wire [   4-1:0] hin_ndc_cdt_ok,
+    output wire [   4-1:0] rsp_dc_take,
+    output wire [   4-1:0] rsp_ndc_take,
+    input  wire [   4-1:0] hin_port_rst,
+    input  wire [ 4*2-1:0] qos_load,
+
+    // host completion ports
+    output wire [    4-1:0] host_ndc_vld,
+    output wire [ 4*16-1:0] host_ndc_tag,
+    output wire [  4*2-1:0] host_ndc_status,
+    output reg  [    4-1:0] host_dc_vld,
+    output reg  [ 4*16-1:0] host_dc_tag,
+    output reg  [4*512-1:0] host_dc_data,
+    output reg  [    4-1:0] host_dc_poison,
+    output reg  [  4*2-1:0] host_dc_load
+);
+
+  // shared sizes, not every one is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam C = PD_CHANS;
+  localparam H = PD_HOSTS;
+  localparam ID_W = PD_AXI_ID_W;
+  localparam SRC_LSB = PD_TRK_W;
+
+  genvar c;
+  genvar h;
+
+  // return buffers
+  wire [        C*H-1:0] ready;
+  reg  [          C-1:0] sel_vld;
+  reg  [C*PD_HOST_W-1:0] sel_host;
+  wire [          C-1:0] sel_drop;
+  wire [          C-1:0] out_vld;
+  wire [C*PD_HOST_W-1:0] out_host;
+  wire [ C*PD_TRK_W-1:0] out_idx;
+  wire [     C*ID_W-1:0] out_rdid;
+  wire [          C-1:0] out_drop;
+  wire [C*PD_DATA_W-1:0] out_data;
+  wire [          C-1:0] out_poison;
+
+  generate
+    for (c = 0; c < C; c = c + 1) begin : g_buf
+      assign sel_drop[c] = hin_port_rst[sel_host[c*PD_HOST_W+:PD_HOST_W]];
+
+      // background reads have no host port, so they never enter a ready list
+      wire host_read = mem_r_vld[c] && !mem_r_rid[c*PD_RID_W+PD_RID_W-1];
+
+      pd_rsp_rbuf u_rbuf (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .wr_vld    (host_read),
+          .wr_rdid   (mem_r_rdid[c*ID_W+:ID_W]),
+          .wr_host   (mem_r_rid[c*PD_RID_W+SRC_LSB+:PD_HOST_W]),
+          .wr_idx    (mem_r_rid[c*PD_RID_W+:PD_TRK_W]),
+          .wr_data   (mem_r_data[c*PD_DATA_W+:PD_DATA_W]),
+          .wr_poison (mem_r_poison[c]),
+          .ready     (ready[c*H+:H]),
+          .sel_vld   (sel_vld[c]),
+          .sel_host  (sel_host[c*PD_HOST_W+:PD_HOST_W]),
+          .sel_drop  (sel_drop[c]),
+          .out_vld   (out_vld[c]),
+          .out_host  (out_host[c*PD_HOST_W+:PD_HOST_W]),
+          .out_idx   (out_idx[c*PD_TRK_W+:PD_TRK_W]),
+          .out_rdid  (out_rdid[c*ID_W+:ID_W]),
+          .out_drop  (out_drop[c]),
+          .out_data  (out_data[c*PD_DATA_W+:PD_DATA_W]),
+          .out_poison(out_poison[c])
+      );
+
+      assign rsp_rdid_free_vld[c] = out_vld[c];
+      assign rsp_rdid_free[c*ID_W+:ID_W] = out_rdid[c*ID_W+:ID_W];
+      assign rsp_rd_retire_vld[c] = out_vld[c];
+      assign rsp_rd_retire_src[c*PD_SRC_W+:PD_SRC_W] = {1'b0, out_host[c*PD_HOST_W+:PD_HOST_W]};
+    end
+  endgenerate
+
+  // host select per buffer
+  // the buffers take turns choosing first, and the second never picks the first one's host
+  wire [        H-1:0] dc_ok = hin_dc_cdt_ok | hin_port_rst;
+  wire [        H-1:0] elig0 = ready[0*H+:H] & dc_ok;
+  wire [        H-1:0] elig1 = ready[1*H+:H] & dc_ok;
+  reg                  turn_q;
+  reg  [PD_HOST_W-1:0] rr0_q;
+  reg  [PD_HOST_W-1:0] rr1_q;
+
+  // round robin over four requesters from a pointer
+  function [PD_HOST_W:0] rr_pick;
+    input [H-1:0] req;
+    input [PD_HOST_W-1:0] ptr;
+    integer i;
+    reg [PD_HOST_W-1:0] cand;
+    begin
+      rr_pick = {(PD_HOST_W + 1) {1'b0}};
+      for (i = H - 1; i >= 0; i = i - 1) begin
+        cand = ptr + i[PD_HOST_W-1:0];
+        if (req[cand]) begin
+          rr_pick = {1'b1, cand};
+        end
+      end
+    end
+  endfunction
+
+  reg [PD_HOST_W:0] first_pick;
+  reg [PD_HOST_W:0] second_pick;
+  reg [H-1:0] first_mask;
+
+  always @(*) begin
+    first_pick = turn_q ? rr_pick(elig1, rr1_q) : rr_pick(elig0, rr0_q);
+    first_mask = {H{1'b1}};
+    if (first_pick[PD_HOST_W]) begin
+      first_mask[first_pick[PD_HOST_W-1:0]] = 1'b0;
+    end
+    second_pick = turn_q ? rr_pick(elig0 & first_mask, rr0_q) : rr_pick(elig1 & first_mask, rr1_q);
+    if (turn_q) begin
+      sel_vld  = {first_pick[PD_HOST_W], second_pick[PD_HOST_W]};
+      sel_host = {first_pick[PD_HOST_W-1:0], second_pick[PD_HOST_W-1:0]};
+    end else begin
+      sel_vld  = {second_pick[PD_HOST_W], first_pick[PD_HOST_W]};
+      sel_host = {second_pick[PD_HOST_W-1:0], first_pick[PD_HOST_W-1:0]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= 1'b0;
+      rr0_q  <= {PD_HOST_W{1'b0}};
+      rr1_q  <= {PD_HOST_W{1'b0}};
+    end else begin
+      turn_q <= !turn_q;
+      if (sel_vld[0]) begin
+        rr0_q <= sel_host[0+:PD_HOST_W] + 1'b1;
+      end
+      if (sel_vld[1]) begin
+        rr1_q <= sel_host[PD_HOST_W+:PD_HOST_W] + 1'b1;
+      end
+    end
+  end
+
+  // credit taken at the select
+  generate
+    for (h = 0; h < H; h = h + 1) begin : g_take
+      assign rsp_dc_take[h] = !hin_port_rst[h] &&
+          ((sel_vld[0] && (sel_host[0+:PD_HOST_W] == h)) ||
+           (sel_vld[1] && (sel_host[PD_HOST_W+:PD_HOST_W] == h)));
+    end
+  endgenerate
+
+  // data completion output per host
+  wire [H-1:0] serve0;
+  wire [H-1:0] serve1;
+
+  generate
+    for (h = 0; h < H; h = h + 1) begin : g_dc
+      assign serve0[h] = out_vld[0] && (out_host[0+:PD_HOST_W] == h);
+      assign serve1[h] = out_vld[1] && (out_host[PD_HOST_W+:PD_HOST_W] == h);
+      assign rsp_dc_free[h] = serve0[h] || serve1[h];
+
+      always @(*) begin
+        rsp_dc_idx[h*PD_TRK_W+:PD_TRK_W] = serve1[h] ? out_idx[PD_TRK_W+:PD_TRK_W] :
+            out_idx[0+:PD_TRK_W];
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          host_dc_vld[h] <= 1'b0;
+        end else begin
+          host_dc_vld[h] <= ((serve0[h] && !out_drop[0]) || (serve1[h] && !out_drop[1])) &&
+              !hin_port_rst[h];
+        end
+      end
+
+      always @(posedge clk) begin
+        host_dc_tag[h*PD_TAG_W+:PD_TAG_W] <= hin_dc_tag[h*PD_TAG_W+:PD_TAG_W];
+        host_dc_data[h*PD_DATA_W+:PD_DATA_W] <= serve1[h] ? out_data[PD_DATA_W+:PD_DATA_W] :
+            out_data[0+:PD_DATA_W];
+        host_dc_poison[h] <= serve1[h] ? out_poison[1] : out_poison[0];
+        host_dc_load[h*PD_LOAD_W+:PD_LOAD_W] <= qos_load[h*PD_LOAD_W+:PD_LOAD_W];
+      end
+    end
+  endgenerate
+
+  // no-data completions per host
+  generate
+    for (h = 0; h < H; h = h + 1) begin : g_ndc
+      wire [C-1:0] b_mine;
+      wire [C*PD_TRK_W-1:0] b_idx;
+
+      for (c = 0; c < C; c = c + 1) begin : g_src
+        assign b_mine[c] = mem_b_vld[c] && (mem_b_rid[c*PD_RID_W+SRC_LSB+:PD_SRC_W] == h);
+        assign b_idx[c*PD_TRK_W+:PD_TRK_W] = mem_b_rid[c*PD_RID_W+:PD_TRK_W];
+      end
+
+      pd_rsp_ndc u_ndc (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .b_vld          (b_mine),
+          .b_idx          (b_idx),
+          .b_err          (mem_b_err),
+          .err_vld        (map_err_vld[h]),
+          .err_idx        (map_err_idx[h*PD_TRK_W+:PD_TRK_W]),
+          .err_status     (map_err_status[h*PD_STATUS_W+:PD_STATUS_W]),
+          .cdt_ok         (hin_ndc_cdt_ok[h]),
+          .port_rst       (hin_port_rst[h]),
+          .take           (rsp_ndc_take[h]),
+          .free           (rsp_ndc_free[h]),
+          .free_idx       (rsp_ndc_idx[h*PD_TRK_W+:PD_TRK_W]),
+          .tag            (hin_ndc_tag[h*PD_TAG_W+:PD_TAG_W]),
+          .host_ndc_vld   (host_ndc_vld[h]),
+          .host_ndc_tag   (host_ndc_tag[h*PD_TAG_W+:PD_TAG_W]),
+          .host_ndc_status(host_ndc_status[h*PD_STATUS_W+:PD_STATUS_W])
+      );
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // hazard entry, epoch and corrected flag are consumed by pd_haz, pd_rcfg and the scrub path
+  wire unused_rsp = (^mem_r_hidx) ^ (^mem_r_epoch) ^ (^mem_r_corr) ^ (^mem_b_hidx) ^
+      (^mem_b_epoch) ^ (^mem_r_rid) ^ (^mem_b_rid);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
