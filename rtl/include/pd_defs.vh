@@ -36,6 +36,7 @@ localparam PD_DCFG_WAYS_LSB = 1;
 localparam PD_DCFG_GRAN_LSB = 4;
 localparam PD_DCFG_POS_LSB = 7;
 localparam PD_DCFG_BASE_LSB = 11;
+// a limit of zero stands for 2^24: the decoder ends at the top of the host space
 localparam PD_DCFG_LIMIT_LSB = 35;
 localparam PD_DCFG_DBASE_LSB = 59;
 localparam PD_DCFG_DLIMIT_LSB = 69;

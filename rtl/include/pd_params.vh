@@ -61,6 +61,7 @@ localparam PD_DEC_LAT = 5;
 // arbitration and lanes
 localparam PD_QBUF_DEPTH = 128;
 localparam PD_QBUF_W = 7;
+localparam PD_QBUF_BG_DEPTH = 32;
 localparam PD_CAP_W = 9;
 localparam PD_CAP_TOTAL = 256;
 localparam PD_PARK_DEPTH = 64;

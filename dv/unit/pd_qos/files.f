@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/qos/qos.f
+dv/sva/pd_qos_sva.sv

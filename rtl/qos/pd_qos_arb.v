@@ -1,0 +1,61 @@
+module pd_qos_arb #(
+    parameter REQS = 5
+) (
+    input  wire            clk,
+    input  wire            rst_n,
+    input  wire [REQS-1:0] elig,
+    input  wire [REQS-1:0] behind,
+    input  wire [REQS-1:0] credit,
+    output wire [REQS-1:0] gnt
+);
+
+  reg [REQS-1:0] guar_last_q;
+  reg [REQS-1:0] share_last_q;
+
+  // round robin after the last winner of a class
+  function [REQS-1:0] pick;
+    input [REQS-1:0] req;
+    input [REQS-1:0] last;
+    reg [REQS-1:0] after;
+    reg [REQS-1:0] upper;
+    integer j;
+    begin
+      after = {REQS{1'b0}};
+      for (j = 1; j < REQS; j = j + 1) begin
+        after[j] = after[j-1] | last[j-1];
+      end
+      upper = req & after;
+      if (upper != {REQS{1'b0}}) begin
+        pick = upper & (~upper + 1'b1);
+      end else begin
+        pick = req & (~req + 1'b1);
+      end
+    end
+  endfunction
+
+  wire [REQS-1:0] guar_req = elig & behind;
+  wire [REQS-1:0] share_req = elig & credit;
+  wire            use_guar = guar_req != {REQS{1'b0}};
+  wire            use_credit = share_req != {REQS{1'b0}};
+
+  // guarantees first, then deficit holders, then any eligible requester
+  assign gnt = use_guar ? pick(
+      guar_req, guar_last_q
+  ) : use_credit ? pick(
+      share_req, share_last_q
+  ) : pick(
+      elig, share_last_q
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guar_last_q  <= {REQS{1'b0}};
+      share_last_q <= {REQS{1'b0}};
+    end else if (use_guar) begin
+      guar_last_q <= gnt;
+    end else if (elig != {REQS{1'b0}}) begin
+      share_last_q <= gnt;
+    end
+  end
+
+endmodule
