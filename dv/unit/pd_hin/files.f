@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/hin/hin.f
+dv/sva/pd_hin_sva.sv
+dv/sva/pd_wds_sva.sv
