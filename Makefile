@@ -4,17 +4,39 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 2
 SEED ?= 1
+export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
+
+TOP := pd_top
+TOP_F := rtl/pd_top.f
+
 VFLAGS_SIM = --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN +incdir+rtl/include -O2 \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN +incdir+rtl/include \
 	-CFLAGS -O1 --build-jobs $(JOBS)
 
-UNITS := $(notdir $(wildcard dv/unit/*))
+UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab model coverage formal mutants synth pnr unit-% clean
+.PHONY: all lint lint-verilator lint-slang test test-units elab model coverage formal \
+	mutants synth pnr clean
 
 all: lint test elab
+
+# lint: verilator -Wall and slang on the shipped build, waivers in the sources
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(TOP_F)
+
+lint-slang:
+	$(SLANG) --top $(TOP) -f $(TOP_F) -Wextra --error-limit 50
+
+# elab: yosys reads the whole design; latches, loops, undriven and multiple drivers fail
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
 # unit testbench: dv/unit/NAME/tb_NAME.sv with its file list dv/unit/NAME/files.f
 unit-%:
@@ -23,6 +45,16 @@ unit-%:
 		-f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(BUILD)/unit-$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 	$(BUILD)/unit-$*/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+
+test-units: $(addprefix unit-,$(UNITS))
+
+-include dv/tests/tests.mk
+-include model/model.mk
+
+test: test-units test-top
+
+coverage formal mutants synth pnr:
+	@echo "make $@: not available in this release"; exit 1
 
 clean:
 	rm -rf $(BUILD)

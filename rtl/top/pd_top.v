@@ -1,0 +1,737 @@
+module pd_top (
+    input wire clk,
+    input wire rst_n,
+    input wire [3:0] host_rst_n,
+    input wire [1:0] instance_id,
+
+    // host ports, inbound
+    input wire [    4-1:0] host_req_vld,
+    input wire [  4*2-1:0] host_req_op,
+    input wire [ 4*16-1:0] host_req_tag,
+    input wire [ 4*52-1:0] host_req_addr,
+    input wire [4*512-1:0] host_req_data,
+    input wire [ 4*64-1:0] host_req_mask,
+    input wire [    4-1:0] host_snp_rsp_vld,
+    input wire [  4*6-1:0] host_snp_rsp_id,
+    input wire [  4*2-1:0] host_cdt_ndc,
+    input wire [  4*2-1:0] host_cdt_dc,
+    input wire [  4*2-1:0] host_cdt_snp,
+
+    // host ports, outbound
+    output wire [    4-1:0] host_ready,
+    output wire [  4*2-1:0] pd_cdt_req,
+    output wire [  4*2-1:0] pd_cdt_wd,
+    output wire [  4*2-1:0] pd_cdt_snp_rsp,
+    output wire [    4-1:0] host_ndc_vld,
+    output wire [ 4*16-1:0] host_ndc_tag,
+    output wire [  4*2-1:0] host_ndc_status,
+    output wire [    4-1:0] host_dc_vld,
+    output wire [ 4*16-1:0] host_dc_tag,
+    output wire [4*512-1:0] host_dc_data,
+    output wire [    4-1:0] host_dc_poison,
+    output wire [  4*2-1:0] host_dc_load,
+    output wire [    4-1:0] host_snp_vld,
+    output wire [  4*6-1:0] host_snp_id,
+    output wire [ 4*46-1:0] host_snp_addr,
+
+    // axi managers
+    output wire [    2-1:0] axi_awvalid,
+    input  wire [    2-1:0] axi_awready,
+    output wire [  2*8-1:0] axi_awid,
+    output wire [ 2*40-1:0] axi_awaddr,
+    output wire [  2*8-1:0] axi_awlen,
+    output wire [  2*3-1:0] axi_awsize,
+    output wire [  2*2-1:0] axi_awburst,
+    output wire [  2*4-1:0] axi_awcache,
+    output wire [  2*3-1:0] axi_awprot,
+    output wire [    2-1:0] axi_wvalid,
+    input  wire [    2-1:0] axi_wready,
+    output wire [2*512-1:0] axi_wdata,
+    output wire [ 2*64-1:0] axi_wstrb,
+    output wire [    2-1:0] axi_wlast,
+    input  wire [    2-1:0] axi_bvalid,
+    output wire [    2-1:0] axi_bready,
+    input  wire [  2*8-1:0] axi_bid,
+    input  wire [  2*2-1:0] axi_bresp,
+    output wire [    2-1:0] axi_arvalid,
+    input  wire [    2-1:0] axi_arready,
+    output wire [  2*8-1:0] axi_arid,
+    output wire [ 2*40-1:0] axi_araddr,
+    output wire [  2*8-1:0] axi_arlen,
+    output wire [  2*3-1:0] axi_arsize,
+    output wire [  2*2-1:0] axi_arburst,
+    output wire [  2*4-1:0] axi_arcache,
+    output wire [  2*3-1:0] axi_arprot,
+    input  wire [    2-1:0] axi_rvalid,
+    output wire [    2-1:0] axi_rready,
+    input  wire [  2*8-1:0] axi_rid,
+    input  wire [2*512-1:0] axi_rdata,
+    input  wire [  2*2-1:0] axi_rresp,
+    input  wire [    2-1:0] axi_rlast,
+    input  wire [    2-1:0] axi_ruser,
+
+    // apb4 subordinate
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [15:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+
+    // interrupts
+    output wire [3:0] irq_host,
+    output wire       irq_fm
+);
+
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+
+  localparam H = PD_HOSTS;
+  localparam C = PD_CHANS;
+  localparam LDW = PD_LD_W;
+
+  // resets
+  wire         core_rst_n;
+  wire [H-1:0] port_rst_n;
+
+  // ingress to decode
+  wire [  H-1:0] hin_req_vld;
+  wire [H*8-1:0] hin_req_idx;
+  wire [H*2-1:0] hin_req_op;
+  wire [H*46-1:0] hin_req_line;
+  wire [H*7-1:0] hin_req_slot;
+  wire [  H-1:0] hin_req_perr;
+
+  // write data into the store
+  wire [    H-1:0] hin_wd_vld;
+  wire [  H*7-1:0] hin_wd_slot;
+  wire [H*512-1:0] hin_wd_data;
+  wire [ H*64-1:0] hin_wd_mask;
+
+  // store reads
+  wire [    C-1:0] mem_wd_rd_vld;
+  wire [  C*9-1:0] mem_wd_rd_slot;
+  wire [    C-1:0] wds_wd_rd_gnt;
+  wire [    C-1:0] wds_wd_rd_dvld;
+  wire [C*512-1:0] wds_wd_rd_data;
+  wire [ C*64-1:0] wds_wd_rd_mask;
+
+  // slot release per host: channel 0, channel 1, map error
+  wire [  H*3-1:0] slot_free_vld;
+  wire [ H*21-1:0] slot_free;
+
+  // tracker and credits between pd_rsp and pd_hin
+  wire [ H*8-1:0] rsp_dc_idx;
+  wire [ H*8-1:0] rsp_ndc_idx;
+  wire [H*16-1:0] hin_dc_tag;
+  wire [H*16-1:0] hin_ndc_tag;
+  wire [   H-1:0] rsp_dc_free;
+  wire [   H-1:0] rsp_ndc_free;
+  wire [   H-1:0] hin_dc_cdt_ok;
+  wire [   H-1:0] hin_ndc_cdt_ok;
+  // snoop credits and responses are used by the snoop filter, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   H-1:0] hin_snp_cdt_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   H-1:0] rsp_dc_take;
+  wire [   H-1:0] rsp_ndc_take;
+  wire [   H-1:0] hin_port_rst;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   H-1:0] hin_srsp_vld;
+  wire [ H*6-1:0] hin_srsp_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   H-1:0] hin_perr_vld;
+  wire [ H*3-1:0] hin_perr_kind;
+  wire [H*16-1:0] hin_perr_tag;
+  wire [   H-1:0] hin_perr_lost;
+
+  // decode to map
+  wire [   H-1:0] dec_vld;
+  wire [ H*8-1:0] dec_idx;
+  wire [ H*2-1:0] dec_op;
+  wire [ H*7-1:0] dec_slot;
+  wire [   H-1:0] dec_perr;
+  wire [   H-1:0] dec_err;
+  wire [H*32-1:0] dec_dpa_line;
+  wire [   H-1:0] dec_busy;
+
+  // map to arbitration and completions
+  wire [     H-1:0] map_req_vld;
+  wire [     H-1:0] map_req_chan;
+  wire [ H*LDW-1:0] map_req_desc;
+  wire [     H-1:0] map_err_vld;
+  wire [   H*8-1:0] map_err_idx;
+  wire [   H*2-1:0] map_err_status;
+  wire [     H-1:0] map_slot_free_vld;
+  wire [   H*7-1:0] map_slot_free;
+  wire [     H-1:0] map_busy;
+
+  // configuration
+  wire [      H-1:0] rcfg_hold;
+  wire               rcfg_init_done;
+  wire [H*4*PD_DCFG_W-1:0] rcfg_dcfg;
+  wire [        2:0] rcfg_chan_gran;
+  wire               rcfg_epoch;
+
+  // map table ports
+  wire [     H-1:0] rcfg_fwd_en;
+  wire              rcfg_fwd_we;
+  wire [      10:0] rcfg_fwd_addr;
+  wire [PD_FWD_W-1:0] rcfg_fwd_wdata;
+  wire [H*PD_FWD_W-1:0] map_fwd_rdata;
+  wire              rcfg_rev_en;
+  wire              rcfg_rev_we;
+  wire [      10:0] rcfg_rev_addr;
+  wire [PD_REV_W-1:0] rcfg_rev_wdata;
+  wire [PD_REV_W-1:0] map_rev_rdata;
+
+  // qos configuration
+  wire [  5*8-1:0] csr_qos_weight;
+  wire [ 5*16-1:0] csr_qos_peak_int;
+  wire [ 5*24-1:0] csr_qos_peak_tol;
+  wire [ 5*16-1:0] csr_qos_sust_int;
+  wire [ 5*24-1:0] csr_qos_sust_tol;
+  wire [ 5*16-1:0] csr_qos_guar_int;
+  wire [ 5*24-1:0] csr_qos_guar_lim;
+  wire [5*2*9-1:0] csr_qos_cap;
+  wire [5*2*7-1:0] csr_qos_park;
+  wire [4*3*9-1:0] csr_qos_load_thr;
+
+  // arbitration to lanes
+  wire [    H*2-1:0] qos_buf_pop;
+  wire [    H*2-1:0] qos_load;
+  wire [      C-1:0] qos_gnt_vld;
+  wire [  C*LDW-1:0] qos_gnt_desc;
+  wire [      C-1:0] haz_stop;
+  wire [      C-1:0] haz_pass_vld;
+  wire [    C*3-1:0] haz_pass_src;
+  // background requester, tied off until pd_bg exists
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               qos_bg_pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // lanes to memory
+  wire [        C-1:0] haz_iss_vld;
+  wire [    C*LDW-1:0] haz_iss_desc;
+  wire [C*PD_HAZ_W-1:0] haz_iss_hidx;
+  wire [        C-1:0] mem_stop;
+
+  // memory returns
+  wire [         C-1:0] mem_r_vld;
+  wire [       C*8-1:0] mem_r_rdid;
+  wire [C*PD_RID_W-1:0] mem_r_rid;
+  wire [C*PD_HAZ_W-1:0] mem_r_hidx;
+  wire [         C-1:0] mem_r_epoch;
+  wire [     C*512-1:0] mem_r_data;
+  wire [         C-1:0] mem_r_poison;
+  wire [         C-1:0] mem_r_corr;
+  wire [         C-1:0] mem_b_vld;
+  wire [C*PD_RID_W-1:0] mem_b_rid;
+  wire [C*PD_HAZ_W-1:0] mem_b_hidx;
+  wire [         C-1:0] mem_b_epoch;
+  wire [         C-1:0] mem_b_err;
+  wire [         C-1:0] mem_slot_free_vld;
+  wire [       C*9-1:0] mem_slot_free;
+  wire [         C-1:0] rsp_rdid_free_vld;
+  wire [       C*8-1:0] rsp_rdid_free;
+  wire [         C-1:0] rsp_rd_retire_vld;
+  wire [       C*3-1:0] rsp_rd_retire_src;
+
+  // reverse translation, idle until the snoop filter exists
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        dec_xlt_vld;
+  wire        dec_xlt_hit;
+  wire [45:0] dec_xlt_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // reset synchronizers
+  pd_rst_sync u_core_rst_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(core_rst_n)
+  );
+
+  genvar h;
+  genvar c;
+
+  generate
+    for (h = 0; h < H; h = h + 1) begin : g_host
+
+      pd_rst_sync u_port_rst_sync (
+          .clk      (clk),
+          .rst_in_n (host_rst_n[h] & rst_n),
+          .rst_out_n(port_rst_n[h])
+      );
+
+      // slot release routed to the owning bank
+      assign slot_free_vld[h*3+0] = mem_slot_free_vld[0] && (mem_slot_free[0*9+7+:2] == h);
+      assign slot_free_vld[h*3+1] = mem_slot_free_vld[1] && (mem_slot_free[1*9+7+:2] == h);
+      assign slot_free_vld[h*3+2] = map_slot_free_vld[h];
+      assign slot_free[h*21+0+:7] = mem_slot_free[0*9+:7];
+      assign slot_free[h*21+7+:7] = mem_slot_free[1*9+:7];
+      assign slot_free[h*21+14+:7] = map_slot_free[h*7+:7];
+
+      pd_hin #(
+          .HOST(h)
+      ) u_hin (
+          .clk             (clk),
+          .rst_n           (core_rst_n),
+          .port_rst_n      (port_rst_n[h]),
+          .rcfg_init_done  (rcfg_init_done),
+          .host_req_vld    (host_req_vld[h]),
+          .host_req_op     (host_req_op[h*2+:2]),
+          .host_req_tag    (host_req_tag[h*16+:16]),
+          .host_req_addr   (host_req_addr[h*52+:52]),
+          .host_req_data   (host_req_data[h*512+:512]),
+          .host_req_mask   (host_req_mask[h*64+:64]),
+          .host_snp_rsp_vld(host_snp_rsp_vld[h]),
+          .host_snp_rsp_id (host_snp_rsp_id[h*6+:6]),
+          .host_cdt_ndc    (host_cdt_ndc[h*2+:2]),
+          .host_cdt_dc     (host_cdt_dc[h*2+:2]),
+          .host_cdt_snp    (host_cdt_snp[h*2+:2]),
+          .host_ready      (host_ready[h]),
+          .pd_cdt_req      (pd_cdt_req[h*2+:2]),
+          .pd_cdt_wd       (pd_cdt_wd[h*2+:2]),
+          .pd_cdt_snp_rsp  (pd_cdt_snp_rsp[h*2+:2]),
+          .hin_req_vld     (hin_req_vld[h]),
+          .hin_req_idx     (hin_req_idx[h*8+:8]),
+          .hin_req_op      (hin_req_op[h*2+:2]),
+          .hin_req_line    (hin_req_line[h*46+:46]),
+          .hin_req_slot    (hin_req_slot[h*7+:7]),
+          .hin_req_perr    (hin_req_perr[h]),
+          .rcfg_hold       (rcfg_hold[h]),
+          .qos_buf_pop     (qos_buf_pop[h*2+:2]),
+          .map_drop        (map_err_vld[h]),
+          .hin_wd_vld      (hin_wd_vld[h]),
+          .hin_wd_slot     (hin_wd_slot[h*7+:7]),
+          .hin_wd_data     (hin_wd_data[h*512+:512]),
+          .hin_wd_mask     (hin_wd_mask[h*64+:64]),
+          .slot_free_vld   (slot_free_vld[h*3+:3]),
+          .slot_free       (slot_free[h*21+:21]),
+          .rsp_dc_idx      (rsp_dc_idx[h*8+:8]),
+          .rsp_ndc_idx     (rsp_ndc_idx[h*8+:8]),
+          .hin_dc_tag      (hin_dc_tag[h*16+:16]),
+          .hin_ndc_tag     (hin_ndc_tag[h*16+:16]),
+          .rsp_dc_free     (rsp_dc_free[h]),
+          .rsp_ndc_free    (rsp_ndc_free[h]),
+          .hin_dc_cdt_ok   (hin_dc_cdt_ok[h]),
+          .hin_ndc_cdt_ok  (hin_ndc_cdt_ok[h]),
+          .hin_snp_cdt_ok  (hin_snp_cdt_ok[h]),
+          .rsp_dc_take     (rsp_dc_take[h]),
+          .rsp_ndc_take    (rsp_ndc_take[h]),
+          .snp_take        (1'b0),
+          .hin_port_rst    (hin_port_rst[h]),
+          .hin_srsp_vld    (hin_srsp_vld[h]),
+          .hin_srsp_id     (hin_srsp_id[h*6+:6]),
+          .hin_perr_vld    (hin_perr_vld[h]),
+          .hin_perr_kind   (hin_perr_kind[h*3+:3]),
+          .hin_perr_tag    (hin_perr_tag[h*16+:16]),
+          .hin_perr_lost   (hin_perr_lost[h])
+      );
+
+      pd_dec u_dec (
+          .clk         (clk),
+          .rst_n       (core_rst_n),
+          .rcfg_dcfg   (rcfg_dcfg[h*4*PD_DCFG_W+:4*PD_DCFG_W]),
+          .hin_req_vld (hin_req_vld[h]),
+          .hin_req_idx (hin_req_idx[h*8+:8]),
+          .hin_req_op  (hin_req_op[h*2+:2]),
+          .hin_req_line(hin_req_line[h*46+:46]),
+          .hin_req_slot(hin_req_slot[h*7+:7]),
+          .hin_req_perr(hin_req_perr[h]),
+          .dec_vld     (dec_vld[h]),
+          .dec_idx     (dec_idx[h*8+:8]),
+          .dec_op      (dec_op[h*2+:2]),
+          .dec_slot    (dec_slot[h*7+:7]),
+          .dec_perr    (dec_perr[h]),
+          .dec_err     (dec_err[h]),
+          .dec_dpa_line(dec_dpa_line[h*32+:32]),
+          .dec_busy    (dec_busy[h])
+      );
+
+      // snoops stay idle until the snoop filter exists
+      assign host_snp_vld[h] = 1'b0;
+      assign host_snp_id[h*6+:6] = 6'd0;
+      assign host_snp_addr[h*46+:46] = 46'd0;
+    end
+  endgenerate
+
+  pd_dec_rev u_dec_rev (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .rcfg_dcfg      (rcfg_dcfg),
+      .sf_xlt_vld     (1'b0),
+      .sf_xlt_host    (2'd0),
+      .sf_xlt_dpa_line(32'd0),
+      .dec_xlt_vld    (dec_xlt_vld),
+      .dec_xlt_hit    (dec_xlt_hit),
+      .dec_xlt_line   (dec_xlt_line)
+  );
+
+  pd_wds u_wds (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .hin_wd_vld    (hin_wd_vld),
+      .hin_wd_slot   (hin_wd_slot),
+      .hin_wd_data   (hin_wd_data),
+      .hin_wd_mask   (hin_wd_mask),
+      .mem_wd_rd_vld (mem_wd_rd_vld),
+      .mem_wd_rd_slot(mem_wd_rd_slot),
+      .wds_wd_rd_gnt (wds_wd_rd_gnt),
+      .wds_wd_rd_dvld(wds_wd_rd_dvld),
+      .wds_wd_rd_data(wds_wd_rd_data),
+      .wds_wd_rd_mask(wds_wd_rd_mask)
+  );
+
+  pd_map u_map (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .dec_vld          (dec_vld),
+      .dec_idx          (dec_idx),
+      .dec_op           (dec_op),
+      .dec_slot         (dec_slot),
+      .dec_perr         (dec_perr),
+      .dec_err          (dec_err),
+      .dec_dpa_line     (dec_dpa_line),
+      .rcfg_chan_gran   (rcfg_chan_gran),
+      .rcfg_epoch       (rcfg_epoch),
+      .map_req_vld      (map_req_vld),
+      .map_req_chan     (map_req_chan),
+      .map_req_desc     (map_req_desc),
+      .map_err_vld      (map_err_vld),
+      .map_err_idx      (map_err_idx),
+      .map_err_status   (map_err_status),
+      .map_slot_free_vld(map_slot_free_vld),
+      .map_slot_free    (map_slot_free),
+      .map_busy         (map_busy),
+      .rcfg_fwd_en      (rcfg_fwd_en),
+      .rcfg_fwd_we      (rcfg_fwd_we),
+      .rcfg_fwd_addr    (rcfg_fwd_addr),
+      .rcfg_fwd_wdata   (rcfg_fwd_wdata),
+      .map_fwd_rdata    (map_fwd_rdata),
+      .rcfg_rev_en      (rcfg_rev_en),
+      .rcfg_rev_we      (rcfg_rev_we),
+      .rcfg_rev_addr    (rcfg_rev_addr),
+      .rcfg_rev_wdata   (rcfg_rev_wdata),
+      .map_rev_rdata    (map_rev_rdata)
+  );
+
+  pd_qos u_qos (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .map_req_vld      (map_req_vld),
+      .map_req_chan     (map_req_chan),
+      .map_req_desc     (map_req_desc),
+      .bg_req_vld       (1'b0),
+      .bg_req_chan      (1'b0),
+      .bg_req_desc      ({LDW{1'b0}}),
+      .qos_bg_pop       (qos_bg_pop),
+      .qos_gnt_vld      (qos_gnt_vld),
+      .qos_gnt_desc     (qos_gnt_desc),
+      .haz_stop         (haz_stop),
+      .haz_pass_vld     (haz_pass_vld),
+      .haz_pass_src     (haz_pass_src),
+      .mem_b_vld        (mem_b_vld),
+      .mem_b_rid        (mem_b_rid),
+      .rsp_rd_retire_vld(rsp_rd_retire_vld),
+      .rsp_rd_retire_src(rsp_rd_retire_src),
+      .qos_buf_pop      (qos_buf_pop),
+      .qos_load         (qos_load),
+      .hin_port_rst     (hin_port_rst),
+      .csr_qos_weight   (csr_qos_weight),
+      .csr_qos_peak_int (csr_qos_peak_int),
+      .csr_qos_peak_tol (csr_qos_peak_tol),
+      .csr_qos_sust_int (csr_qos_sust_int),
+      .csr_qos_sust_tol (csr_qos_sust_tol),
+      .csr_qos_guar_int (csr_qos_guar_int),
+      .csr_qos_guar_lim (csr_qos_guar_lim),
+      .csr_qos_cap      (csr_qos_cap),
+      .csr_qos_park     (csr_qos_park),
+      .csr_qos_load_thr (csr_qos_load_thr)
+  );
+
+  generate
+    for (c = 0; c < C; c = c + 1) begin : g_lane
+
+      pd_haz u_haz (
+          .clk         (clk),
+          .rst_n       (core_rst_n),
+          .qos_gnt_vld (qos_gnt_vld[c]),
+          .qos_gnt_desc(qos_gnt_desc[c*LDW+:LDW]),
+          .haz_stop    (haz_stop[c]),
+          .haz_iss_vld (haz_iss_vld[c]),
+          .haz_iss_desc(haz_iss_desc[c*LDW+:LDW]),
+          .haz_iss_hidx(haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_stop    (mem_stop[c]),
+          .haz_pass_vld(haz_pass_vld[c]),
+          .haz_pass_src(haz_pass_src[c*3+:3]),
+          .mem_r_vld   (mem_r_vld[c]),
+          .mem_r_hidx  (mem_r_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_b_vld   (mem_b_vld[c]),
+          .mem_b_hidx  (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W])
+      );
+
+      pd_mem #(
+          .CHAN(c)
+      ) u_mem (
+          .clk              (clk),
+          .rst_n            (core_rst_n),
+          .haz_iss_vld      (haz_iss_vld[c]),
+          .haz_iss_desc     (haz_iss_desc[c*LDW+:LDW]),
+          .haz_iss_hidx     (haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_stop         (mem_stop[c]),
+          .axi_awvalid      (axi_awvalid[c]),
+          .axi_awready      (axi_awready[c]),
+          .axi_awid         (axi_awid[c*8+:8]),
+          .axi_awaddr       (axi_awaddr[c*40+:40]),
+          .axi_awlen        (axi_awlen[c*8+:8]),
+          .axi_awsize       (axi_awsize[c*3+:3]),
+          .axi_awburst      (axi_awburst[c*2+:2]),
+          .axi_awcache      (axi_awcache[c*4+:4]),
+          .axi_awprot       (axi_awprot[c*3+:3]),
+          .axi_wvalid       (axi_wvalid[c]),
+          .axi_wready       (axi_wready[c]),
+          .axi_wdata        (axi_wdata[c*512+:512]),
+          .axi_wstrb        (axi_wstrb[c*64+:64]),
+          .axi_wlast        (axi_wlast[c]),
+          .axi_bvalid       (axi_bvalid[c]),
+          .axi_bready       (axi_bready[c]),
+          .axi_bid          (axi_bid[c*8+:8]),
+          .axi_bresp        (axi_bresp[c*2+:2]),
+          .axi_arvalid      (axi_arvalid[c]),
+          .axi_arready      (axi_arready[c]),
+          .axi_arid         (axi_arid[c*8+:8]),
+          .axi_araddr       (axi_araddr[c*40+:40]),
+          .axi_arlen        (axi_arlen[c*8+:8]),
+          .axi_arsize       (axi_arsize[c*3+:3]),
+          .axi_arburst      (axi_arburst[c*2+:2]),
+          .axi_arcache      (axi_arcache[c*4+:4]),
+          .axi_arprot       (axi_arprot[c*3+:3]),
+          .axi_rvalid       (axi_rvalid[c]),
+          .axi_rready       (axi_rready[c]),
+          .axi_rid          (axi_rid[c*8+:8]),
+          .axi_rdata        (axi_rdata[c*512+:512]),
+          .axi_rresp        (axi_rresp[c*2+:2]),
+          .axi_rlast        (axi_rlast[c]),
+          .axi_ruser        (axi_ruser[c]),
+          .mem_wd_rd_vld    (mem_wd_rd_vld[c]),
+          .mem_wd_rd_slot   (mem_wd_rd_slot[c*9+:9]),
+          .wds_wd_rd_gnt    (wds_wd_rd_gnt[c]),
+          .wds_wd_rd_dvld   (wds_wd_rd_dvld[c]),
+          .wds_wd_rd_data   (wds_wd_rd_data[c*512+:512]),
+          .wds_wd_rd_mask   (wds_wd_rd_mask[c*64+:64]),
+          .mem_r_vld        (mem_r_vld[c]),
+          .mem_r_rdid       (mem_r_rdid[c*8+:8]),
+          .mem_r_rid        (mem_r_rid[c*PD_RID_W+:PD_RID_W]),
+          .mem_r_hidx       (mem_r_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_r_epoch      (mem_r_epoch[c]),
+          .mem_r_data       (mem_r_data[c*512+:512]),
+          .mem_r_poison     (mem_r_poison[c]),
+          .mem_r_corr       (mem_r_corr[c]),
+          .mem_b_vld        (mem_b_vld[c]),
+          .mem_b_rid        (mem_b_rid[c*PD_RID_W+:PD_RID_W]),
+          .mem_b_hidx       (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_b_epoch      (mem_b_epoch[c]),
+          .mem_b_err        (mem_b_err[c]),
+          .mem_slot_free_vld(mem_slot_free_vld[c]),
+          .mem_slot_free    (mem_slot_free[c*9+:9]),
+          .rsp_rdid_free_vld(rsp_rdid_free_vld[c]),
+          .rsp_rdid_free    (rsp_rdid_free[c*8+:8])
+      );
+    end
+  endgenerate
+
+  pd_rsp u_rsp (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .mem_r_vld        (mem_r_vld),
+      .mem_r_rdid       (mem_r_rdid),
+      .mem_r_rid        (mem_r_rid),
+      .mem_r_hidx       (mem_r_hidx),
+      .mem_r_epoch      (mem_r_epoch),
+      .mem_r_data       (mem_r_data),
+      .mem_r_poison     (mem_r_poison),
+      .mem_r_corr       (mem_r_corr),
+      .mem_b_vld        (mem_b_vld),
+      .mem_b_rid        (mem_b_rid),
+      .mem_b_hidx       (mem_b_hidx),
+      .mem_b_epoch      (mem_b_epoch),
+      .mem_b_err        (mem_b_err),
+      .rsp_rdid_free_vld(rsp_rdid_free_vld),
+      .rsp_rdid_free    (rsp_rdid_free),
+      .rsp_rd_retire_vld(rsp_rd_retire_vld),
+      .rsp_rd_retire_src(rsp_rd_retire_src),
+      .map_err_vld      (map_err_vld),
+      .map_err_idx      (map_err_idx),
+      .map_err_status   (map_err_status),
+      .rsp_dc_idx       (rsp_dc_idx),
+      .rsp_ndc_idx      (rsp_ndc_idx),
+      .hin_dc_tag       (hin_dc_tag),
+      .hin_ndc_tag      (hin_ndc_tag),
+      .rsp_dc_free      (rsp_dc_free),
+      .rsp_ndc_free     (rsp_ndc_free),
+      .hin_dc_cdt_ok    (hin_dc_cdt_ok),
+      .hin_ndc_cdt_ok   (hin_ndc_cdt_ok),
+      .rsp_dc_take      (rsp_dc_take),
+      .rsp_ndc_take     (rsp_ndc_take),
+      .hin_port_rst     (hin_port_rst),
+      .qos_load         (qos_load),
+      .host_ndc_vld     (host_ndc_vld),
+      .host_ndc_tag     (host_ndc_tag),
+      .host_ndc_status  (host_ndc_status),
+      .host_dc_vld      (host_dc_vld),
+      .host_dc_tag      (host_dc_tag),
+      .host_dc_data     (host_dc_data),
+      .host_dc_poison   (host_dc_poison),
+      .host_dc_load     (host_dc_load)
+  );
+
+  // configuration
+  wire         csr_rc_req;
+  wire [  1:0] csr_rc_kind;
+  wire [ 31:0] csr_rc_wdata;
+  wire [ 10:0] csr_tbl_index;
+  wire [  1:0] csr_tbl_host;
+  wire         csr_tbl_sel;
+  wire         rcfg_rc_done;
+  wire         rcfg_rc_err;
+  wire [  3:0] rcfg_rc_code;
+  wire [  3:0] rcfg_rc_index;
+  wire [ 31:0] rcfg_rc_rdata;
+  wire [ 20:0] rcfg_tbl_data1;
+  wire [ 15:0] csr_dec_en;
+  wire [ 47:0] csr_dec_ways;
+  wire [ 47:0] csr_dec_gran;
+  wire [ 63:0] csr_dec_pos;
+  wire [383:0] csr_dec_base;
+  wire [175:0] csr_dec_size;
+  wire [159:0] csr_dec_dbase;
+  wire [  2:0] csr_chan_gran;
+  wire         rcfg_commit_busy;
+  wire [  3:0] rcfg_queued;
+  wire         rcfg_chan_lock;
+  wire         rcfg_commit_done;
+  wire [ 15:0] rcfg_epoch_cnt0;
+  wire [ 15:0] rcfg_epoch_cnt1;
+
+  pd_csr u_csr (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .apb_psel        (apb_psel),
+      .apb_penable     (apb_penable),
+      .apb_pwrite      (apb_pwrite),
+      .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_pstrb       (apb_pstrb),
+      .apb_pprot       (apb_pprot),
+      .apb_prdata      (apb_prdata),
+      .apb_pready      (apb_pready),
+      .apb_pslverr     (apb_pslverr),
+      .instance_id     (instance_id),
+      .host_ready      (host_ready),
+      .hin_port_rst    (hin_port_rst),
+      .hin_perr_vld    (hin_perr_vld),
+      .hin_perr_kind   (hin_perr_kind),
+      .hin_perr_tag    (hin_perr_tag),
+      .bg_err_event    (4'd0),
+      .irq_host        (irq_host),
+      .irq_fm          (irq_fm),
+      .csr_qos_weight  (csr_qos_weight),
+      .csr_qos_peak_int(csr_qos_peak_int),
+      .csr_qos_peak_tol(csr_qos_peak_tol),
+      .csr_qos_sust_int(csr_qos_sust_int),
+      .csr_qos_sust_tol(csr_qos_sust_tol),
+      .csr_qos_guar_int(csr_qos_guar_int),
+      .csr_qos_guar_lim(csr_qos_guar_lim),
+      .csr_qos_cap     (csr_qos_cap),
+      .csr_qos_park    (csr_qos_park),
+      .csr_qos_load_thr(csr_qos_load_thr),
+      .csr_dec_en      (csr_dec_en),
+      .csr_dec_ways    (csr_dec_ways),
+      .csr_dec_gran    (csr_dec_gran),
+      .csr_dec_pos     (csr_dec_pos),
+      .csr_dec_base    (csr_dec_base),
+      .csr_dec_size    (csr_dec_size),
+      .csr_dec_dbase   (csr_dec_dbase),
+      .csr_chan_gran   (csr_chan_gran),
+      .csr_rc_req      (csr_rc_req),
+      .csr_rc_kind     (csr_rc_kind),
+      .csr_rc_wdata    (csr_rc_wdata),
+      .csr_tbl_index   (csr_tbl_index),
+      .csr_tbl_host    (csr_tbl_host),
+      .csr_tbl_sel     (csr_tbl_sel),
+      .rcfg_rc_done    (rcfg_rc_done),
+      .rcfg_rc_err     (rcfg_rc_err),
+      .rcfg_rc_code    (rcfg_rc_code),
+      .rcfg_rc_index   (rcfg_rc_index),
+      .rcfg_rc_rdata   (rcfg_rc_rdata),
+      .rcfg_tbl_data1  (rcfg_tbl_data1),
+      .rcfg_init_done  (rcfg_init_done),
+      .rcfg_commit_busy(rcfg_commit_busy),
+      .rcfg_queued     (rcfg_queued),
+      .rcfg_chan_lock  (rcfg_chan_lock),
+      .rcfg_commit_done(rcfg_commit_done),
+      .rcfg_epoch      (rcfg_epoch),
+      .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1)
+  );
+
+  pd_rcfg u_rcfg (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .csr_rc_req      (csr_rc_req),
+      .csr_rc_kind     (csr_rc_kind),
+      .csr_rc_wdata    (csr_rc_wdata),
+      .csr_tbl_index   (csr_tbl_index),
+      .csr_tbl_host    (csr_tbl_host),
+      .csr_tbl_sel     (csr_tbl_sel),
+      .rcfg_rc_done    (rcfg_rc_done),
+      .rcfg_rc_err     (rcfg_rc_err),
+      .rcfg_rc_code    (rcfg_rc_code),
+      .rcfg_rc_index   (rcfg_rc_index),
+      .rcfg_rc_rdata   (rcfg_rc_rdata),
+      .rcfg_tbl_data1  (rcfg_tbl_data1),
+      .csr_dec_en      (csr_dec_en),
+      .csr_dec_ways    (csr_dec_ways),
+      .csr_dec_gran    (csr_dec_gran),
+      .csr_dec_pos     (csr_dec_pos),
+      .csr_dec_base    (csr_dec_base),
+      .csr_dec_size    (csr_dec_size),
+      .csr_dec_dbase   (csr_dec_dbase),
+      .csr_chan_gran   (csr_chan_gran),
+      .rcfg_init_done  (rcfg_init_done),
+      .rcfg_commit_busy(rcfg_commit_busy),
+      .rcfg_queued     (rcfg_queued),
+      .rcfg_chan_lock  (rcfg_chan_lock),
+      .rcfg_commit_done(rcfg_commit_done),
+      .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1),
+      .rcfg_hold       (rcfg_hold),
+      .rcfg_dcfg       (rcfg_dcfg),
+      .rcfg_chan_gran  (rcfg_chan_gran),
+      .rcfg_epoch      (rcfg_epoch),
+      .dec_busy        (dec_busy),
+      .map_busy        (map_busy),
+      .map_req_vld     (map_req_vld),
+      .map_req_desc    (map_req_desc),
+      .mem_r_vld       (mem_r_vld),
+      .mem_r_epoch     (mem_r_epoch),
+      .mem_b_vld       (mem_b_vld),
+      .mem_b_epoch     (mem_b_epoch),
+      .rcfg_fwd_en     (rcfg_fwd_en),
+      .rcfg_fwd_we     (rcfg_fwd_we),
+      .rcfg_fwd_addr   (rcfg_fwd_addr),
+      .rcfg_fwd_wdata  (rcfg_fwd_wdata),
+      .map_fwd_rdata   (map_fwd_rdata),
+      .rcfg_rev_en     (rcfg_rev_en),
+      .rcfg_rev_we     (rcfg_rev_we),
+      .rcfg_rev_addr   (rcfg_rev_addr),
+      .rcfg_rev_wdata  (rcfg_rev_wdata),
+      .map_rev_rdata   (map_rev_rdata)
+  );
+
+endmodule
