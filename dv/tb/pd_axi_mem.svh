@@ -1,0 +1,326 @@
+typedef class pd_env;
+
+class pd_axi_ent;
+  longint due;
+  bit [7:0] id;
+  bit [39:0] addr;
+  bit [511:0] data;
+  bit [63:0] strb;
+  bit [1:0] resp;
+  bit user;
+  pd_txn txn;
+endclass
+
+// AXI4 subordinate, one per channel
+class pd_axi_mem;
+  virtual pd_top_if vif;
+  pd_env env;
+  pd_rand rng;
+  int c;
+
+  // knobs
+  int ar_stall_pm;
+  int aw_stall_pm;
+  int w_stall_pm;
+  int r_gap_pm;
+  int b_gap_pm;
+  int latency = 120;
+  int jitter;
+  int poison_pm;
+  int corr_pm;
+  bit hold_ar;
+  bit hold_aw;
+  bit hold_w;
+  bit [63:0] poison_salt = 64'h51DE;
+  bit corrupt_r_next;
+  bit corrupt_w_next;
+
+  // contents survive rst_n
+  bit [511:0] mem[bit [33:0]];
+  bit fail_write[bit [33:0]];
+
+  // transaction state
+  int rd_out;
+  int wr_out;
+  pd_axi_ent aw_q[$];
+  pd_axi_ent w_q[$];
+  pd_axi_ent r_q[$];
+  pd_axi_ent b_q[$];
+  longint id_due_r[bit [7:0]];
+  longint id_due_b[bit [7:0]];
+  int line_rd[bit [33:0]];
+  int line_wr[bit [33:0]];
+  bit [7:0] line_wr_id[bit [33:0]];
+  bit prefer_w;
+
+  // handshake stability
+  bit ar_wait;
+  bit [47:0] ar_prev;
+  bit aw_wait;
+  bit [47:0] aw_prev;
+  bit w_wait;
+  bit [575:0] w_prev;
+
+  // counters
+  longint n_ar;
+  longint n_w;
+  longint n_r;
+  longint n_b;
+  longint n_poison;
+  longint n_corr;
+
+  function new(virtual pd_top_if vif, pd_env env, int c, bit [63:0] seed);
+    this.vif = vif;
+    this.env = env;
+    this.c = c;
+    rng = new(seed);
+  endfunction
+
+  function bit [511:0] peek(bit [39:0] addr);
+    if (mem.exists(addr[39:6])) return mem[addr[39:6]];
+    return line_hash({c[0], addr[39:6]});
+  endfunction
+
+  function bit bad_line(bit [39:0] addr);
+    bit [63:0] h;
+    if (poison_pm == 0) return 0;
+    h = mix64({29'h0, c[0], addr[39:6]} ^ poison_salt);
+    return h[31:0] % 1000 < poison_pm;
+  endfunction
+
+  function void reset();
+    aw_q.delete();
+    w_q.delete();
+    r_q.delete();
+    b_q.delete();
+    id_due_r.delete();
+    id_due_b.delete();
+    line_rd.delete();
+    line_wr.delete();
+    line_wr_id.delete();
+    rd_out = 0;
+    wr_out = 0;
+    ar_wait = 0;
+    aw_wait = 0;
+    w_wait = 0;
+    drive_idle();
+  endfunction
+
+  function void drive_idle();
+    vif.axi_arready[c] = 0;
+    vif.axi_awready[c] = 0;
+    vif.axi_wready[c] = 0;
+    vif.axi_rvalid[c] = 0;
+    vif.axi_bvalid[c] = 0;
+    vif.axi_rid[c*8+:8] = 0;
+    vif.axi_rdata[c*512+:512] = 0;
+    vif.axi_rresp[c*2+:2] = 0;
+    vif.axi_rlast[c] = 0;
+    vif.axi_ruser[c] = 0;
+    vif.axi_bid[c*8+:8] = 0;
+    vif.axi_bresp[c*2+:2] = 0;
+  endfunction
+
+  function bit idle();
+    return rd_out == 0 && wr_out == 0 && w_q.size() == 0 && aw_q.size() == 0;
+  endfunction
+
+  function void check_quiet_in_reset();
+    if (vif.axi_arvalid[c] || vif.axi_awvalid[c] || vif.axi_wvalid[c])
+      pd_log::err($sformatf("axi%0d: valid raised during rst_n", c));
+  endfunction
+
+  // one negedge: handshakes decided here complete at the next posedge
+  function void step(longint now);
+    bit arv, awv, wv, ar_ok, aw_ok, w_ok;
+    bit [7:0] arid, awid;
+    bit [39:0] araddr, awaddr;
+
+    arv = vif.axi_arvalid[c];
+    awv = vif.axi_awvalid[c];
+    wv = vif.axi_wvalid[c];
+    arid = vif.axi_arid[c*8+:8];
+    araddr = vif.axi_araddr[c*40+:40];
+    awid = vif.axi_awid[c*8+:8];
+    awaddr = vif.axi_awaddr[c*40+:40];
+
+    if (vif.axi_rready[c] !== 1'b1 || vif.axi_bready[c] !== 1'b1)
+      pd_log::err($sformatf("axi%0d: rready or bready not held high", c));
+
+    // a valid stays up with stable payload until accepted
+    if (ar_wait && (!arv || {arid, araddr} != ar_prev))
+      pd_log::err($sformatf("axi%0d: AR dropped or changed before arready", c));
+    if (aw_wait && (!awv || {awid, awaddr} != aw_prev))
+      pd_log::err($sformatf("axi%0d: AW dropped or changed before awready", c));
+    if (w_wait && (!wv || {vif.axi_wstrb[c*64+:64], vif.axi_wdata[c*512+:512]} != w_prev))
+      pd_log::err($sformatf("axi%0d: W dropped or changed before wready", c));
+
+    // readiness, one line (read or write beat) per cycle
+    ar_ok = !hold_ar && rd_out < 256 && !rng.chance(ar_stall_pm);
+    aw_ok = !hold_aw && wr_out < 256 && !rng.chance(aw_stall_pm);
+    w_ok = !hold_w && w_q.size() < 256 && !rng.chance(w_stall_pm);
+    if (arv && ar_ok && wv && w_ok) begin
+      if (prefer_w) ar_ok = 0;
+      else w_ok = 0;
+      prefer_w = !prefer_w;
+    end
+    vif.axi_arready[c] = ar_ok;
+    vif.axi_awready[c] = aw_ok;
+    vif.axi_wready[c] = w_ok;
+
+    ar_wait = arv && !ar_ok;
+    ar_prev = {arid, araddr};
+    aw_wait = awv && !aw_ok;
+    aw_prev = {awid, awaddr};
+    w_wait = wv && !w_ok;
+    w_prev = {vif.axi_wstrb[c*64+:64], vif.axi_wdata[c*512+:512]};
+
+    if (arv && ar_ok) accept_ar(now, arid, araddr);
+    if (awv && aw_ok) accept_aw(now, awid, awaddr);
+    if (wv && w_ok) accept_w();
+    while (aw_q.size() != 0 && w_q.size() != 0) pair_write(now);
+
+    send_r(now);
+    send_b(now);
+  endfunction
+
+  function void accept_ar(longint now, bit [7:0] id, bit [39:0] addr);
+    pd_axi_ent e = new();
+    longint due;
+    if (vif.axi_arlen[c*8+:8] != 0 || vif.axi_arsize[c*3+:3] != 3'd6 ||
+        vif.axi_arburst[c*2+:2] != 2'b01 || vif.axi_arcache[c*4+:4] != 4'b0011 ||
+        vif.axi_arprot[c*3+:3] != 0 || addr[5:0] != 0)
+      pd_log::err($sformatf("axi%0d: AR attributes wrong at addr %h", c, addr));
+    if (line_wr.exists(addr[39:6]) && line_wr[addr[39:6]] > 0)
+      pd_log::err($sformatf("axi%0d: AR to line %h while a write to it is in flight", c, addr));
+    n_ar++;
+    rd_out++;
+    if (line_rd.exists(addr[39:6])) line_rd[addr[39:6]]++;
+    else line_rd[addr[39:6]] = 1;
+    e.id = id;
+    e.addr = addr;
+    e.data = peek(addr);
+    e.resp = 2'b00;
+    if (bad_line(addr)) begin
+      e.resp = 2'b10;
+      e.data = ~e.data;
+      n_poison++;
+    end else if (rng.chance(corr_pm)) begin
+      e.user = 1;
+      n_corr++;
+    end
+    if (corrupt_r_next) begin
+      corrupt_r_next = 0;
+      e.data[7] ^= 1'b1;
+    end
+    due = now + latency + (jitter > 0 ? rng.range(0, jitter) : 0);
+    if (id_due_r.exists(id) && id_due_r[id] >= due) due = id_due_r[id] + 1;
+    id_due_r[id] = due;
+    e.due = due;
+    e.txn = env.on_ar(c, id, addr, now);
+    r_q.push_back(e);
+  endfunction
+
+  function void accept_aw(longint now, bit [7:0] id, bit [39:0] addr);
+    pd_axi_ent e = new();
+    if (vif.axi_awlen[c*8+:8] != 0 || vif.axi_awsize[c*3+:3] != 3'd6 ||
+        vif.axi_awburst[c*2+:2] != 2'b01 || vif.axi_awcache[c*4+:4] != 4'b0011 ||
+        vif.axi_awprot[c*3+:3] != 0 || addr[5:0] != 0)
+      pd_log::err($sformatf("axi%0d: AW attributes wrong at addr %h", c, addr));
+    if (line_rd.exists(addr[39:6]) && line_rd[addr[39:6]] > 0)
+      pd_log::err($sformatf("axi%0d: AW to line %h while a read of it is in flight", c, addr));
+    if (line_wr.exists(addr[39:6]) && line_wr[addr[39:6]] > 0 && line_wr_id[addr[39:6]] != id)
+      pd_log::err($sformatf("axi%0d: two writes to line %h in flight under different IDs", c, addr));
+    wr_out++;
+    if (line_wr.exists(addr[39:6])) line_wr[addr[39:6]]++;
+    else line_wr[addr[39:6]] = 1;
+    line_wr_id[addr[39:6]] = id;
+    e.id = id;
+    e.addr = addr;
+    aw_q.push_back(e);
+  endfunction
+
+  function void accept_w();
+    pd_axi_ent e = new();
+    if (vif.axi_wlast[c] !== 1'b1) pd_log::err($sformatf("axi%0d: wlast low on a single-beat burst", c));
+    e.data = vif.axi_wdata[c*512+:512];
+    e.strb = vif.axi_wstrb[c*64+:64];
+    w_q.push_back(e);
+  endfunction
+
+  function void pair_write(longint now);
+    pd_axi_ent a = aw_q.pop_front();
+    pd_axi_ent w = w_q.pop_front();
+    longint due;
+    n_w++;
+    if (corrupt_w_next) begin
+      corrupt_w_next = 0;
+      w.data[100] ^= 1'b1;
+      w.strb[12] = 1'b1;
+    end
+    a.data = w.data;
+    a.strb = w.strb;
+    if (fail_write.exists(a.addr[39:6])) begin
+      void'(fail_write.delete(a.addr[39:6]));
+      a.resp = 2'b10;
+    end else begin
+      mem[a.addr[39:6]] = merge_line(peek(a.addr), w.data, w.strb);
+    end
+    due = now + latency + (jitter > 0 ? rng.range(0, jitter) : 0);
+    if (id_due_b.exists(a.id) && id_due_b[a.id] >= due) due = id_due_b[a.id] + 1;
+    id_due_b[a.id] = due;
+    a.due = due;
+    a.txn = env.on_w(c, a.id, a.addr, w.data, w.strb, now);
+    b_q.push_back(a);
+  endfunction
+
+  // oldest due response, out of order across IDs, in order within one
+  function int pick(ref pd_axi_ent q[$], longint now);
+    int n = q.size() < 16 ? q.size() : 16;
+    for (int i = 0; i < n; i++) if (q[i].due <= now) return i;
+    return -1;
+  endfunction
+
+  function void send_r(longint now);
+    int i = -1;
+    if (!rng.chance(r_gap_pm)) i = pick(r_q, now);
+    if (i < 0) begin
+      vif.axi_rvalid[c] = 0;
+      return;
+    end
+    begin
+      pd_axi_ent e = r_q[i];
+      r_q.delete(i);
+      vif.axi_rvalid[c] = 1;
+      vif.axi_rid[c*8+:8] = e.id;
+      vif.axi_rdata[c*512+:512] = e.data;
+      vif.axi_rresp[c*2+:2] = e.resp;
+      vif.axi_rlast[c] = 1;
+      vif.axi_ruser[c] = e.user;
+      rd_out--;
+      line_rd[e.addr[39:6]]--;
+      n_r++;
+      env.on_r(c, e.txn, now);
+    end
+  endfunction
+
+  function void send_b(longint now);
+    int i = -1;
+    if (!rng.chance(b_gap_pm)) i = pick(b_q, now);
+    if (i < 0) begin
+      vif.axi_bvalid[c] = 0;
+      return;
+    end
+    begin
+      pd_axi_ent e = b_q[i];
+      b_q.delete(i);
+      vif.axi_bvalid[c] = 1;
+      vif.axi_bid[c*8+:8] = e.id;
+      vif.axi_bresp[c*2+:2] = e.resp;
+      wr_out--;
+      line_wr[e.addr[39:6]]--;
+      n_b++;
+      env.on_b(c, e.txn, now);
+    end
+  endfunction
+endclass

@@ -1,0 +1,395 @@
+// APB4 manager
+class pd_apb;
+  virtual pd_top_if vif;
+  int waits;
+  int max_wait = 5000;
+
+  function new(virtual pd_top_if vif);
+    this.vif = vif;
+    vif.apb_psel = 0;
+    vif.apb_penable = 0;
+    vif.apb_pwrite = 0;
+    vif.apb_paddr = 0;
+    vif.apb_pwdata = 0;
+    vif.apb_pstrb = 0;
+    vif.apb_pprot = 0;
+  endfunction
+
+  // signals change 1 ns after negedge and are sampled 1 ns before posedge
+  task xfer(bit wr, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
+            output bit slverr);
+    @(negedge vif.clk);
+    #1;
+    vif.apb_psel = 1;
+    vif.apb_penable = 0;
+    vif.apb_pwrite = wr;
+    vif.apb_paddr = addr;
+    vif.apb_pwdata = wdata;
+    vif.apb_pstrb = wr ? strb : 4'h0;
+    vif.apb_pprot = addr[4:2];
+    @(negedge vif.clk);
+    #1;
+    vif.apb_penable = 1;
+    waits = 0;
+    forever begin
+      #3;
+      if (vif.apb_pready === 1'b1) break;
+      waits++;
+      if (waits > max_wait) begin
+        pd_log::err($sformatf("apb: no pready at %h", addr));
+        break;
+      end
+      @(negedge vif.clk);
+      #1;
+    end
+    rdata = vif.apb_prdata;
+    slverr = vif.apb_pslverr;
+    @(negedge vif.clk);
+    #1;
+    vif.apb_psel = 0;
+    vif.apb_penable = 0;
+    vif.apb_pwrite = 0;
+  endtask
+
+  task write(bit [15:0] addr, bit [31:0] data, output bit slverr, input bit [3:0] strb = 4'hF);
+    bit [31:0] r;
+    xfer(1, addr, data, strb, r, slverr);
+  endtask
+
+  task read(bit [15:0] addr, output bit [31:0] data, output bit slverr);
+    xfer(0, addr, 0, 0, data, slverr);
+  endtask
+endclass
+
+// environment: agents, memory, reference model and scoreboard
+class pd_env;
+  virtual pd_top_if vif;
+  pd_ref ref_model;
+  pd_axi_mem mem[CHANS];
+  pd_host host[HOSTS];
+  pd_gen gen[HOSTS];
+  pd_apb apb;
+
+  longint now;
+  bit rst_assert_req;
+  bit rst_release_req;
+  longint rst_release_cycle;
+  longint last_progress;
+  int watchdog_limit = 20000;
+  bit hung;
+
+  // expected AXI accesses by memory line
+  pd_txn exp_ax[bit [34:0]][$];
+
+  // measurement
+  longint lines_by_host[5];
+  longint lines_by_chan[CHANS];
+  bit check_load_idle;
+  int load_seen[HOSTS][4];
+
+  function new(virtual pd_top_if vif, int seed);
+    this.vif = vif;
+    ref_model = new();
+    apb = new(vif);
+    for (int c = 0; c < CHANS; c++) mem[c] = new(vif, this, c, 64'(seed) * 977 + 64'(c) + 11);
+    for (int h = 0; h < HOSTS; h++) begin
+      gen[h] = new(h, ref_model, 64'(seed) * 7919 + 64'(h) + 101);
+      host[h] = new(vif, this, h, 64'(seed) * 104729 + 64'(h) + 7, gen[h]);
+    end
+    debug = $test$plusargs("debug");
+    vif.rst_n = 1;
+    vif.host_rst_n = 4'hF;
+    vif.instance_id = 2'(seed);
+    vif.host_req_data = '0;
+    for (int h = 0; h < HOSTS; h++) host[h].drive_idle();
+    for (int c = 0; c < CHANS; c++) mem[c].drive_idle();
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      now++;
+      pd_log::cycle = now;
+      step();
+    end
+  endtask
+
+  function void global_reset_state();
+    pd_txn t;
+    bit [34:0] k;
+
+    // lines whose writes may or may not have landed take the memory value
+    if (exp_ax.first(k))
+      do begin
+        foreach (exp_ax[k][i]) begin
+          t = exp_ax[k][i];
+          if (t.op != OP_RD) ref_model.content[k] = mem[t.chan].peek(t.axi_addr);
+        end
+      end while (exp_ax.next(k));
+    exp_ax.delete();
+    for (int h = 0; h < HOSTS; h++) begin
+      host[h].port_down(now);
+      host[h].dropped.delete();
+      host[h].pending = null;
+      host[h].q.delete();
+    end
+    for (int c = 0; c < CHANS; c++) mem[c].reset();
+    ref_model.global_reset();
+  endfunction
+
+  bit debug;
+  bit [127:0] debug_prev;
+
+  function void trace();
+    bit [127:0] v = {vif.rst_n, vif.host_rst_n, vif.host_ready, vif.apb_psel, vif.apb_penable, vif.apb_pready,
+                     vif.apb_pslverr, vif.apb_paddr, vif.apb_prdata, vif.pd_cdt_req, vif.pd_cdt_wd,
+                     vif.host_ndc_vld, vif.host_dc_vld, vif.axi_arvalid, vif.axi_awvalid, vif.axi_wvalid,
+                     vif.irq_fm};
+    if (v != debug_prev)
+      $display("[%0d] rst_n %b host_rst_n %b ready %b apb %b%b%b%b addr %h rdata %h cdt %h %h ndc %b dc %b ar %b aw %b w %b irq_fm %b",
+               now, vif.rst_n, vif.host_rst_n, vif.host_ready, vif.apb_psel, vif.apb_penable, vif.apb_pready,
+               vif.apb_pslverr, vif.apb_paddr, vif.apb_prdata, vif.pd_cdt_req, vif.pd_cdt_wd, vif.host_ndc_vld,
+               vif.host_dc_vld, vif.axi_arvalid, vif.axi_awvalid, vif.axi_wvalid, vif.irq_fm);
+    debug_prev = v;
+  endfunction
+
+  function void step();
+    if (debug) trace();
+    if (rst_assert_req) begin
+      rst_assert_req = 0;
+      vif.rst_n = 0;
+      global_reset_state();
+      return;
+    end
+    if (rst_release_req) begin
+      rst_release_req = 0;
+      vif.rst_n = 1;
+      rst_release_cycle = now;
+    end
+    if (!vif.rst_n) begin
+      if (vif.host_ready != 0 || vif.host_ndc_vld != 0 || vif.host_dc_vld != 0 || vif.host_snp_vld != 0 ||
+          vif.pd_cdt_req != 0 || vif.pd_cdt_wd != 0 || vif.pd_cdt_snp_rsp != 0)
+        pd_log::err("host port active during rst_n");
+      for (int c = 0; c < CHANS; c++) mem[c].check_quiet_in_reset();
+      return;
+    end
+
+    // port resets requested by the test
+    for (int h = 0; h < HOSTS; h++) begin
+      if (host[h].reset_req) begin
+        host[h].reset_req = 0;
+        host[h].in_reset = 1;
+        host[h].rst_assert_cycle = now;
+        vif.host_rst_n[h] = 0;
+        host[h].port_down(now);
+        host[h].drive_idle();
+      end
+      if (host[h].release_req) begin
+        host[h].release_req = 0;
+        host[h].in_reset = 0;
+        vif.host_rst_n[h] = 1;
+      end
+    end
+
+    for (int c = 0; c < CHANS; c++) mem[c].step(now);
+    for (int h = 0; h < HOSTS; h++) host[h].observe(now);
+    for (int h = 0; h < HOSTS; h++) host[h].drive(now);
+
+    // watchdog
+    if (busy() && now - last_progress > watchdog_limit && !hung) begin
+      hung = 1;
+      pd_log::err($sformatf("watchdog: no progress for %0d cycles with work outstanding", watchdog_limit));
+    end
+    if (!busy()) last_progress = now;
+  endfunction
+
+  function bit busy();
+    for (int h = 0; h < HOSTS; h++) if (host[h].outst.num() != 0) return 1;
+    for (int c = 0; c < CHANS; c++) if (!mem[c].idle()) return 1;
+    return 0;
+  endfunction
+
+  // scoreboard: request sent
+  function void on_send(pd_txn t, longint now);
+    bit [1:0] st;
+    t.send_cycle = now;
+    last_progress = now;
+    if (t.no_hdr_cdt) return;
+    if (t.op == OP_RSVD || t.no_wd_cdt) begin
+      t.exp_status = ST_PROTO_ERR;
+      return;
+    end
+    st = ref_model.route(t.host, t.addr, t.chan, t.axi_addr, t.pool_block);
+    if (st != ST_OK) begin
+      t.exp_status = st;
+      return;
+    end
+    t.key = pd_ref::key_of(t.chan, t.axi_addr);
+    t.axi_exp = 1;
+    if (t.op == OP_RD) begin
+      t.exp_dc = 1;
+      t.exp_data = ref_model.read_line(t.key);
+      t.exp_poison = mem[t.chan].bad_line(t.axi_addr);
+      if (ref_model.writer_of.exists(t.key) && ref_model.writer_of[t.key] != t.host) begin
+        t.stale_writer = ref_model.writer_of[t.key];
+        t.stale_data = ref_model.raw_line(t.key);
+      end
+    end else begin
+      t.exp_strb = t.op == OP_WR ? '1 : t.mask;
+      t.exp_wdata = t.data;
+      t.axi_optional = t.exp_strb == 0;
+      if (mem[t.chan].fail_write.exists(t.axi_addr[39:6])) t.exp_status = ST_ACC_ERR;
+      else begin
+        t.exp_status = ST_OK;
+        ref_model.write_line(t.key, t.data, t.exp_strb, t.host);
+      end
+    end
+    exp_ax[t.key].push_back(t);
+  endfunction
+
+  function void remove_exp(pd_txn t);
+    if (!exp_ax.exists(t.key)) return;
+    foreach (exp_ax[t.key][i])
+      if (exp_ax[t.key][i] == t) begin
+        exp_ax[t.key].delete(i);
+        break;
+      end
+    if (exp_ax[t.key].size() == 0) exp_ax.delete(t.key);
+  endfunction
+
+  function pd_txn match_axi(int c, bit [39:0] addr, bit want_read, string what);
+    bit [34:0] k = pd_ref::key_of(c, addr);
+    bit [37:0] pool = ref_model.chan_join(c, addr);
+    bit [10:0] blk = pool[37:27];
+    pd_txn t = null;
+    if (exp_ax.exists(k))
+      foreach (exp_ax[k][i])
+        if ((exp_ax[k][i].op == OP_RD) == want_read && !exp_ax[k][i].axi_seen) begin
+          t = exp_ax[k][i];
+          break;
+        end
+    if (t == null) begin
+      pd_log::err($sformatf("axi%0d: %s at %h (pool block %0d, state %0d, owner %0d) matches no accepted access",
+                            c, what, addr, blk, ref_model.rev_state[blk], ref_model.rev_owner[blk]));
+      return null;
+    end
+    if (ref_model.rev_state[blk] != BLK_OWNED || int'(ref_model.rev_owner[blk]) != t.host)
+      pd_log::err($sformatf("axi%0d: %s at %h for host %0d outside its owned blocks", c, what, addr, t.host));
+    else pd_log::ok();
+    t.axi_seen = 1;
+    return t;
+  endfunction
+
+  function pd_txn on_ar(int c, bit [7:0] id, bit [39:0] addr, longint now);
+    pd_txn t = match_axi(c, addr, 1, "AR");
+    last_progress = now;
+    lines_by_chan[c]++;
+    if (t == null) return null;
+    t.ar_cycle = now;
+    lines_by_host[t.host]++;
+    remove_exp(t);
+    return t;
+  endfunction
+
+  function pd_txn on_w(int c, bit [7:0] id, bit [39:0] addr, bit [511:0] data, bit [63:0] strb, longint now);
+    pd_txn t = match_axi(c, addr, 0, "write");
+    last_progress = now;
+    lines_by_chan[c]++;
+    if (t == null) return null;
+    lines_by_host[t.host]++;
+    if (strb != t.exp_strb || (data & strobe_bits(strb)) != (t.exp_wdata & strobe_bits(strb)))
+      pd_log::err($sformatf("axi%0d: write to %h from host %0d tag %h has wrong data or strobes (strb %h, expected %h)",
+                            c, addr, t.host, t.tag, strb, t.exp_strb));
+    else pd_log::ok();
+    remove_exp(t);
+    return t;
+  endfunction
+
+  function void on_r(int c, pd_txn t, longint now);
+    last_progress = now;
+    if (t != null) begin
+      t.r_cycle = now;
+      t.resp_seen = 1;
+    end
+  endfunction
+
+  function void on_b(int c, pd_txn t, longint now);
+    last_progress = now;
+    if (t != null) t.resp_seen = 1;
+  endfunction
+
+  function void on_drop(pd_txn t);
+  endfunction
+
+  bit rec_dev_lat;
+  int dev_lat[$];
+
+  function void on_ndc(pd_host hp, bit [15:0] tag, bit [1:0] status, longint now);
+    pd_txn t;
+    last_progress = now;
+    if (!hp.outst.exists(int'(tag))) begin
+      pd_log::err($sformatf("host%0d: no-data completion with tag %h that is not outstanding", hp.h, tag));
+      return;
+    end
+    t = hp.outst[int'(tag)];
+    void'(hp.outst.delete(int'(tag)));
+    hp.n_done++;
+    if (t.exp_dc) begin
+      pd_log::err($sformatf("host%0d: tag %h read of %h ended in a no-data completion (status %0d), expected data",
+                            hp.h, tag, t.addr, status));
+      return;
+    end
+    if (status != t.exp_status) begin
+      pd_log::err($sformatf("host%0d: tag %h op %0d addr %h status %0d, expected %0d", hp.h, tag, t.op, t.addr,
+                            status, t.exp_status));
+      return;
+    end
+    if (t.axi_exp && t.exp_status == ST_OK && !t.axi_optional && !t.resp_seen) begin
+      pd_log::err($sformatf("host%0d: tag %h write completed before its AXI write response", hp.h, tag));
+      return;
+    end
+    if (t.axi_exp && !t.axi_seen) remove_exp(t);
+    pd_log::ok();
+  endfunction
+
+  function void on_dc(pd_host hp, bit [15:0] tag, bit [511:0] data, bit poison, bit [1:0] load, longint now);
+    pd_txn t;
+    last_progress = now;
+    if (!hp.outst.exists(int'(tag))) begin
+      pd_log::err($sformatf("host%0d: data completion with tag %h that is not outstanding", hp.h, tag));
+      return;
+    end
+    t = hp.outst[int'(tag)];
+    void'(hp.outst.delete(int'(tag)));
+    hp.n_done++;
+    load_seen[hp.h][load]++;
+    if (check_load_idle && load != 0)
+      pd_log::err($sformatf("host%0d: load indicator %0d on an idle device", hp.h, load));
+    if (!t.exp_dc) begin
+      pd_log::err($sformatf("host%0d: tag %h op %0d addr %h got a data completion, expected status %0d", hp.h, tag,
+                            t.op, t.addr, t.exp_status));
+      return;
+    end
+    if (!t.resp_seen) begin
+      pd_log::err($sformatf("host%0d: tag %h data completion before its AXI read returned", hp.h, tag));
+      return;
+    end
+    if (poison != t.exp_poison) begin
+      pd_log::err($sformatf("host%0d: tag %h addr %h poison %0d, expected %0d", hp.h, tag, t.addr, poison,
+                            t.exp_poison));
+      return;
+    end
+    if (t.stale_writer >= 0 && !poison && data == t.stale_data &&
+        !(ref_model.rev_state[t.pool_block] == BLK_OWNED && int'(ref_model.rev_owner[t.pool_block]) == t.stale_writer))
+      pd_log::err($sformatf("host%0d: tag %h addr %h returned data written by host %0d before the block was reassigned",
+                            hp.h, tag, t.addr, t.stale_writer));
+    if (!poison && data != t.exp_data) begin
+      pd_log::err($sformatf("host%0d: tag %h addr %h read data mismatch (got %h.., expected %h..)", hp.h, tag, t.addr,
+                            data[63:0], t.exp_data[63:0]));
+      return;
+    end
+    if (hp.keep_lat) hp.lat.push_back(int'(now - t.send_cycle));
+    if (rec_dev_lat) dev_lat.push_back(int'((now - t.send_cycle) - (t.r_cycle - t.ar_cycle)));
+    pd_log::ok();
+  endfunction
+endclass

@@ -1,0 +1,366 @@
+// traffic source of one host
+class pd_gen;
+  pd_rand rng;
+  pd_ref ref_model;
+  int h;
+
+  bit enable;
+  int rate_pm = 1000;
+  int period;
+  longint next_time;
+  int remaining = -1;
+  int rd_pm = 667;
+  int pwr_pm = 250;
+  int err_pm;
+  int rsvd_pm;
+  int set_pm;
+  bit [51:0] lines[$];
+  bit [51:0] err_lines[$];
+  int region_dec[$];
+  bit [37:0] region_lo[$];
+  longint unsigned region_lines[$];
+
+  function new(int h, pd_ref ref_model, bit [63:0] seed);
+    this.h = h;
+    this.ref_model = ref_model;
+    rng = new(seed);
+  endfunction
+
+  function void clear();
+    set_pm = 0;
+    lines.delete();
+    err_lines.delete();
+    region_dec.delete();
+    region_lo.delete();
+    region_lines.delete();
+  endfunction
+
+  function void add_region(int d, bit [37:0] dpa_lo, longint unsigned n_lines);
+    region_dec.push_back(d);
+    region_lo.push_back(dpa_lo);
+    region_lines.push_back(n_lines);
+  endfunction
+
+  function bit [51:0] pick_addr();
+    if (err_lines.size() != 0 && rng.chance(err_pm)) return err_lines[rng.below(err_lines.size())];
+    if (lines.size() != 0 && (region_dec.size() == 0 || rng.chance(set_pm)))
+      return lines[rng.below(lines.size())];
+    if (region_dec.size() != 0) begin
+      int r = int'(rng.below(region_dec.size()));
+      bit [37:0] dpa = region_lo[r] + 38'({rng.next() % region_lines[r], 6'h0});
+      return ref_model.hpa_of(h, region_dec[r], dpa);
+    end
+    return 0;
+  endfunction
+
+  function pd_txn next(longint now);
+    pd_txn t;
+    if (!enable || remaining == 0) return null;
+    if (period > 0) begin
+      if (now < next_time) return null;
+      next_time = now + period;
+    end else if (rate_pm < 1000 && !rng.chance(rate_pm)) return null;
+    if (remaining > 0) remaining--;
+    t = new();
+    t.host = h;
+    t.addr = pick_addr() | 52'(rng.below(64));
+    if (rng.chance(rsvd_pm)) t.op = OP_RSVD;
+    else if (rng.chance(rd_pm)) t.op = OP_RD;
+    else t.op = rng.chance(pwr_pm) ? OP_PWR : OP_WR;
+    t.data = rng.line();
+    case (rng.below(8))
+      0: t.mask = 64'h0;
+      1: t.mask = '1;
+      default: t.mask = rng.next();
+    endcase
+    return t;
+  endfunction
+endclass
+
+// one host port: driver, credit handling and monitor
+class pd_host;
+  virtual pd_top_if vif;
+  pd_env env;
+  pd_rand rng;
+  int h;
+  pd_gen gen;
+
+  bit up;
+  bit in_reset;
+  bit reset_req;
+  bit release_req;
+  longint up_cycle;
+  longint down_cycle;
+  longint rst_assert_cycle;
+
+  // credits the block gave us
+  int req_cdt;
+  int wd_cdt;
+  int srsp_cdt;
+
+  // credits we give the block
+  int buf_ndc = 64;
+  int buf_dc = 64;
+  int buf_snp = 16;
+  int owe_ndc;
+  int owe_dc;
+  int owe_snp;
+  int blk_ndc;
+  int blk_dc;
+  int blk_snp;
+  int extra_dc;
+  bit hold_ndc;
+  bit hold_dc;
+  bit hold_snp;
+  int delay_min;
+  int delay_max;
+  longint ret_due[$];
+  int ret_kind[$];
+  longint last_due;
+
+  // requests
+  pd_txn q[$];
+  pd_txn pending;
+  pd_txn outst[int];
+  pd_txn dropped[$];
+  int tag_next;
+  bit [5:0] srsp_q[$];
+  bit srsp_force;
+
+  // statistics
+  longint n_sent;
+  longint n_done;
+  longint n_dropped;
+  longint first_cdt_cycle;
+  longint first_send_cycle;
+  int lat[$];
+  bit keep_lat;
+
+  function new(virtual pd_top_if vif, pd_env env, int h, bit [63:0] seed, pd_gen gen);
+    this.vif = vif;
+    this.env = env;
+    this.h = h;
+    this.gen = gen;
+    rng = new(seed);
+    tag_next = int'(rng.below(65536));
+  endfunction
+
+  function void drive_idle();
+    vif.host_req_vld[h] = 0;
+    vif.host_req_op[h*2+:2] = 0;
+    vif.host_req_tag[h*16+:16] = 0;
+    vif.host_req_addr[h*52+:52] = 0;
+    vif.host_req_mask[h*64+:64] = 0;
+    vif.host_snp_rsp_vld[h] = 0;
+    vif.host_snp_rsp_id[h*6+:6] = 0;
+    vif.host_cdt_ndc[h*2+:2] = 0;
+    vif.host_cdt_dc[h*2+:2] = 0;
+    vif.host_cdt_snp[h*2+:2] = 0;
+  endfunction
+
+  function int outstanding();
+    return outst.num() + (pending != null ? 1 : 0) + q.size();
+  endfunction
+
+  // the port went down: nothing in flight will complete
+  function void port_down(longint now);
+    int t;
+    if (outst.first(t))
+      do begin
+        env.on_drop(outst[t]);
+        dropped.push_back(outst[t]);
+        n_dropped++;
+      end while (outst.next(t));
+    outst.delete();
+    up = 0;
+    down_cycle = now;
+    req_cdt = 0;
+    wd_cdt = 0;
+    srsp_cdt = 0;
+    owe_ndc = 0;
+    owe_dc = 0;
+    owe_snp = 0;
+    blk_ndc = 0;
+    blk_dc = 0;
+    blk_snp = 0;
+    ret_due.delete();
+    ret_kind.delete();
+    srsp_q.delete();
+  endfunction
+
+  function void port_up(longint now);
+    int late = 0;
+    foreach (dropped[i]) if (dropped[i].axi_exp && !dropped[i].resp_seen) late++;
+    if (late != 0)
+      pd_log::err($sformatf("host%0d: port left reset with %0d accepted requests still at memory", h, late));
+    else if (dropped.size() != 0) pd_log::ok();
+    dropped.delete();
+    up = 1;
+    up_cycle = now;
+    first_cdt_cycle = -1;
+    first_send_cycle = -1;
+    req_cdt = 0;
+    wd_cdt = 0;
+    srsp_cdt = 0;
+    blk_ndc = 0;
+    blk_dc = 0;
+    blk_snp = 0;
+    owe_ndc = buf_ndc;
+    owe_dc = buf_dc + extra_dc;
+    owe_snp = buf_snp;
+    last_due = 0;
+  endfunction
+
+  function void schedule_return(int kind, longint now);
+    longint due = now + 1 + (delay_max > delay_min ? rng.range(delay_min, delay_max) : delay_min);
+    if (due < last_due) due = last_due;
+    last_due = due;
+    ret_due.push_back(due);
+    ret_kind.push_back(kind);
+  endfunction
+
+  function bit [15:0] alloc_tag();
+    while (outst.exists(tag_next & 16'hFFFF)) tag_next++;
+    alloc_tag = 16'(tag_next);
+    tag_next++;
+  endfunction
+
+  // observation half of a cycle
+  function void observe(longint now);
+    bit rdy = vif.host_ready[h];
+    bit ndc_v = vif.host_ndc_vld[h];
+    bit dc_v = vif.host_dc_vld[h];
+    bit snp_v = vif.host_snp_vld[h];
+    int c_req = int'(vif.pd_cdt_req[h*2+:2]);
+    int c_wd = int'(vif.pd_cdt_wd[h*2+:2]);
+    int c_srsp = int'(vif.pd_cdt_snp_rsp[h*2+:2]);
+
+    if (in_reset) begin
+      if (rdy && now > rst_assert_cycle + 2)
+        pd_log::err($sformatf("host%0d: host_ready high while host_rst_n is low", h));
+      if (!rdy && up) port_down(now);
+      return;
+    end
+
+    if (!rdy) begin
+      if (up) begin
+        pd_log::err($sformatf("host%0d: host_ready fell without a reset", h));
+        port_down(now);
+      end
+      if (ndc_v || dc_v || snp_v || c_req != 0 || c_wd != 0 || c_srsp != 0)
+        pd_log::err($sformatf("host%0d: transfer or credit while host_ready is low", h));
+      return;
+    end
+    if (!up) port_up(now);
+
+    // completions
+    if (ndc_v) begin
+      if (blk_ndc <= 0) pd_log::err($sformatf("host%0d: no-data completion without a credit", h));
+      else blk_ndc--;
+      env.on_ndc(this, vif.host_ndc_tag[h*16+:16], vif.host_ndc_status[h*2+:2], now);
+      schedule_return(0, now);
+    end
+    if (dc_v) begin
+      if (blk_dc <= 0) pd_log::err($sformatf("host%0d: data completion without a credit", h));
+      else blk_dc--;
+      env.on_dc(this, vif.host_dc_tag[h*16+:16], vif.host_dc_data[h*512+:512], vif.host_dc_poison[h],
+                vif.host_dc_load[h*2+:2], now);
+      schedule_return(1, now);
+    end
+    if (snp_v) begin
+      if (blk_snp <= 0) pd_log::err($sformatf("host%0d: snoop without a credit", h));
+      else blk_snp--;
+      pd_log::err($sformatf("host%0d: snoop raised but the snoop filter is not built", h));
+      srsp_q.push_back(vif.host_snp_id[h*6+:6]);
+      schedule_return(2, now);
+    end
+
+    // block credits, usable from the next cycle
+    if (c_req + c_wd + c_srsp != 0 && first_cdt_cycle < 0) first_cdt_cycle = now;
+    req_cdt += c_req;
+    wd_cdt += c_wd;
+    srsp_cdt += c_srsp;
+    if (req_cdt > REQ_CDT_TOTAL || wd_cdt > WD_CDT_TOTAL || srsp_cdt > SRSP_CDT_TOTAL)
+      pd_log::err($sformatf("host%0d: block returned more credits than it owns (%0d %0d %0d)", h,
+                            req_cdt, wd_cdt, srsp_cdt));
+  endfunction
+
+  // drive half of a cycle; credits seen this cycle are not used until the next
+  function void drive(longint now);
+    int c_req = int'(vif.pd_cdt_req[h*2+:2]);
+    int c_wd = int'(vif.pd_cdt_wd[h*2+:2]);
+    int c_srsp = int'(vif.pd_cdt_snp_rsp[h*2+:2]);
+    int g;
+    pd_txn t;
+
+    drive_idle();
+    if (in_reset || !up) return;
+
+    // credit returns
+    while (ret_due.size() != 0 && ret_due[0] <= now) begin
+      case (ret_kind[0])
+        0: owe_ndc++;
+        1: owe_dc++;
+        default: owe_snp++;
+      endcase
+      void'(ret_due.pop_front());
+      void'(ret_kind.pop_front());
+    end
+    if (!hold_ndc && owe_ndc > 0) begin
+      g = owe_ndc > 3 ? 3 : owe_ndc;
+      owe_ndc -= g;
+      blk_ndc += g;
+      vif.host_cdt_ndc[h*2+:2] = 2'(g);
+    end
+    if (!hold_dc && owe_dc > 0) begin
+      g = owe_dc > 3 ? 3 : owe_dc;
+      owe_dc -= g;
+      blk_dc += g;
+      vif.host_cdt_dc[h*2+:2] = 2'(g);
+    end
+    if (!hold_snp && owe_snp > 0) begin
+      g = owe_snp > 3 ? 3 : owe_snp;
+      owe_snp -= g;
+      blk_snp += g;
+      vif.host_cdt_snp[h*2+:2] = 2'(g);
+    end
+
+    // snoop responses
+    if (srsp_q.size() != 0 && (srsp_cdt - c_srsp > 0 || srsp_force)) begin
+      vif.host_snp_rsp_vld[h] = 1;
+      vif.host_snp_rsp_id[h*6+:6] = srsp_q.pop_front();
+      if (srsp_cdt - c_srsp > 0) srsp_cdt--;
+    end
+
+    // next request
+    if (pending == null) begin
+      if (q.size() != 0) pending = q.pop_front();
+      else if (gen != null) pending = gen.next(now);
+    end
+    if (pending == null) return;
+    t = pending;
+    if (t.no_hdr_cdt) begin
+      if (req_cdt - c_req != 0) return;
+    end else if (req_cdt - c_req <= 0) return;
+    if (t.op == OP_WR || t.op == OP_PWR) begin
+      if (t.no_wd_cdt) begin
+        if (wd_cdt - c_wd != 0) return;
+      end else if (wd_cdt - c_wd <= 0) return;
+    end
+    pending = null;
+    t.host = h;
+    t.tag = alloc_tag();
+    vif.host_req_vld[h] = 1;
+    vif.host_req_op[h*2+:2] = t.op;
+    vif.host_req_tag[h*16+:16] = t.tag;
+    vif.host_req_addr[h*52+:52] = t.addr;
+    vif.host_req_data[h*512+:512] = t.data;
+    vif.host_req_mask[h*64+:64] = t.mask;
+    if (!t.no_hdr_cdt) req_cdt--;
+    if ((t.op == OP_WR || t.op == OP_PWR) && !t.no_wd_cdt && !t.no_hdr_cdt) wd_cdt--;
+    n_sent++;
+    if (first_send_cycle < 0) first_send_cycle = now;
+    env.on_send(t, now);
+    if (!t.no_hdr_cdt) outst[int'(t.tag)] = t;
+  endfunction
+endclass

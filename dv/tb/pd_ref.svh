@@ -1,0 +1,312 @@
+typedef struct packed {
+  bit en;
+  bit [23:0] base;
+  bit [10:0] size;
+  bit [2:0] ways;
+  bit [2:0] gran;
+  bit [3:0] pos;
+  bit [9:0] dbase;
+} pd_dec_t;
+
+// transaction-level model of decode, maps, ownership and memory contents
+class pd_ref;
+  pd_dec_t shadow[HOSTS][4];
+  pd_dec_t active[HOSTS][4];
+  bit fwd_valid[HOSTS][2048];
+  bit [10:0] fwd_blk[HOSTS][2048];
+  bit [2:0] rev_state[2048];
+  bit [1:0] rev_owner[2048];
+  bit [3:0] rev_hvalid[2048];
+  bit [10:0] rev_hblk[2048][HOSTS];
+  bit [2:0] chan_gran;
+  bit committed_once;
+  bit init_done;
+  bit [31:0] cmd_q[$];
+
+  // a dirty block added as owned is zeroed only when the sanitizer exists
+  bit sanitize_on_add;
+  bit zeroed_blk[2048];
+
+  bit [511:0] content[bit [34:0]];
+  int writer_of[bit [34:0]];
+
+  function new();
+    global_reset();
+  endfunction
+
+  function void global_reset();
+    for (int h = 0; h < HOSTS; h++)
+    for (int d = 0; d < 4; d++) begin
+      shadow[h][d] = '0;
+      active[h][d] = '0;
+    end
+    for (int h = 0; h < HOSTS; h++) for (int b = 0; b < 2048; b++) fwd_valid[h][b] = 0;
+    for (int b = 0; b < 2048; b++) begin
+      rev_state[b] = BLK_DIRTY;
+      rev_owner[b] = 0;
+      rev_hvalid[b] = 0;
+      for (int h = 0; h < HOSTS; h++) rev_hblk[b][h] = 0;
+    end
+    chan_gran = 0;
+    committed_once = 0;
+    init_done = 0;
+    cmd_q.delete();
+  endfunction
+
+  static function longint unsigned ways_n(bit [2:0] code);
+    case (code)
+      3'd0: return 1;
+      3'd1: return 2;
+      3'd2: return 4;
+      3'd3: return 8;
+      3'd4: return 3;
+      3'd5: return 6;
+      3'd6: return 12;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function longint unsigned gran_bytes(bit [2:0] code);
+    return 64'd256 << code;
+  endfunction
+
+  static function longint unsigned hpa_lo(pd_dec_t c);
+    return longint'(c.base) << 28;
+  endfunction
+
+  static function longint unsigned hpa_hi(pd_dec_t c);
+    return hpa_lo(c) + ((longint'(c.size) * ways_n(c.ways)) << 28);
+  endfunction
+
+  static function longint unsigned dpa_lo(pd_dec_t c);
+    return longint'(c.dbase) << 28;
+  endfunction
+
+  static function longint unsigned dpa_hi(pd_dec_t c);
+    return dpa_lo(c) + (longint'(c.size) << 28);
+  endfunction
+
+  // host address to DPA
+  function bit decode(int h, bit [51:0] addr, output bit [37:0] dpa);
+    longint unsigned a, n, w, g, lo;
+    a = longint'(addr) & ~64'h3F;
+    dpa = 0;
+    for (int d = 0; d < 4; d++) begin
+      pd_dec_t c = active[h][d];
+      if (!c.en) continue;
+      lo = hpa_lo(c);
+      if (a < lo || a >= hpa_hi(c)) continue;
+      w = ways_n(c.ways);
+      g = gran_bytes(c.gran);
+      n = (a - lo) / g;
+      if (n % w != longint'(c.pos)) return 0;
+      dpa = 38'(dpa_lo(c) + (n / w) * g + (a % g));
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // DPA back to a host address through decoder d, used to pick traffic
+  function bit [51:0] hpa_of(int h, int d, bit [37:0] dpa);
+    pd_dec_t c = active[h][d];
+    longint unsigned off, g, w;
+    g = gran_bytes(c.gran);
+    w = ways_n(c.ways);
+    off = longint'(dpa) - dpa_lo(c);
+    return 52'(hpa_lo(c) + ((off / g) * w + longint'(c.pos)) * g + off % g);
+  endfunction
+
+  function void chan_split(bit [37:0] pool, output int chan, output bit [39:0] axi);
+    int b = 8 + int'(chan_gran);
+    bit [37:0] low, high;
+    chan = int'(pool[b]);
+    low = pool & ((38'h1 << b) - 38'h1);
+    high = pool >> (b + 1);
+    axi = {3'b0, 37'((high << b) | low)};
+  endfunction
+
+  function bit [37:0] chan_join(int chan, bit [39:0] axi);
+    int b = 8 + int'(chan_gran);
+    bit [37:0] low, high, c;
+    c = 38'(axi);
+    low = c & ((38'h1 << b) - 38'h1);
+    high = c >> b;
+    return (high << (b + 1)) | (38'(chan) << b) | low;
+  endfunction
+
+  static function bit [34:0] key_of(int chan, bit [39:0] axi);
+    return {chan[0], axi[39:6]};
+  endfunction
+
+  // full request path: decode, forward map, channel
+  function bit [1:0] route(int h, bit [51:0] addr, output int chan, output bit [39:0] axi,
+                           output bit [10:0] pblk);
+    bit [37:0] dpa, pool;
+    bit [10:0] hblk;
+    chan = 0;
+    axi = 0;
+    pblk = 0;
+    if (!decode(h, addr, dpa)) return ST_ACC_ERR;
+    hblk = dpa[37:27];
+    if (!fwd_valid[h][hblk]) return ST_ACC_ERR;
+    pblk = fwd_blk[h][hblk];
+    pool = {pblk, dpa[26:0]};
+    chan_split(pool, chan, axi);
+    return ST_OK;
+  endfunction
+
+  // memory contents
+  function bit [10:0] block_of_key(bit [34:0] key);
+    bit [37:0] pool = chan_join(int'(key[34]), {key[33:0], 6'h0});
+    return pool[37:27];
+  endfunction
+
+  function bit [511:0] raw_line(bit [34:0] key);
+    if (content.exists(key)) return content[key];
+    return line_hash(key);
+  endfunction
+
+  function bit [511:0] read_line(bit [34:0] key);
+    if (content.exists(key)) return content[key];
+    if (zeroed_blk[block_of_key(key)]) return '0;
+    return line_hash(key);
+  endfunction
+
+  function void write_line(bit [34:0] key, bit [511:0] data, bit [63:0] mask, int host);
+    content[key] = merge_line(read_line(key), data, mask);
+    if (mask != 0) writer_of[key] = host;
+  endfunction
+
+  function void sanitize_block(bit [10:0] blk);
+    bit [34:0] k;
+    zeroed_blk[blk] = 1;
+    if (content.first(k))
+      do begin
+        if (block_of_key(k) == blk) void'(content.delete(k));
+      end while (content.next(k));
+  endfunction
+
+  // register side
+  function int map_cmd_refusal(bit [31:0] v);
+    if (!init_done) return E_INIT;
+    if (cmd_q.size() >= 8) return E_QFULL;
+    if (v[30:28] != 3'd1) return E_UNSUP;
+    return 0;
+  endfunction
+
+  // codes a commit may answer with; several when the order of checks is free
+  function void commit_check(ref int codes[$], output int index);
+    bit [2:0] st[2048];
+    bit fv[HOSTS][2048];
+    index = -1;
+    codes.delete();
+    if (!init_done) begin
+      codes.push_back(E_INIT);
+      return;
+    end
+
+    // decoder fields, range, overlap
+    for (int h = 0; h < HOSTS; h++)
+    for (int d = 0; d < 4; d++) begin
+      pd_dec_t c = shadow[h][d];
+      if (!c.en) continue;
+      if (c.size == 0 || c.ways > 6 || c.gran > 6 || longint'(c.pos) >= ways_n(c.ways)) begin
+        codes.push_back(E_DEC_FIELD);
+      end else begin
+        if (hpa_hi(c) > (64'h1 << 52) || dpa_hi(c) > (64'h1 << 38)) codes.push_back(E_DEC_RANGE);
+      end
+    end
+    for (int h = 0; h < HOSTS; h++)
+    for (int d = 0; d < 4; d++)
+    for (int e = d + 1; e < 4; e++) begin
+      pd_dec_t a = shadow[h][d], b = shadow[h][e];
+      if (!a.en || !b.en) continue;
+      if (ways_n(a.ways) == 0 || ways_n(b.ways) == 0) continue;
+      if ((hpa_lo(a) < hpa_hi(b) && hpa_lo(b) < hpa_hi(a)) ||
+          (dpa_lo(a) < dpa_hi(b) && dpa_lo(b) < dpa_hi(a)))
+        codes.push_back(E_DEC_OVERLAP);
+    end
+    if (codes.size() != 0) return;
+
+    // queued commands in order
+    st = rev_state;
+    fv = fwd_valid;
+    foreach (cmd_q[i]) begin
+      bit [10:0] pb = cmd_q[i][10:0];
+      bit [10:0] hb = cmd_q[i][22:12];
+      int hh = int'(cmd_q[i][25:24]);
+      bit earlier = 0;
+      for (int j = 0; j < i; j++)
+        if (cmd_q[j][10:0] == pb || (cmd_q[j][25:24] == cmd_q[i][25:24] && cmd_q[j][22:12] == hb))
+          earlier = 1;
+      if (earlier) codes.push_back(E_QCONFLICT);
+      if (st[pb] != BLK_FREE && st[pb] != BLK_DIRTY) codes.push_back(E_BLK_STATE);
+      if (fv[hh][hb]) codes.push_back(E_HBLK_MAPPED);
+      if (codes.size() != 0) begin
+        index = i;
+        return;
+      end
+      st[pb] = BLK_OWNED;
+      fv[hh][hb] = 1;
+    end
+  endfunction
+
+  function void commit_apply();
+    active = shadow;
+    foreach (cmd_q[i]) begin
+      bit [10:0] pb = cmd_q[i][10:0];
+      bit [10:0] hb = cmd_q[i][22:12];
+      int hh = int'(cmd_q[i][25:24]);
+      if (rev_state[pb] == BLK_DIRTY && sanitize_on_add) sanitize_block(pb);
+      rev_state[pb] = BLK_OWNED;
+      rev_owner[pb] = 2'(hh);
+      rev_hvalid[pb] = 4'h1 << hh;
+      rev_hblk[pb][hh] = hb;
+      fwd_valid[hh][hb] = 1;
+      fwd_blk[hh][hb] = pb;
+    end
+    cmd_q.delete();
+    committed_once = 1;
+  endfunction
+
+  function bit [52:0] rev_entry(bit [10:0] b);
+    bit [52:0] v = '0;
+    v[2:0] = rev_state[b];
+    v[4:3] = rev_owner[b];
+    v[8:5] = rev_hvalid[b];
+    for (int h = 0; h < HOSTS; h++) v[9+11*h+:11] = rev_hvalid[b][h] ? rev_hblk[b][h] : 11'h0;
+    return v;
+  endfunction
+
+  function bit [13:0] fwd_entry(int h, bit [10:0] hb);
+    bit [13:0] v = '0;
+    v[13] = fwd_valid[h][hb];
+    if (fwd_valid[h][hb]) v[10:0] = fwd_blk[h][hb];
+    return v;
+  endfunction
+
+  // 3-way decode at 256 B, checked at the start of every run
+  function int selftest();
+    pd_dec_t c = '0;
+    bit [37:0] dpa;
+    int bad = 0;
+    pd_dec_t saved[HOSTS][4];
+    saved = active;
+    c.en = 1;
+    c.size = 1;
+    c.ways = 3'd4;
+    c.gran = 0;
+    c.pos = 1;
+    active[0][0] = c;
+    active[0][1] = '0;
+    active[0][2] = '0;
+    active[0][3] = '0;
+    if (!decode(0, 52'h100, dpa) || dpa != 38'h000) bad++;
+    if (!decode(0, 52'h1FF, dpa) || dpa != 38'h0C0) bad++;
+    if (decode(0, 52'h200, dpa)) bad++;
+    if (!decode(0, 52'h400, dpa) || dpa != 38'h100) bad++;
+    if (hpa_of(0, 0, 38'h100) != 52'h400) bad++;
+    active = saved;
+    return bad;
+  endfunction
+endclass

@@ -1,0 +1,416 @@
+class pd_tests;
+  virtual pd_top_if vif;
+  pd_env env;
+  pd_rand rng;
+  string name;
+  int seed;
+  bit pool_used[2048];
+  bit [31:0] layout[$];
+  int perf_fail;
+
+  function new(virtual pd_top_if vif);
+    this.vif = vif;
+  endfunction
+
+  task run();
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    env = new(vif, seed);
+    rng = new(64'(seed) * 31337 + 5);
+    $display("test %s seed %0d", name, seed);
+    pd_log::check(env.ref_model.selftest() == 0, "reference model fails the 3-way decode example");
+    // a real falling edge so every asynchronous reset fires before the first clock
+    #1 vif.rst_n = 0;
+    fork
+      env.run();
+    join_none
+    case (name)
+      "smoke": t_smoke();
+      "all_hosts": t_all_hosts();
+      "random_bp": t_random_bp();
+      "decode": t_decode();
+      "access_err": t_access_err();
+      "proto_err": t_proto_err();
+      "csr": t_csr();
+      "rst_global": t_rst_global();
+      "port_reset": t_port_reset();
+      "port_reset_inflight": t_port_reset_inflight();
+      "write_flood": t_write_flood();
+      "init_busy": t_init_busy();
+      "perf_throughput": t_perf_throughput();
+      "perf_share": t_perf_share();
+      "perf_guarantee": t_perf_guarantee();
+      "perf_latency": t_perf_latency();
+      "perf_p99": t_perf_p99();
+      "withhold_dc": t_withhold_dc();
+      "hammer": t_hammer();
+      "dirty_reuse": t_dirty_reuse();
+      "same_line": t_same_line();
+      "qos_reg": t_qos_reg();
+      "sb_selfcheck": t_sb_selfcheck();
+      default: pd_log::err($sformatf("unknown test %s", name));
+    endcase
+    finish_test();
+  endtask
+
+  // time
+  task cycles(int n);
+    repeat (n) @(negedge vif.clk);
+    #1;
+    if (env.hung) finish_test();
+  endtask
+
+  // registers
+  task wr(bit [15:0] a, bit [31:0] d, int exp_code = 0, bit [3:0] strb = 4'hF);
+    bit e;
+    env.apb.write(a, d, e, strb);
+    if (e != (exp_code != 0)) begin
+      pd_log::err($sformatf("apb write %h = %h: pslverr %0d, expected %0d", a, d, e, exp_code != 0));
+      return;
+    end
+    pd_log::ok();
+    if (exp_code > 0) check_last_err(exp_code);
+  endtask
+
+  task rd(bit [15:0] a, output bit [31:0] d, input bit exp_err = 0);
+    bit e;
+    env.apb.read(a, d, e);
+    pd_log::check(e == exp_err, $sformatf("apb read %h: pslverr %0d, expected %0d", a, e, exp_err));
+  endtask
+
+  task rd_check(bit [15:0] a, bit [31:0] exp, bit [31:0] mask = '1);
+    bit [31:0] d;
+    rd(a, d);
+    pd_log::check((d & mask) == (exp & mask), $sformatf("register %h reads %h, expected %h (mask %h)", a, d, exp, mask));
+  endtask
+
+  task check_last_err(int code);
+    bit [31:0] d;
+    rd(R_RCFG_STATUS, d);
+    pd_log::check(int'(d[11:8]) == code, $sformatf("RCFG_STATUS.LAST_ERR %0d, expected %0d", d[11:8], code));
+  endtask
+
+  function bit [15:0] hreg(int h, bit [15:0] off);
+    return R_HOST_BASE + 16'(h) * 16'h100 + off;
+  endfunction
+
+  task set_dec(int h, int d, pd_dec_t c);
+    bit [15:0] b = hreg(h, 16'(d) * 16'h10);
+    wr(b + O_DEC_BASE, {8'h0, c.base});
+    wr(b + O_DEC_SIZE, {21'h0, c.size});
+    wr(b + O_DEC_CTRL, {12'h0, c.pos, 5'h0, c.gran, 1'b0, c.ways, 3'h0, c.en});
+    wr(b + O_DEC_DPA, {22'h0, c.dbase});
+    env.ref_model.shadow[h][d] = c;
+  endtask
+
+  function bit [31:0] map_word(int h, bit [10:0] hb, bit [10:0] pb, bit [2:0] op = 3'd1);
+    return {1'b0, op, 2'b0, 2'(h), 1'b0, hb, 1'b0, pb};
+  endfunction
+
+  task map_cmd(bit [31:0] v);
+    int code = env.ref_model.map_cmd_refusal(v);
+    wr(R_MAP_CMD, v, code);
+    if (code == 0) env.ref_model.cmd_q.push_back(v);
+  endtask
+
+  task wait_commit_done();
+    bit [31:0] d;
+    int n = 0;
+    do begin
+      rd(R_STATUS, d);
+      n++;
+    end while (d[1] && n < 2000);
+    pd_log::check(!d[1], "commit never finished");
+  endtask
+
+  task commit();
+    int codes[$];
+    int idx;
+    bit e;
+    bit [31:0] d;
+    env.ref_model.commit_check(codes, idx);
+    env.apb.write(R_COMMIT, 32'h1, e);
+    if (codes.size() == 0) begin
+      if (e) begin
+        rd(R_RCFG_STATUS, d);
+        pd_log::err($sformatf("commit refused with code %0d index %0d, expected acceptance", d[11:8], d[15:12]));
+        return;
+      end
+      wait_commit_done();
+      env.ref_model.commit_apply();
+      pd_log::ok();
+    end else begin
+      if (!e) begin
+        pd_log::err($sformatf("commit accepted, expected refusal code %0d", codes[0]));
+        return;
+      end
+      rd(R_RCFG_STATUS, d);
+      if (!(int'(d[11:8]) inside {codes}))
+        pd_log::err($sformatf("commit refused with code %0d, expected one of %p", d[11:8], codes));
+      else if (idx >= 0 && int'(d[15:12]) != idx)
+        pd_log::err($sformatf("commit refused at index %0d, expected %0d", d[15:12], idx));
+      else pd_log::ok();
+    end
+  endtask
+
+  task discard();
+    wr(R_COMMIT, 32'h2);
+    env.ref_model.cmd_q.delete();
+  endtask
+
+  // resets
+  task wait_init();
+    bit [31:0] d;
+    int n = 0;
+    do begin
+      rd(R_STATUS, d);
+      n++;
+    end while (!d[0] && n < 3000);
+    pd_log::check(d[0], "STATUS.INIT_DONE never set");
+    env.ref_model.init_done = 1;
+    n = 0;
+    while (n < 200) begin
+      bit all_up = 1;
+      for (int h = 0; h < HOSTS; h++) if (!env.host[h].up && !env.host[h].in_reset) all_up = 0;
+      if (all_up) break;
+      cycles(1);
+      n++;
+    end
+    pd_log::check(n < 200, "host ports not ready after the initialization sweep");
+  endtask
+
+  task global_reset(int hold = 10);
+    env.rst_assert_req = 1;
+    cycles(hold);
+    env.rst_release_req = 1;
+    cycles(2);
+    for (int b = 0; b < 2048; b++) pool_used[b] = 0;
+  endtask
+
+  // standard layout: host h decodes 4 GB at 16 GB * h, one 1-way decoder
+  function bit [10:0] alloc_pool();
+    int b;
+    do b = int'(rng.below(2048)); while (pool_used[b]);
+    pool_used[b] = 1;
+    return 11'(b);
+  endfunction
+
+  function pd_dec_t std_dec(int h);
+    pd_dec_t c = '0;
+    c.en = 1;
+    c.base = 24'(h * 64);
+    c.size = 16;
+    c.dbase = 10'(h * 16);
+    return c;
+  endfunction
+
+  function bit [10:0] std_hblk(int h, int i);
+    return 11'(h * 32 + i * 3);
+  endfunction
+
+  task std_setup(int nblk = 4, bit [2:0] chan_gran = 0, bit replay = 0);
+    for (int h = 0; h < HOSTS; h++) set_dec(h, 0, std_dec(h));
+    if (chan_gran != 0) begin
+      wr(R_CTRL, {29'h0, chan_gran});
+      env.ref_model.chan_gran = chan_gran;
+    end
+    if (!replay) begin
+      layout.delete();
+      for (int h = 0; h < HOSTS; h++)
+      for (int i = 0; i < nblk; i++) layout.push_back(map_word(h, std_hblk(h, i), alloc_pool()));
+    end
+    foreach (layout[i]) begin
+      map_cmd(layout[i]);
+      pool_used[layout[i][10:0]] = 1;
+      if (env.ref_model.cmd_q.size() == 8) commit();
+    end
+    commit();
+    for (int h = 0; h < HOSTS; h++) std_traffic(h);
+  endtask
+
+  // generator targets: every mapped block of the host, a small line set and some errors
+  function void std_traffic(int h, int set_lines = 64);
+    pd_gen g = env.gen[h];
+    g.clear();
+    for (int hb = 0; hb < 2048; hb++)
+      if (env.ref_model.fwd_valid[h][hb]) begin
+        for (int d = 0; d < 4; d++) begin
+          pd_dec_t c = env.ref_model.active[h][d];
+          longint unsigned lo = 64'(hb) << 27;
+          if (c.en && lo >= pd_ref::dpa_lo(c) && lo < pd_ref::dpa_hi(c)) begin
+            g.add_region(d, 38'(lo), 64'h1 << 21);
+            break;
+          end
+        end
+      end
+    for (int i = 0; i < set_lines && g.region_dec.size() != 0; i++) g.lines.push_back(g.pick_addr());
+    g.err_lines.push_back(52'(longint'(h) << 34) + 52'(64'd31 << 27) + 52'h1C0);
+    g.err_lines.push_back(52'(longint'(h) << 34) + 52'h1_2000_0000);
+    g.err_lines.push_back(52'h8_0000_0000_0000 + 52'(h) * 52'h4000);
+    g.set_pm = 500;
+  endfunction
+
+  function void traffic(int h, int rd_pm, int pwr_pm = 250, int err_pm = 0, int set_pm = 500, int rate_pm = 1000);
+    env.gen[h].rd_pm = rd_pm;
+    env.gen[h].pwr_pm = pwr_pm;
+    env.gen[h].err_pm = err_pm;
+    env.gen[h].set_pm = set_pm;
+    env.gen[h].rate_pm = rate_pm;
+    env.gen[h].period = 0;
+    env.gen[h].remaining = -1;
+    env.gen[h].enable = 1;
+  endfunction
+
+  function void stop_traffic();
+    for (int h = 0; h < HOSTS; h++) env.gen[h].enable = 0;
+  endfunction
+
+  function void backpressure(int pm, int jitter);
+    for (int c = 0; c < CHANS; c++) begin
+      env.mem[c].ar_stall_pm = pm;
+      env.mem[c].aw_stall_pm = pm;
+      env.mem[c].w_stall_pm = pm;
+      env.mem[c].r_gap_pm = pm / 2;
+      env.mem[c].b_gap_pm = pm / 2;
+      env.mem[c].jitter = jitter;
+    end
+  endfunction
+
+  function pd_txn req(int h, bit [1:0] op, bit [51:0] addr, bit [511:0] data = '0, bit [63:0] mask = '1);
+    pd_txn t = new();
+    t.host = h;
+    t.op = op;
+    t.addr = addr;
+    t.data = data;
+    t.mask = mask;
+    env.host[h].q.push_back(t);
+    return t;
+  endfunction
+
+  task drain(int timeout = 60000);
+    int n = 0;
+    stop_traffic();
+    while (n < timeout) begin
+      bit idle = !env.busy();
+      for (int h = 0; h < HOSTS; h++)
+        if (env.host[h].up && (env.host[h].q.size() != 0 || env.host[h].pending != null)) idle = 0;
+      if (idle) break;
+      cycles(10);
+      n += 10;
+    end
+    if (n >= timeout) begin
+      for (int h = 0; h < HOSTS; h++)
+        if (env.host[h].outst.num() != 0)
+          pd_log::err($sformatf("host%0d: %0d requests never completed", h, env.host[h].outst.num()));
+      for (int c = 0; c < CHANS; c++)
+        if (!env.mem[c].idle()) pd_log::err($sformatf("axi%0d: transactions still open", c));
+    end
+  endtask
+
+  bit finishing;
+
+  task finish_test();
+    bit [34:0] k;
+    int left = 0;
+    if (finishing) return;
+    finishing = 1;
+    if (!env.hung) begin
+      drain();
+      cycles(50);
+      for (int h = 0; h < HOSTS; h++)
+        if (env.host[h].up) begin
+          pd_host hp = env.host[h];
+          pd_log::check(hp.req_cdt == REQ_CDT_TOTAL && hp.wd_cdt == WD_CDT_TOTAL && hp.srsp_cdt == SRSP_CDT_TOTAL,
+                        $sformatf("host%0d: credits after drain %0d %0d %0d, expected %0d %0d %0d", h, hp.req_cdt,
+                                  hp.wd_cdt, hp.srsp_cdt, REQ_CDT_TOTAL, WD_CDT_TOTAL, SRSP_CDT_TOTAL));
+        end
+      if (env.exp_ax.first(k))
+        do
+          foreach (env.exp_ax[k][i])
+            if (!env.exp_ax[k][i].axi_optional) begin
+              left++;
+              if (left < 5)
+                pd_log::err($sformatf("host%0d: tag %h op %0d never reached AXI", env.exp_ax[k][i].host,
+                                      env.exp_ax[k][i].tag, env.exp_ax[k][i].op));
+            end
+        while (env.exp_ax.next(k));
+    end
+    for (int h = 0; h < HOSTS; h++)
+      $display("host%0d sent %0d completed %0d dropped %0d", h, env.host[h].n_sent, env.host[h].n_done,
+               env.host[h].n_dropped);
+    for (int c = 0; c < CHANS; c++)
+      $display("axi%0d reads %0d writes %0d poisoned %0d corrected %0d", c, env.mem[c].n_ar, env.mem[c].n_w,
+               env.mem[c].n_poison, env.mem[c].n_corr);
+    $display("%0d passed, %0d failed", pd_log::passed, pd_log::failed);
+    if (pd_log::failed != 0) $fatal(1, "test %s seed %0d failed", name, seed);
+    $finish;
+  endtask
+
+  // measurement
+  task count_lines(int n, output longint d[5], output longint tot);
+    longint s[5];
+    s = env.lines_by_host;
+    cycles(n);
+    tot = 0;
+    for (int i = 0; i < 5; i++) begin
+      d[i] = env.lines_by_host[i] - s[i];
+      tot += d[i];
+    end
+  endtask
+
+  function void perf(string what, real value, real target, bit pass);
+    $display("PERF %s %0.4f %0.4f %s", what, value, target, pass ? "PASS" : "FAIL");
+    pd_log::check(pass, $sformatf("%s %0.4f misses its target %0.4f", what, value, target));
+  endfunction
+
+  function int percentile(int v[$], int pct);
+    int s[$] = v;
+    int i;
+    if (s.size() == 0) return 0;
+    s.sort();
+    i = (s.size() * pct + 99) / 100 - 1;
+    if (i < 0) i = 0;
+    return s[i];
+  endfunction
+
+  function real mean(int v[$]);
+    longint s = 0;
+    if (v.size() == 0) return 0.0;
+    foreach (v[i]) s += v[i];
+    return real'(s) / real'(v.size());
+  endfunction
+
+  function bit [51:0] line_on_chan(int h, int chan);
+    int c;
+    bit [39:0] a;
+    bit [10:0] pb;
+    bit [51:0] x;
+    repeat (200) begin
+      x = env.gen[h].pick_addr();
+      if (env.ref_model.route(h, x, c, a, pb) == ST_OK && c == chan) return x;
+    end
+    pd_log::err("no line found on the requested channel");
+    return 0;
+  endfunction
+
+  task start();
+    cycles(10);
+    env.rst_release_req = 1;
+    cycles(2);
+    wait_init();
+  endtask
+
+  task wr_fm_irq_enable();
+    wr(R_FM_IRQ_ENABLE, 32'hF);
+  endtask
+
+  task set_caps(int c0, int c1, int c2, int c3);
+    int caps[4] = '{c0, c1, c2, c3};
+    // lower first so the per-channel sum stays legal throughout
+    for (int h = 0; h < HOSTS; h++) if (caps[h] < 64) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
+    for (int h = 0; h < HOSTS; h++) if (caps[h] >= 64) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
+  endtask
+
+  `include "pd_tests_func.svh"
+  `include "pd_tests_perf.svh"
+endclass

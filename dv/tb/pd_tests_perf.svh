@@ -1,0 +1,257 @@
+// every host backlogged on random lines of its blocks
+function void flood(int h, int rd_pm = 667);
+  traffic(h, rd_pm, 0, 0, 0, 1000);
+endfunction
+
+task t_perf_throughput();
+  longint d[5];
+  longint tot;
+  real tput;
+  start();
+  std_setup(8);
+  for (int h = 0; h < HOSTS; h++) flood(h);
+  cycles(3000);
+  count_lines(10000, d, tot);
+  tput = real'(tot) / (2.0 * 10000.0);
+  perf("throughput_2to1", tput, 0.92, tput >= 0.92);
+endtask
+
+task t_perf_share();
+  int weight[4] = '{4, 2, 1, 1};
+  int windows = 4;
+  void'($value$plusargs("windows=%d", windows));
+  start();
+  std_setup(8);
+  set_caps(128, 64, 32, 32);
+  for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), 32'(weight[h]));
+  for (int h = 0; h < HOSTS; h++) flood(h);
+  cycles(5000);
+  for (int w = 0; w < windows; w++) begin
+    longint d[5];
+    longint tot;
+    real worst = 0.0;
+    string shares = "";
+    count_lines(20000, d, tot);
+    for (int h = 0; h < HOSTS; h++) begin
+      real share = tot == 0 ? 0.0 : real'(d[h]) / real'(tot);
+      real target = real'(weight[h]) / 8.0;
+      real dev = share / target - 1.0;
+      if (dev < 0) dev = -dev;
+      if (dev > worst) worst = dev;
+      shares = {shares, $sformatf(" %0.4f", share)};
+    end
+    $display("window %0d shares%s, %0.4f lines a cycle", w, shares, real'(tot) / 20000.0);
+    perf($sformatf("share_window%0d_max_rel_dev", w), worst, 0.03, worst <= 0.03);
+  end
+endtask
+
+task t_perf_guarantee();
+  longint d[5];
+  longint tot;
+  real share;
+  start();
+  std_setup(8);
+  wr(hreg(1, O_QOS_WEIGHT), 4);
+  wr(hreg(2, O_QOS_WEIGHT), 4);
+  wr(hreg(3, O_QOS_WEIGHT), 4);
+
+  // 25% of two lines a cycle is one grant every 2.0 cycles
+  wr(hreg(0, O_QOS_GUAR_INT), 32'h200);
+  wr(hreg(0, O_QOS_GUAR_LIM), 32'h4000);
+  for (int h = 0; h < HOSTS; h++) flood(h);
+  cycles(5000);
+  count_lines(20000, d, tot);
+  share = real'(d[0]) / real'(tot);
+  $display("guaranteed host share %0.4f, %0.4f lines a cycle in total", share, real'(tot) / 20000.0);
+  perf("guarantee_share_host0", share, 0.25, share >= 0.25);
+endtask
+
+task t_perf_latency();
+  int worst;
+  start();
+  std_setup(4);
+  env.rec_dev_lat = 1;
+  env.check_load_idle = 1;
+  for (int i = 0; i < 200; i++) begin
+    int n = 0;
+    void'(req(0, OP_RD, env.gen[0].pick_addr()));
+    while ((env.host[0].outst.num() != 0 || env.host[0].q.size() != 0 || env.host[0].pending != null) && n < 2000) begin
+      cycles(1);
+      n++;
+    end
+    cycles(int'(rng.below(8)));
+  end
+  drain();
+  env.rec_dev_lat = 0;
+  worst = percentile(env.dev_lat, 100);
+  $display("device-added idle read latency: min %0d mean %0.2f max %0d over %0d reads", percentile(env.dev_lat, 1),
+           mean(env.dev_lat), worst, env.dev_lat.size());
+  pd_log::check(env.dev_lat.size() == 200, "idle latency samples missing");
+  perf("idle_read_latency_max", real'(worst), 24.0, worst <= 24);
+endtask
+
+// host 0 reads at 5% of its quarter share, one read every 40 cycles
+task light_reads(int n, output int p99);
+  env.host[0].lat.delete();
+  env.host[0].keep_lat = 1;
+  env.gen[0].rd_pm = 1000;
+  env.gen[0].set_pm = 0;
+  env.gen[0].err_pm = 0;
+  env.gen[0].period = 40;
+  env.gen[0].next_time = env.now;
+  env.gen[0].remaining = n;
+  env.gen[0].enable = 1;
+  while (env.host[0].lat.size() < n) cycles(100);
+  env.host[0].keep_lat = 0;
+  p99 = percentile(env.host[0].lat, 99);
+endtask
+
+task t_perf_p99();
+  int alone, loaded;
+  real ratio;
+  start();
+  std_setup(8);
+  light_reads(500, alone);
+  for (int h = 1; h < HOSTS; h++) flood(h);
+  cycles(3000);
+  light_reads(500, loaded);
+  ratio = real'(loaded) / real'(alone);
+  $display("light host p99 read latency alone %0d, with three hosts flooding %0d", alone, loaded);
+  perf("p99_latency_ratio", ratio, 1.5, ratio <= 1.5);
+endtask
+
+// lines and mean read latency of hosts 0 to 2
+task others(int n, output real tput, output real lat);
+  longint d[5];
+  longint tot;
+  int all[$];
+  for (int h = 0; h < 3; h++) begin
+    env.host[h].lat.delete();
+    env.host[h].keep_lat = 1;
+  end
+  count_lines(n, d, tot);
+  tput = real'(d[0] + d[1] + d[2]) / real'(n);
+  for (int h = 0; h < 3; h++) begin
+    env.host[h].keep_lat = 0;
+    foreach (env.host[h].lat[i]) all.push_back(env.host[h].lat[i]);
+  end
+  lat = mean(all);
+endtask
+
+task t_withhold_dc();
+  real t0, l0, t1, l1;
+  start();
+  std_setup(8);
+  for (int h = 0; h < HOSTS; h++) flood(h);
+  cycles(3000);
+  others(10000, t0, l0);
+  env.host[3].hold_dc = 1;
+  cycles(3000);
+  others(10000, t1, l1);
+  env.host[3].hold_dc = 0;
+  $display("hosts 0-2: %0.4f lines a cycle, mean read latency %0.1f; with host 3 withholding: %0.4f, %0.1f", t0, l0,
+           t1, l1);
+  perf("withhold_others_throughput_ratio", t1 / t0, 0.97, t1 / t0 >= 0.97);
+  perf("withhold_others_latency_ratio", l1 / l0, 1.10, l1 / l0 <= 1.10);
+endtask
+
+task t_hammer();
+  longint d[5];
+  longint tot;
+  real base, hot;
+  longint done0, done1;
+  start();
+  std_setup(8);
+
+  // hosts 2 and 3 alone
+  flood(2);
+  flood(3);
+  cycles(3000);
+  count_lines(10000, d, tot);
+  base = real'(d[2] + d[3]) / 10000.0;
+
+  // hosts 0 and 1 each hammer one line, one per channel
+  begin
+    bit [51:0] hot0 = line_on_chan(0, 0);
+    bit [51:0] hot1 = line_on_chan(1, 1);
+    env.gen[0].clear();
+    env.gen[0].lines.push_back(hot0);
+    env.gen[1].clear();
+    env.gen[1].lines.push_back(hot1);
+  end
+  traffic(0, 500, 300, 0, 1000);
+  traffic(1, 500, 300, 0, 1000);
+  cycles(2000);
+  done0 = env.host[0].n_done;
+  done1 = env.host[1].n_done;
+  count_lines(10000, d, tot);
+  hot = real'(d[2] + d[3]) / 10000.0;
+  $display("hosts 2-3: %0.4f lines a cycle alone, %0.4f with two hot lines; hot hosts completed %0d and %0d", base, hot,
+           env.host[0].n_done - done0, env.host[1].n_done - done1);
+  pd_log::check(env.host[0].n_done > done0 && env.host[1].n_done > done1, "hot-line hosts made no progress");
+  perf("hammer_others_throughput_ratio", hot / base, 0.97, hot / base >= 0.97);
+
+  // every host on its own hot line
+  for (int h = 2; h < HOSTS; h++) begin
+    bit [51:0] a = env.gen[h].lines[0];
+    env.gen[h].clear();
+    env.gen[h].lines.push_back(a);
+    traffic(h, 500, 300, 0, 1000);
+  end
+  cycles(5000);
+endtask
+
+function int loads(int h, int v);
+  return env.load_seen[h][v];
+endfunction
+
+task clear_loads();
+  for (int h = 0; h < HOSTS; h++) for (int v = 0; v < 4; v++) env.load_seen[h][v] = 0;
+endtask
+
+// regulators and load indicator of host 0 while every host floods
+task t_qos_reg();
+  longint d[5];
+  longint tot;
+  int n;
+  real rate;
+  start();
+  std_setup(8);
+  for (int h = 0; h < HOSTS; h++) flood(h);
+
+  // thresholds 1, 2, 3: a host with many reads out reports 3
+  wr(hreg(0, O_QOS_LOAD_THR), 32'd1 | (32'd2 << 10) | (32'd3 << 20));
+  cycles(2000);
+  clear_loads();
+  cycles(5000);
+  n = loads(0, 0) + loads(0, 1) + loads(0, 2) + loads(0, 3);
+  $display("load 3 on %0d of %0d data completions with thresholds 1, 2, 3", loads(0, 3), n);
+  pd_log::check(n > 1000 && loads(0, 3) * 100 >= n * 95, "load indicator below 3 with thresholds 1, 2, 3");
+
+  // sustained regulator at one line every 4 cycles, thresholds out of reach
+  wr(hreg(0, O_QOS_LOAD_THR), 32'd511 | (32'd511 << 10) | (32'd511 << 20));
+  wr(hreg(0, O_QOS_SUST_INT), 32'h400);
+  cycles(2000);
+  clear_loads();
+  count_lines(10000, d, tot);
+  rate = real'(d[0]) / 10000.0;
+  n = loads(0, 0) + loads(0, 1) + loads(0, 2) + loads(0, 3);
+  $display("sustained 4.0: host 0 at %0.4f lines a cycle, loads %0d %0d %0d %0d", rate, loads(0, 0), loads(0, 1),
+           loads(0, 2), loads(0, 3));
+  // the limit is exact, and the floor only shows that the host still makes progress
+  pd_log::check(d[0] <= 10000 / 4 + 2, "sustained regulator lets more than one line every 4 cycles through");
+  pd_log::check(rate >= 0.5 * 0.25, "host 0 starved under its sustained regulator");
+  pd_log::check(loads(0, 1) == 0 && loads(0, 3) == 0 && loads(0, 2) * 2 >= n,
+                "load indicator not 2 while the regulator holds requests back");
+
+  // peak regulator at one line every 3 cycles
+  wr(hreg(0, O_QOS_SUST_INT), 0);
+  wr(hreg(0, O_QOS_PEAK_INT), 32'h300);
+  cycles(2000);
+  count_lines(9000, d, tot);
+  rate = real'(d[0]) / 9000.0;
+  $display("peak 3.0: host 0 at %0.4f lines a cycle", rate);
+  pd_log::check(d[0] <= 9000 / 3 + 2, "peak regulator lets more than one line every 3 cycles through");
+  pd_log::check(rate >= 0.5 / 3.0, "host 0 starved under its peak regulator");
+  wr(hreg(0, O_QOS_PEAK_INT), 0);
+endtask
