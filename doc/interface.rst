@@ -496,6 +496,18 @@ once and not kept, and after an outstanding write completes the host keeps no
 copy of the line. With this rule the channels need no ordering among
 themselves.
 
+A host keeps a line after its own write completes only if it held a valid
+copy of the line when it sent the write and received no snoop for the line
+before the completion. A write that misses the snoop filter does not allocate,
+so a copy kept after it would not be snooped by a later write of another host.
+A host can receive a snoop for a line it no longer holds, because dropping a
+clean copy does not clear its presence bit, and it acknowledges that snoop at
+once.
+
+A write that must snoop, or a read that needs a filter way, waits while no
+tracker entry is free or every way of its set has a pending invalidation. It
+is never refused, and the wait ends when a tracker entry is released.
+
 Port reset
 ----------
 

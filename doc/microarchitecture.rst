@@ -279,6 +279,29 @@ pd_rcfg and pd_csr
    settings (``rcfg_dcfg``, with limits computed at commit), the per-host hold
    (``rcfg_hold``), the epoch and its two counters.
 
+Snoop filter lookup rules
+-------------------------
+
+The snoop filter is not built in this release. Its protocol was model-checked
+first (see the protocol model document), and these rules come from that work.
+
+The filter row and the hazard tags are read in the first lookup stage and used
+in the second, which writes the row at the end of the cycle. The second stage
+uses the row written in the previous cycle in place of the one it read, and the
+hazard compare uses the previous cycle's insert. The tracker is held in flops
+and is checked in the second stage by every request, new or re-injected. A
+re-injected request skips the hazard compare and runs the whole filter step.
+
+A write that needs a tracker entry and finds none parks on a full tracker, as
+an allocating read does, and so does a read whose set has every way under a
+pending invalidation. Every release of a tracker entry re-injects all requests
+parked on a full tracker. A write whose acknowledgments are all in is
+re-injected and runs the filter step again. A park on a hazard or tracker entry
+in the cycle that its holder retires, or that its last acknowledgment arrives,
+must be seen by that retirement. A park reservation is taken at grant and
+released with ``haz_pass``, and the quota compares reservations. Requests woken
+together are re-injected in host and slot order, ahead of any new grant.
+
 Latency
 -------
 
