@@ -637,6 +637,7 @@ module pd_top (
       .hin_perr_vld    (hin_perr_vld),
       .hin_perr_kind   (hin_perr_kind),
       .hin_perr_tag    (hin_perr_tag),
+      .hin_perr_lost   (hin_perr_lost),
       .bg_err_event    (4'd0),
       .irq_host        (irq_host),
       .irq_fm          (irq_fm),

@@ -1,0 +1,179 @@
+module pd_csr_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       apb_psel,
+    input logic       apb_penable,
+    input logic       apb_pready,
+    input logic       apb_pslverr,
+    input logic       csr_rc_req,
+    input logic       rcfg_rc_done,
+    input logic       pend_q,
+    input logic [3:0] fm_status_q,
+    input logic [3:0] fm_mask_q,
+    input logic       irq_fm,
+    input logic [3:0] perr_count,
+    input logic [3:0] perr_room,
+    input logic [3:0] perr_taken
+);
+
+  localparam int MaxWait = 512;
+
+  // apb: an access phase follows a setup phase
+  a_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && !$past(
+      apb_psel && apb_penable
+  ) |-> $past(
+      apb_psel && !apb_penable
+  ));
+
+  a_err_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+
+  // wait states end
+  int wait_cnt;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_cnt <= 0;
+    else if (apb_psel && apb_penable && !apb_pready) wait_cnt <= wait_cnt + 1;
+    else wait_cnt <= 0;
+  end
+
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cnt < MaxWait);
+
+  // one request to pd_rcfg at a time, each answered once
+  a_req_single :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_rc_req |-> !$past(csr_rc_req));
+
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_rc_done |-> pend_q);
+
+  a_done_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_rc_done |-> apb_psel && apb_penable && apb_pready);
+
+  // interrupt output
+  a_irq_fm :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_fm == |(fm_status_q & ~fm_mask_q));
+
+  // protocol error log never overfills
+  a_log_count :
+  assert property (@(posedge clk) disable iff (!rst_n) perr_count <= 4'd8);
+
+  a_log_room :
+  assert property (@(posedge clk) disable iff (!rst_n) perr_taken <= perr_room);
+
+endmodule
+
+module pd_rcfg_sva (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [   3:0] rcfg_hold,
+    input logic [   3:0] dec_busy,
+    input logic [   3:0] map_busy,
+    input logic [   3:0] rcfg_fwd_en,
+    input logic          rcfg_fwd_we,
+    input logic          rcfg_rev_en,
+    input logic          rcfg_rev_we,
+    input logic          rcfg_init_done,
+    input logic          rcfg_commit_busy,
+    input logic          rcfg_commit_done,
+    input logic          rcfg_rc_done,
+    input logic          req_pend_q,
+    input logic [   3:0] q_count,
+    input logic [1279:0] rcfg_dcfg,
+    input logic [  15:0] rcfg_epoch_cnt0,
+    input logic [  15:0] rcfg_epoch_cnt1
+);
+
+  // table ports only on held, empty hosts
+  for (genvar h = 0; h < 4; h++) begin : g_host
+    a_fwd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rcfg_fwd_en[h] |-> rcfg_hold[h] && !dec_busy[h] && !map_busy[h]);
+  end
+
+  a_fwd_write_all_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|rcfg_fwd_en) && rcfg_fwd_we |-> rcfg_hold == 4'hf);
+
+  a_rev_write_all_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_rev_en && rcfg_rev_we |-> rcfg_hold == 4'hf);
+
+  // active decoders change only under a full hold
+  a_dcfg_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      rcfg_dcfg
+  ) |-> $past(
+      rcfg_hold
+  ) == 4'hf);
+
+  // queue and status
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) q_count <= 4'd8);
+
+  a_init_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_init_done |=> rcfg_init_done);
+
+  a_no_commit_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !rcfg_init_done |-> !rcfg_commit_busy);
+
+  a_commit_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_commit_done |-> $past(
+      rcfg_commit_busy
+  ) && !rcfg_commit_busy);
+
+  a_answer_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_rc_done |-> req_pend_q);
+
+  a_hold_free_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_init_done && !rcfg_commit_busy && !req_pend_q |-> rcfg_hold == 4'h0);
+
+  // epoch counters never wrap
+  a_epoch0_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !rcfg_epoch_cnt0[15]);
+
+  a_epoch1_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !rcfg_epoch_cnt1[15]);
+
+endmodule
+
+bind pd_csr pd_csr_sva u_pd_csr_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .apb_psel    (apb_psel),
+    .apb_penable (apb_penable),
+    .apb_pready  (apb_pready),
+    .apb_pslverr (apb_pslverr),
+    .csr_rc_req  (csr_rc_req),
+    .rcfg_rc_done(rcfg_rc_done),
+    .pend_q      (pend_q),
+    .fm_status_q (fm_status_q),
+    .fm_mask_q   (fm_mask_q),
+    .irq_fm      (irq_fm),
+    .perr_count  (u_perr.count_q),
+    .perr_room   (u_perr.room),
+    .perr_taken  (u_perr.taken)
+);
+
+bind pd_rcfg pd_rcfg_sva u_pd_rcfg_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rcfg_hold       (rcfg_hold),
+    .dec_busy        (dec_busy),
+    .map_busy        (map_busy),
+    .rcfg_fwd_en     (rcfg_fwd_en),
+    .rcfg_fwd_we     (rcfg_fwd_we),
+    .rcfg_rev_en     (rcfg_rev_en),
+    .rcfg_rev_we     (rcfg_rev_we),
+    .rcfg_init_done  (rcfg_init_done),
+    .rcfg_commit_busy(rcfg_commit_busy),
+    .rcfg_commit_done(rcfg_commit_done),
+    .rcfg_rc_done    (rcfg_rc_done),
+    .req_pend_q      (req_pend_q),
+    .q_count         (q_count),
+    .rcfg_dcfg       (rcfg_dcfg),
+    .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
+    .rcfg_epoch_cnt1 (rcfg_epoch_cnt1)
+);

@@ -1,0 +1,89 @@
+module pd_map_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] dec_vld,
+    input logic [  3:0] dec_perr,
+    input logic [  7:0] dec_op,
+    input logic [ 31:0] dec_idx,
+    input logic [  3:0] map_req_vld,
+    input logic [271:0] map_req_desc,
+    input logic [  3:0] map_err_vld,
+    input logic [ 31:0] map_err_idx,
+    input logic [  3:0] map_slot_free_vld,
+    input logic [  3:0] map_busy,
+    input logic [  3:0] rcfg_fwd_en,
+    input logic         rcfg_fwd_we
+);
+
+  localparam int Lat = 2;
+  localparam int Ldw = 68;
+
+  for (genvar h = 0; h < 4; h++) begin : g_host
+
+    // every request leaves exactly once, two cycles later
+    a_out :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dec_vld[h] |-> ##Lat (map_req_vld[h] ^ map_err_vld[h]));
+
+    a_no_spurious :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (map_req_vld[h] || map_err_vld[h]) |-> $past(
+        dec_vld[h], Lat
+    ));
+
+    a_one_way :
+    assert property (@(posedge clk) disable iff (!rst_n) !(map_req_vld[h] && map_err_vld[h]));
+
+    // index and source carried through
+    a_req_rid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      map_req_vld[h] |-> map_req_desc[h*Ldw+:11] == {3'(h), $past(
+        dec_idx[h*8+:8], Lat
+    )});
+
+    a_err_idx :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      map_err_vld[h] |-> map_err_idx[h*8+:8] == $past(
+        dec_idx[h*8+:8], Lat
+    ));
+
+    // a protocol error frees no slot, reads never hold one
+    a_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      map_slot_free_vld[h] |-> map_err_vld[h] && !$past(
+        dec_perr[h], Lat
+    ) && ($past(
+        dec_op[h*2+:2], Lat
+    ) != 2'd0));
+
+    // the table port is shared with lookups only while the host is empty
+    a_fwd_port_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rcfg_fwd_en[h] |-> !dec_vld[h] && !map_busy[h]);
+
+    a_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_vld[h] |=> map_busy[h] ##1 map_busy[h]);
+  end
+
+  // several forward maps at once only for the initialization writes
+  a_fwd_multi_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !$onehot0(rcfg_fwd_en) |-> rcfg_fwd_we);
+
+endmodule
+
+bind pd_map pd_map_sva u_pd_map_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .dec_vld          (dec_vld),
+    .dec_perr         (dec_perr),
+    .dec_op           (dec_op),
+    .dec_idx          (dec_idx),
+    .map_req_vld      (map_req_vld),
+    .map_req_desc     (map_req_desc),
+    .map_err_vld      (map_err_vld),
+    .map_err_idx      (map_err_idx),
+    .map_slot_free_vld(map_slot_free_vld),
+    .map_busy         (map_busy),
+    .rcfg_fwd_en      (rcfg_fwd_en),
+    .rcfg_fwd_we      (rcfg_fwd_we)
+);

@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/map/map.f
+-f rtl/csr/csr.f
+dv/sva/pd_map_sva.sv
+dv/sva/pd_csr_sva.sv

@@ -1,0 +1,1501 @@
+module tb_pd_csr;
+
+  localparam int Watchdog = 400_000;
+  localparam int InitCycles = 2048;
+  localparam int DecLat = 5;
+  localparam int MapLat = 2;
+  localparam int DcfgW = 80;
+
+  // register addresses
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_INSTANCE = 16'h0004;
+  localparam logic [15:0] A_STATUS = 16'h0008;
+  localparam logic [15:0] A_CTRL = 16'h000C;
+  localparam logic [15:0] A_FM_STATUS = 16'h0010;
+  localparam logic [15:0] A_FM_ENABLE = 16'h0014;
+  localparam logic [15:0] A_FM_MASK = 16'h0018;
+  localparam logic [15:0] A_PERR_LOG = 16'h001C;
+  localparam logic [15:0] A_PORT_ERR = 16'h0020;
+  localparam logic [15:0] A_EPOCH_CNT0 = 16'h0024;
+  localparam logic [15:0] A_EPOCH_CNT1 = 16'h0028;
+  localparam logic [15:0] A_MAP_CMD = 16'h0100;
+  localparam logic [15:0] A_COMMIT = 16'h0104;
+  localparam logic [15:0] A_RCFG_STATUS = 16'h0108;
+  localparam logic [15:0] A_TBL_ADDR = 16'h0110;
+  localparam logic [15:0] A_TBL_DATA0 = 16'h0114;
+  localparam logic [15:0] A_TBL_DATA1 = 16'h0118;
+
+  // block states and refusal codes
+  localparam int St_Free = 0;
+  localparam int St_Owned = 1;
+  localparam int St_Dirty = 5;
+  localparam int E_Init = 1, E_Commit = 2, E_Full = 3, E_Unsupported = 4, E_NotFree = 5;
+  localparam int E_Mapped = 6, E_Conflict = 7, E_Field = 8, E_Overlap = 9, E_Beyond = 10;
+  localparam int E_Gran = 11, E_Cap = 12, E_Park = 13, E_Weight = 14;
+
+  logic                clk;
+  logic                rst_n;
+
+  // apb
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic [        15:0] paddr;
+  logic [        31:0] pwdata;
+  logic [         3:0] pstrb;
+  logic [        31:0] prdata;
+  logic                pready;
+  logic                pslverr;
+
+  // block status
+  logic [         1:0] instance_id;
+  logic [         3:0] host_ready;
+  logic [         3:0] hin_port_rst;
+  logic [         3:0] hin_perr_vld;
+  logic [        11:0] hin_perr_kind;
+  logic [        63:0] hin_perr_tag;
+  logic [         3:0] hin_perr_lost;
+  logic [         3:0] bg_err_event;
+  logic [         3:0] irq_host;
+  logic                irq_fm;
+
+  // qos vectors
+  logic [        39:0] csr_qos_weight;
+  logic [        79:0] csr_qos_peak_int;
+  logic [       119:0] csr_qos_peak_tol;
+  logic [        79:0] csr_qos_sust_int;
+  logic [       119:0] csr_qos_sust_tol;
+  logic [        79:0] csr_qos_guar_int;
+  logic [       119:0] csr_qos_guar_lim;
+  logic [        89:0] csr_qos_cap;
+  logic [        69:0] csr_qos_park;
+  logic [       107:0] csr_qos_load_thr;
+
+  // csr to rcfg
+  logic [        15:0] csr_dec_en;
+  logic [        47:0] csr_dec_ways;
+  logic [        47:0] csr_dec_gran;
+  logic [        63:0] csr_dec_pos;
+  logic [       383:0] csr_dec_base;
+  logic [       175:0] csr_dec_size;
+  logic [       159:0] csr_dec_dbase;
+  logic [         2:0] csr_chan_gran;
+  logic                csr_rc_req;
+  logic [         1:0] csr_rc_kind;
+  logic [        31:0] csr_rc_wdata;
+  logic [        10:0] csr_tbl_index;
+  logic [         1:0] csr_tbl_host;
+  logic                csr_tbl_sel;
+  logic                rcfg_rc_done;
+  logic                rcfg_rc_err;
+  logic [         3:0] rcfg_rc_code;
+  logic [         3:0] rcfg_rc_index;
+  logic [        31:0] rcfg_rc_rdata;
+  logic [        20:0] rcfg_tbl_data1;
+  logic                rcfg_init_done;
+  logic                rcfg_commit_busy;
+  logic [         3:0] rcfg_queued;
+  logic                rcfg_chan_lock;
+  logic                rcfg_commit_done;
+  logic                rcfg_epoch;
+  logic [        15:0] rcfg_epoch_cnt0;
+  logic [        15:0] rcfg_epoch_cnt1;
+
+  // path
+  logic [         3:0] rcfg_hold;
+  logic [16*DcfgW-1:0] rcfg_dcfg;
+  logic [         2:0] rcfg_chan_gran;
+  logic [         3:0] dec_busy;
+  logic [         3:0] dec_vld;
+  logic [        31:0] dec_idx;
+  logic [         7:0] dec_op;
+  logic [        27:0] dec_slot;
+  logic [         3:0] dec_perr;
+  logic [         3:0] dec_err;
+  logic [       127:0] dec_dpa_line;
+  logic [         3:0] map_req_vld;
+  logic [         3:0] map_req_chan;
+  logic [       271:0] map_req_desc;
+  logic [         3:0] map_err_vld;
+  logic [        31:0] map_err_idx;
+  logic [         7:0] map_err_status;
+  logic [         3:0] map_slot_free_vld;
+  logic [        27:0] map_slot_free;
+  logic [         3:0] map_busy;
+  logic [         1:0] mem_r_vld;
+  logic [         1:0] mem_b_vld;
+
+  // table ports
+  logic [         3:0] rcfg_fwd_en;
+  logic                rcfg_fwd_we;
+  logic [        10:0] rcfg_fwd_addr;
+  logic [        13:0] rcfg_fwd_wdata;
+  logic [        55:0] map_fwd_rdata;
+  logic                rcfg_rev_en;
+  logic                rcfg_rev_we;
+  logic [        10:0] rcfg_rev_addr;
+  logic [        52:0] rcfg_rev_wdata;
+  logic [        52:0] map_rev_rdata;
+
+  pd_csr u_csr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_psel        (psel),
+      .apb_penable     (penable),
+      .apb_pwrite      (pwrite),
+      .apb_paddr       (paddr),
+      .apb_pwdata      (pwdata),
+      .apb_pstrb       (pstrb),
+      .apb_pprot       (3'd0),
+      .apb_prdata      (prdata),
+      .apb_pready      (pready),
+      .apb_pslverr     (pslverr),
+      .instance_id     (instance_id),
+      .host_ready      (host_ready),
+      .hin_port_rst    (hin_port_rst),
+      .hin_perr_vld    (hin_perr_vld),
+      .hin_perr_kind   (hin_perr_kind),
+      .hin_perr_tag    (hin_perr_tag),
+      .hin_perr_lost   (hin_perr_lost),
+      .bg_err_event    (bg_err_event),
+      .irq_host        (irq_host),
+      .irq_fm          (irq_fm),
+      .csr_qos_weight  (csr_qos_weight),
+      .csr_qos_peak_int(csr_qos_peak_int),
+      .csr_qos_peak_tol(csr_qos_peak_tol),
+      .csr_qos_sust_int(csr_qos_sust_int),
+      .csr_qos_sust_tol(csr_qos_sust_tol),
+      .csr_qos_guar_int(csr_qos_guar_int),
+      .csr_qos_guar_lim(csr_qos_guar_lim),
+      .csr_qos_cap     (csr_qos_cap),
+      .csr_qos_park    (csr_qos_park),
+      .csr_qos_load_thr(csr_qos_load_thr),
+      .csr_dec_en      (csr_dec_en),
+      .csr_dec_ways    (csr_dec_ways),
+      .csr_dec_gran    (csr_dec_gran),
+      .csr_dec_pos     (csr_dec_pos),
+      .csr_dec_base    (csr_dec_base),
+      .csr_dec_size    (csr_dec_size),
+      .csr_dec_dbase   (csr_dec_dbase),
+      .csr_chan_gran   (csr_chan_gran),
+      .csr_rc_req      (csr_rc_req),
+      .csr_rc_kind     (csr_rc_kind),
+      .csr_rc_wdata    (csr_rc_wdata),
+      .csr_tbl_index   (csr_tbl_index),
+      .csr_tbl_host    (csr_tbl_host),
+      .csr_tbl_sel     (csr_tbl_sel),
+      .rcfg_rc_done    (rcfg_rc_done),
+      .rcfg_rc_err     (rcfg_rc_err),
+      .rcfg_rc_code    (rcfg_rc_code),
+      .rcfg_rc_index   (rcfg_rc_index),
+      .rcfg_rc_rdata   (rcfg_rc_rdata),
+      .rcfg_tbl_data1  (rcfg_tbl_data1),
+      .rcfg_init_done  (rcfg_init_done),
+      .rcfg_commit_busy(rcfg_commit_busy),
+      .rcfg_queued     (rcfg_queued),
+      .rcfg_chan_lock  (rcfg_chan_lock),
+      .rcfg_commit_done(rcfg_commit_done),
+      .rcfg_epoch      (rcfg_epoch),
+      .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1)
+  );
+
+  pd_rcfg u_rcfg (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_rc_req      (csr_rc_req),
+      .csr_rc_kind     (csr_rc_kind),
+      .csr_rc_wdata    (csr_rc_wdata),
+      .csr_tbl_index   (csr_tbl_index),
+      .csr_tbl_host    (csr_tbl_host),
+      .csr_tbl_sel     (csr_tbl_sel),
+      .rcfg_rc_done    (rcfg_rc_done),
+      .rcfg_rc_err     (rcfg_rc_err),
+      .rcfg_rc_code    (rcfg_rc_code),
+      .rcfg_rc_index   (rcfg_rc_index),
+      .rcfg_rc_rdata   (rcfg_rc_rdata),
+      .rcfg_tbl_data1  (rcfg_tbl_data1),
+      .csr_dec_en      (csr_dec_en),
+      .csr_dec_ways    (csr_dec_ways),
+      .csr_dec_gran    (csr_dec_gran),
+      .csr_dec_pos     (csr_dec_pos),
+      .csr_dec_base    (csr_dec_base),
+      .csr_dec_size    (csr_dec_size),
+      .csr_dec_dbase   (csr_dec_dbase),
+      .csr_chan_gran   (csr_chan_gran),
+      .rcfg_init_done  (rcfg_init_done),
+      .rcfg_commit_busy(rcfg_commit_busy),
+      .rcfg_queued     (rcfg_queued),
+      .rcfg_chan_lock  (rcfg_chan_lock),
+      .rcfg_commit_done(rcfg_commit_done),
+      .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1),
+      .rcfg_hold       (rcfg_hold),
+      .rcfg_dcfg       (rcfg_dcfg),
+      .rcfg_chan_gran  (rcfg_chan_gran),
+      .rcfg_epoch      (rcfg_epoch),
+      .dec_busy        (dec_busy),
+      .map_busy        (map_busy),
+      .map_req_vld     (map_req_vld),
+      .map_req_desc    (map_req_desc),
+      .mem_r_vld       (mem_r_vld),
+      .mem_r_epoch     (2'b00),
+      .mem_b_vld       (mem_b_vld),
+      .mem_b_epoch     (2'b00),
+      .rcfg_fwd_en     (rcfg_fwd_en),
+      .rcfg_fwd_we     (rcfg_fwd_we),
+      .rcfg_fwd_addr   (rcfg_fwd_addr),
+      .rcfg_fwd_wdata  (rcfg_fwd_wdata),
+      .map_fwd_rdata   (map_fwd_rdata),
+      .rcfg_rev_en     (rcfg_rev_en),
+      .rcfg_rev_we     (rcfg_rev_we),
+      .rcfg_rev_addr   (rcfg_rev_addr),
+      .rcfg_rev_wdata  (rcfg_rev_wdata),
+      .map_rev_rdata   (map_rev_rdata)
+  );
+
+  pd_map u_map (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_vld          (dec_vld),
+      .dec_idx          (dec_idx),
+      .dec_op           (dec_op),
+      .dec_slot         (dec_slot),
+      .dec_perr         (dec_perr),
+      .dec_err          (dec_err),
+      .dec_dpa_line     (dec_dpa_line),
+      .rcfg_chan_gran   (rcfg_chan_gran),
+      .rcfg_epoch       (rcfg_epoch),
+      .map_req_vld      (map_req_vld),
+      .map_req_chan     (map_req_chan),
+      .map_req_desc     (map_req_desc),
+      .map_err_vld      (map_err_vld),
+      .map_err_idx      (map_err_idx),
+      .map_err_status   (map_err_status),
+      .map_slot_free_vld(map_slot_free_vld),
+      .map_slot_free    (map_slot_free),
+      .map_busy         (map_busy),
+      .rcfg_fwd_en      (rcfg_fwd_en),
+      .rcfg_fwd_we      (rcfg_fwd_we),
+      .rcfg_fwd_addr    (rcfg_fwd_addr),
+      .rcfg_fwd_wdata   (rcfg_fwd_wdata),
+      .map_fwd_rdata    (map_fwd_rdata),
+      .rcfg_rev_en      (rcfg_rev_en),
+      .rcfg_rev_we      (rcfg_rev_we),
+      .rcfg_rev_addr    (rcfg_rev_addr),
+      .rcfg_rev_wdata   (rcfg_rev_wdata),
+      .map_rev_rdata    (map_rev_rdata)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint unsigned ncycle = 0;
+  always @(posedge clk) ncycle <= ncycle + 1;
+
+  int passed = 0;
+  int failed = 0;
+  int code_seen  [16];
+
+  function automatic void check(bit cond, string msg);
+    if (cond) passed++;
+    else begin
+      failed++;
+      if (failed <= 60) $display("FAIL cycle %0d: %s", ncycle, msg);
+    end
+  endfunction
+
+  initial begin
+    #(Watchdog * 10);
+    $display("watchdog: test still running after %0d cycles", Watchdog);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+  // reference model
+
+  // decoder shadows, decoder i = host * 4 + d
+  typedef struct {
+    bit en;
+    int ways;
+    int gran;
+    int pos;
+    longint base;
+    int size;
+    int dbase;
+  } dec_t;
+
+  typedef struct {
+    int host;
+    int hblk;
+    int pool;
+  } cmd_t;
+
+  dec_t shadow[16];
+  logic [16*DcfgW-1:0] exp_dcfg;
+  bit fwd_valid[4][2048];
+  int fwd_pool[4][2048];
+  int rev_state[2048];
+  int rev_owner[2048];
+  int rev_hvalid[2048];
+  int rev_hblk[2048][4];
+  cmd_t queue[$];
+  int exp_last_err;
+  int exp_last_index;
+  int exp_chan_gran;
+  bit gran_locked;
+  int exp_fm_enable;
+  int exp_fm_mask;
+  int exp_fm_status;
+
+  // qos: requester r, registers 0 (weight) to 9 (load thresholds)
+  int qos[5][10];
+
+  function automatic int ways_value(int code);
+    case (code)
+      0: return 1;
+      1: return 2;
+      2: return 4;
+      3: return 8;
+      4: return 3;
+      5: return 6;
+      6: return 12;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void model_reset();
+    foreach (shadow[i]) shadow[i] = '{0, 0, 0, 0, 0, 0, 0};
+    exp_dcfg = '0;
+    for (int h = 0; h < 4; h++) for (int b = 0; b < 2048; b++) fwd_valid[h][b] = 0;
+    for (int b = 0; b < 2048; b++) begin
+      rev_state[b]  = St_Dirty;
+      rev_owner[b]  = 0;
+      rev_hvalid[b] = 0;
+      for (int h = 0; h < 4; h++) rev_hblk[b][h] = 0;
+    end
+    queue.delete();
+    exp_last_err = 0;
+    exp_last_index = 0;
+    exp_chan_gran = 0;
+    gran_locked = 0;
+    exp_fm_enable = 0;
+    exp_fm_mask = 0;
+    exp_fm_status = 0;
+    for (int r = 0; r < 5; r++) begin
+      qos[r][0] = 1;
+      for (int q = 1; q < 7; q++) qos[r][q] = 0;
+      qos[r][7] = (r == 4) ? 0 : (64 | (64 << 16));
+      qos[r][8] = (r == 4) ? 0 : (16 | (16 << 16));
+      qos[r][9] = (r == 4) ? 0 : (64 | (128 << 10) | (192 << 20));
+    end
+  endfunction
+
+  // commit checks in the order the specification lists them
+  function automatic void model_commit_check(output int code, output int index);
+    longint lim[16];
+    int dlim[16];
+    code  = 0;
+    index = 0;
+    for (int i = 0; i < 16; i++) begin
+      dec_t s = shadow[i];
+      lim[i]  = s.base + longint'(s.size) * ways_value(s.ways);
+      dlim[i] = s.dbase + s.size;
+    end
+    for (int i = 0; i < 16; i++) begin
+      dec_t s = shadow[i];
+      if (!s.en) continue;
+      if (s.size == 0 || s.ways > 6 || s.gran > 6 || s.pos >= ways_value(s.ways)) begin
+        code = E_Field;
+      end else if (lim[i] > (longint'(1) << 24) || dlim[i] > 1024) begin
+        code = E_Beyond;
+      end else begin
+        for (int k = (i / 4) * 4; k < i; k++) begin
+          if (!shadow[k].en) continue;
+          if ((shadow[k].base < lim[i] && s.base < lim[k]) ||
+              (shadow[k].dbase < dlim[i] && s.dbase < dlim[k]))
+            code = E_Overlap;
+        end
+      end
+      if (code != 0) begin
+        index = i;
+        return;
+      end
+    end
+    foreach (queue[n]) begin
+      cmd_t c = queue[n];
+      bit   conflict = 0;
+      for (int j = 0; j < n; j++)
+      if (queue[j].pool == c.pool || (queue[j].host == c.host && queue[j].hblk == c.hblk))
+        conflict = 1;
+      if (rev_state[c.pool] != St_Free && rev_state[c.pool] != St_Dirty) code = E_NotFree;
+      else if (fwd_valid[c.host][c.hblk]) code = E_Mapped;
+      else if (conflict) code = E_Conflict;
+      if (code != 0) begin
+        index = n;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void model_commit_apply();
+    for (int i = 0; i < 16; i++) begin
+      dec_t s = shadow[i];
+      longint lim = s.base + longint'(s.size) * ways_value(s.ways);
+      int dlim = s.dbase + s.size;
+      logic [DcfgW-1:0] v;
+      v = '0;
+      v[0] = s.en;
+      v[3:1] = 3'(s.ways);
+      v[6:4] = 3'(s.gran);
+      v[10:7] = 4'(s.pos);
+      v[34:11] = 24'(s.base);
+      v[58:35] = 24'(lim);
+      v[68:59] = 10'(s.dbase);
+      v[79:69] = 11'(dlim);
+      exp_dcfg[i*DcfgW+:DcfgW] = v;
+    end
+    foreach (queue[n]) begin
+      cmd_t c = queue[n];
+      fwd_valid[c.host][c.hblk] = 1;
+      fwd_pool[c.host][c.hblk] = c.pool;
+      rev_state[c.pool] = St_Owned;
+      rev_owner[c.pool] = c.host;
+      rev_hvalid[c.pool] = 1 << c.host;
+      for (int h = 0; h < 4; h++) rev_hblk[c.pool][h] = (h == c.host) ? c.hblk : 0;
+    end
+    queue.delete();
+    gran_locked = 1;
+  endfunction
+
+  function automatic logic [52:0] model_rev(int b);
+    logic [52:0] v = '0;
+    v[2:0] = 3'(rev_state[b]);
+    v[4:3] = 2'(rev_owner[b]);
+    v[8:5] = 4'(rev_hvalid[b]);
+    for (int h = 0; h < 4; h++) v[9+11*h+:11] = 11'(rev_hblk[b][h]);
+    return v;
+  endfunction
+
+  // apb driver
+
+  task automatic apb(input bit wr, input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
+                     output logic [31:0] rd, output bit err);
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = wr;
+    paddr = a;
+    pwdata = d;
+    pstrb = s;
+    @(negedge clk);
+    penable = 1;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+    end
+    rd  = prdata;
+    err = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 0;
+    penable = 0;
+  endtask
+
+  task automatic wr(input logic [15:0] a, input logic [31:0] d, output bit err);
+    logic [31:0] unused;
+    apb(1, a, d, 4'hf, unused, err);
+  endtask
+
+  task automatic rd(input logic [15:0] a, output logic [31:0] d, output bit err);
+    apb(0, a, 32'd0, 4'h0, d, err);
+  endtask
+
+  task automatic expect_read(input logic [15:0] a, input logic [31:0] exp, input string what);
+    logic [31:0] d;
+    bit err;
+    rd(a, d, err);
+    check(!err && d == exp, $sformatf(
+          "%s: read 0x%04h = 0x%08h err %0d, expected 0x%08h", what, a, d, err, exp));
+  endtask
+
+  // a write the model expects to be refused with a code, or accepted (code 0)
+  task automatic expect_write(input logic [15:0] a, input logic [31:0] d, input int code,
+                              input int index, input string what);
+    bit err;
+    wr(a, d, err);
+    check(err == (code != 0), $sformatf(
+          "%s: write 0x%04h err %0d, expected code %0d", what, a, err, code));
+    if (code != 0) begin
+      exp_last_err   = code;
+      exp_last_index = index;
+      code_seen[code]++;
+    end
+    check_rcfg_status(what);
+  endtask
+
+  task automatic check_rcfg_status(input string what);
+    logic [31:0] v;
+    v = '0;
+    v[3:0] = 4'(queue.size());
+    v[5] = !rcfg_init_done;
+    v[11:8] = 4'(exp_last_err);
+    v[15:12] = 4'(exp_last_index);
+    expect_read(A_RCFG_STATUS, v, {what, " RCFG_STATUS"});
+  endtask
+
+  function automatic logic [31:0] cmd_word(int op, int host, int hblk, int pool);
+    return (op << 28) | (host << 24) | (hblk << 12) | pool;
+  endfunction
+
+  task automatic push_cmd(input int host, input int hblk, input int pool, input string what);
+    int code;
+    code = (queue.size() == 8) ? E_Full : 0;
+    if (code == 0) queue.push_back('{host, hblk, pool});
+    expect_write(A_MAP_CMD, cmd_word(1, host, hblk, pool), code, 0, what);
+  endtask
+
+  task automatic discard();
+    bit err;
+    wr(A_COMMIT, 32'h2, err);
+    check(!err, "discard accepted");
+    queue.delete();
+  endtask
+
+  int commit_done_seen;
+  always @(posedge clk) if (rcfg_commit_done) commit_done_seen++;
+
+  task automatic commit(input string what);
+    int code;
+    int index;
+    int done_count;
+    bit err;
+    model_commit_check(code, index);
+    done_count = commit_done_seen;
+    wr(A_COMMIT, 32'h1, err);
+    check(err == (code != 0), $sformatf(
+          "%s: commit err %0d, expected code %0d index %0d", what, err, code, index));
+    if (code != 0) begin
+      exp_last_err   = code;
+      exp_last_index = index;
+      code_seen[code]++;
+    end else begin
+      model_commit_apply();
+      if ((exp_fm_enable >> 1) & 1) exp_fm_status |= 2;
+    end
+    repeat (20) @(posedge clk);
+    check(commit_done_seen == done_count + (code == 0), {what, ": COMMIT_DONE events"});
+    check_rcfg_status(what);
+    begin
+      bit same = (masked_dcfg(rcfg_dcfg) == masked_dcfg(exp_dcfg));
+      if (!same)
+        for (int i = 0; i < 16; i++)
+        if (rcfg_dcfg[i*DcfgW+:DcfgW] != exp_dcfg[i*DcfgW+:DcfgW])
+          $display(
+              "  decoder %0d: 0x%020h, expected 0x%020h",
+              i,
+              rcfg_dcfg[i*DcfgW+:DcfgW],
+              exp_dcfg[i*DcfgW+:DcfgW]
+          );
+      check(same, {what, ": active decoders"});
+    end
+    check(rcfg_chan_gran == 3'(exp_chan_gran) || !gran_locked, {what, ": channel granularity"});
+  endtask
+
+  // the limits of a disabled decoder are never used
+  function automatic logic [16*DcfgW-1:0] masked_dcfg(logic [16*DcfgW-1:0] v);
+    for (int i = 0; i < 16; i++) begin
+      if (!v[i*DcfgW]) begin
+        v[i*DcfgW+35+:24] = '0;
+        v[i*DcfgW+69+:11] = '0;
+      end
+    end
+    return v;
+  endfunction
+
+  task automatic write_shadow(input int i);
+    dec_t s = shadow[i];
+    logic [15:0] base = 16'h1000 + 16'(i / 4) * 16'h100 + 16'(i % 4) * 16'h10;
+    bit err;
+    wr(base + 0, 32'(s.base), err);
+    check(!err, "DEC_BASE write");
+    wr(base + 4, 32'(s.size), err);
+    check(!err, "DEC_SIZE write");
+    wr(base + 8, {12'd0, 4'(s.pos), 5'd0, 3'(s.gran), 1'b0, 3'(s.ways), 3'd0, s.en}, err);
+    check(!err, "DEC_CTRL write");
+    wr(base + 12, 32'(s.dbase), err);
+    check(!err, "DEC_DPA_BASE write");
+  endtask
+
+  task automatic check_table(input int sel, input int host, input int index);
+    logic [31:0] d0;
+    logic [31:0] d1;
+    logic [52:0] rv;
+    bit err;
+    wr(A_TBL_ADDR, (sel << 16) | (host << 12) | index, err);
+    check(!err, "TBL_ADDR write");
+    rd(A_TBL_DATA0, d0, err);
+    check(!err, "TBL_DATA0 read");
+    rd(A_TBL_DATA1, d1, err);
+    if (sel == 0) begin
+      logic [31:0] exp = fwd_valid[host][index] ? (32'h2000 | 32'(fwd_pool[host][index])) : 0;
+      check(d0 == exp && d1 == 0, $sformatf(
+            "forward h%0d[%0d] = 0x%08h, expected 0x%08h", host, index, d0, exp));
+    end else begin
+      rv = model_rev(index);
+      check({d1[20:0], d0} == rv, $sformatf(
+            "reverse [%0d] = 0x%014h, expected 0x%014h", index, {d1[20:0], d0}, rv));
+    end
+  endtask
+
+  // decoder stand-in and scoreboard
+
+  typedef struct {
+    int idx;
+    int op;
+    int slot;
+    bit perr;
+    bit err;
+    logic [31:0] line;
+  } dreq_t;
+
+  dreq_t stage[4][DecLat];
+  bit stage_vld[4][DecLat];
+  dreq_t inflight[4][$];
+  bit traffic_on;
+  int launch_pct;
+  int mapped_out;
+  int req_seen;
+  int returned;
+  int map_ok_seen;
+  int map_err_seen;
+  int launched_in_hold;
+
+  function automatic dreq_t random_req(int h);
+    dreq_t r;
+    int hblk;
+    r.idx  = $urandom_range(0, 255);
+    r.op   = $urandom_range(0, 2);
+    r.slot = $urandom_range(0, 127);
+    r.perr = ($urandom_range(0, 19) == 0);
+    r.err  = !r.perr && ($urandom_range(0, 19) == 0);
+    hblk   = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 15) : $urandom_range(0, 2047);
+    r.line = {11'(hblk), 21'($urandom())};
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int h = 0; h < 4; h++) begin
+      for (int s = DecLat - 1; s > 0; s--) begin
+        stage[h][s] <= stage[h][s-1];
+        stage_vld[h][s] <= stage_vld[h][s-1];
+      end
+      // the stand-in launches nothing while held, like the ingress unit
+      if (traffic_on && rst_n && !rcfg_hold[h] && $urandom_range(0, 99) < launch_pct) begin
+        stage[h][0] <= random_req(h);
+        stage_vld[h][0] <= 1'b1;
+      end else begin
+        stage_vld[h][0] <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (int h = 0; h < 4; h++) begin
+      dec_vld[h] = rst_n && stage_vld[h][DecLat-1];
+      dec_idx[h*8+:8] = 8'(stage[h][DecLat-1].idx);
+      dec_op[h*2+:2] = 2'(stage[h][DecLat-1].op);
+      dec_slot[h*7+:7] = 7'(stage[h][DecLat-1].slot);
+      dec_perr[h] = stage[h][DecLat-1].perr;
+      dec_err[h] = stage[h][DecLat-1].err;
+      dec_dpa_line[h*32+:32] = stage[h][DecLat-1].line;
+      dec_busy[h] = 1'b0;
+      for (int s = 0; s < DecLat; s++) dec_busy[h] |= stage_vld[h][s];
+    end
+  end
+
+  // expected result of each request, from the model tables at the time it leaves
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < 4; h++) begin
+        if (map_req_vld[h] || map_err_vld[h]) begin
+          dreq_t r;
+          int hblk;
+          int g;
+          logic [20:0] off;
+          logic [67:0] exp_desc;
+          bit ok;
+          if (inflight[h].size() == 0) begin
+            check(0, $sformatf("host %0d: map output with no request", h));
+          end else begin
+            r = inflight[h].pop_front();
+            hblk = int'(r.line[31:21]);
+            off = r.line[20:0];
+            g = exp_chan_gran;
+            ok = !r.perr && !r.err && fwd_valid[h][hblk];
+            check(map_req_vld[h] == ok && map_err_vld[h] == !ok, $sformatf(
+                  "host %0d idx %0d: outcome req %0d err %0d, expected ok %0d",
+                  h,
+                  r.idx,
+                  map_req_vld[h],
+                  map_err_vld[h],
+                  ok
+                  ));
+            if (ok) begin
+              logic [19:0] low;
+              logic [20:0] shifted;
+              shifted = off >> (g + 3);
+              low = 20'((shifted << (g + 2)) | (off & ((21'd1 << (g + 2)) - 1)));
+              exp_desc = {
+                1'b0,
+                11'(hblk),
+                1'b0,
+                1'b0,
+                2'(h),
+                7'(r.slot),
+                11'(fwd_pool[h][hblk]),
+                low,
+                1'b0,
+                2'(r.op),
+                1'b0,
+                2'(h),
+                8'(r.idx)
+              };
+              check(map_req_desc[h*68+:68] == exp_desc, $sformatf(
+                    "host %0d descriptor 0x%017h, expected 0x%017h",
+                    h,
+                    map_req_desc[h*68+:68],
+                    exp_desc
+                    ));
+              check(map_req_chan[h] == off[g+2], $sformatf("host %0d channel", h));
+              mapped_out++;
+              map_ok_seen++;
+            end else begin
+              check(map_err_idx[h*8+:8] == 8'(r.idx), "error index");
+              check(map_err_status[h*2+:2] == (r.perr ? 2'd2 : 2'd1), "error status");
+              check(map_slot_free_vld[h] == (!r.perr && r.op != 0), "slot release");
+              if (map_slot_free_vld[h]) check(map_slot_free[h*7+:7] == 7'(r.slot), "released slot");
+              map_err_seen++;
+            end
+          end
+        end
+        if (dec_vld[h]) inflight[h].push_back(stage[h][DecLat-1]);
+      end
+    end
+  end
+
+  // memory returns for mapped requests, each epoch 0
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_seen  <= 0;
+      returned  <= 0;
+      mem_r_vld <= 2'b00;
+      mem_b_vld <= 2'b00;
+    end else begin
+      int pending;
+      logic [1:0] r;
+      logic [1:0] b;
+      pending = req_seen - returned - int'(mem_r_vld[0]) - int'(mem_r_vld[1]) -
+          int'(mem_b_vld[0]) - int'(mem_b_vld[1]);
+      r = '0;
+      b = '0;
+      for (int c = 0; c < 2; c++) begin
+        if (pending > 0 && $urandom_range(0, 2) == 0) begin
+          r[c] = 1'b1;
+          pending--;
+        end
+        if (pending > 0 && $urandom_range(0, 2) == 0) begin
+          b[c] = 1'b1;
+          pending--;
+        end
+      end
+      req_seen <= req_seen + int'(map_req_vld[0]) + int'(map_req_vld[1]) + int'(map_req_vld[2]) +
+          int'(map_req_vld[3]);
+      returned <= returned + int'(mem_r_vld[0]) + int'(mem_r_vld[1]) + int'(mem_b_vld[0]) +
+          int'(mem_b_vld[1]);
+      mem_r_vld <= r;
+      mem_b_vld <= b;
+    end
+  end
+
+  // directed sections
+
+  task automatic reset_block();
+    rst_n = 0;
+    traffic_on = 0;
+    repeat (4) @(posedge clk);
+    model_reset();
+    @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic test_init_busy();
+    logic [31:0] d;
+    bit err;
+    longint unsigned start;
+    int polls;
+    start = ncycle;
+
+    // every table command is refused while the sweep runs
+    push_cmd_busy();
+    expect_write(A_COMMIT, 32'h1, E_Init, 0, "commit during init");
+    rd(A_TBL_DATA0, d, err);
+    check(err, "table read refused during init");
+    exp_last_err   = E_Init;
+    exp_last_index = 0;
+    check_rcfg_status("init");
+    expect_read(A_STATUS, 32'h0, "STATUS during init");
+    expect_write(A_FM_ENABLE, 32'hf, 0, 0, "FM_IRQ_ENABLE during init");
+    exp_fm_enable = 15;
+
+    // poll until the sweep ends, then the first command is accepted
+    polls = 0;
+    do begin
+      rd(A_STATUS, d, err);
+      polls++;
+    end while (!d[0] && polls < 2000);
+    check(d[0], "INIT_DONE rises");
+    check(ncycle - start >= InitCycles - 4 && ncycle - start <= InitCycles + 40, $sformatf(
+          "sweep length %0d cycles", ncycle - start));
+    push_cmd(0, 3, 40, "first command after init");
+    check(queue.size() == 1, "queued after init");
+    exp_fm_status |= 4;
+    expect_read(A_FM_STATUS, 32'(exp_fm_status), "INIT_DONE interrupt");
+    check(irq_fm, "irq_fm on INIT_DONE");
+    expect_write(A_FM_STATUS, 32'h4, 0, 0, "clear INIT_DONE");
+    exp_fm_status &= ~4;
+    check(!irq_fm, "irq_fm cleared");
+    discard();
+  endtask
+
+  task automatic push_cmd_busy();
+    expect_write(A_MAP_CMD, cmd_word(1, 0, 1, 1), E_Init, 0, "map command during init");
+  endtask
+
+  task automatic test_reset_values();
+    expect_read(A_ID, 32'h5044_0001, "ID");
+    expect_read(A_INSTANCE, 32'(instance_id), "INSTANCE");
+    expect_read(A_CTRL, 0, "CTRL");
+    expect_read(A_FM_MASK, 0, "FM_IRQ_MASK");
+    expect_read(A_PERR_LOG, 0, "PERR_LOG empty");
+    expect_read(A_PORT_ERR, 0, "PORT_ERR");
+    expect_read(A_EPOCH_CNT0, 0, "EPOCH_CNT0");
+    expect_read(A_EPOCH_CNT1, 0, "EPOCH_CNT1");
+    expect_read(A_TBL_ADDR, 0, "TBL_ADDR");
+    for (int r = 0; r < 5; r++) begin
+      for (int q = 0; q < ((r == 4) ? 9 : 10); q++) begin
+        expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, 32'(qos[r][q]), $sformatf(
+                    "QoS r%0d reg %0d", r, q));
+      end
+    end
+    for (int h = 0; h < 4; h++) begin
+      for (int o = 0; o < 64; o += 4) expect_read(16'h1000 + 16'(h) * 16'h100 + 16'(o), 0, "DEC");
+      expect_read(16'h10C0 + 16'(h) * 16'h100, 0, "HOST_IRQ_STATUS");
+      expect_read(16'h10C4 + 16'(h) * 16'h100, 0, "HOST_IRQ_ENABLE");
+      expect_read(16'h10C8 + 16'(h) * 16'h100, 0, "HOST_IRQ_MASK");
+    end
+  endtask
+
+  task automatic test_bad_access();
+    logic [15:0] unmapped[] = '{
+        16'h002C,
+        16'h010C,
+        16'h011C,
+        16'h0200,
+        16'h1040,
+        16'h10A8,
+        16'h10CC,
+        16'h14A4,
+        16'h14C0,
+        16'h1400,
+        16'h2000,
+        16'h0006
+    };
+    logic [15:0] read_only[] = '{
+        A_ID,
+        A_INSTANCE,
+        A_STATUS,
+        A_PERR_LOG,
+        A_EPOCH_CNT0,
+        A_RCFG_STATUS,
+        A_TBL_DATA0,
+        A_TBL_DATA1
+    };
+    logic [31:0] d;
+    bit err;
+    foreach (unmapped[i]) begin
+      rd(unmapped[i], d, err);
+      check(err, $sformatf("read of unmapped 0x%04h refused", unmapped[i]));
+      wr(unmapped[i], 32'h1, err);
+      check(err, $sformatf("write of unmapped 0x%04h refused", unmapped[i]));
+    end
+    foreach (read_only[i]) begin
+      wr(read_only[i], 32'hffff_ffff, err);
+      check(err, $sformatf("write of read-only 0x%04h refused", read_only[i]));
+    end
+    expect_read(A_ID, 32'h5044_0001, "ID unchanged");
+    apb(1, A_MAP_CMD, cmd_word(1, 0, 1, 1), 4'h7, d, err);
+    check(err, "MAP_CMD with partial strobes refused");
+    apb(1, A_COMMIT, 32'h1, 4'h1, d, err);
+    check(err, "COMMIT with partial strobes refused");
+    rd(A_MAP_CMD, d, err);
+    check(err, "MAP_CMD is write-only");
+    check_rcfg_status("bad accesses leave LAST_ERR");
+  endtask
+
+  task automatic test_commands();
+    for (int op = 0; op < 8; op++) begin
+      if (op == 1) continue;
+      expect_write(A_MAP_CMD, cmd_word(op, 1, 2, 3), E_Unsupported, 0, $sformatf("op %0d", op));
+    end
+    for (int n = 0; n < 9; n++) push_cmd(n % 4, 100 + n, 300 + n, "fill queue");
+    check(queue.size() == 8, "queue holds eight");
+    discard();
+    check_rcfg_status("after discard");
+  endtask
+
+  task automatic test_chan_gran();
+    expect_write(A_CTRL, 32'h5, E_Gran, 0, "CHAN_GRAN 5");
+    expect_write(A_CTRL, 32'h7, E_Gran, 0, "CHAN_GRAN 7");
+    expect_write(A_CTRL, 32'h2, 0, 0, "CHAN_GRAN 2");
+    exp_chan_gran = 2;
+    expect_read(A_CTRL, 32'h2, "CTRL");
+  endtask
+
+  // a valid layout: host h decoder d at HPA 64*d + 512*h, DPA 128*d + 8*h (units of 256 MB)
+  function automatic void valid_layout();
+    for (int i = 0; i < 16; i++) begin
+      int h = i / 4;
+      int d = i % 4;
+      shadow[i].en = (d < 2) || (h == 0);
+      shadow[i].ways = $urandom_range(0, 6);
+      shadow[i].gran = $urandom_range(0, 6);
+      shadow[i].pos = $urandom_range(0, ways_value(shadow[i].ways) - 1);
+      shadow[i].size = $urandom_range(1, 5);
+      shadow[i].base = 64 * d + 512 * h;
+      shadow[i].dbase = 128 * d + 8 * h;
+    end
+  endfunction
+
+  task automatic write_all_shadows();
+    for (int i = 0; i < 16; i++) write_shadow(i);
+  endtask
+
+  task automatic test_decoder_refusals();
+    dec_t keep;
+    dec_t keep12;
+    valid_layout();
+    write_all_shadows();
+
+    // field ranges
+    keep = shadow[6];
+    shadow[6].size = 0;
+    write_shadow(6);
+    commit("size zero");
+    shadow[6] = keep;
+    shadow[6].ways = 7;
+    write_shadow(6);
+    commit("ways code 7");
+    shadow[6] = keep;
+    shadow[6].gran = 7;
+    write_shadow(6);
+    commit("granularity code 7");
+    shadow[6] = keep;
+    shadow[6].ways = 4;
+    shadow[6].pos = 3;
+    write_shadow(6);
+    commit("position beyond ways");
+    shadow[6] = keep;
+    write_shadow(6);
+
+    // beyond the host space and the pool
+    keep = shadow[9];
+    shadow[9].base = 24'hffffff;
+    shadow[9].ways = 0;
+    shadow[9].size = 2;
+    write_shadow(9);
+    commit("beyond 2^52");
+    shadow[9].base = 24'hfffffe;
+    write_shadow(9);
+    commit("ends at 2^52");
+    shadow[9] = keep;
+    shadow[9].dbase = 1020;
+    shadow[9].size = 5;
+    write_shadow(9);
+    commit("beyond the pool");
+    shadow[9].size = 4;
+    write_shadow(9);
+    commit("ends at the pool");
+    shadow[9] = keep;
+    write_shadow(9);
+
+    // overlaps within one host, none across hosts
+    keep = shadow[13];
+    shadow[13].base = shadow[12].base;
+    write_shadow(13);
+    commit("HPA overlap");
+    shadow[13] = keep;
+    shadow[13].dbase = shadow[12].dbase;
+    write_shadow(13);
+    commit("DPA overlap");
+    shadow[13] = keep;
+    shadow[13].dbase = shadow[9].dbase;
+    shadow[13].base = shadow[9].base;
+    write_shadow(13);
+    commit("overlap across hosts is allowed");
+    shadow[13] = keep;
+    keep12 = shadow[12];
+    shadow[13].base = shadow[12].base + shadow[12].size * ways_value(shadow[12].ways);
+    shadow[13].dbase = shadow[12].dbase + shadow[12].size;
+    write_shadow(13);
+    commit("touching ranges are allowed");
+    shadow[12].base  = shadow[13].base + shadow[13].size * ways_value(shadow[13].ways);
+    shadow[12].dbase = shadow[13].dbase + shadow[13].size;
+    write_shadow(12);
+    commit("touching ranges in reverse order");
+    shadow[12].base = shadow[12].base - 1;
+    write_shadow(12);
+    commit("one unit of HPA overlap");
+    shadow[12].base  = shadow[12].base + 1;
+    shadow[12].dbase = shadow[12].dbase - 1;
+    write_shadow(12);
+    commit("one unit of DPA overlap");
+    shadow[12] = keep12;
+    shadow[13] = keep;
+    write_shadow(12);
+    write_shadow(13);
+    commit("valid layout");
+  endtask
+
+  task automatic test_random_decoders(input int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      valid_layout();
+      for (int f = $urandom_range(0, 2); f > 0; f--) begin
+        int i = $urandom_range(0, 15);
+        case ($urandom_range(
+            0, 6
+        ))
+          0: shadow[i].size = 0;
+          1: shadow[i].pos = $urandom_range(0, 15);
+          2: shadow[i].base = shadow[(i&12)|$urandom_range(0, 3)].base + $urandom_range(0, 3);
+          3: shadow[i].dbase = shadow[(i&12)|$urandom_range(0, 3)].dbase + $urandom_range(0, 2);
+          4: shadow[i].dbase = $urandom_range(1000, 1023);
+          5: shadow[i].base = 24'hffffff - $urandom_range(0, 40);
+          default: shadow[i].en = !shadow[i].en;
+        endcase
+      end
+      for (int i = 0; i < 16; i++) shadow[i].size = shadow[i].size % 2048;
+      write_all_shadows();
+      commit($sformatf("random decoders %0d", n));
+    end
+    valid_layout();
+    write_all_shadows();
+    commit("restore decoders");
+  endtask
+
+  task automatic test_map_commands();
+    // two owned blocks, then a queue with a refused command changes nothing
+    push_cmd(0, 5, 100, "A");
+    push_cmd(1, 7, 200, "B");
+    commit("commit A and B");
+    check_table(0, 0, 5);
+    check_table(0, 1, 7);
+    check_table(1, 0, 100);
+    check_table(1, 0, 200);
+    check_table(1, 0, 101);
+    push_cmd(2, 1, 300, "C");
+    push_cmd(3, 2, 100, "D names an owned block");
+    shadow[0].size = shadow[0].size + 1;
+    write_shadow(0);
+    commit("refused on D");
+    check_table(0, 2, 1);
+    check_table(1, 0, 300);
+    check_rcfg_status("queue kept");
+    discard();
+    push_cmd(0, 5, 400, "host block already mapped");
+    commit("refused as mapped");
+    discard();
+    push_cmd(1, 10, 500, "E");
+    push_cmd(2, 11, 500, "same pool block");
+    commit("refused as conflicting");
+    discard();
+    push_cmd(1, 10, 501, "F");
+    push_cmd(1, 10, 502, "same host block");
+    commit("refused as conflicting host block");
+    discard();
+  endtask
+
+  task automatic test_random_commands(input int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      int len = $urandom_range(1, 8);
+      for (int k = 0; k < len; k++)
+      push_cmd($urandom_range(0, 3), $urandom_range(0, 15), $urandom_range(0, 47), "random");
+      commit($sformatf("random commands %0d", n));
+      if (queue.size() != 0) discard();
+      for (int k = 0; k < 4; k++) begin
+        check_table(0, $urandom_range(0, 3), $urandom_range(0, 15));
+        check_table(1, 0, $urandom_range(0, 47));
+      end
+    end
+  endtask
+
+  // a command during the background part of a commit is refused as busy
+  task automatic test_commit_busy();
+    int busy_hits = 0;
+    for (int n = 0; n < 4; n++) begin
+      bit err;
+      bit busy;
+      int code;
+      int index;
+      for (int k = 0; k < 8; k++) push_cmd(k % 4, 1000 + 8 * n + k, 1000 + 8 * n + k, "busy fill");
+      model_commit_check(code, index);
+      check(code == 0, "busy fill commit valid");
+      wr(A_COMMIT, 32'h1, err);
+      check(!err, "busy fill commit accepted");
+      model_commit_apply();
+      if ((exp_fm_enable >> 1) & 1) exp_fm_status |= 2;
+      fork
+        begin
+          @(posedge clk iff csr_rc_req);
+          busy = rcfg_commit_busy;
+        end
+        wr(A_MAP_CMD, cmd_word(1, 0, 2000, 2000), err);
+      join
+      check(err == busy, "command refused exactly while the commit applies");
+      if (busy) begin
+        busy_hits++;
+        exp_last_err   = E_Commit;
+        exp_last_index = 0;
+        code_seen[E_Commit]++;
+      end else begin
+        queue.push_back('{0, 2000, 2000});
+        discard();
+      end
+      repeat (12) @(posedge clk);
+      check_rcfg_status("after busy command");
+    end
+    check(busy_hits > 0, "a command met a commit in progress");
+  endtask
+
+  task automatic test_qos();
+    bit err;
+    // sums at their limits after reset
+    expect_write(16'h109C, (65 << 16) | 64, E_Cap, 0, "cap 65");
+    expect_write(16'h149C, 32'd1, E_Cap, 4, "background cap 1");
+    expect_write(16'h109C, (32 << 16) | 32, 0, 0, "host 0 cap 32");
+    qos[0][7] = (32 << 16) | 32;
+    expect_write(16'h119C, (96 << 16) | 96, 0, 0, "host 1 cap 96");
+    qos[1][7] = (96 << 16) | 96;
+    expect_write(16'h149C, (1 << 16) | 1, E_Cap, 4, "background cap after others");
+    expect_write(16'h12A0, 17, E_Park, 2, "park 17");
+    expect_write(16'h12A0, (16 << 16) | 8, 0, 0, "park 8");
+    qos[2][8] = (16 << 16) | 8;
+    expect_write(16'h14A0, 8, 0, 0, "background park 8");
+    qos[4][8] = 8;
+    expect_write(16'h14A0, 9, E_Park, 4, "background park 9");
+    expect_write(16'h1380, 0, E_Weight, 3, "weight zero");
+    expect_write(16'h1480, 0, E_Weight, 4, "background weight zero");
+
+    // random writes with byte strobes against the model
+    for (int n = 0; n < 300; n++) begin
+      int r = $urandom_range(0, 4);
+      int q = $urandom_range(0, (r == 4) ? 8 : 9);
+      logic [31:0] v = $urandom();
+      logic [3:0] s = 4'($urandom_range(0, 15));
+      logic [31:0] m = {{8{s[3]}}, {8{s[2]}}, {8{s[1]}}, {8{s[0]}}};
+      logic [31:0] fmask;
+      logic [31:0] merged;
+      int code = 0;
+      logic [31:0] unused;
+      case (q)
+        0: fmask = 32'hff;
+        1, 3, 5: fmask = 32'hffff;
+        2, 4, 6: fmask = 32'hff_ffff;
+        7: fmask = 32'h01ff_01ff;
+        8: fmask = 32'h007f_007f;
+        default: fmask = 32'h1ff7_fdff;
+      endcase
+      if (q == 7) v = (($urandom_range(0, 80)) << 16) | $urandom_range(0, 80);
+      if (q == 8) v = (($urandom_range(0, 20)) << 16) | $urandom_range(0, 20);
+      if (q == 0 && $urandom_range(0, 3) == 0) v = 0;
+      merged = ((32'(qos[r][q]) & ~m) | (v & m)) & fmask;
+      if (q == 0 && merged == 0) code = E_Weight;
+      if (q == 7) begin
+        int s0 = int'(merged[8:0]);
+        int s1 = int'(merged[24:16]);
+        for (int o = 0; o < 5; o++)
+        if (o != r) begin
+          s0 += qos[o][7] & 'h1ff;
+          s1 += (qos[o][7] >> 16) & 'h1ff;
+        end
+        if (s0 > 256 || s1 > 256) code = E_Cap;
+      end
+      if (q == 8) begin
+        int s0 = int'(merged[6:0]);
+        int s1 = int'(merged[22:16]);
+        for (int o = 0; o < 5; o++)
+        if (o != r) begin
+          s0 += qos[o][8] & 'h7f;
+          s1 += (qos[o][8] >> 16) & 'h7f;
+        end
+        if (s0 > 64 || s1 > 64) code = E_Park;
+      end
+      apb(1, 16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, v, s, unused, err);
+      check(err == (code != 0), $sformatf("QoS r%0d reg %0d write, code %0d", r, q, code));
+      if (code != 0) begin
+        exp_last_err   = code;
+        exp_last_index = r;
+        code_seen[code]++;
+      end else begin
+        qos[r][q] = int'(merged);
+      end
+      expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, 32'(qos[r][q]), "QoS readback");
+    end
+    check_rcfg_status("after QoS");
+    check_qos_vectors();
+  endtask
+
+  task automatic check_qos_vectors();
+    for (int r = 0; r < 5; r++) begin
+      check(csr_qos_weight[r*8+:8] == 8'(qos[r][0]), "weight vector");
+      check(csr_qos_peak_int[r*16+:16] == 16'(qos[r][1]), "peak interval vector");
+      check(csr_qos_peak_tol[r*24+:24] == 24'(qos[r][2]), "peak tolerance vector");
+      check(csr_qos_sust_int[r*16+:16] == 16'(qos[r][3]), "sustained interval vector");
+      check(csr_qos_sust_tol[r*24+:24] == 24'(qos[r][4]), "sustained tolerance vector");
+      check(csr_qos_guar_int[r*16+:16] == 16'(qos[r][5]), "guarantee interval vector");
+      check(csr_qos_guar_lim[r*24+:24] == 24'(qos[r][6]), "guarantee limit vector");
+      for (int c = 0; c < 2; c++) begin
+        check(csr_qos_cap[(r*2+c)*9+:9] == 9'(qos[r][7] >> (16 * c)), "cap vector");
+        check(csr_qos_park[(r*2+c)*7+:7] == 7'(qos[r][8] >> (16 * c)), "park vector");
+      end
+      if (r < 4)
+        for (int k = 0; k < 3; k++)
+        check(csr_qos_load_thr[(r*3+k)*9+:9] == 9'(qos[r][9] >> (10 * k)), "threshold vector");
+    end
+  endtask
+
+  task automatic test_irq();
+    int done_count;
+    // commit done with the source disabled, then enabled and masked
+    expect_write(A_FM_ENABLE, 32'hd, 0, 0, "disable COMMIT_DONE");
+    exp_fm_enable = 13;
+    exp_fm_status = 0;
+    expect_write(A_FM_STATUS, 32'hf, 0, 0, "clear all");
+    commit("commit with the source disabled");
+    expect_read(A_FM_STATUS, 0, "no COMMIT_DONE while disabled");
+    check(!irq_fm, "irq_fm low");
+    expect_write(A_FM_ENABLE, 32'hf, 0, 0, "enable all");
+    exp_fm_enable = 15;
+    commit("commit with the source enabled");
+    expect_read(A_FM_STATUS, 32'h2, "COMMIT_DONE");
+    check(irq_fm, "irq_fm high");
+    expect_write(A_FM_MASK, 32'h2, 0, 0, "mask COMMIT_DONE");
+    check(!irq_fm, "irq_fm masked");
+    expect_read(A_FM_STATUS, 32'h2, "status kept while masked");
+    expect_write(A_FM_MASK, 32'h0, 0, 0, "unmask");
+    check(irq_fm, "irq_fm unmasked");
+    expect_write(A_FM_STATUS, 32'h1, 0, 0, "clear another bit");
+    expect_read(A_FM_STATUS, 32'h2, "status kept");
+    expect_write(A_FM_STATUS, 32'h2, 0, 0, "clear COMMIT_DONE");
+    expect_read(A_FM_STATUS, 32'h0, "status cleared");
+    check(!irq_fm, "irq_fm cleared");
+
+    // port ready and port status
+    @(negedge clk);
+    host_ready   = 4'b0101;
+    hin_port_rst = 4'b1010;
+    expect_read(A_STATUS, 32'h0000_0a51, "STATUS ports");
+    expect_read(A_FM_STATUS, 32'h8, "PORT_READY");
+    expect_write(A_FM_STATUS, 32'h8, 0, 0, "clear PORT_READY");
+
+    // protocol errors: four in one cycle, then an overflow
+    @(negedge clk);
+    hin_perr_vld  = 4'b1111;
+    hin_perr_kind = {3'd4, 3'd3, 3'd2, 3'd1};
+    hin_perr_tag  = {16'hd003, 16'hc002, 16'hb001, 16'ha000};
+    @(negedge clk);
+    hin_perr_vld  = 4'b0100;
+    hin_perr_kind = {3'd0, 3'd5, 3'd0, 3'd0};
+    hin_perr_tag  = {16'h0, 16'h1234, 16'h0, 16'h0};
+    @(negedge clk);
+    hin_perr_vld  = 4'b1011;
+    hin_perr_kind = {3'd1, 3'd0, 3'd2, 3'd3};
+    hin_perr_tag  = {16'h5555, 16'h0, 16'h4444, 16'h3333};
+    @(negedge clk);
+    hin_perr_vld = 4'b0000;
+    expect_read(A_PORT_ERR, 32'hf, "PORT_ERR");
+    expect_read(A_FM_STATUS, 32'h1, "PROTO_ERR");
+    // eight fit: a000 b001 c002 d003 1234 3333 4444 5555; nothing lost yet
+    begin
+      logic [15:0] tags[8] = '{
+          16'ha000,
+          16'hb001,
+          16'hc002,
+          16'hd003,
+          16'h1234,
+          16'h3333,
+          16'h4444,
+          16'h5555
+      };
+      int hosts[8] = '{0, 1, 2, 3, 2, 0, 1, 3};
+      int kinds[8] = '{1, 2, 3, 4, 5, 3, 2, 1};
+      for (int n = 0; n < 8; n++)
+      expect_read(A_PERR_LOG, {tags[n], 9'd0, 1'b0, 2'(hosts[n]), 3'(kinds[n]), 1'b1}, $sformatf(
+                  "PERR_LOG entry %0d", n));
+    end
+    expect_read(A_PERR_LOG, 0, "PERR_LOG empty");
+    @(negedge clk);
+    hin_perr_vld  = 4'b1111;
+    hin_perr_kind = {3'd4, 3'd3, 3'd2, 3'd1};
+    hin_perr_tag  = {4{16'h7777}};
+    repeat (2) @(negedge clk);
+    hin_perr_vld = 4'b0001;
+    @(negedge clk);
+    hin_perr_vld = 4'b0000;
+    for (int n = 0; n < 8; n++)
+      expect_read(A_PERR_LOG, {16'h7777, 9'd0, 1'(n == 0), 2'(n % 4), 3'(n % 4 + 1), 1'b1},
+                  $sformatf("PERR_LOG after overflow %0d", n));
+    expect_read(A_PERR_LOG, 0, "PERR_LOG empty after overflow");
+    expect_write(A_PORT_ERR, 32'hf, 0, 0, "clear PORT_ERR");
+    expect_write(A_FM_STATUS, 32'hf, 0, 0, "clear PROTO_ERR");
+
+    // an event lost inside a port still counts as a protocol error
+    @(negedge clk);
+    hin_perr_lost = 4'b0010;
+    @(negedge clk);
+    hin_perr_lost = 4'b0000;
+    expect_read(A_PERR_LOG, 32'h40, "LOST from a port");
+    expect_read(A_PERR_LOG, 32'h0, "LOST cleared by the read");
+    expect_read(A_PORT_ERR, 32'h2, "PORT_ERR from a lost event");
+    expect_read(A_FM_STATUS, 32'h1, "PROTO_ERR from a lost event");
+    @(negedge clk);
+    hin_perr_vld = 4'b1111;
+    @(negedge clk);
+    hin_perr_vld = 4'b0000;
+    expect_write(A_PORT_ERR, 32'h5, 0, 0, "clear PORT_ERR 0 and 2");
+    expect_read(A_PORT_ERR, 32'ha, "PORT_ERR W1C");
+    for (int n = 0; n < 4; n++)
+      expect_read(A_PERR_LOG, {16'h7777, 9'd0, 1'b0, 2'(n), 3'(n + 1), 1'b1}, "PERR_LOG refill");
+    expect_write(A_FM_STATUS, 32'hf, 0, 0, "clear all");
+    exp_fm_status = 0;
+
+    // per-host interrupt from its error log event
+    expect_write(16'h12C4, 32'h1, 0, 0, "HOST_IRQ_ENABLE 2");
+    @(negedge clk);
+    bg_err_event = 4'b0110;
+    @(negedge clk);
+    bg_err_event = 4'b0000;
+    expect_read(16'h12C0, 32'h1, "HOST_IRQ_STATUS 2");
+    expect_read(16'h11C0, 32'h0, "HOST_IRQ_STATUS 1 not enabled");
+    check(irq_host == 4'b0100, "irq_host 2");
+    expect_write(16'h12C8, 32'h1, 0, 0, "HOST_IRQ_MASK 2");
+    check(irq_host == 4'b0000, "irq_host masked");
+    expect_write(16'h12C0, 32'h1, 0, 0, "HOST_IRQ_STATUS clear");
+    expect_write(16'h12C8, 32'h0, 0, 0, "HOST_IRQ_MASK 2 off");
+    check(irq_host == 4'b0000, "irq_host cleared");
+    expect_read(16'h12C4, 32'h1, "HOST_IRQ_ENABLE readback");
+  endtask
+
+  // requests flow while commits and table reads hold the hosts
+  task automatic test_traffic(input int rounds);
+    traffic_on = 1;
+    launch_pct = 60;
+    for (int n = 0; n < rounds; n++) begin
+      repeat ($urandom_range(20, 80)) @(posedge clk);
+      case ($urandom_range(
+          0, 2
+      ))
+        0: begin
+          for (int k = $urandom_range(1, 4); k > 0; k--)
+          push_cmd($urandom_range(0, 3), $urandom_range(0, 15), $urandom_range(0, 63),
+                   "traffic command");
+          commit("commit under traffic");
+          if (queue.size() != 0) discard();
+        end
+        1: check_table(0, $urandom_range(0, 3), $urandom_range(0, 15));
+        default: check_table(1, 0, $urandom_range(0, 63));
+      endcase
+    end
+    traffic_on = 0;
+    repeat (40) @(posedge clk);
+    for (int h = 0; h < 4; h++) check(inflight[h].size() == 0, "every request left the map");
+    expect_read(A_EPOCH_CNT0, 32'(mapped_out - returned), "EPOCH_CNT0 settles");
+    check(mapped_out == returned && req_seen == returned, "every mapped request returned");
+    expect_read(A_EPOCH_CNT1, 0, "EPOCH_CNT1");
+    check(map_ok_seen > 50 && map_err_seen > 50, "traffic met mapped and unmapped blocks");
+  endtask
+
+  task automatic test_epoch_count();
+    logic [31:0] d;
+    bit err;
+    // counts rise with mapped requests and fall with responses
+    traffic_on = 1;
+    launch_pct = 100;
+    repeat (30) @(posedge clk);
+    traffic_on = 0;
+    repeat (12) @(posedge clk);
+    rd(A_EPOCH_CNT0, d, err);
+    check(!err && d <= 32'(mapped_out - returned + 4) && d + 4 >= 32'(mapped_out - returned),
+          "EPOCH_CNT0 tracks requests in flight");
+    repeat (200) @(posedge clk);
+    expect_read(A_EPOCH_CNT0, 0, "EPOCH_CNT0 drains");
+  endtask
+
+  initial begin
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    instance_id = 2'd2;
+    host_ready = 0;
+    hin_port_rst = 0;
+    hin_perr_vld = 0;
+    hin_perr_kind = 0;
+    hin_perr_tag = 0;
+    hin_perr_lost = 0;
+    bg_err_event = 0;
+    traffic_on = 0;
+    launch_pct = 0;
+    mapped_out = 0;
+    commit_done_seen = 0;
+    reset_block();
+
+    test_init_busy();
+    test_reset_values();
+    test_bad_access();
+    test_commands();
+    test_chan_gran();
+    test_decoder_refusals();
+    expect_write(A_CTRL, 32'h1, E_Gran, 0, "CHAN_GRAN locked after commit");
+    test_random_decoders(25);
+    test_map_commands();
+    test_random_commands(25);
+    test_commit_busy();
+    test_qos();
+    test_irq();
+    test_traffic(40);
+    test_epoch_count();
+
+    // table reads after a second reset see a fresh sweep
+    reset_block();
+    repeat (InitCycles + 8) @(posedge clk);
+    for (int k = 0; k < 6; k++) begin
+      check_table(0, $urandom_range(0, 3), $urandom_range(0, 2047));
+      check_table(1, 0, $urandom_range(0, 2047));
+    end
+
+    for (int c = 1; c <= E_Weight; c++)
+    check(code_seen[c] > 0, $sformatf("refusal code %0d met", c));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "pd_csr unit test failed");
+    $finish;
+  end
+
+endmodule

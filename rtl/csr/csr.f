@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/csr/pd_csr_qos.v
+rtl/csr/pd_csr_perr.v
+rtl/csr/pd_csr.v
+rtl/csr/pd_rcfg_dchk.v
+rtl/csr/pd_rcfg_epoch.v
+rtl/csr/pd_rcfg.v

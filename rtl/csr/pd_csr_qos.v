@@ -1,0 +1,245 @@
+module pd_csr_qos (
+    input wire clk,
+    input wire rst_n,
+
+    // addressed register: requester 0 to 4, register 0 (QOS_WEIGHT) to 9 (QOS_LOAD_THR)
+    input  wire        qos_wr,
+    input  wire [ 2:0] qos_req,
+    input  wire [ 3:0] qos_reg,
+    input  wire [28:0] qos_wdata,
+    input  wire [ 3:0] qos_strb,
+    output reg  [31:0] qos_rdata,
+    output reg  [ 3:0] qos_code,
+
+    output wire [  5*8-1:0] csr_qos_weight,
+    output wire [ 5*16-1:0] csr_qos_peak_int,
+    output wire [ 5*24-1:0] csr_qos_peak_tol,
+    output wire [ 5*16-1:0] csr_qos_sust_int,
+    output wire [ 5*24-1:0] csr_qos_sust_tol,
+    output wire [ 5*16-1:0] csr_qos_guar_int,
+    output wire [ 5*24-1:0] csr_qos_guar_lim,
+    output wire [5*2*9-1:0] csr_qos_cap,
+    output wire [5*2*7-1:0] csr_qos_park,
+    output wire [4*3*9-1:0] csr_qos_load_thr
+);
+
+  `include "pd_params.vh"
+
+  localparam R = PD_REQS;
+  localparam PARK_W = PD_PARK_W + 1;
+  localparam SUM_W = PD_CAP_W + 3;
+
+  localparam [3:0] REG_WEIGHT = 4'd0;
+  localparam [3:0] REG_PEAK_INT = 4'd1;
+  localparam [3:0] REG_PEAK_TOL = 4'd2;
+  localparam [3:0] REG_SUST_INT = 4'd3;
+  localparam [3:0] REG_SUST_TOL = 4'd4;
+  localparam [3:0] REG_GUAR_INT = 4'd5;
+  localparam [3:0] REG_GUAR_LIM = 4'd6;
+  localparam [3:0] REG_CAP = 4'd7;
+  localparam [3:0] REG_PARK = 4'd8;
+  localparam [3:0] REG_LOAD_THR = 4'd9;
+
+  localparam [3:0] ERR_CAP_SUM = 4'd12;
+  localparam [3:0] ERR_PARK_SUM = 4'd13;
+  localparam [3:0] ERR_WEIGHT = 4'd14;
+
+  localparam [SUM_W-1:0] CAP_LIMIT = PD_CAP_TOTAL;
+  localparam [SUM_W-1:0] PARK_LIMIT = PD_PARK_DEPTH;
+
+  // reset values, host requesters then the background requester
+  localparam [PD_CAP_W-1:0] HOST_CAP = 9'd64;
+  localparam [PARK_W-1:0] HOST_PARK = 7'd16;
+  localparam [PD_CAP_W-1:0] THR1 = 9'd64;
+  localparam [PD_CAP_W-1:0] THR2 = 9'd128;
+  localparam [PD_CAP_W-1:0] THR3 = 9'd192;
+
+  reg [7:0] weight_q[0:R-1];
+  reg [15:0] peak_int_q[0:R-1];
+  reg [23:0] peak_tol_q[0:R-1];
+  reg [15:0] sust_int_q[0:R-1];
+  reg [23:0] sust_tol_q[0:R-1];
+  reg [15:0] guar_int_q[0:R-1];
+  reg [23:0] guar_lim_q[0:R-1];
+  reg [PD_CAP_W-1:0] cap0_q[0:R-1];
+  reg [PD_CAP_W-1:0] cap1_q[0:R-1];
+  reg [PARK_W-1:0] park0_q[0:R-1];
+  reg [PARK_W-1:0] park1_q[0:R-1];
+  reg [PD_CAP_W-1:0] thr1_q[0:PD_HOSTS-1];
+  reg [PD_CAP_W-1:0] thr2_q[0:PD_HOSTS-1];
+  reg [PD_CAP_W-1:0] thr3_q[0:PD_HOSTS-1];
+
+  // register image of the addressed register
+  wire [1:0] host_sel = qos_req[1:0];
+  wire is_host = (qos_req != PD_SRC_BG);
+
+  always @(*) begin
+    qos_rdata = 32'd0;
+    case (qos_reg)
+      REG_WEIGHT:   qos_rdata[7:0] = weight_q[qos_req];
+      REG_PEAK_INT: qos_rdata[15:0] = peak_int_q[qos_req];
+      REG_PEAK_TOL: qos_rdata[23:0] = peak_tol_q[qos_req];
+      REG_SUST_INT: qos_rdata[15:0] = sust_int_q[qos_req];
+      REG_SUST_TOL: qos_rdata[23:0] = sust_tol_q[qos_req];
+      REG_GUAR_INT: qos_rdata[15:0] = guar_int_q[qos_req];
+      REG_GUAR_LIM: qos_rdata[23:0] = guar_lim_q[qos_req];
+      REG_CAP: begin
+        qos_rdata[8:0]   = cap0_q[qos_req];
+        qos_rdata[24:16] = cap1_q[qos_req];
+      end
+      REG_PARK: begin
+        qos_rdata[6:0]   = park0_q[qos_req];
+        qos_rdata[22:16] = park1_q[qos_req];
+      end
+      REG_LOAD_THR: begin
+        if (is_host) begin
+          qos_rdata[8:0]   = thr1_q[host_sel];
+          qos_rdata[18:10] = thr2_q[host_sel];
+          qos_rdata[28:20] = thr3_q[host_sel];
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  wire [28:0] byte_mask = {{5{qos_strb[3]}}, {8{qos_strb[2]}}, {8{qos_strb[1]}}, {8{qos_strb[0]}}};
+  wire [28:0] merged = (qos_rdata[28:0] & ~byte_mask) | (qos_wdata & byte_mask);
+
+  // sums of the other requesters are registered, which is safe because an APB write
+  // takes two cycles and the sums settle in one
+  reg [SUM_W-1:0] cap0_other_q[0:R-1];
+  reg [SUM_W-1:0] cap1_other_q[0:R-1];
+  reg [SUM_W-1:0] park0_other_q[0:R-1];
+  reg [SUM_W-1:0] park1_other_q[0:R-1];
+  reg [SUM_W-1:0] cap0_other[0:R-1];
+  reg [SUM_W-1:0] cap1_other[0:R-1];
+  reg [SUM_W-1:0] park0_other[0:R-1];
+  reg [SUM_W-1:0] park1_other[0:R-1];
+  integer o;
+
+  always @(*) begin : other_sums
+    integer r;
+    for (r = 0; r < R; r = r + 1) begin
+      cap0_other[r]  = {SUM_W{1'b0}};
+      cap1_other[r]  = {SUM_W{1'b0}};
+      park0_other[r] = {SUM_W{1'b0}};
+      park1_other[r] = {SUM_W{1'b0}};
+      for (o = 0; o < R; o = o + 1) begin
+        if (o != r) begin
+          cap0_other[r]  = cap0_other[r] + {3'b000, cap0_q[o]};
+          cap1_other[r]  = cap1_other[r] + {3'b000, cap1_q[o]};
+          park0_other[r] = park0_other[r] + {5'b00000, park0_q[o]};
+          park1_other[r] = park1_other[r] + {5'b00000, park1_q[o]};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : other_sums_reg
+    integer r;
+    for (r = 0; r < R; r = r + 1) begin
+      cap0_other_q[r]  <= cap0_other[r];
+      cap1_other_q[r]  <= cap1_other[r];
+      park0_other_q[r] <= park0_other[r];
+      park1_other_q[r] <= park1_other[r];
+    end
+  end
+
+  // refusals
+  wire [SUM_W-1:0] cap0_new = cap0_other_q[qos_req] + {3'b000, merged[8:0]};
+  wire [SUM_W-1:0] cap1_new = cap1_other_q[qos_req] + {3'b000, merged[24:16]};
+  wire [SUM_W-1:0] park0_new = park0_other_q[qos_req] + {5'b00000, merged[6:0]};
+  wire [SUM_W-1:0] park1_new = park1_other_q[qos_req] + {5'b00000, merged[22:16]};
+
+  always @(*) begin
+    qos_code = 4'd0;
+    if ((qos_reg == REG_WEIGHT) && (merged[7:0] == 8'd0)) begin
+      qos_code = ERR_WEIGHT;
+    end else if ((qos_reg == REG_CAP) && ((cap0_new > CAP_LIMIT) || (cap1_new > CAP_LIMIT))) begin
+      qos_code = ERR_CAP_SUM;
+    end else if ((qos_reg == REG_PARK) &&
+                 ((park0_new > PARK_LIMIT) || (park1_new > PARK_LIMIT))) begin
+      qos_code = ERR_PARK_SUM;
+    end
+  end
+
+  wire write = qos_wr & (qos_code == 4'd0);
+
+  // registers
+  always @(posedge clk or negedge rst_n) begin : qos_regs
+    integer r;
+    if (!rst_n) begin
+      for (r = 0; r < R; r = r + 1) begin
+        weight_q[r]   <= 8'd1;
+        peak_int_q[r] <= 16'd0;
+        peak_tol_q[r] <= 24'd0;
+        sust_int_q[r] <= 16'd0;
+        sust_tol_q[r] <= 24'd0;
+        guar_int_q[r] <= 16'd0;
+        guar_lim_q[r] <= 24'd0;
+        cap0_q[r]     <= (r == R - 1) ? {PD_CAP_W{1'b0}} : HOST_CAP;
+        cap1_q[r]     <= (r == R - 1) ? {PD_CAP_W{1'b0}} : HOST_CAP;
+        park0_q[r]    <= (r == R - 1) ? {PARK_W{1'b0}} : HOST_PARK;
+        park1_q[r]    <= (r == R - 1) ? {PARK_W{1'b0}} : HOST_PARK;
+      end
+      for (r = 0; r < PD_HOSTS; r = r + 1) begin
+        thr1_q[r] <= THR1;
+        thr2_q[r] <= THR2;
+        thr3_q[r] <= THR3;
+      end
+    end else if (write) begin
+      case (qos_reg)
+        REG_WEIGHT:   weight_q[qos_req] <= merged[7:0];
+        REG_PEAK_INT: peak_int_q[qos_req] <= merged[15:0];
+        REG_PEAK_TOL: peak_tol_q[qos_req] <= merged[23:0];
+        REG_SUST_INT: sust_int_q[qos_req] <= merged[15:0];
+        REG_SUST_TOL: sust_tol_q[qos_req] <= merged[23:0];
+        REG_GUAR_INT: guar_int_q[qos_req] <= merged[15:0];
+        REG_GUAR_LIM: guar_lim_q[qos_req] <= merged[23:0];
+        REG_CAP: begin
+          cap0_q[qos_req] <= merged[8:0];
+          cap1_q[qos_req] <= merged[24:16];
+        end
+        REG_PARK: begin
+          park0_q[qos_req] <= merged[6:0];
+          park1_q[qos_req] <= merged[22:16];
+        end
+        REG_LOAD_THR: begin
+          if (is_host) begin
+            thr1_q[host_sel] <= merged[8:0];
+            thr2_q[host_sel] <= merged[18:10];
+            thr3_q[host_sel] <= merged[28:20];
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // flat vectors to pd_qos
+  genvar g;
+
+  generate
+    for (g = 0; g < R; g = g + 1) begin : g_req
+      assign csr_qos_weight[g*8+:8] = weight_q[g];
+      assign csr_qos_peak_int[g*16+:16] = peak_int_q[g];
+      assign csr_qos_peak_tol[g*24+:24] = peak_tol_q[g];
+      assign csr_qos_sust_int[g*16+:16] = sust_int_q[g];
+      assign csr_qos_sust_tol[g*24+:24] = sust_tol_q[g];
+      assign csr_qos_guar_int[g*16+:16] = guar_int_q[g];
+      assign csr_qos_guar_lim[g*24+:24] = guar_lim_q[g];
+      assign csr_qos_cap[(g*2+0)*PD_CAP_W+:PD_CAP_W] = cap0_q[g];
+      assign csr_qos_cap[(g*2+1)*PD_CAP_W+:PD_CAP_W] = cap1_q[g];
+      assign csr_qos_park[(g*2+0)*PARK_W+:PARK_W] = park0_q[g];
+      assign csr_qos_park[(g*2+1)*PARK_W+:PARK_W] = park1_q[g];
+    end
+    for (g = 0; g < PD_HOSTS; g = g + 1) begin : g_host
+      assign csr_qos_load_thr[(g*3+0)*PD_CAP_W+:PD_CAP_W] = thr1_q[g];
+      assign csr_qos_load_thr[(g*3+1)*PD_CAP_W+:PD_CAP_W] = thr2_q[g];
+      assign csr_qos_load_thr[(g*3+2)*PD_CAP_W+:PD_CAP_W] = thr3_q[g];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/map/pd_map_host.v
+rtl/map/pd_map.v
