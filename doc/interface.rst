@@ -377,6 +377,17 @@ Protocol errors
      - the count saturates at 255
      - 5
 
+The ``PERR_LOG`` tag field holds the request tag for kinds 1 to 3, the snoop
+ID for kind 4 and zero for kind 5. Overflows of several credit counts of one
+port in one cycle give one kind-5 event. A request dropped for lack of a header
+credit uses no write-data credit. A snoop response that arrives with a credit
+uses it even when it is a protocol error, and the credit is returned.
+
+Each port holds one pending event per source (request, snoop response, credit
+count) and the log takes the ports' events in turn. An event that finds its
+source still pending, or finds the log full, is dropped and sets
+``PERR_LOG.LOST``.
+
 Every protocol error pushes an entry into the fabric-manager protocol error log
 (``PERR_LOG``), sets the port's bit in ``PORT_ERR`` and raises the
 ``PROTO_ERR`` fabric-manager interrupt source. Anything sent while
@@ -635,7 +646,8 @@ Load indicator
    ``host_dc_load`` gives the number of thresholds ``QOS_LOAD_THR.T1`` to
    ``T3`` that the host's outstanding count (both channels) reaches, and at
    least 2 while the host has a request held back by a regulator. It is sampled
-   when the completion is sent.
+   when the completion is sent and follows the outstanding count two cycles
+   late.
 
 Registers
 ---------
@@ -737,6 +749,28 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
 The reverse entry holds the state in bits [2:0], the owner in [4:3], the
 per-host valid bits in [8:5] and the host block index of host ``h`` in
 ``[9 + 11*h +: 11]``.
+
+Refusals are checked in a fixed order. A ``MAP_CMD`` write checks codes 1, 2,
+3 and 4 in that order. A commit checks the decoders first, in the order host
+times four plus decoder, each for field range (8), then extent (10), then
+overlap (9), an overlap being reported on the higher-numbered decoder. It then
+checks the queued commands in queue order, codes 5 and 6 against the tables as
+left by earlier commands and code 7 against earlier queued commands.
+``LAST_ERR_INDEX`` gives the decoder number (host times four plus decoder), the
+queue position or the QoS requester of the refusal, and is 0 otherwise. Writes
+refused for an unmapped or read-only address, or for missing strobes, do not
+change ``LAST_ERR``. Reading ``MAP_CMD`` or ``COMMIT`` completes with
+``PSLVERR``, and an address whose bits [1:0] are not zero is unmapped. A
+``TBL_DATA0`` read during the initialization sweep is refused with code 1.
+A ``COMMIT`` write with both bits set discards the queue; with neither bit set
+it does nothing and completes without error.
+
+A commit holds every host at the decoder input from the start of its checks,
+because the checks read the forward maps, and ``PREADY`` rises when the checks
+end. The tables are then written while ``STATUS.COMMIT_BUSY`` is set, for at
+most about ten cycles; in that window ``MAP_CMD`` and ``COMMIT`` are refused
+with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
+``2^52``.
 
 .. list-table:: ``RCFG_STATUS.LAST_ERR`` codes
    :header-rows: 1
@@ -855,7 +889,7 @@ The background requester has the QoS registers ``QOS_WEIGHT`` to ``QOS_PARK``
 at 0x1480 to 0x14A0, with reset values weight 1, cap 0 on both channels and
 park quota 0, so it is never eligible until it is programmed. The decoder
 registers are shadows: reads return the value written, and the decoders change
-only at commit. QoS registers take effect at once.
+only at commit. QoS registers take effect within three cycles of the write.
 
 ``irq_host[h]`` is the OR of ``HOST_IRQ_STATUS`` bits of host ``h`` not masked.
 

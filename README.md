@@ -1,0 +1,102 @@
+# Paide-PMC
+
+Paide-PMC is a four-host pooled-memory controller. Four host ports, each
+carrying one 64-byte line a cycle, reach a 256 GB pool of 128 MB blocks behind
+two 512-bit AXI4 manager ports. Requests are decoded through per-host
+interleave decoders, checked against per-host block maps, shared among the
+hosts by weighted arbitration with per-host regulators, ordered per line and
+issued to memory. An APB4 subordinate carries all management. The RTL is
+Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
+
+```
+ host port h (x4)                                      lane c (x2, one per AXI port)
+ pd_hin --> pd_dec --> pd_map --> pd_qos buffer (h) ---> grant --> pd_haz --> pd_mem --> AXI c
+   |  write data --> pd_wds (shared store) -------------------------------------^    |
+   |                                                                                 v
+ port <----------------------------- pd_rsp (completions, credits) <----------- R / B
+ pd_csr (APB4 registers) and pd_rcfg (commit, initialization, epochs) sit beside the path
+```
+
+## Documents
+
+| document | contents |
+|---|---|
+| `doc/interface.rst` | ports, credits, opcodes, errors, decode, maps, ordering, resets and registers: the specification |
+| `doc/microarchitecture.rst` | units, the signals between them, conventions and latency plan |
+| `doc/decode.rst` | decoder arithmetic as built |
+| `doc/protocol_model.rst` | the back-invalidate protocol models and what they found |
+| `doc/design_review.rst` | review findings with their fixes and covering tests |
+| `doc/test_plan.rst` | testbench, tests, seeds and measurements |
+| `doc/mutants.rst` | the planted-fault table and its results |
+| `doc/physical.rst` | synthesis and layout flow and figures |
+| `sw/pd_regs.h` | C register header |
+
+## Features that work
+
+* Four host ports with credit-based request, write-data and snoop-response
+  channels, a 256-entry tag tracker per port, a 32-entry ingress queue and a
+  `host_ready` handshake after reset.
+* The shared write-data store, one bank per port.
+* Four decoders per host with 1, 2, 4, 8, 3, 6 and 12 ways at 256 B to 16 KB,
+  a fixed five-cycle decode, and the reverse path from DPA to host address.
+* Forward block maps and the reverse ownership table, add owned block, atomic
+  commit of shadow decoders and queued map commands with every refusal of the
+  specification, and the initialization sweep.
+* Per-host request buffers, dual cell-rate regulators, minimum guarantees,
+  deficit-weighted round robin, caps, park reservations and the load indicator.
+* Per-line ordering in each lane with a park buffer and re-injection.
+* AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
+  read-return buffers and credit-limited completions.
+* Port reset with drain, and global reset with the initialization sweep.
+
+## Not built yet
+
+The snoop filter (`pd_sf`), background traffic (`pd_bg`: patrol scrub,
+sanitize, error logs) and telemetry (`pd_tel`) are not built. Their ports stay
+idle: no snoop is ever sent, every snoop response is a protocol error, a dirty
+block is not sanitized when it is added, and the host interrupts have no
+source. The map commands add sharer, remove sharer, clear owner-may-hold and
+release are refused.
+
+## Running
+
+The test command, also run by CI:
+
+```
+make lint test elab
+```
+
+| target | what it does |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on `pd_top`; every waiver carries its reason in the source |
+| `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed |
+| `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
+| `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
+| `mutants` | planted one-line faults against their tests |
+| `synth` | the full design through the flow's synthesis and timing on ASAP7 |
+| `pnr` | layout unit by unit from one configuration |
+
+`make test-top-known` runs the tests listed as known issues; they do not fail
+the build. `coverage` and `formal` are not available in this release.
+
+## Measured results
+
+Figures from the top-level tests (`make test-top`), with the memory model at one
+line a cycle per channel and 120 cycles of base latency.
+
+| figure | test | measured | target |
+|---|---|---|---|
+| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.967 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.023 | at most 0.03 |
+| share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.261 | at least 0.25 |
+| idle device-added read latency, worst of 200 | `perf_latency` | 19 cycles | at most 24 |
+| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.25 | at most 1.5 |
+
+## Known issues
+
+| issue | reason |
+|---|---|
+| A block written before `rst_n` and then added to another host returns the old data (test `dirty_reuse`, listed in `dv/tests/known_tests.txt`). | Sanitizing a dirty block needs the background unit, which is not built. |
+| The snoop filter, background traffic and telemetry are missing, so the fourth invariant (no other host holds a valid copy after a shared write) is not checked. | Not built yet. |
+| The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
+| `coverage` and `formal` targets are not available. | Planned once every unit runs at the top level. |
