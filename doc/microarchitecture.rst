@@ -302,11 +302,85 @@ must be seen by that retirement. A park reservation is taken at grant and
 released with ``haz_pass``, and the quota compares reservations. Requests woken
 together are re-injected in host and slot order, ahead of any new grant.
 
+Units as built
+--------------
+
+pd_hin
+   The tracker and the slot list of bank ``HOST`` are linked free lists with
+   next pointers in flops. Indexes never used since reset come from a counter,
+   so no fill is needed after reset. The tracker takes two releases a cycle and
+   the slot list three. Each error source of a port (request, snoop response,
+   credit count) holds one pending log event; an event that finds its source
+   pending is dropped and reported on ``hin_perr_lost``. The snoop-response
+   check counts snoops sent (``snp_take``) minus responses received.
+
+pd_dec
+   Stage 1 compares the address with each decoder's base and stored limit
+   (a limit of zero stands for ``2^24``). Stage 2 forms the chunk number,
+   stages 3 and 4 divide it by three with nine and eight radix-4 steps, and
+   stage 5 checks the position and adds the DPA base. The reverse path forms
+   ``c * W + P`` as one three-input sum of shifted terms. The decoder document
+   gives the arithmetic.
+
+pd_qos
+   Each host buffer frees an entry bitmap by lowest index and keeps the links
+   in flops; the descriptors sit in two one-read-one-write RAM copies, one per
+   lane. Each lane list keeps four prefetched entries in flops, and an arrival
+   to an empty list goes straight into a prefetch slot, so it can be granted two
+   cycles after it arrives. The background requester has its own 32-entry
+   buffer (``PD_QBUF_BG_DEPTH``) and at most one grant a cycle.
+   Each regulator is kept as slack, with conformance after zero, one and two
+   grants computed one cycle ahead. The per-lane arbiter serves requesters
+   behind their guarantee first, then requesters holding deficit credit, then
+   any eligible requester, so a lane never idles with eligible work. A new
+   deficit round starts only when no eligible requester holds credit; an
+   ineligible requester's unspent credit is dropped at the round start, and
+   debt is floored at minus four lines. A requester that may take only one more
+   grant and waits on both lanes is offered to one lane at a time, alternating.
+
+pd_haz
+   The table has 256 sets of four ways. The set index is the exclusive OR of
+   channel line bits [7:0] and [15:8], and the tag is bits [30:8]. Tags sit in
+   four one-read-one-write RAMs written only on insert; the 1,024 busy flags
+   are flops, and the hazard index is the set and way. Each check compares with
+   the inserts of the two previous cycles. The park buffer has 64 slots whose
+   state, hazard index and next pointer are flops and whose descriptors are in
+   a RAM. A request that finds its set full waits in a three-register retry loop
+   with ``haz_stop`` raised, while the requests behind it circulate in arrival
+   order and new grants wait in an eight-entry input queue. The issue outputs
+   are registered, so the lane stage takes three cycles from grant to issue,
+   and a retirement re-injects the next waiter four cycles later. pd_haz
+   accepts four grants after raising ``haz_stop`` and issues at most three after
+   ``mem_stop`` rises.
+
+pd_mem
+   The read and write ID tables are flops (256 entries each), because a RAM
+   would add a cycle to the idle read path. AW and W of a write leave from one
+   four-entry buffer with both valids raised together, so the next write's AW
+   waits for the current write's W handshake. ``mem_stop`` is the OR of two
+   registered conditions, the AR queue and the write queue. An ID freed by
+   ``rsp_rdid_free`` can be allocated from the next cycle.
+
+pd_rsp
+   The return buffer holds 512 data bits and the poison flag. A credit is taken
+   in the select cycle; the tracker free and the tag lookup follow two cycles
+   later for a data completion and one cycle later for a no-data completion.
+   A completion is dropped when its port is in reset at the select or at the
+   output register. A data completion leaves four cycles after ``mem_r_vld``
+   and a no-data completion three cycles after ``mem_b_vld``.
+
+pd_rcfg and pd_csr
+   A commit holds every host from the start of its checks, reads the forward
+   maps and the reverse table for each queued command, and applies one command
+   a cycle after the decode and map stages have emptied. The error log takes up
+   to four events a cycle.
+
 Latency
 -------
 
 The idle read path, from ``host_req_vld`` to ``host_dc_vld``, excluding the AXI
-round trip, is planned at 19 cycles.
+round trip, is planned at 19 cycles and built at 20 (the hazard stage has a
+registered issue port). The measured figure is in the README.
 
 .. list-table::
    :header-rows: 1
@@ -329,8 +403,8 @@ round trip, is planned at 19 cycles.
      - 2
    * - request buffer and grant
      - 2
-   * - hazard lookup
-     - 2
+   * - hazard lookup and issue register
+     - 3
    * - ID allocation and AR register
      - 1
    * - R input register

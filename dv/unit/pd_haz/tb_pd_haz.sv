@@ -1,0 +1,522 @@
+module tb_pd_haz;
+
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam int DRAIN_CYCLES = 5_000;
+  localparam int HOT_LINES = 4;
+  localparam int GROUP_LINES = 8;
+
+  typedef logic [PD_LD_W-1:0] desc_t;
+  typedef logic [PD_CLINE_W-1:0] line_t;
+
+  typedef struct {
+    desc_t  desc;
+    line_t  line;
+    bit     issued;
+    bit     retired;
+    int     hidx;
+    longint grant_cycle;
+    longint issue_cycle;
+    longint retire_cycle;
+  } request_t;
+
+  // reference model of per-line order
+  // every line keeps its unretired requests in grant order. A request may be
+  // issued only from the head of its line, and only one entry index can be in
+  // memory for one request at a time.
+  class order_model;
+    request_t requests[int];
+    int       line_queue       [line_t][$];
+    int       entry_owner[int];
+    int       passed;
+    int       failed;
+    int       live;
+
+    function automatic request_t get(int seq);
+      return requests[seq];
+    endfunction
+
+    function automatic int seq_of(desc_t desc);
+      return {desc[53:45], desc[10:0]};
+    endfunction
+
+    function automatic void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        if (failed <= 20) $display("ERROR at cycle %0d: %s", cycle, what);
+      end
+    endfunction
+
+    function automatic void grant(desc_t desc, longint cycle);
+      int seq = seq_of(desc);
+      request_t req;
+      req.desc = desc;
+      req.line = desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
+      req.issued = 0;
+      req.retired = 0;
+      req.hidx = -1;
+      req.grant_cycle = cycle;
+      req.issue_cycle = -1;
+      req.retire_cycle = -1;
+      check(!requests.exists(seq), $sformatf("sequence %0d granted twice", seq));
+      requests[seq] = req;
+      line_queue[req.line].push_back(seq);
+      live++;
+    endfunction
+
+    function automatic void issue(desc_t desc, int hidx, longint cycle);
+      int seq = seq_of(desc);
+      line_t line = desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
+      bit ok;
+      if (!requests.exists(seq) || requests[seq].issued) begin
+        check(0, $sformatf("issue of %0d not granted or issued twice", seq));
+        return;
+      end
+      ok = requests[seq].desc === desc;
+      ok = ok && line_queue.exists(line) && line_queue[line].size() != 0;
+      ok = ok && line_queue[line][0] == seq;
+      ok = ok && !entry_owner.exists(hidx);
+      check(ok, $sformatf(
+            "issue of %0d line %h entry %0d at cycle %0d out of order or entry busy",
+            seq,
+            line,
+            hidx,
+            cycle
+            ));
+      requests[seq].issued = 1;
+      requests[seq].hidx = hidx;
+      requests[seq].issue_cycle = cycle;
+      entry_owner[hidx] = seq;
+    endfunction
+
+    function automatic void retire(int hidx, longint cycle);
+      int seq;
+      line_t line;
+      if (!entry_owner.exists(hidx)) begin
+        check(0, $sformatf("retire of idle entry %0d", hidx));
+        return;
+      end
+      seq = entry_owner[hidx];
+      entry_owner.delete(hidx);
+      line = requests[seq].line;
+      check(line_queue[line][0] == seq, $sformatf("retire of %0d not at the head", seq));
+      void'(line_queue[line].pop_front());
+      if (line_queue[line].size() == 0) line_queue.delete(line);
+      requests[seq].retired = 1;
+      requests[seq].retire_cycle = cycle;
+      live--;
+    endfunction
+  endclass
+
+  // memory side: retires issued requests after a random delay
+  typedef struct {
+    int     hidx;
+    int     seq;
+    bit     write;
+    longint due;
+  } outstanding_t;
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        qos_gnt_vld;
+  desc_t                       qos_gnt_desc;
+  logic                        haz_stop;
+  logic                        haz_iss_vld;
+  desc_t                       haz_iss_desc;
+  logic         [PD_HAZ_W-1:0] haz_iss_hidx;
+  logic                        mem_stop;
+  logic                        haz_pass_vld;
+  logic         [PD_SRC_W-1:0] haz_pass_src;
+  logic                        mem_r_vld;
+  logic         [PD_HAZ_W-1:0] mem_r_hidx;
+  logic                        mem_b_vld;
+  logic         [PD_HAZ_W-1:0] mem_b_hidx;
+
+  order_model                  model;
+  longint                      cycle;
+  int                          next_seq;
+  outstanding_t                memory             [          $];
+  bit                          hold               [int];
+  int                          delay_min;
+  int                          delay_max;
+  int                          mem_stop_pct;
+  int                          issues_after_stop;
+  bit                          full_slack;
+  int                          lane;
+  bit                          stop_seen;
+  int                          slack_left;
+  int                          lane_peak;
+  int                          seen_takeover;
+  int                          seen_join_promoted;
+  int                          seen_set_full;
+  int                          seen_double_retire;
+  int                          seen_reinj_win;
+  line_t                       hot                [  HOT_LINES];
+  line_t                       group              [GROUP_LINES];
+
+  pd_haz u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .qos_gnt_vld (qos_gnt_vld),
+      .qos_gnt_desc(qos_gnt_desc),
+      .haz_stop    (haz_stop),
+      .haz_iss_vld (haz_iss_vld),
+      .haz_iss_desc(haz_iss_desc),
+      .haz_iss_hidx(haz_iss_hidx),
+      .mem_stop    (mem_stop),
+      .haz_pass_vld(haz_pass_vld),
+      .haz_pass_src(haz_pass_src),
+      .mem_r_vld   (mem_r_vld),
+      .mem_r_hidx  (mem_r_hidx),
+      .mem_b_vld   (mem_b_vld),
+      .mem_b_hidx  (mem_b_hidx)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= !rst_n ? 0 : cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  // monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (qos_gnt_vld) model.grant(qos_gnt_desc, cycle);
+      if (mem_r_vld) model.retire(int'(mem_r_hidx), cycle);
+      if (mem_b_vld) model.retire(int'(mem_b_hidx), cycle);
+      if (haz_iss_vld) model.issue(haz_iss_desc, int'(haz_iss_hidx), cycle);
+      if (haz_iss_vld) begin
+        model.check(haz_pass_vld && haz_pass_src == haz_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W],
+                    "pass marks the issue");
+      end
+      if (mem_stop && haz_iss_vld) begin
+        model.check(issues_after_stop < PD_STOP_SLACK - 1, "issue slack after mem_stop");
+      end
+      issues_after_stop <= !mem_stop ? 0 : issues_after_stop + int'(haz_iss_vld);
+    end else begin
+      issues_after_stop <= 0;
+    end
+  end
+
+  // events the random phases must reach
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_takeover <= 0;
+      seen_join_promoted <= 0;
+      seen_set_full <= 0;
+      seen_double_retire <= 0;
+      seen_reinj_win <= 0;
+    end else begin
+      seen_takeover <= seen_takeover + int'(u_dut.takeover_s2);
+      seen_join_promoted <= seen_join_promoted +
+          int'(u_dut.join_s2 && |(u_dut.u_park.tail_hit &
+                                  (u_dut.u_park.head_rd_hit | u_dut.u_park.head_wr_hit)));
+      seen_set_full <= seen_set_full + int'(u_dut.set_full_s2);
+      seen_double_retire <= seen_double_retire + int'(mem_r_vld && mem_b_vld);
+      seen_reinj_win <= seen_reinj_win + int'(u_dut.reinj_vld && u_dut.holder_s2);
+    end
+  end
+
+  // memory responder
+  always @(posedge clk) begin
+    int picked_rd;
+    int picked_wr;
+    if (!rst_n) begin
+      memory.delete();
+      mem_r_vld <= 1'b0;
+      mem_b_vld <= 1'b0;
+      mem_stop  <= 1'b0;
+    end else begin
+      if (haz_iss_vld) begin
+        outstanding_t item;
+        item.hidx  = int'(haz_iss_hidx);
+        item.seq   = model.seq_of(haz_iss_desc);
+        item.write = !(haz_iss_desc[PD_LD_OP_LSB+:3] inside {PD_LOP_RD, PD_LOP_SCRUB_RD});
+        item.due   = cycle + longint'($urandom_range(delay_max, delay_min));
+        memory.push_back(item);
+      end
+      picked_rd = -1;
+      picked_wr = -1;
+      foreach (memory[i]) begin
+        if (memory[i].due <= cycle && !hold.exists(memory[i].seq)) begin
+          if (!memory[i].write && picked_rd < 0) picked_rd = i;
+          if (memory[i].write && picked_wr < 0) picked_wr = i;
+        end
+      end
+      mem_r_vld <= picked_rd >= 0;
+      mem_b_vld <= picked_wr >= 0;
+      if (picked_rd >= 0) mem_r_hidx <= memory[picked_rd].hidx[PD_HAZ_W-1:0];
+      if (picked_wr >= 0) mem_b_hidx <= memory[picked_wr].hidx[PD_HAZ_W-1:0];
+      if (picked_rd > picked_wr) begin
+        memory.delete(picked_rd);
+        if (picked_wr >= 0) memory.delete(picked_wr);
+      end else begin
+        if (picked_wr >= 0) memory.delete(picked_wr);
+        if (picked_rd >= 0) memory.delete(picked_rd);
+      end
+      if (mem_stop_pct == 0) mem_stop <= 1'b0;
+      else if ($urandom_range(99) < mem_stop_pct) mem_stop <= !mem_stop;
+    end
+  end
+
+  // grant driver, standing in for pd_qos
+  // grants change on the falling edge. The driver keeps at most PD_PARK_DEPTH
+  // requests between grant and issue, and sends at most PD_STOP_SLACK grants
+  // from the cycle in which haz_stop rises.
+  task automatic tick();
+    @(negedge clk);
+    if (qos_gnt_vld) lane++;
+    if (haz_pass_vld) lane--;
+    if (lane > lane_peak) lane_peak = lane;
+    if (haz_stop && !stop_seen) begin
+      stop_seen  = 1;
+      slack_left = full_slack ? PD_STOP_SLACK : $urandom_range(PD_STOP_SLACK);
+    end else if (!haz_stop) begin
+      stop_seen = 0;
+    end
+    qos_gnt_vld = 1'b0;
+  endtask
+
+  function automatic bit may_grant();
+    return lane < PD_PARK_DEPTH && (!stop_seen || slack_left > 0);
+  endfunction
+
+  task automatic idle(int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic send(line_t line, logic [2:0] op, output int seq);
+    desc_t desc;
+    while (!may_grant()) tick();
+    seq = next_seq++;
+    desc = {$urandom, $urandom, $urandom};
+    desc[10:0] = seq[10:0];
+    desc[53:45] = seq[19:11];
+    desc[PD_LD_OP_LSB+:3] = op;
+    desc[PD_LD_CLINE_LSB+:PD_CLINE_W] = line;
+    qos_gnt_vld = 1'b1;
+    qos_gnt_desc = desc;
+    if (stop_seen) slack_left--;
+    tick();
+  endtask
+
+  function automatic logic [2:0] random_op();
+    case ($urandom_range(
+        2
+    ))
+      0: return PD_LOP_RD;
+      1: return PD_LOP_WR;
+      default: return PD_LOP_PWR;
+    endcase
+  endfunction
+
+  function automatic line_t random_line();
+    return line_t'($urandom);
+  endfunction
+
+  task automatic drain(string phase);
+    int waited = 0;
+    while (model.live != 0 && waited < DRAIN_CYCLES) begin
+      tick();
+      waited++;
+    end
+    model.check(model.live == 0, {phase, ": every grant issued and retired"});
+    idle(4);
+    model.check(!haz_stop, {phase, ": haz_stop low when idle"});
+  endtask
+
+  // directed: same line back to back, and at one to four cycles apart
+  task automatic test_forwarding();
+    int first;
+    int second;
+    int other;
+    line_t line;
+    delay_min = 20;
+    delay_max = 20;
+    for (int gap = 0; gap <= 4; gap++) begin
+      line = random_line();
+      send(line, PD_LOP_WR, first);
+      idle(gap);
+      send(line, PD_LOP_RD, second);
+      send(random_line(), PD_LOP_RD, other);
+      idle(40);
+      model.check(model.get(second).issue_cycle > model.get(first).retire_cycle, $sformatf(
+                  "gap %0d: second waits for the first", gap));
+      model.check(model.get(second).hidx == model.get(first).hidx, $sformatf(
+                  "gap %0d: second takes over the entry", gap));
+      model.check(model.get(other).issue_cycle == model.get(other).grant_cycle + 3, $sformatf(
+                  "gap %0d: other line not held up", gap));
+    end
+    drain("forwarding");
+  endtask
+
+  // directed: a chain of waiters on one line is re-injected in order
+  // a second chain runs under a stream of other lines, so its re-injections
+  // compete with new requests for the issue port.
+  task automatic test_park_reinject();
+    int chain[8];
+    int filler;
+    line_t line;
+    delay_min = 5;
+    delay_max = 15;
+    for (int round = 0; round < 2; round++) begin
+      line = random_line();
+      foreach (chain[i]) send(line, random_op(), chain[i]);
+      if (round == 1) for (int i = 0; i < 120; i++) send(random_line(), random_op(), filler);
+      drain("park");
+      for (int i = 1; i < 8; i++) begin
+        model.check(model.get(chain[i]).hidx == model.get(chain[0]).hidx, "waiter keeps the entry");
+        if (round == 0) begin
+          model.check(model.get(chain[i]).issue_cycle <= model.get(chain[i-1]).retire_cycle + 4,
+                      $sformatf("waiter %0d re-injected within 4 cycles", i));
+        end
+      end
+    end
+  endtask
+
+  // directed: a fifth line in a full set blocks the lane until a way frees
+  // the later rounds leave one to three idle cycles behind the blocked request
+  // and then send two requests to one line, so arrival order must survive the
+  // retry loop with a gap in it.
+  task automatic test_set_full();
+    int held[4];
+    int blocked;
+    int behind;
+    int filler;
+    line_t pair;
+    bit stop_rose;
+    delay_min = 1;
+    delay_max = 1;
+    for (int round = 0; round < 4; round++) begin
+      stop_rose = 0;
+      for (int i = 0; i < 4; i++) begin
+        held[i] = next_seq;
+        hold[held[i]] = 1;
+        send({15'(i + 1), 16'(16'h1234 + round)}, PD_LOP_RD, held[i]);
+      end
+      idle(6);
+      foreach (held[i]) model.check(model.get(held[i]).issued, "ways of the set in use");
+      send({15'd9, 16'(16'h1234 + round)}, PD_LOP_WR, blocked);
+      if (round == 0) begin
+        send({15'd9, 16'h1234}, PD_LOP_RD, behind);
+        send(random_line(), PD_LOP_RD, filler);
+      end else begin
+        pair = random_line();
+        idle(round);
+        send(pair, PD_LOP_WR, behind);
+        send(pair, PD_LOP_RD, filler);
+      end
+      for (int i = 0; i < 20; i++) begin
+        stop_rose |= haz_stop;
+        tick();
+      end
+      model.check(stop_rose && haz_stop, "haz_stop raised by a full set");
+      model.check(!model.get(blocked).issued, "request to a full set waits");
+      hold.delete(held[1]);
+      idle(12);
+      model.check(model.get(blocked).issued && model.get(blocked).issue_cycle <= model.get(held[1]
+                  ).retire_cycle + 8, "blocked request issued once a way frees");
+      model.check(model.get(blocked).hidx == model.get(held[1]).hidx,
+                  "blocked request takes the freed way");
+      hold.delete();
+      drain("set full");
+    end
+  endtask
+
+  // directed: distinct lines at one grant a cycle pass in three cycles each
+  task automatic test_throughput();
+    int first;
+    int seq;
+    int late = 0;
+    delay_min = 30;
+    delay_max = 30;
+    first = next_seq;
+    for (int i = 0; i < 2000; i++) send(line_t'(32'h0040_0000 + i), random_op(), seq);
+    drain("throughput");
+    for (int s = first; s <= seq; s++) begin
+      if (model.get(s).issue_cycle != model.get(s).grant_cycle + 3) late++;
+    end
+    model.check(late == 0, $sformatf("throughput: %0d of 2000 requests late", late));
+    model.check(model.get(seq).grant_cycle - model.get(first).grant_cycle == 1999,
+                "throughput: one grant a cycle");
+  endtask
+
+  // random traffic over hot, grouped and cold lines
+  task automatic test_random(string phase, int cycles, int hot_pct, int group_pct, int grant_pct,
+                             int min_delay, int max_delay, int stop_pct);
+    int seq;
+    int pick;
+    line_t line;
+    delay_min = min_delay;
+    delay_max = max_delay;
+    mem_stop_pct = stop_pct;
+    full_slack = $urandom_range(1);
+    for (int i = 0; i < cycles; i++) begin
+      if ($urandom_range(99) < grant_pct && may_grant()) begin
+        pick = $urandom_range(99);
+        if (pick < hot_pct) line = hot[$urandom_range(HOT_LINES-1)];
+        else if (pick < hot_pct + group_pct) line = group[$urandom_range(GROUP_LINES-1)];
+        else line = random_line();
+        send(line, random_op(), seq);
+      end else begin
+        tick();
+      end
+    end
+    mem_stop_pct = 0;
+    drain(phase);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    model = new();
+    next_seq = 0;
+    lane = 0;
+    lane_peak = 0;
+    stop_seen = 0;
+    slack_left = 0;
+    full_slack = 1;
+    delay_min = 1;
+    delay_max = 1;
+    mem_stop_pct = 0;
+    rst_n = 1'b0;
+    qos_gnt_vld = 1'b0;
+    qos_gnt_desc = '0;
+    foreach (hot[i]) hot[i] = random_line();
+    foreach (group[i]) group[i] = {15'($urandom), 16'h5a5a};
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    idle(2);
+
+    test_forwarding();
+    test_park_reinject();
+    test_set_full();
+    test_throughput();
+    test_random("hot lines", 20000, 50, 0, 80, 1, 40, 5);
+    test_random("full sets", 20000, 10, 40, 90, 1, 60, 2);
+    test_random("park fill", 10000, 90, 5, 100, 50, 100, 0);
+    test_random("memory stops", 20000, 30, 20, 90, 1, 30, 30);
+
+    $display(
+        "events: take-over %0d, append behind promoted tail %0d, full set %0d, two retires %0d, re-injection beats new %0d, lane peak %0d",
+        seen_takeover, seen_join_promoted, seen_set_full, seen_double_retire, seen_reinj_win,
+        lane_peak);
+    model.check(seen_takeover > 0, "take-over of a retiring entry exercised");
+    model.check(seen_join_promoted > 0, "append behind a promoted tail exercised");
+    model.check(seen_set_full > 0, "full set exercised");
+    model.check(seen_double_retire > 0, "read and write retire in one cycle exercised");
+    model.check(seen_reinj_win > 0, "re-injection priority exercised");
+    model.check(lane_peak == PD_PARK_DEPTH, "lane filled to PD_PARK_DEPTH");
+    $display("%0d passed, %0d failed", model.passed, model.failed);
+    if (model.failed != 0) $fatal(1, "pd_haz unit test failed");
+    $finish;
+  end
+
+endmodule
