@@ -379,8 +379,9 @@ Latency
 -------
 
 The idle read path, from ``host_req_vld`` to ``host_dc_vld``, excluding the AXI
-round trip, is planned at 19 cycles and built at 20 (the hazard stage has a
-registered issue port). The measured figure is in the README.
+round trip, is planned at 19 cycles. The hazard stage takes one cycle more than
+planned because its issue port is registered. The figure measured by
+``make test-top`` is in the README.
 
 .. list-table::
    :header-rows: 1
