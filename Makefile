@@ -31,7 +31,7 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(TOP_F)
 
 lint-slang:
-	$(SLANG) --top $(TOP) -f $(TOP_F) -Wextra --error-limit 50
+	$(SLANG) --top $(TOP) -f $(TOP_F) -Wextra -Werror --error-limit 50
 
 # elab: yosys reads the whole design; latches, loops, undriven and multiple drivers fail
 elab:

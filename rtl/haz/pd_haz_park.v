@@ -98,8 +98,10 @@ module pd_haz_park (
 
   function [PD_PARK_DEPTH-1:0] lowest_onehot;
     input [PD_PARK_DEPTH-1:0] vec;
+    reg [PD_PARK_DEPTH-1:0] below;
     begin
-      lowest_onehot = vec & ~any_below(vec);
+      below = any_below(vec);
+      lowest_onehot = vec & ~below;
     end
   endfunction
 

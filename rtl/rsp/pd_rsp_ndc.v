@@ -39,12 +39,12 @@ module pd_rsp_ndc (
   // first set bit of 16
   function [GROUP_IDX_W-1:0] first16;
     input [GROUP_W-1:0] bits;
-    integer i;
+    integer bit_idx;
     begin
       first16 = {GROUP_IDX_W{1'b0}};
-      for (i = GROUP_W - 1; i >= 0; i = i - 1) begin
-        if (bits[i]) begin
-          first16 = i[GROUP_IDX_W-1:0];
+      for (bit_idx = GROUP_W - 1; bit_idx >= 0; bit_idx = bit_idx - 1) begin
+        if (bits[bit_idx]) begin
+          first16 = bit_idx[GROUP_IDX_W-1:0];
         end
       end
     end
