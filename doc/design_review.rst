@@ -1,0 +1,182 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases through
+it and reported only faults they could show. A second review of the revised
+plan added the findings S1 to S6. Each row gives the failing case, its
+severity, the fix, and the test or run that covers it. A covering test that
+does not exist yet says so. Unit tests run with ``make unit-NAME``, top-level
+tests with ``make test-top`` (name and seed in ``dv/tests/top_tests.txt``),
+model runs with ``make model`` and ``make model-negative``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two reads of different lines in one filter set on consecutive cycles
+       pick the same invalid way, so a later write snoops nobody. The same gap
+       in the hazard tags lets two grants to one line both see it free.
+     - high
+     - Filter and hazard lookups compare against updates still in the
+       pipeline and take the newest.
+     - Hazard half: ``unit-pd_haz`` (same-line grants 0 to 4 cycles apart),
+       assertions ``a_alloc_unique`` and ``a_hit_unique`` in the pd_haz
+       checker, top-level ``same_line``. Both halves: the ``lane`` model run,
+       with ``lane_no_haz_forward`` and ``lane_no_filter_bypass`` failing as
+       they must. Filter half in RTL: the directed test of back-to-back
+       same-set reads is not written, because the snoop filter is not built.
+   * - R2
+     - A parked write re-injected below the hazard stage misses a pending
+       eviction of its line and completes while a host holds the line.
+     - high
+     - Every request at the filter stage checks the tracker, including entries
+       of the last two cycles, and parks behind a match.
+     - The ``message`` and ``lane`` model runs, with
+       ``lane_no_reinject_check`` failing as it must. The directed test of an
+       eviction crossing a parked write is not written, because the snoop
+       filter is not built.
+   * - R3
+     - A host withholding data-completion credits gets its cap back at each R
+       beat and takes every read ID of a channel.
+     - high
+     - A read counts against its cap until its completion is sent; cap sums
+       over 256 per channel are refused.
+     - Top-level ``withhold_dc`` (the other hosts' throughput and latency
+       against a run without withholding), ``csr`` (cap sum refusal),
+       ``unit-pd_rsp`` and ``unit-pd_qos`` (read cap released at completion).
+   * - R4
+     - Released write slots return out of bank order, four ports write one
+       bank in a cycle and a credited write is lost.
+     - high
+     - Port ``p`` writes only bank ``p`` of the store.
+     - Top-level ``write_flood`` with every write beat checked against the
+       model, ``unit-pd_hin`` four-port flood, assertions ``a_bank_own_port``
+       and ``a_bank_addr`` in the pd_wds checker.
+   * - R5
+     - A full park buffer stalls every grant, including the scrub write-back
+       that the held line needs.
+     - high
+     - Scrub write-back is re-injected; park quotas sum to at most 64 and are
+       compared with reservations held from grant to issue.
+     - Top-level ``hammer`` (hosts hammer one line each; the other hosts keep
+       their throughput), ``unit-pd_qos`` (reservations against quotas),
+       assertion ``a_lane_bound`` in the pd_haz checker. The scrub half is not
+       covered, because scrub is not built.
+   * - R6
+     - A port reset during another host's shared write leaves a snoop
+       unanswered and three requests waiting on each other; resetting counts
+       at entry underflows them.
+     - high
+     - The block answers snoops to a port in reset; counts stay exact;
+       regulators restart at exit.
+     - The ``message_reset`` model run. Top-level ``port_reset`` and
+       ``port_reset_inflight`` (drain, exact counts, an access in the first
+       cycle after the port leaves reset) and ``unit-pd_qos`` (restart at
+       exit). The shared-write half is not written, because the snoop filter
+       is not built.
+   * - R7
+     - Table commands during the initialization sweep are later cleared by it,
+       and a block can be handed to a second host while still mapped.
+     - high
+     - Commands and commit are refused as busy until the sweep finishes.
+     - Top-level ``init_busy`` and ``unit-pd_csr``.
+   * - R8
+     - At weights 4:2:1:1 the heaviest host needs a line a cycle and small
+       per-channel queues and one tracker read port leave it short.
+     - high
+     - One 128-entry buffer per host with a list per channel; two tracker
+       reads a cycle; credit counts of 0 to 3.
+     - Top-level ``perf_share`` (every 20,000-cycle window after warmup) and
+       ``unit-pd_qos`` share cases.
+   * - R9
+     - The regulator loop is about 3.8 ns against 1.875 ns.
+     - medium
+     - Meters kept as slack with conformance after 0, 1 or 2 grants
+       precomputed.
+     - ``unit-pd_qos`` regulator cases against an independent cell-rate model,
+       top-level ``qos_reg``. Timing of pd_qos at 1875 ps: see the physical
+       design document.
+   * - R10
+     - The latency plan summed wrongly and the decoder range check needed an
+       add and a compare in one stage.
+     - low
+     - Limit stored at commit; 19 cycles planned.
+     - Top-level ``perf_latency``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - After ``rst_n`` the sweep frees every block, although memory keeps its
+       contents, so a block written by one host can be added to another and
+       read back unsanitized.
+     - high
+     - The sweep marks every block dirty, and adding a dirty block sanitizes
+       it before its forward entry becomes valid. The dirty state is built;
+       the sanitize is not, because it needs the background unit.
+     - Top-level ``dirty_reuse``, listed as a known issue until sanitize is
+       built; ``init_busy`` checks every block dirty after the sweep.
+   * - S2
+     - A snoop meeting the host's own outstanding write either deadlocks
+       (acknowledgment held until the write ends) or leaves a stale copy
+       (line kept after the write).
+     - high
+     - The host rule covers outstanding writes: acknowledge at once, drop the
+       copy, keep nothing after the write completes. A copy is kept after a
+       write only if it was valid when the write was sent.
+     - The ``message`` model run; ``message_held_ack``, ``message_kept_write``
+       and ``message_write_miss`` fail as they must. Top-level tests wait for
+       the snoop filter.
+   * - S3
+     - Removing a sharer or moving a decoder leaves old requests that reach
+       memory without permission and cached copies that are never snooped.
+     - high
+     - Block new requests of the host, drain the old epoch and sweep the
+       host's filter entries through the old reverse translation before the
+       change.
+     - Rule in the specification. Not built: remove sharer is refused in this
+       release. Tests are in the test plan's to-do list.
+   * - S4
+     - Park quotas counted only parked requests, so two grants in flight and a
+       re-injected waiter that parks again can overfill the park buffer.
+     - high
+     - A park entry is reserved at grant and held until the request passes to
+       memory; quotas compare reservations.
+     - ``unit-pd_qos`` (reservations against quotas and the 64-entry total),
+       assertion ``a_lane_bound`` in the pd_haz checker, the ``lane`` model
+       run, with ``lane_parked_quota`` failing as it must.
+   * - S5
+     - Credits a host returns while its port still drains are lost, so the
+       port opens with no completion or snoop credit.
+     - high
+     - A ``host_ready`` output per port; the host sends nothing before it and
+       both sides start from zero credits.
+     - Top-level ``port_reset_inflight`` and ``port_reset``; ``unit-pd_hin``
+       port-reset case.
+   * - S6
+     - The guarantee meter discards lateness at each grant, so a 30% guarantee
+       delivers 25%.
+     - medium
+     - The meter may go negative down to ``QOS_GUAR_LIM`` while the host is
+       backlogged, and each grant adds the interval to that value.
+     - ``unit-pd_qos`` 30% case (interval 427/256 cycles, measured share
+       0.2997).
