@@ -50,10 +50,12 @@ test-units: $(addprefix unit-,$(UNITS))
 
 -include dv/tests/tests.mk
 -include model/model.mk
+-include mk/syn.mk
+-include mk/mutants.mk
 
 test: test-units test-top
 
-coverage formal mutants synth pnr:
+coverage formal:
 	@echo "make $@: not available in this release"; exit 1
 
 clean:

@@ -645,9 +645,11 @@ Park quotas
 Load indicator
    ``host_dc_load`` gives the number of thresholds ``QOS_LOAD_THR.T1`` to
    ``T3`` that the host's outstanding count (both channels) reaches, and at
-   least 2 while the host has a request held back by a regulator. It is sampled
-   when the completion is sent and follows the outstanding count two cycles
-   late.
+   least 2 while the host has a request held back by a regulator. The value on a
+   completion reflects the outstanding count three cycles before the
+   completion leaves the port. A read leaves the count in the cycle its data
+   completion is sent, and a write in the second cycle after the cycle in
+   which its AXI write response is accepted.
 
 Registers
 ---------

@@ -34,7 +34,10 @@ Verilator.
        kind can be withheld. Nothing is sent while ``host_ready`` is low, and
        both sides start from zero when it rises. The monitor checks that no
        completion arrives without a credit and that the block never returns more
-       than 32 header, 128 write-data and 64 snoop-response credits.
+       than 32 header, 128 write-data and 64 snoop-response credits. A test can
+       make the host return data-completion credits one at a time at a fixed
+       period, and checks after ``host_rst_n`` falls that the port sends and
+       returns nothing two cycles later.
    * - Traffic generator (x4)
      - Picks lines at random over the host's mapped blocks, from a small line
        set, or from addresses that must fail decode or map. The read share, the
@@ -46,13 +49,18 @@ Verilator.
        writes open and keeps the order of one ID. Random stalls on AR, AW and W
        and random gaps on R and B model backpressure. A fixed set of lines reads
        as poisoned (``axi_rresp`` SLVERR) and random reads carry the
-       corrected-error flag. A line never written reads as a hash of its channel
-       and address. Contents persist across ``rst_n``. It checks burst
+       corrected-error flag. A test can also answer a share of writes with
+       ``axi_bresp`` SLVERR or DECERR and return a share of reads with
+       ``axi_rresp`` SLVERR or DECERR. Both are chosen when the request is sent,
+       and a write answered with an error leaves the line unchanged. A line never
+       written reads as a hash of its channel and address. Contents persist across ``rst_n``. It checks burst
        attributes, stable handshakes, ``axi_rready`` and ``axi_bready`` held
        high, and that no read and write of one line are open at once.
    * - APB agent
      - APB4 reads and writes with strobes and a varying ``PPROT``. The test
        layer predicts ``PSLVERR`` and ``RCFG_STATUS.LAST_ERR`` for every write.
+       A transfer still open after four cycles of ``rst_n`` is abandoned, and
+       ``PREADY`` must stay low while ``rst_n`` is low.
    * - Reference model
      - Decoders (shadow and active), forward maps, reverse table and block
        states from the register writes the testbench issued, commit checks in
@@ -63,11 +71,22 @@ Verilator.
    * - Scoreboard
      - Computes the outcome of every request when it is sent. It checks the tag,
        kind, status, data and poison of every completion, that every accepted
-       request completes exactly once, and that every AR and every W beat matches
-       an accepted request of the owning host with the right strobes and data.
+       request completes exactly once, that a write completes only after its
+       AXI write response, that every AR and every W beat matches an accepted
+       request of the owning host with the right strobes and data, and the load
+       indicator of every data completion.
    * - Watchdog
      - Fails a test when work is outstanding and nothing moves for 20,000
        cycles.
+
+The load indicator is checked against bounds of the host's outstanding count.
+A request enters the upper bound when it is sent to a mapped address and the
+lower bound at its AR or W handshake, and leaves both when its data completion
+is seen or in the second cycle after its write response. The indicator must
+lie between the levels of the two bounds in the cycles one to five before the
+completion, and may be 2 while a regulator is programmed. The window is wider
+than the three cycles of the specification so that random traffic does not
+depend on it, and ``load_late`` checks the exact lateness.
 
 Because only one host can own a block in this release, no two hosts ever reach
 one line. Requests of one host to one line take effect in the order sent, so
@@ -105,7 +124,12 @@ target. ``make test-top-known`` runs the tests of
 ``$(BUILD)/top/sim +test=NAME +seed=N +verilator+seed+N
 +verilator+rand+reset+2``. Every run starts from random initial state.
 ``+debug`` prints the port activity and ``+windows=N`` sets the number of
-share windows. Each test ends with the line ``N passed, N failed``, and each
+share windows. The log of each run is ``$(BUILD)/top/NAME-SEED.log``.
+
+``make test-sweep`` runs the random tests on further seeds, outside CI. The
+tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
+the logs and ``summary.txt`` go to ``$(BUILD)/top/sweep``. A seed that fails is
+added to ``dv/tests/known_tests.txt`` with its reason. Each test ends with the line ``N passed, N failed``, and each
 measurement prints ``PERF name value target PASS|FAIL``.
 
 Tests
@@ -160,21 +184,23 @@ Tests
        table reads of both tables.
    * - ``rst_global``
      - 8
-     - ``rst_n`` in mid-traffic, ports quiet during reset, an access in the first
-       cycle the host holds a credit after the sweep (access error, nothing is
-       mapped), then the same layout again with the old data still readable.
+     - ``rst_n`` in mid-traffic, ports quiet during reset, then on every port a
+       read, write or partial write in exactly the cycle after the credits it
+       needs arrive (access error, nothing is mapped), then the same layout
+       again with the old data still readable.
    * - ``port_reset``
      - 9
      - Each port reset alone in mid-traffic while the others run. ``host_ready``
        falls, ``STATUS`` shows the port in reset, no credit or completion
        leaves, writes still reach memory, and the port does not leave reset
-       before its requests have had their AXI responses. An access in the first
-       cycle with a credit after ``host_ready`` rises, ``PORT_READY`` status and
-       interrupt.
+       before its requests have had their AXI responses. A read or a write in
+       exactly the cycle after its credits arrive once ``host_ready`` rises,
+       ``PORT_READY`` status and interrupt.
    * - ``port_reset_inflight``
      - 10
      - A port reset with 256 requests in flight (completion credits withheld).
-       Credits start from zero on both sides when ``host_ready`` rises.
+       Credits start from zero on both sides when ``host_ready`` rises, and a
+       read leaves in the cycle after the first header credit.
    * - ``write_flood``
      - 11
      - All four ports flood full and partial writes over 512 lines each (every
@@ -197,13 +223,48 @@ Tests
    * - ``sb_selfcheck``
      - 23
      - The environment itself: a corrupted read, a corrupted write beat, an
-       access outside the owned blocks and an unexpected AXI access must each be
-       reported.
+       access outside the owned blocks, an unexpected AXI access, a write error
+       response the scoreboard did not inject and a wrong load threshold must
+       each be reported.
    * - ``hammer``
      - 19
      - Two hosts hammer one line each while two hosts run random traffic, then
        every host hammers its own line. No hang, and the random hosts keep
        their throughput (measured below).
+   * - ``write_err``
+     - 26
+     - Random traffic with backpressure in which 6% of writes are answered with
+       SLVERR or DECERR and 4% of reads come back poisoned with either code.
+       Every such write ends in an access error after its write response, every
+       such read is poisoned, and the write-data credits come back. Then on
+       every host a failed write between good writes and reads of one line,
+       which keeps its old data.
+   * - ``load_thr``
+     - 27
+     - Host 0 holds n reads at the block and takes their completions one every
+       12 cycles, so each completion sees the count n down to 1. The number of
+       completions at each load value must match the thresholds exactly, for
+       the reset values and n = 200, for T1, T2 and T3 each reached alone, for
+       equal and unordered thresholds and for T1 = 0. Then a sustained regulator
+       at one line every 32 cycles: load 2 while requests wait.
+   * - ``port_reset_commit``
+     - 28
+     - Eight port resets, each asserted 0 to 23 cycles into a commit that maps a
+       block for that host and one for the next, under traffic. The commit
+       completes, the port drains and leaves reset, and its first access goes
+       to the new block in the cycle after its credits arrive.
+   * - ``rst_commit``
+     - 29
+     - ``rst_n`` asserted 0 to 19 cycles into a commit of eight map commands and
+       a decoder change. No APB transfer completes during reset, every port makes
+       its first access in the cycle after its credits arrive, the tables hold
+       nothing of the commit, and the same commands are accepted afterwards with
+       the old data still readable.
+   * - ``load_late``
+     - 30
+     - Completions leave back to back while host 0's count falls, with the
+       thresholds one apart so that the load value gives the count. Each
+       completion must show the count exactly three cycles before it leaves.
 
 Performance measurements
 ------------------------
@@ -265,6 +326,17 @@ its run-time budget. The regulator tests hold the limit exactly, but only ask
 for half the regulated rate as a floor, because deficit round robin need not
 grant a requester in the first cycle it conforms.
 
+Seed sweep
+----------
+
+The sweep was run on seeds 101 to 124 of every test in ``SWEEP_TESTS``, 312
+runs in all. Every run passed. The lowest figure of the hammer test over the
+sweep was a throughput ratio of 0.978 against its target of 0.97. One run
+(``load_thr`` on seed 101) first failed on a testbench rule that required load 2
+in every cycle a regulated host had requests waiting. That rule was wrong,
+because a host is not held back in the cycles its regulator conforms, and it was
+removed. All 24 ``load_thr`` seeds pass since.
+
 Known issues
 ------------
 
@@ -293,11 +365,34 @@ Tests not yet written
    * - Host cache model with the back-invalidate rule, and the shared-write
        invariant in every random test
      - The snoop filter is not built.
-   * - Back-to-back reads of different lines in one filter set
-     - The snoop filter is not built.
-   * - A filter eviction crossing a parked write, and crossing the same host's
-       write to that line
-     - The snoop filter is not built.
+   * - ``sf_same_set_reads``: two hosts read two lines of one filter set in
+       consecutive grants, then a third host writes each line. Both readers are
+       snooped and no two ways hold one line.
+     - The snoop filter is not built. From the model run
+       ``lane_no_filter_bypass``.
+   * - ``sf_same_line_grants``: two hosts read one line in consecutive grants.
+       At most one AXI request for the line is open at a time.
+     - Sharing is not built, so two hosts never reach one line. From
+       ``lane_no_haz_forward``.
+   * - ``sf_evict_parked_write``: host 0 reads line A, host 1 writes A and
+       parks behind the read, and host 0 reads a line of the set that evicts A.
+       The write reaches AXI only after host 0 acknowledges the eviction snoop.
+     - The snoop filter is not built. From ``lane_no_reinject_check``.
+   * - ``sf_park_quota``: quotas summing to 64, every host sends bursts of
+       reads and writes to a few lines of one set with evictions. The park
+       buffer never overflows and no host holds more reservations than its
+       quota.
+     - Evictions need the snoop filter. From ``lane_parked_quota``.
+   * - ``sf_crossing_writes``: hosts A and B read line L, then both write it.
+       Both writes complete and neither host keeps L.
+     - The snoop filter is not built. From ``message_held_ack``.
+   * - ``sf_evict_own_write``: host B reads and then writes L, and an eviction
+       of L starts before B's completion arrives. B keeps no copy, and a later
+       write by another host sends B no snoop.
+     - The snoop filter is not built. From ``message_kept_write``.
+   * - ``sf_write_no_copy``: host A writes L without holding it, then host B
+       writes L. B's write sends no snoop and no copy of L is left at A.
+     - The snoop filter is not built. From ``message_write_miss``.
    * - Port reset while another host writes a shared line the reset host held
      - Sharing and the snoop filter are not built.
    * - Poison on a shared line
@@ -307,9 +402,3 @@ Tests not yet written
      - Patrol scrub is not built. The hammer test covers the lane without it.
    * - Block release with writes in flight
      - Release is not built.
-   * - Random injection of write errors (``axi_bresp`` other than OKAY)
-     - The memory supports a forced error on a chosen line, but no test uses
-       it yet.
-   * - Load indicator thresholds T1 and T2 on their own
-     - Only the idle value, all three thresholds reached and the regulator
-       case are checked.

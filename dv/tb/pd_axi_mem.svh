@@ -28,12 +28,15 @@ class pd_axi_mem;
   int jitter;
   int poison_pm;
   int corr_pm;
+  int rd_poison_pm;
+  int wr_err_pm;
   bit hold_ar;
   bit hold_aw;
   bit hold_w;
   bit [63:0] poison_salt = 64'h51DE;
   bit corrupt_r_next;
   bit corrupt_w_next;
+  bit corrupt_b_next;
 
   // contents survive rst_n
   bit [511:0] mem[bit [33:0]];
@@ -68,6 +71,7 @@ class pd_axi_mem;
   longint n_b;
   longint n_poison;
   longint n_corr;
+  longint n_bresp_err;
 
   function new(virtual pd_top_if vif, pd_env env, int c, bit [63:0] seed);
     this.vif = vif;
@@ -201,8 +205,13 @@ class pd_axi_mem;
     e.addr = addr;
     e.data = peek(addr);
     e.resp = 2'b00;
+    e.txn = env.on_ar(c, id, addr, now);
     if (bad_line(addr)) begin
       e.resp = 2'b10;
+      e.data = ~e.data;
+      n_poison++;
+    end else if (e.txn != null && e.txn.inj_rresp != 2'b00) begin
+      e.resp = e.txn.inj_rresp;
       e.data = ~e.data;
       n_poison++;
     end else if (rng.chance(corr_pm)) begin
@@ -217,7 +226,6 @@ class pd_axi_mem;
     if (id_due_r.exists(id) && id_due_r[id] >= due) due = id_due_r[id] + 1;
     id_due_r[id] = due;
     e.due = due;
-    e.txn = env.on_ar(c, id, addr, now);
     r_q.push_back(e);
   endfunction
 
@@ -260,8 +268,14 @@ class pd_axi_mem;
     end
     a.data = w.data;
     a.strb = w.strb;
-    if (fail_write.exists(a.addr[39:6])) begin
-      void'(fail_write.delete(a.addr[39:6]));
+    a.txn = env.on_w(c, a.id, a.addr, w.data, w.strb, now);
+
+    // a write answered with an error leaves the line as it was
+    if (a.txn != null && a.txn.inj_bresp != 2'b00) begin
+      a.resp = a.txn.inj_bresp;
+      n_bresp_err++;
+    end else if (corrupt_b_next) begin
+      corrupt_b_next = 0;
       a.resp = 2'b10;
     end else begin
       mem[a.addr[39:6]] = merge_line(peek(a.addr), w.data, w.strb);
@@ -270,7 +284,6 @@ class pd_axi_mem;
     if (id_due_b.exists(a.id) && id_due_b[a.id] >= due) due = id_due_b[a.id] + 1;
     id_due_b[a.id] = due;
     a.due = due;
-    a.txn = env.on_w(c, a.id, a.addr, w.data, w.strb, now);
     b_q.push_back(a);
   endfunction
 

@@ -208,6 +208,8 @@ class pd_txn;
   // injected faults
   bit no_hdr_cdt;
   bit no_wd_cdt;
+  bit [1:0] inj_bresp;
+  bit [1:0] inj_rresp;
 
   // expectation
   bit exp_dc;
@@ -226,6 +228,10 @@ class pd_txn;
   bit [63:0] exp_strb;
   bit [511:0] exp_wdata;
   bit [10:0] pool_block;
+
+  // place in the outstanding count bounds of the load indicator
+  bit in_lower;
+  bit in_upper;
 
   // timing
   longint send_cycle;

@@ -3,6 +3,7 @@ class pd_apb;
   virtual pd_top_if vif;
   int waits;
   int max_wait = 5000;
+  bit aborted;
 
   function new(virtual pd_top_if vif);
     this.vif = vif;
@@ -31,9 +32,16 @@ class pd_apb;
     #1;
     vif.apb_penable = 1;
     waits = 0;
+    aborted = 0;
     forever begin
       #3;
-      if (vif.apb_pready === 1'b1) break;
+      if (vif.apb_pready === 1'b1 && vif.rst_n === 1'b1) break;
+
+      // a manager outside the reset gives up after four cycles of rst_n
+      if (vif.rst_n !== 1'b1 && waits >= 4) begin
+        aborted = 1;
+        break;
+      end
       waits++;
       if (waits > max_wait) begin
         pd_log::err($sformatf("apb: no pready at %h", addr));
@@ -87,6 +95,29 @@ class pd_env;
   bit check_load_idle;
   int load_seen[HOSTS][4];
 
+  // load indicator: bounds of each host's outstanding count over the last cycles
+  int count_lower[HOSTS];
+  int count_upper[HOSTS];
+  int lower_hist[HOSTS][16];
+  int upper_hist[HOSTS][16];
+  bit [8:0] load_thr[HOSTS][3];
+  bit regulated[HOSTS];
+  bit [15:0] peak_int[HOSTS];
+  bit [15:0] sust_int[HOSTS];
+  longint qos_change[HOSTS];
+  bit check_load = 1;
+  bit trace_load;
+  int load_late_min = 1;
+  int load_late_max = 5;
+  pd_txn b_leave[$];
+  pd_txn b_leave_late[$];
+  int load_checks[HOSTS];
+  int load_exact[HOSTS];
+
+  // injected memory errors seen at the ports
+  longint n_werr_done;
+  longint n_poison_done;
+
   function new(virtual pd_top_if vif, int seed);
     this.vif = vif;
     ref_model = new();
@@ -97,6 +128,7 @@ class pd_env;
       host[h] = new(vif, this, h, 64'(seed) * 104729 + 64'(h) + 7, gen[h]);
     end
     debug = $test$plusargs("debug");
+    qos_reset();
     vif.rst_n = 1;
     vif.host_rst_n = 4'hF;
     vif.instance_id = 2'(seed);
@@ -135,6 +167,100 @@ class pd_env;
     end
     for (int c = 0; c < CHANS; c++) mem[c].reset();
     ref_model.global_reset();
+    qos_reset();
+    b_leave.delete();
+    b_leave_late.delete();
+  endfunction
+
+  function void qos_reset();
+    for (int h = 0; h < HOSTS; h++) begin
+      load_thr[h] = '{9'd64, 9'd128, 9'd192};
+      regulated[h] = 0;
+      peak_int[h] = 0;
+      sust_int[h] = 0;
+      qos_change[h] = now;
+      count_lower[h] = 0;
+      count_upper[h] = 0;
+    end
+  endfunction
+
+  // register writes the load check must follow
+  function void note_reg_write(bit [15:0] addr, bit [31:0] data);
+    int h;
+    bit [7:0] off;
+    if (addr < R_HOST_BASE || addr >= R_BG_BASE) return;
+    h = int'((addr - R_HOST_BASE) >> 8);
+    off = addr[7:0];
+    if (off == O_QOS_LOAD_THR[7:0]) begin
+      load_thr[h] = '{data[8:0], data[18:10], data[28:20]};
+      qos_change[h] = now;
+    end
+    if (off == O_QOS_PEAK_INT[7:0]) peak_int[h] = data[15:0];
+    if (off == O_QOS_SUST_INT[7:0]) sust_int[h] = data[15:0];
+    if (off == O_QOS_PEAK_INT[7:0] || off == O_QOS_SUST_INT[7:0]) begin
+      regulated[h] = peak_int[h] != 0 || sust_int[h] != 0;
+      qos_change[h] = now;
+    end
+  endfunction
+
+  function int load_level(int h, int count);
+    int n = 0;
+    for (int i = 0; i < 3; i++) if (count >= int'(load_thr[h][i])) n++;
+    return n;
+  endfunction
+
+  function void count_enter(pd_txn t, bit lower);
+    if (lower) begin
+      if (!t.in_upper || t.in_lower) return;
+      t.in_lower = 1;
+      count_lower[t.host]++;
+    end else begin
+      t.in_upper = 1;
+      count_upper[t.host]++;
+    end
+  endfunction
+
+  function void count_leave(pd_txn t);
+    if (t.in_lower) count_lower[t.host]--;
+    if (t.in_upper) count_upper[t.host]--;
+    t.in_lower = 0;
+    t.in_upper = 0;
+  endfunction
+
+  // the indicator follows the count three cycles late; a wider window is allowed unless a test narrows it
+  function void check_load_value(int h, bit [1:0] load);
+    int lo = 1 << 30;
+    int hi = 0;
+    int lvl_lo, lvl_hi;
+    if (!check_load || now - qos_change[h] < 8) return;
+    for (longint c = now - load_late_max; c <= now - load_late_min; c++) begin
+      if (lower_hist[h][c%16] < lo) lo = lower_hist[h][c%16];
+      if (upper_hist[h][c%16] > hi) hi = upper_hist[h][c%16];
+    end
+    lvl_lo = load_level(h, lo);
+    lvl_hi = load_level(h, hi);
+    if (regulated[h] && lvl_hi < 2) lvl_hi = 2;
+    load_checks[h]++;
+    if (lvl_lo == lvl_hi) load_exact[h]++;
+    if (trace_load) begin
+      string hist = "";
+      for (longint c = now - 8; c <= now - 1; c++) hist = {hist, $sformatf(" %0d", upper_hist[h][c%16])};
+      pd_log::note($sformatf("host%0d load %0d, outstanding from 8 cycles back:%s", h, load, hist));
+    end
+    if (int'(load) < lvl_lo || int'(load) > lvl_hi)
+      pd_log::err($sformatf("host%0d: load indicator %0d, expected %0d to %0d (outstanding %0d to %0d, thresholds %0d %0d %0d, regulator %0d)",
+                            h, load, lvl_lo, lvl_hi, lo, hi, load_thr[h][0], load_thr[h][1], load_thr[h][2],
+                            regulated[h]));
+    else begin
+      pd_log::ok();
+      return;
+    end
+    begin
+      string hist = "";
+      for (longint c = now - 12; c <= now - 1; c++)
+        hist = {hist, $sformatf(" %0d:%0d", lower_hist[h][c%16], upper_hist[h][c%16])};
+      pd_log::note($sformatf("host%0d outstanding bounds, oldest first:%s", h, hist));
+    end
   endfunction
 
   bit debug;
@@ -167,6 +293,8 @@ class pd_env;
       rst_release_cycle = now;
     end
     if (!vif.rst_n) begin
+      if (vif.apb_psel && vif.apb_penable && vif.apb_pready === 1'b1)
+        pd_log::err("APB transfer completed while rst_n is low");
       if (vif.host_ready != 0 || vif.host_ndc_vld != 0 || vif.host_dc_vld != 0 || vif.host_snp_vld != 0 ||
           vif.pd_cdt_req != 0 || vif.pd_cdt_wd != 0 || vif.pd_cdt_snp_rsp != 0)
         pd_log::err("host port active during rst_n");
@@ -191,9 +319,18 @@ class pd_env;
       end
     end
 
+    // a write leaves the count the cycle after its B handshake
+    foreach (b_leave_late[i]) count_leave(b_leave_late[i]);
+    b_leave_late = b_leave;
+    b_leave.delete();
+
     for (int c = 0; c < CHANS; c++) mem[c].step(now);
     for (int h = 0; h < HOSTS; h++) host[h].observe(now);
     for (int h = 0; h < HOSTS; h++) host[h].drive(now);
+    for (int h = 0; h < HOSTS; h++) begin
+      lower_hist[h][now%16] = count_lower[h];
+      upper_hist[h][now%16] = count_upper[h];
+    end
 
     // watchdog
     if (busy() && now - last_progress > watchdog_limit && !hung) begin
@@ -226,10 +363,15 @@ class pd_env;
     end
     t.key = pd_ref::key_of(t.chan, t.axi_addr);
     t.axi_exp = 1;
+    count_enter(t, 0);
     if (t.op == OP_RD) begin
       t.exp_dc = 1;
       t.exp_data = ref_model.read_line(t.key);
       t.exp_poison = mem[t.chan].bad_line(t.axi_addr);
+      if (!t.exp_poison && mem[t.chan].rd_poison_pm != 0 && mem[t.chan].rng.chance(mem[t.chan].rd_poison_pm)) begin
+        t.exp_poison = 1;
+        t.inj_rresp = mem[t.chan].rng.chance(500) ? 2'b11 : 2'b10;
+      end
       if (ref_model.writer_of.exists(t.key) && ref_model.writer_of[t.key] != t.host) begin
         t.stale_writer = ref_model.writer_of[t.key];
         t.stale_data = ref_model.raw_line(t.key);
@@ -238,7 +380,13 @@ class pd_env;
       t.exp_strb = t.op == OP_WR ? '1 : t.mask;
       t.exp_wdata = t.data;
       t.axi_optional = t.exp_strb == 0;
-      if (mem[t.chan].fail_write.exists(t.axi_addr[39:6])) t.exp_status = ST_ACC_ERR;
+      if (!t.axi_optional && mem[t.chan].fail_write.exists(t.axi_addr[39:6])) begin
+        void'(mem[t.chan].fail_write.delete(t.axi_addr[39:6]));
+        t.inj_bresp = 2'b10;
+      end else if (!t.axi_optional && mem[t.chan].wr_err_pm != 0 && mem[t.chan].rng.chance(mem[t.chan].wr_err_pm)) begin
+        t.inj_bresp = mem[t.chan].rng.chance(500) ? 2'b11 : 2'b10;
+      end
+      if (t.inj_bresp != 2'b00) t.exp_status = ST_ACC_ERR;
       else begin
         t.exp_status = ST_OK;
         ref_model.write_line(t.key, t.data, t.exp_strb, t.host);
@@ -286,6 +434,7 @@ class pd_env;
     lines_by_chan[c]++;
     if (t == null) return null;
     t.ar_cycle = now;
+    count_enter(t, 1);
     lines_by_host[t.host]++;
     remove_exp(t);
     return t;
@@ -296,6 +445,7 @@ class pd_env;
     last_progress = now;
     lines_by_chan[c]++;
     if (t == null) return null;
+    count_enter(t, 1);
     lines_by_host[t.host]++;
     if (strb != t.exp_strb || (data & strobe_bits(strb)) != (t.exp_wdata & strobe_bits(strb)))
       pd_log::err($sformatf("axi%0d: write to %h from host %0d tag %h has wrong data or strobes (strb %h, expected %h)",
@@ -315,10 +465,15 @@ class pd_env;
 
   function void on_b(int c, pd_txn t, longint now);
     last_progress = now;
-    if (t != null) t.resp_seen = 1;
+    if (t != null) begin
+      t.resp_seen = 1;
+      b_leave.push_back(t);
+    end
   endfunction
 
+  // a dropped request leaves the count while its port is down, when nothing is checked
   function void on_drop(pd_txn t);
+    count_leave(t);
   endfunction
 
   bit rec_dev_lat;
@@ -334,6 +489,7 @@ class pd_env;
     t = hp.outst[int'(tag)];
     void'(hp.outst.delete(int'(tag)));
     hp.n_done++;
+    if (t.op == OP_RD || !t.axi_seen) count_leave(t);
     if (t.exp_dc) begin
       pd_log::err($sformatf("host%0d: tag %h read of %h ended in a no-data completion (status %0d), expected data",
                             hp.h, tag, t.addr, status));
@@ -344,10 +500,11 @@ class pd_env;
                             status, t.exp_status));
       return;
     end
-    if (t.axi_exp && t.exp_status == ST_OK && !t.axi_optional && !t.resp_seen) begin
+    if (t.axi_exp && (t.exp_status == ST_OK || t.inj_bresp != 2'b00) && !t.axi_optional && !t.resp_seen) begin
       pd_log::err($sformatf("host%0d: tag %h write completed before its AXI write response", hp.h, tag));
       return;
     end
+    if (t.inj_bresp != 2'b00) n_werr_done++;
     if (t.axi_exp && !t.axi_seen) remove_exp(t);
     pd_log::ok();
   endfunction
@@ -363,6 +520,8 @@ class pd_env;
     void'(hp.outst.delete(int'(tag)));
     hp.n_done++;
     load_seen[hp.h][load]++;
+    check_load_value(hp.h, load);
+    count_leave(t);
     if (check_load_idle && load != 0)
       pd_log::err($sformatf("host%0d: load indicator %0d on an idle device", hp.h, load));
     if (!t.exp_dc) begin
@@ -388,6 +547,7 @@ class pd_env;
                             data[63:0], t.exp_data[63:0]));
       return;
     end
+    if (poison) n_poison_done++;
     if (hp.keep_lat) hp.lat.push_back(int'(now - t.send_cycle));
     if (rec_dev_lat) dev_lat.push_back(int'((now - t.send_cycle) - (t.r_cycle - t.ar_cycle)));
     pd_log::ok();

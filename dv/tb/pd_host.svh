@@ -112,6 +112,8 @@ class pd_host;
   bit hold_ndc;
   bit hold_dc;
   bit hold_snp;
+  int dc_period;
+  longint dc_next;
   int delay_min;
   int delay_max;
   longint ret_due[$];
@@ -132,7 +134,10 @@ class pd_host;
   longint n_done;
   longint n_dropped;
   longint first_cdt_cycle;
+  longint first_req_cdt_cycle;
+  longint first_wd_cdt_cycle;
   longint first_send_cycle;
+  bit [1:0] first_send_op;
   int lat[$];
   bit keep_lat;
 
@@ -198,6 +203,8 @@ class pd_host;
     up = 1;
     up_cycle = now;
     first_cdt_cycle = -1;
+    first_req_cdt_cycle = -1;
+    first_wd_cdt_cycle = -1;
     first_send_cycle = -1;
     req_cdt = 0;
     wd_cdt = 0;
@@ -235,9 +242,13 @@ class pd_host;
     int c_wd = int'(vif.pd_cdt_wd[h*2+:2]);
     int c_srsp = int'(vif.pd_cdt_snp_rsp[h*2+:2]);
 
+    // the synchronizer and output registers get two cycles after assertion
     if (in_reset) begin
-      if (rdy && now > rst_assert_cycle + 2)
-        pd_log::err($sformatf("host%0d: host_ready high while host_rst_n is low", h));
+      if (now > rst_assert_cycle + 2) begin
+        if (rdy) pd_log::err($sformatf("host%0d: host_ready high while host_rst_n is low", h));
+        if (ndc_v || dc_v || snp_v || c_req != 0 || c_wd != 0 || c_srsp != 0)
+          pd_log::err($sformatf("host%0d: transfer or credit while host_rst_n is low", h));
+      end
       if (!rdy && up) port_down(now);
       return;
     end
@@ -277,6 +288,8 @@ class pd_host;
 
     // block credits, usable from the next cycle
     if (c_req + c_wd + c_srsp != 0 && first_cdt_cycle < 0) first_cdt_cycle = now;
+    if (c_req != 0 && first_req_cdt_cycle < 0) first_req_cdt_cycle = now;
+    if (c_wd != 0 && first_wd_cdt_cycle < 0) first_wd_cdt_cycle = now;
     req_cdt += c_req;
     wd_cdt += c_wd;
     srsp_cdt += c_srsp;
@@ -312,8 +325,12 @@ class pd_host;
       blk_ndc += g;
       vif.host_cdt_ndc[h*2+:2] = 2'(g);
     end
-    if (!hold_dc && owe_dc > 0) begin
+    if (!hold_dc && owe_dc > 0 && (dc_period == 0 || now >= dc_next)) begin
       g = owe_dc > 3 ? 3 : owe_dc;
+      if (dc_period != 0) begin
+        g = 1;
+        dc_next = now + dc_period;
+      end
       owe_dc -= g;
       blk_dc += g;
       vif.host_cdt_dc[h*2+:2] = 2'(g);
@@ -359,7 +376,10 @@ class pd_host;
     if (!t.no_hdr_cdt) req_cdt--;
     if ((t.op == OP_WR || t.op == OP_PWR) && !t.no_wd_cdt && !t.no_hdr_cdt) wd_cdt--;
     n_sent++;
-    if (first_send_cycle < 0) first_send_cycle = now;
+    if (first_send_cycle < 0) begin
+      first_send_cycle = now;
+      first_send_op = t.op;
+    end
     env.on_send(t, now);
     if (!t.no_hdr_cdt) outst[int'(t.tag)] = t;
   endfunction

@@ -48,6 +48,11 @@ class pd_tests;
       "same_line": t_same_line();
       "qos_reg": t_qos_reg();
       "sb_selfcheck": t_sb_selfcheck();
+      "write_err": t_write_err();
+      "load_thr": t_load_thr();
+      "load_late": t_load_late();
+      "port_reset_commit": t_port_reset_commit();
+      "rst_commit": t_rst_commit();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -69,6 +74,7 @@ class pd_tests;
       return;
     end
     pd_log::ok();
+    if (exp_code == 0 && strb == 4'hF) env.note_reg_write(a, d);
     if (exp_code > 0) check_last_err(exp_code);
   endtask
 
@@ -413,4 +419,5 @@ class pd_tests;
 
   `include "pd_tests_func.svh"
   `include "pd_tests_perf.svh"
+  `include "pd_tests_corner.svh"
 endclass

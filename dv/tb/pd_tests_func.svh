@@ -515,7 +515,6 @@ endtask
 
 task t_rst_global();
   bit [51:0] old[HOSTS][$];
-  pd_txn first;
   start();
   std_setup(4);
   for (int h = 0; h < HOSTS; h++) traffic(h, 600, 250, 10, 700);
@@ -530,13 +529,13 @@ task t_rst_global();
     rd(R_STATUS, d);
     pd_log::check(!d[0], "STATUS.INIT_DONE set right after rst_n");
   end
-  first = req(0, OP_RD, old[0][0]);
+  void'(first_request(0, OP_RD, old[0][0]));
+  void'(first_request(1, OP_WR, old[1][1]));
+  void'(first_request(2, OP_PWR, old[2][2]));
+  void'(first_request(3, OP_RD, env.gen[3].err_lines[0]));
   wait_init();
   cycles(20);
-  pd_log::check(env.host[0].first_send_cycle >= 0 && env.host[0].first_send_cycle <= env.host[0].first_cdt_cycle + 1,
-                "first access after rst_n not sent in the first cycle with a credit");
-  $display("first access after rst_n: host_ready at %0d, first credit at %0d, sent at %0d", env.host[0].up_cycle,
-           env.host[0].first_cdt_cycle, env.host[0].first_send_cycle);
+  for (int h = 0; h < HOSTS; h++) check_first_access(h, "rst_n");
 
   // same layout again; old data must still be there
   std_setup(4, 0, 1);
@@ -560,28 +559,17 @@ task t_port_reset();
     env.host[h].delay_max = 8;
   end
   for (int h = 0; h < HOSTS; h++) begin
-    pd_txn first;
-    int n = 0;
     cycles(1500 + int'(rng.below(1500)));
     env.host[h].reset_req = 1;
     cycles(3);
     rd(R_STATUS, d);
     pd_log::check(d[8+h] && !d[4+h], $sformatf("STATUS during port %0d reset is %h", h, d));
     cycles(20 + int'(rng.below(200)));
-    first = new();
-    first.op = OP_RD;
-    first.addr = env.gen[h].lines[0];
-    if (env.host[h].pending != null) env.host[h].q.push_front(env.host[h].pending);
-    env.host[h].pending = first;
+    void'(first_request(h, h[0] ? OP_WR : OP_RD, env.gen[h].lines[0]));
     env.host[h].release_req = 1;
-    while (!env.host[h].up && n < 20000) begin
-      cycles(1);
-      n++;
-    end
-    pd_log::check(env.host[h].up, $sformatf("port %0d never left reset", h));
+    wait_port_up(h, 20000);
     cycles(10);
-    pd_log::check(env.host[h].first_send_cycle >= 0 && env.host[h].first_send_cycle <= env.host[h].first_cdt_cycle + 1,
-                  $sformatf("port %0d: first access not sent in the first cycle with a credit", h));
+    check_first_access(h, "port reset");
     rd(R_STATUS, d);
     pd_log::check(d[4+h] && !d[8+h], $sformatf("STATUS after port %0d reset is %h", h, d));
     rd_check(R_FM_IRQ_STATUS, 32'h8, 32'h8);
@@ -591,7 +579,6 @@ task t_port_reset();
 endtask
 
 task t_port_reset_inflight();
-  int n = 0;
   start();
   std_setup(4);
   for (int h = 0; h < HOSTS; h++) traffic(h, 600, 250, 0, 500, 500);
@@ -605,12 +592,11 @@ task t_port_reset_inflight();
   env.host[1].hold_dc = 0;
   env.host[1].hold_ndc = 0;
   cycles(100);
+  void'(first_request(1, OP_RD, env.gen[1].lines[1]));
   env.host[1].release_req = 1;
-  while (!env.host[1].up && n < 30000) begin
-    cycles(1);
-    n++;
-  end
-  pd_log::check(env.host[1].up, "port 1 never left reset");
+  wait_port_up(1);
+  cycles(10);
+  check_first_access(1, "port reset in flight");
   cycles(4000);
 endtask
 
@@ -662,8 +648,7 @@ task t_init_busy();
   pd_log::check(done_cycle - env.rst_release_cycle <= INIT_SWEEP_CYCLES + 200, "initialization sweep far longer than 2,048 cycles");
   pd_log::check(env.host[0].up && env.host[0].up_cycle - env.rst_release_cycle >= INIT_SWEEP_CYCLES,
                 "host port ready before the sweep finished");
-  pd_log::check(env.host[0].first_send_cycle >= 0 && env.host[0].first_send_cycle <= env.host[0].first_cdt_cycle + 1,
-                "first access not sent in the first cycle with a credit");
+  check_first_access(0, "initialization sweep");
 
   // initial table state
   repeat (6) begin
@@ -771,6 +756,19 @@ task t_sb_selfcheck();
     env.ref_model.fwd_valid[0][dpa[37:27]] = 1;
   end
   pd_log::check_caught(2, "status and unexpected AXI access");
+
+  env.mem[chan].corrupt_b_next = 1;
+  void'(req(0, OP_WR, a, rng.line()));
+  drain();
+  pd_log::check_caught(1, "write error response");
+  void'(req(0, OP_WR, a, rng.line()));
+  drain();
+
+  env.load_thr[0][0] = 9'd0;
+  void'(req(0, OP_RD, a));
+  drain();
+  env.load_thr[0][0] = 9'd64;
+  pd_log::check_caught(1, "wrong load indicator");
   pd_log::expecting = 0;
   void'(req(0, OP_RD, a));
   drain();

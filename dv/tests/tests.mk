@@ -6,7 +6,13 @@ TOP_SVA ?= $(wildcard dv/sva/*_sva.sv)
 TOP_JOBS ?= $(JOBS)
 TOP_RUN = dv/tests/run_top.sh
 
-.PHONY: test-top test-top-known top-sim
+# seed sweep of the random tests, outside CI
+SWEEP_TESTS ?= all_hosts random_bp port_reset port_reset_inflight rst_global write_flood hammer access_err \
+	proto_err write_err load_thr port_reset_commit rst_commit
+SWEEP_SEEDS ?= $(shell seq 101 124)
+SWEEP_DIR := $(TOP_DIR)/sweep
+
+.PHONY: test-top test-top-known test-sweep top-sim
 
 top-sim: $(TOP_SIM)
 
@@ -19,4 +25,9 @@ test-top: $(TOP_SIM)
 	$(TOP_RUN) $(TOP_SIM) $(TOP_LIST) $(TOP_DIR) $(TOP_JOBS)
 
 test-top-known: $(TOP_SIM)
-	-$(TOP_RUN) $(TOP_SIM) $(TOP_KNOWN_LIST) $(TOP_DIR) $(TOP_JOBS)
+	-$(TOP_RUN) $(TOP_SIM) $(TOP_KNOWN_LIST) $(TOP_DIR)/known $(TOP_JOBS)
+
+test-sweep: $(TOP_SIM)
+	@mkdir -p $(SWEEP_DIR)
+	@for t in $(SWEEP_TESTS); do for s in $(SWEEP_SEEDS); do echo "$$t $$s"; done; done > $(SWEEP_DIR)/list.txt
+	$(TOP_RUN) $(TOP_SIM) $(SWEEP_DIR)/list.txt $(SWEEP_DIR) $(TOP_JOBS)
