@@ -77,7 +77,8 @@ make lint test elab
 | `pnr` | layout unit by unit from one configuration |
 
 `make test-top-known` runs the tests listed as known issues; they do not fail
-the build. `coverage` and `formal` are not available in this release.
+the build. `make test-sweep` runs the random tests on 24 further seeds each
+(outside CI). `coverage` and `formal` are not available in this release.
 
 ## Measured results
 
@@ -86,11 +87,13 @@ line a cycle per channel and 120 cycles of base latency.
 
 | figure | test | measured | target |
 |---|---|---|---|
-| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.967 of two lines a cycle | at least 0.92 |
-| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.023 | at most 0.03 |
+| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.970 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.026 | at most 0.03 |
 | share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.261 | at least 0.25 |
-| idle device-added read latency, worst of 200 | `perf_latency` | 19 cycles | at most 24 |
-| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.25 | at most 1.5 |
+| idle device-added read latency, worst of 200 | `perf_latency` | 20 cycles | at most 24 |
+| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.19 | at most 1.5 |
+| other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
+| other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
 
 ## Known issues
 
