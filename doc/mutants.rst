@@ -1,0 +1,189 @@
+Mutation testing
+================
+
+The unit tests are measured by planting faults in copies of the RTL and checking
+that the test of the faulted unit fails. Each fault changes exactly one line. The
+faults are deliberate test bugs. They are kept in one table,
+``dv/mutants/mutants.tsv``, and applied only to copies of the tree under
+``build/mutants/``. No switch or define in the design enables them.
+
+Drawing the table
+-----------------
+
+``dv/mutants/draw.sh`` collects the logic lines of every unit under ``rtl/``
+except ``rtl/include``, ``rtl/common`` and ``rtl/top``. A logic line is a
+continuous or procedural assignment, a declaration with an assigned value, an if
+or case condition, or a case item. Declarations, ports, instance connections,
+comments and loop headers are not candidates. The reset test of each always
+block is left out because every test fails without it, and so are the reset
+values of data registers, because the design never reads a data register before
+its first valid write.
+
+A line is control logic when it is an if or case condition, a case item, holds a
+conditional operator, or assigns a signal whose name contains ``vld``,
+``valid``, ``stop``, ``state``, ``ptr``, ``cnt``, ``count``, ``free``, ``hold``,
+``busy``, ``rst``, ``full``, ``empty``, ``pop``, ``push``, ``gnt`` or ``take``.
+Every other logic line is data logic.
+
+The control lines and the data lines are shuffled separately by ``shuf`` with
+the random source ``yes "paide-pmc mutants"``, and 15 of each are taken in
+shuffled order. A line gets the first operator in the list below that changes
+it, and only its first match is changed. A drawn line is passed over when no
+operator applies or when the faulted module gives a Verilator lint message
+(``--lint-only -Wall``) that the original does not. Passed-over lines are listed
+with their reason in ``dv/mutants/dropped.tsv``.
+
+.. list-table:: Operators, in order of preference
+   :header-rows: 1
+
+   * - Name
+     - Change
+   * - ``eq_ne``, ``ne_eq``
+     - ``==`` to ``!=`` and back
+   * - ``land_lor``, ``lor_land``
+     - ``&&`` to ``||`` and back
+   * - ``drop_not``
+     - a logical negation is removed
+   * - ``ge_gt``, ``lt_le``, ``gt_ge``
+     - ``>=`` to ``>``, ``<`` to ``<=``, ``>`` to ``>=``
+   * - ``plus_one``, ``minus_one``
+     - ``+ 1`` to ``- 1`` and back (sized constants too)
+   * - ``drop_inv``
+     - a bitwise inversion is removed
+   * - ``and_or``, ``or_and``
+     - ``&`` to ``|`` and back, reductions included
+   * - ``xor_xnor``
+     - ``^`` to ``~^``
+   * - ``const_swap``
+     - ``1'b0`` and ``1'b1`` exchanged
+   * - ``index_inc``
+     - a constant bit or word index raised by one
+   * - ``cond_negate``
+     - an if condition inverted
+   * - ``rhs_invert``
+     - the assigned expression inverted bitwise
+
+The patterns are in ``dv/mutants/operators.tsv``. The test of a row is the unit
+test whose testbench instantiates the faulted module, directly or below it. A
+module reached from more than one testbench gets the testbench with the fewest
+modules, and ``pd_map`` and ``pd_rcfg`` are tested by ``unit-pd_csr``, which
+instantiates both.
+
+The table was drawn once, when every unit folder held its modules and every unit
+named in the table had its testbench. The script refuses to draw again.
+``draw.sh --append N`` adds N control and N data rows with new ids, continuing
+the same shuffled order past every line already drawn. A row leaves the table
+only when its faulted copy does not build or its line is gone, and it then moves
+to ``dropped.tsv`` with that reason.
+
+Running
+-------
+
+``make mutants`` runs every row and ``make mutants-ci`` only the rows whose test
+passes on the unmutated tree. Both take one snapshot of the tree, run each named
+unit test on the snapshot, and then give every row its own copy of ``rtl/``. The
+faulted line is found at its number or, if the file has changed since the draw,
+as the nearest line with the old text when no other such line is as near. Runs
+of blanks compare as one, because Verible realigns lines when a neighbour
+changes. The row's test is built with the
+``unit-%`` rule of the Makefile and run on seed 1. Four rows run at once
+(``MUTANT_JOBS``).
+
+.. list-table:: Row results
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Counted as
+   * - killed
+     - the test failed: a check, a bound assertion or the cycle watchdog
+     - passed
+   * - equivalent
+     - the test passed and ``dv/mutants/eqy/<id>.eqy`` proves the faulted
+       module equivalent to the original
+     - passed
+   * - survived
+     - the test passed
+     - failed
+   * - survived, waived
+     - the test passed and ``dv/mutants/waivers.tsv`` gives a reason
+     - failed, does not fail the target
+   * - no build
+     - the faulted copy does not build
+     - failed
+   * - timeout
+     - the wall-clock limit (``MUTANT_TIMEOUT``, 1,800 s) was reached
+     - failed
+   * - line gone
+     - no line of the file can be taken for the old text
+     - failed
+   * - unit test failing, not run
+     - the test fails on the unmutated tree
+     - not counted
+
+The runner prints one line per row and a closing line ``N passed, N failed``. It
+exits non-zero when a row that was run ends other than killed, equivalent or
+waived. ``make mutants`` also fails when a row could not run because its test
+fails unmutated. ``make mutants-ci`` leaves those rows out, so a unit's rows join
+CI once its own test passes. At most two waivers are accepted.
+
+Results
+-------
+
+The table holds 30 rows, 15 control and 15 data, over six units: ``pd_csr``
+(13 rows, including ``pd_rcfg``), ``pd_hin`` (7), ``pd_dec`` (4), ``pd_qos``
+(3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or ``pd_map``
+was drawn. Every named unit test passed on the unmutated tree. A full
+``make mutants`` took 1,814 s on four jobs.
+
+.. list-table:: Results of ``make mutants``
+   :header-rows: 1
+
+   * - Result
+     - Control
+     - Data
+     - Rows
+   * - killed
+     - 14
+     - 13
+     - M02 to M29 except M27
+   * - equivalent
+     - 0
+     - 1
+     - M27
+   * - survived, waived
+     - 1
+     - 0
+     - M01
+   * - survived
+     - 0
+     - 1
+     - M30
+
+In 5 of the 27 kills the first failure reported was a bound assertion, and in
+the other 22 a testbench check.
+In the full run M01 was reported as line gone, because an earlier line had been
+added to ``pd_rcfg.v`` and its text occurs six times in the file. The runner
+now takes the nearest occurrence, and M01 was run again alone with the result
+above.
+
+Survivors
+   M30 (``pd_hin``, error-source turn after a snoop-response error) changes the
+   round robin among the protocol error sources of one port, so a credit
+   overflow is starved while snoop-response errors arrive every cycle. The
+   ``pd_hin`` unit test needs a case that sends a snoop-response error every
+   cycle, raises credit overflows during it, and checks that each overflow is
+   reported within the three-source turn.
+
+Equivalent
+   M27 changes the default of ``link_addr`` in ``pd_hin_free_list``. That value
+   is read only where ``link_we`` is set, and the row is proved equivalent by
+   ``dv/mutants/eqy/M27.eqy`` (every partition proved).
+
+Waived
+   M01 sends the reconfiguration state machine to an unused state code for one
+   cycle after the initialization sweep, from which it returns to idle. A
+   register command in that cycle gets one more wait state. ``MAP_CMD``,
+   ``COMMIT`` and ``TBL_DATA0`` may insert wait states, so no behaviour at the
+   ports changes, and no test can kill it without fixing a latency that the
+   interface specification leaves free.

@@ -1,0 +1,263 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+# the body is one block, parsed whole, so an edit to this file during a run cannot change the run
+{
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+ci=0
+jobs=4
+work=build/mutants
+limit=1800
+units=()
+tests=()
+ids=()
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --ci) ci=1 ;;
+    --jobs) jobs=$2; shift ;;
+    --work) work=$2; shift ;;
+    --timeout) limit=$2; shift ;;
+    --unit) units+=("$2"); shift ;;
+    --test) tests+=("$2"); shift ;;
+    -*) echo "run.sh: unknown option $1" >&2; exit 2 ;;
+    *) ids+=("$1") ;;
+  esac
+  shift
+done
+[ -e "$table" ] || { echo "run.sh: no $table" >&2; exit 1; }
+case "$work" in /*) ;; *) work="$root/$work" ;; esac
+
+listed() {
+  local want=$1
+  shift
+  [ $# -eq 0 ] && return 0
+  local item
+  for item in "$@"; do [ "$item" = "$want" ] && return 0; done
+  return 1
+}
+
+# rows selected
+declare -A r_file r_line r_unit r_class r_op r_old r_new r_test
+rows=()
+while IFS=$'\t' read -r id file line unit class op old new test; do
+  [[ $id =~ ^M[0-9]+$ ]] || continue
+  listed "$id" ${ids[@]+"${ids[@]}"} || continue
+  listed "$unit" ${units[@]+"${units[@]}"} || continue
+  listed "$test" ${tests[@]+"${tests[@]}"} || continue
+  rows+=("$id")
+  r_file[$id]=$file
+  r_line[$id]=$line
+  r_unit[$id]=$unit
+  r_class[$id]=$class
+  r_op[$id]=$op
+  r_old[$id]=$old
+  r_new[$id]=$new
+  r_test[$id]=$test
+done < "$table"
+[ ${#rows[@]} -gt 0 ] || { echo "run.sh: no rows selected" >&2; exit 1; }
+
+# waivers: id and reason, two at most
+declare -A waived
+if [ -e "$waivers" ]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ $id =~ ^M[0-9]+$ ]] && waived[$id]=$reason
+  done < "$waivers"
+  if [ ${#waived[@]} -gt 2 ]; then
+    echo "run.sh: $waivers holds ${#waived[@]} waivers, two are allowed" >&2
+    exit 1
+  fi
+fi
+
+# one snapshot of the tree, so edits made during the run do not leak in
+rm -rf "$work/run"
+mkdir -p "$work/run/tree"
+for part in Makefile mk rtl dv model; do
+  [ -e "$part" ] && cp -r "$part" "$work/run/tree/"
+done
+rm -rf "$work/run/tree/dv/mutants"
+
+# build and run one test in a tree; prints pass, fail, no build or timeout
+run_test() {
+  local dir=$1 test=$2 log=$3 sim rc
+  if [ "$test" = test-top ]; then
+    sim=build/top/sim
+  else
+    sim=build/$test/sim
+  fi
+  rc=0
+  (cd "$dir" && timeout -k 30 "$limit" make --no-print-directory "$test" BUILD=build JOBS=1) \
+    > "$log" 2>&1 || rc=$?
+  if [ "$rc" = 0 ]; then
+    echo pass
+  elif [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
+    echo timeout
+  elif [ ! -x "$dir/$sim" ]; then
+    echo "no build"
+  else
+    echo fail
+  fi
+}
+
+first_error() {
+  local line
+  line=$(grep -v '^verilator ' "$1" | grep -m1 -E '%(Error|Fatal)|[Ww]atchdog|FAIL' || true)
+  [ -n "$line" ] || line=$(grep -m1 -E '[1-9][0-9]* failed' "$1" || true)
+  printf "%s" "${line:0:120}"
+}
+
+# a survivor with a proof script in dv/mutants/eqy/ is checked for equivalence
+prove() {
+  local id=$1 dir=$2 rc=0
+  [ -e "$root/dv/mutants/eqy/$id.eqy" ] || return 1
+  ln -s ../tree "$dir/gold"
+  (cd "$dir" && timeout -k 30 "$limit" eqy -j 1 -f "$root/dv/mutants/eqy/$id.eqy" -d eqy) \
+    > "$dir/eqy.log" 2>&1 || rc=$?
+  [ "$rc" = 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
+}
+
+baseline() {
+  local test=$1 dir="$work/run/base-$1" status
+  mkdir -p "$dir"
+  ln -s ../tree/Makefile ../tree/rtl ../tree/dv "$dir/"
+  [ -e "$work/run/tree/mk" ] && ln -s ../tree/mk "$dir/"
+  [ -e "$work/run/tree/model" ] && ln -s ../tree/model "$dir/"
+  status=$(run_test "$dir" "$test" "$dir/test.log")
+  printf "%s\n" "$status" > "$dir/status"
+}
+
+mutant() {
+  local id=$1 dir="$work/run/$1" file line old new status hits detail=""
+  file=${r_file[$id]}
+  line=${r_line[$id]}
+  old=${r_old[$id]}
+  new=${r_new[$id]}
+  mkdir -p "$dir"
+  cp -r "$work/run/tree/rtl" "$dir/rtl"
+  ln -s ../tree/Makefile ../tree/dv "$dir/"
+  [ -e "$work/run/tree/mk" ] && ln -s ../tree/mk "$dir/"
+  [ -e "$work/run/tree/model" ] && ln -s ../tree/model "$dir/"
+
+  # find the line at its number, or else as the nearest line with that text when
+  # no other such line is as near; a reformat by Verible only changes spacing, so
+  # runs of blanks compare as one
+  if [ ! -e "$dir/$file" ]; then
+    printf "line gone\tfile removed\n" > "$dir/status"
+    return
+  fi
+  hits=$(OLD="$old" LINE="$line" perl -ne '
+    sub norm { my $t = shift; $t =~ s/^\s+|\s+$//g; $t =~ s/\s+/ /g; return $t; }
+    $at = 1 if $. == $ENV{LINE} && norm($_) eq norm($ENV{OLD});
+    push @hits, $. if norm($_) eq norm($ENV{OLD});
+    END {
+      @hits = sort { abs($a - $ENV{LINE}) <=> abs($b - $ENV{LINE}) } @hits;
+      if ($at) { print "$ENV{LINE}\n"; }
+      elsif (@hits == 1 || (@hits > 1 && abs($hits[0] - $ENV{LINE}) < abs($hits[1] - $ENV{LINE}))) {
+        print "$hits[0]\n";
+      }
+    }' "$dir/$file")
+  if [ "$hits" != "$line" ]; then
+    if [ -n "$hits" ]; then
+      detail="moved to line $hits, "
+      line=$hits
+    else
+      printf "line gone\tline %s no longer reads as the table says\n" "$line" > "$dir/status"
+      return
+    fi
+  fi
+  NEW="$new" LINE="$line" perl -i -pe \
+    'if ($. == $ENV{LINE}) { /^(\s*)/; $_ = $1 . $ENV{NEW} . "\n"; }' "$dir/$file"
+  if cmp -s "$dir/$file" "$work/run/tree/$file"; then
+    printf "line gone\tmutation left the file unchanged\n" > "$dir/status"
+    return
+  fi
+
+  status=$(run_test "$dir" "${r_test[$id]}" "$dir/test.log")
+  case "$status" in
+    pass)
+      if prove "$id" "$dir"; then
+        printf "equivalent\t%s\n" "${detail}proved by eqy, dv/mutants/eqy/$id.eqy"
+      else
+        printf "survived\t%s\n" "${detail}test passed"
+      fi
+      ;;
+    fail) printf "killed\t%s\n" "${detail}$(first_error "$dir/test.log")" ;;
+    timeout) printf "timeout\t%s\n" "${detail}wall-clock limit of ${limit}s" ;;
+    *) printf "no build\t%s\n" "${detail}see $dir/test.log" ;;
+  esac > "$dir/status"
+}
+
+# simple job pool
+pool() {
+  local func=$1 item
+  shift
+  for item in "$@"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n || true
+    done
+    "$func" "$item" &
+  done
+  wait || true
+}
+
+start=$(date +%s)
+
+# unit tests on the unmutated tree first
+mapfile -t needed < <(for id in "${rows[@]}"; do echo "${r_test[$id]}"; done | sort -u)
+pool baseline "${needed[@]}"
+declare -A base_ok
+for test in "${needed[@]}"; do
+  status=$(cat "$work/run/base-$test/status" 2>/dev/null || echo "no status")
+  if [ "$status" = pass ]; then
+    base_ok[$test]=1
+  else
+    echo "baseline $test: $status (log in $work/run/base-$test/test.log)"
+  fi
+done
+
+torun=()
+for id in "${rows[@]}"; do
+  [ -n "${base_ok[${r_test[$id]}]:-}" ] && torun+=("$id")
+done
+[ ${#torun[@]} -gt 0 ] && pool mutant "${torun[@]}"
+
+# one line per row, then the totals
+passed=0
+failed=0
+bad=0
+: > "$work/run/results.tsv"
+for id in "${rows[@]}"; do
+  test=${r_test[$id]}
+  if [ -z "${base_ok[$test]:-}" ]; then
+    result="unit test failing, not run"
+    detail=""
+    [ "$ci" = 0 ] && bad=$((bad + 1))
+  else
+    result="no result"
+    detail="the row's worker stopped early"
+    [ -e "$work/run/$id/status" ] && IFS=$'\t' read -r result detail < "$work/run/$id/status"
+    if [ "$result" = killed ] || [ "$result" = equivalent ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+      if [ "$result" = survived ] && [ -n "${waived[$id]:-}" ]; then
+        result="survived, waived"
+        detail=${waived[$id]}
+      else
+        bad=$((bad + 1))
+      fi
+    fi
+  fi
+  printf "%s\t%s\t%s\t%s\t%s\t%s\n" "$id" "$test" "${r_file[$id]}:${r_line[$id]}" \
+    "${r_class[$id]}" "$result" "$detail" >> "$work/run/results.tsv"
+  printf "%-4s %-16s %-32s %-8s %s%s\n" "$id" "$test" "${r_file[$id]}:${r_line[$id]}" \
+    "${r_class[$id]}" "$result" "${detail:+ ($detail)}"
+done
+echo "mutant run took $(($(date +%s) - start)) s on $jobs jobs"
+echo "$passed passed, $failed failed"
+[ "$bad" = 0 ]
+exit
+}
