@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/pd_ram/pd_ram_bench.sv

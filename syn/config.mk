@@ -1,0 +1,38 @@
+# OpenROAD flow configuration shared by synthesis and every unit layout
+export PLATFORM = asap7
+export DESIGN_NAME ?= pd_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+PD_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PD_ROOT ?= $(abspath $(PD_SYN_DIR)/..)
+
+# sources from the macro and release file lists, one level of nesting
+PD_F_LINES := $(shell cd $(PD_ROOT) && cat rtl/common/asap7/asap7.f rtl/pd_top.f $$(sed -n 's/^-f //p' rtl/pd_top.f))
+export VERILOG_FILES = $(addprefix $(PD_ROOT)/,$(filter %.v,$(PD_F_LINES)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(PD_ROOT)/,$(sort $(patsubst +incdir+%,%,$(filter +incdir+%,$(PD_F_LINES)))))
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(PD_F_LINES)))
+export SDC_FILE = $(PD_SYN_DIR)/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+# RAM macros the wrappers can tile
+PD_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+	fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(PD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for synthesis and repair, both corners reported
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export POST_FINAL_REPORT_TCL = $(PD_SYN_DIR)/corners.tcl
