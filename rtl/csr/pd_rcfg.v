@@ -274,6 +274,8 @@ module pd_rcfg (
       rd_vld_s1        <= 1'b0;
       rd_vld_s2        <= 1'b0;
       cmd_fail_q       <= 1'b0;
+      cmd_fail_code_q  <= 4'd0;
+      cmd_fail_index_q <= {(QW - 1) {1'b0}};
       wait_q           <= 1'b0;
     end else begin
       rcfg_rc_done     <= 1'b0;

@@ -258,6 +258,7 @@ module tb_pd_hin;
   int p_srsp_bad[P];
   bit junk_sends[P];
   bit relaxed_perr[P];
+  bit loose_srsp[P];
   bit [2:0] shot[P];
   bit rst_drive[P];
   bit mem_stall;
@@ -333,7 +334,7 @@ module tb_pd_hin;
     if (perr_vld[p]) match_perr(p);
     if (perr_lost[p]) lost_seen[p]++;
     if (!relaxed_perr[p]) begin
-      `CHK(!perr_lost[p], $sformatf("port %0d protocol error lost", p));
+      if (!loose_srsp[p]) `CHK(!perr_lost[p], $sformatf("port %0d protocol error lost", p));
       if (exp_req_cyc[p].size() != 0)
         `CHK(cyc - exp_req_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d request error late", p));
       if (exp_srsp_cyc[p].size() != 0)
@@ -364,6 +365,7 @@ module tb_pd_hin;
       void'(exp_req_tag[p].pop_front());
       void'(exp_req_cyc[p].pop_front());
     end else if (k == 4) begin
+      if (loose_srsp[p]) return;
       `CHK(exp_srsp_cyc[p].size() != 0, $sformatf("port %0d unexpected snoop error", p));
       if (exp_srsp_cyc[p].size() != 0) void'(exp_srsp_cyc[p].pop_front());
     end else if (k == 5) begin
@@ -512,7 +514,7 @@ module tb_pd_hin;
         next_fwd_id[p] = srsp_id[p];
       end else begin
         made_kind[p][4]++;
-        if (!relaxed_perr[p]) exp_srsp_cyc[p].push_back(cyc);
+        if (!relaxed_perr[p] && !loose_srsp[p]) exp_srsp_cyc[p].push_back(cyc);
       end
     end
 
@@ -796,8 +798,10 @@ module tb_pd_hin;
   endtask
 
   int seed;
-  int mark [P];
+  int mark[P];
   int t0;
+  int mark_kind[8];
+  int made_shots[8];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -929,7 +933,33 @@ module tb_pd_hin;
          "error flood not reported at one a cycle");
     `CHK(lost_seen[1] > 0, "error flood lost nothing");
     for (int k = 1; k <= 5; k++) `CHK(seen_kind[1][k] <= made_kind[1][k], "more errors than made");
+    wait_cycles(20);
+
+    // overflows and requests among snoop-response errors sent every cycle
+    `CHK(hdr_held[1] == 0 && dc_cnt[1] == OUT_MAX, "overflow turn setup failed");
     relaxed_perr[1] = 0;
+    loose_srsp[1]   = 1;
+    p_srsp_bad[1]   = 100;
+    for (int k = 0; k < 8; k++) begin
+      mark_kind[k]  = seen_kind[1][k];
+      made_shots[k] = made_kind[1][k];
+    end
+    wait_cycles(6);
+    for (int i = 0; i < 24; i++) begin
+      shot[1] = (i % 3 == 0) ? 3'b101 : 3'b100;
+      wait_cycles($urandom_range(16, 10));
+    end
+    p_srsp_bad[1] = 0;
+    wait_cycles(PERR_LATENCY + 4);
+    `CHK(made_kind[1][5] - made_shots[5] == 24 && made_kind[1][1] - made_shots[1] == 8,
+         "overflow turn stimulus wrong");
+    `CHK(seen_kind[1][5] - mark_kind[5] == 24, $sformatf(
+         "%0d of 24 overflows reported among snoop errors", seen_kind[1][5] - mark_kind[5]));
+    `CHK(seen_kind[1][1] - mark_kind[1] == 8, $sformatf(
+         "%0d of 8 request errors reported among snoop errors", seen_kind[1][1] - mark_kind[1]));
+    `CHK(seen_kind[1][4] - mark_kind[4] > 100 && seen_kind[1][4] <= made_kind[1][4],
+         "snoop errors not reported during the overflow case");
+    loose_srsp[1] = 0;
     allow_no_hdr[1] = 0;
     hold_mode[1] = 0;
     comp_stall[1] = 0;

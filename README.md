@@ -73,8 +73,8 @@ make lint test elab
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `mutants` | planted one-line faults against their tests |
-| `synth` | the full design through the flow's synthesis and timing on ASAP7 |
-| `pnr` | layout unit by unit from one configuration |
+| `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
+| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a session |
 
 `make test-top-known` runs the tests listed as known issues; they do not fail
 the build. `make test-sweep` runs the random tests on 24 further seeds each
@@ -103,3 +103,7 @@ line a cycle per channel and 120 cycles of base latency.
 | The snoop filter, background traffic and telemetry are missing, so the fourth invariant (no other host holds a valid copy after a shared write) is not checked. | Not built yet. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `coverage` and `formal` targets are not available. | Planned once every unit runs at the top level. |
+| `make synth` stops at the flow's 4,096-bit memory check: the read and write ID tables of `pd_mem` (256 x 22 bits each) are plain flop arrays, not behind the RAM wrapper. | Kept in flops to save a cycle of read latency; they must move behind `pd_ram_1r1w`. |
+| Timing at 1875 ps is not met. With the memory limit raised for the measurement, `make synth` gave a worst setup slack of -387 ps from the APB address decode into the QoS registers, and -161 ps, -86 ps and -57 ps from the hazard stage's descriptor register into the park counters of `pd_qos`, the park-list heads and the write-ID free list of `pd_mem`. | These paths need another pipeline stage or less fan-out in the RTL. A worse path through `pd_rcfg` (reset used as data) has been fixed since and not re-measured. |
+| Layout: only `pd_dec` passes `make pnr` (no DRC, no negative slack at WC and BC, measured before the last SDC change). `pd_map` routes with no DRC but misses hold at the BC corner by 26.4 ps. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | The flow repairs hold at the WC corner only; the other units wait for the timing fixes above. |
+| Mutant M01 survives and is waived: it adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows. | See `doc/mutants.rst`. |
