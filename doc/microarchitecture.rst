@@ -254,7 +254,7 @@ pd_qos
 pd_haz (one per channel)
    ``qos_gnt_*`` in, ``haz_stop`` out. ``haz_iss_vld``, ``haz_iss_desc`` and
    ``haz_iss_hidx`` (10-bit hazard entry) out to ``pd_mem``, stopped by
-   ``mem_stop``. ``haz_pass_vld`` and ``haz_pass_src`` mark each issue.
+   ``mem_stop``. ``haz_pass_vld`` and ``haz_pass_src`` follow each issue by one cycle.
    Retirement: ``mem_r_vld`` or ``mem_b_vld`` with their ``hidx``.
 
 pd_mem (one per channel)

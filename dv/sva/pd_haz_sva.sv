@@ -84,10 +84,21 @@ module pd_haz_sva (
   assert property (@(posedge clk) disable iff (!rst_n) inq_pop |-> !inq_empty)
   else $error("pd_haz: input queue underflow");
 
+  // the pass follows each issue by one cycle
   a_pass_marks_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      haz_pass_vld == haz_iss_vld && (!haz_iss_vld || haz_pass_src == haz_iss_desc[10:8]))
+      haz_iss_vld |=> haz_pass_vld && haz_pass_src == $past(
+      haz_iss_desc[10:8]
+  ))
   else $error("pd_haz: pass does not mark the issue");
+
+  a_pass_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) haz_pass_vld |-> $past(
+      haz_iss_vld
+  ) && $past(
+      rst_n
+  ))
+  else $error("pd_haz: pass without an issue");
 
   a_issue_known :
   assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld |-> !$isunknown(
@@ -207,6 +218,9 @@ module pd_haz_park_sva (
     input logic [63:0] slot_wait_q,
     input logic [63:0] slot_ready_q,
     input logic [63:0] slot_head_q,
+    input logic [63:0] slot_head,
+    input logic        park_head_q,
+    input logic [63:0] park_onehot_q,
     input logic [63:0] slot_tail_q,
     input logic [ 9:0] slot_hidx_q  [64],
     input logic [ 5:0] slot_next_q  [64],
@@ -255,12 +269,12 @@ module pd_haz_park_sva (
         tails = 0;
         for (int j = 0; j < 64; j++) begin
           if (slot_wait_q[j] && slot_hidx_q[j] == slot_hidx_q[i]) begin
-            heads += int'(slot_head_q[j]);
+            heads += int'(slot_head[j]);
             tails += int'(slot_tail_q[j]);
           end
         end
         if (heads != 1 || tails != 1) list_error = 1'b1;
-        if (!slot_tail_q[i] && (!slot_wait_q[slot_next_q[i]] || slot_head_q[slot_next_q[i]] ||
+        if (!slot_tail_q[i] && (!slot_wait_q[slot_next_q[i]] || slot_head[slot_next_q[i]] ||
             slot_hidx_q[slot_next_q[i]] != slot_hidx_q[i])) begin
           list_error = 1'b1;
         end
@@ -271,6 +285,17 @@ module pd_haz_park_sva (
   a_lists_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) !list_error)
   else $error("pd_haz: broken waiter list");
+
+  // head flags stay on waiting slots, so parking needs no clear
+  a_head_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_head & ~slot_wait_q) == '0)
+  else $error("pd_haz: head flag on a slot that is not waiting");
+
+  a_head_pending_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) park_head_q |-> $past(
+      park_vld
+  ) && (park_onehot_q & slot_wait_q & ~slot_head_q) != '0)
+  else $error("pd_haz: pending head on a slot that was not parked");
 
   a_slot_one_state :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_wait_q & slot_ready_q) == '0)

@@ -35,8 +35,8 @@ module pd_haz (
   output reg [PD_LD_W-1:0] haz_iss_desc;
   output reg [PD_HAZ_W-1:0] haz_iss_hidx;
   input wire mem_stop;
-  output wire haz_pass_vld;
-  output wire [PD_SRC_W-1:0] haz_pass_src;
+  output reg haz_pass_vld;
+  output reg [PD_SRC_W-1:0] haz_pass_src;
   input wire mem_r_vld;
   input wire [PD_HAZ_W-1:0] mem_r_hidx;
   input wire mem_b_vld;
@@ -275,7 +275,20 @@ module pd_haz (
     haz_iss_hidx <= reinj_vld ? reinj_hidx : hidx_s2;
   end
 
-  assign haz_pass_vld = haz_iss_vld;
-  assign haz_pass_src = haz_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W];
+  // pass marks
+  // the pass follows the issue by a cycle on flops of its own, because the
+  // park counters in pd_qos are too far from the check stage. A later release
+  // of a reservation keeps the park quota safe.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      haz_pass_vld <= 1'b0;
+    end else begin
+      haz_pass_vld <= haz_iss_vld;
+    end
+  end
+
+  always @(posedge clk) begin
+    haz_pass_src <= haz_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W];
+  end
 
 endmodule

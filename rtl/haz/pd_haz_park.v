@@ -55,6 +55,9 @@ module pd_haz_park (
   reg  [     PD_HAZ_W-1:0] slot_hidx_q     [0:PD_PARK_DEPTH-1];
   reg  [    PD_PARK_W-1:0] slot_next_q     [0:PD_PARK_DEPTH-1];
   reg  [PD_PARK_DEPTH-1:0] pick_above_q;
+  reg                      park_head_q;
+  reg  [PD_PARK_DEPTH-1:0] park_onehot_q;
+  wire [PD_PARK_DEPTH-1:0] slot_head;
 
   reg  [     HAZ_WAYS-1:0] waiting_next;
   reg  [PD_PARK_DEPTH-1:0] tail_hit;
@@ -134,9 +137,9 @@ module pd_haz_park (
     for (i = 0; i < PD_PARK_DEPTH; i = i + 1) begin
       set_match[i] = slot_wait_q[i] && (slot_hidx_q[i][PD_HAZ_W-1:HAZ_WAY_W] == check_set);
       tail_hit[i] = set_match[i] && slot_tail_q[i] && (slot_hidx_q[i][HAZ_WAY_W-1:0] == park_way);
-      head_rd_hit[i] = retire_rd_vld && slot_wait_q[i] && slot_head_q[i] &&
+      head_rd_hit[i] = retire_rd_vld && slot_wait_q[i] && slot_head[i] &&
           (slot_hidx_q[i] == retire_rd_hidx);
-      head_wr_hit[i] = retire_wr_vld && slot_wait_q[i] && slot_head_q[i] &&
+      head_wr_hit[i] = retire_wr_vld && slot_wait_q[i] && slot_head[i] &&
           (slot_hidx_q[i] == retire_wr_hidx);
       if (slot_wait_q[i] && !head_rd_hit[i] && !head_wr_hit[i] &&
           (slot_hidx_q[i][PD_HAZ_W-1:HAZ_WAY_W] == row_set)) begin
@@ -209,13 +212,39 @@ module pd_haz_park (
 
   assign pick_above_next = any_below(pick_onehot);
 
+  // head flags
+  // a new head is marked through park_head_q and folded into slot_head_q a
+  // cycle later, which keeps the tag check off the 64 head flops. A free slot
+  // always has its head flag clear, so parking does not write it.
+  assign slot_head = slot_head_q | (park_onehot_q & {PD_PARK_DEPTH{park_head_q}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_head_q   <= 1'b0;
+      park_onehot_q <= {PD_PARK_DEPTH{1'b0}};
+    end else begin
+      park_head_q   <= park_vld && !park_ready && new_head;
+      park_onehot_q <= park_onehot;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : head_state
+    integer i;
+    if (!rst_n) begin
+      slot_head_q <= {PD_PARK_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < PD_PARK_DEPTH; i = i + 1) begin
+        slot_head_q[i] <= !head_rd_hit[i] && !head_wr_hit[i] && (slot_head[i] || successor[i]);
+      end
+    end
+  end
+
   // slot state
   always @(posedge clk or negedge rst_n) begin : slot_state
     integer i;
     if (!rst_n) begin
       slot_wait_q  <= {PD_PARK_DEPTH{1'b0}};
       slot_ready_q <= {PD_PARK_DEPTH{1'b0}};
-      slot_head_q  <= {PD_PARK_DEPTH{1'b0}};
       slot_tail_q  <= {PD_PARK_DEPTH{1'b0}};
       pick_above_q <= {PD_PARK_DEPTH{1'b1}};
     end else begin
@@ -223,19 +252,14 @@ module pd_haz_park (
         if (park_vld && park_onehot[i]) begin
           slot_wait_q[i]  <= !park_ready;
           slot_ready_q[i] <= park_ready;
-          slot_head_q[i]  <= !park_ready && new_head;
           slot_tail_q[i]  <= !park_ready;
         end else if (head_rd_hit[i] || head_wr_hit[i]) begin
           slot_wait_q[i]  <= 1'b0;
           slot_ready_q[i] <= 1'b1;
-          slot_head_q[i]  <= 1'b0;
           slot_tail_q[i]  <= 1'b0;
         end else if (pick_vld && pick_onehot[i]) begin
           slot_ready_q[i] <= 1'b0;
         end else begin
-          if (successor[i]) begin
-            slot_head_q[i] <= 1'b1;
-          end
           if (append && tail_hit[i]) begin
             slot_tail_q[i] <= 1'b0;
           end

@@ -145,6 +145,8 @@ module tb_pd_haz;
   int                          delay_max;
   int                          mem_stop_pct;
   int                          issues_after_stop;
+  logic                        iss_vld_d1;
+  logic         [PD_SRC_W-1:0] iss_src_d1;
   bit                          full_slack;
   int                          lane;
   bit                          stop_seen;
@@ -191,16 +193,19 @@ module tb_pd_haz;
       if (mem_r_vld) model.retire(int'(mem_r_hidx), cycle);
       if (mem_b_vld) model.retire(int'(mem_b_hidx), cycle);
       if (haz_iss_vld) model.issue(haz_iss_desc, int'(haz_iss_hidx), cycle);
-      if (haz_iss_vld) begin
-        model.check(haz_pass_vld && haz_pass_src == haz_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W],
-                    "pass marks the issue");
+      if (iss_vld_d1 || haz_pass_vld) begin
+        model.check(haz_pass_vld && iss_vld_d1 && haz_pass_src == iss_src_d1,
+                    "pass follows the issue");
       end
+      iss_vld_d1 <= haz_iss_vld;
+      iss_src_d1 <= haz_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W];
       if (mem_stop && haz_iss_vld) begin
         model.check(issues_after_stop < PD_STOP_SLACK - 1, "issue slack after mem_stop");
       end
       issues_after_stop <= !mem_stop ? 0 : issues_after_stop + int'(haz_iss_vld);
     end else begin
       issues_after_stop <= 0;
+      iss_vld_d1 <= 1'b0;
     end
   end
 
