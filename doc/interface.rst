@@ -648,7 +648,7 @@ Load indicator
    least 2 while the host has a request held back by a regulator. The value on a
    completion reflects the outstanding count three cycles before the
    completion leaves the port. A read leaves the count in the cycle its data
-   completion is sent, and a write in the second cycle after the cycle in
+   completion is sent, and a write in the third cycle after the cycle in
    which its AXI write response is accepted.
 
 Registers

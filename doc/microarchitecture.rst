@@ -354,10 +354,15 @@ pd_haz
    ``mem_stop`` rises.
 
 pd_mem
-   The read and write ID tables are flops (256 entries each), because a RAM
-   would add a cycle to the idle read path. AW and W of a write leave from one
-   four-entry buffer with both valids raised together, so the next write's AW
-   waits for the current write's W handshake. ``mem_stop`` is the OR of two
+   The read and write ID tables (256 entries each) sit in one-read-one-write
+   RAMs, written at issue and read when R or B returns. The R beat is
+   registered before it addresses the table, so ``mem_r_*`` leaves three
+   cycles after the R handshake and ``mem_b_*`` two cycles after the B
+   handshake; a write ID returns to its free list in the first B stage. Writes
+   from the lane pass one register before write-ID allocation, and the
+   write-queue stop counts the write held there. AW and W of a write leave from
+   one four-entry buffer with both valids raised together, so the next write's
+   AW waits for the current write's W handshake. ``mem_stop`` is the OR of two
    registered conditions, the AR queue and the write queue. An ID freed by
    ``rsp_rdid_free`` can be allocated from the next cycle.
 
@@ -380,8 +385,9 @@ Latency
 
 The idle read path, from ``host_req_vld`` to ``host_dc_vld``, excluding the AXI
 round trip, is planned at 19 cycles. The hazard stage takes one cycle more than
-planned because its issue port is registered. The figure measured by
-``make test-top`` is in the README.
+planned because its issue port is registered, and the read return two more
+because the read-ID table is a RAM read from a registered R beat. The figure
+measured by ``make test-top`` is in the README.
 
 .. list-table::
    :header-rows: 1

@@ -201,10 +201,11 @@ referenced to the ideal clock it had stopped at clock tree synthesis, where
 hold repair on its inputs (worst -444 ps) ran out of buffers. Its detailed
 router needed about 10 GB on a core of 51,000 um2, most of it macro area.
 
-``make synth`` fails at the flow's memory check, because ``pd_mem`` keeps its
-read and write ID tables (2 x 2 instances of 256 x 22 bits) in plain arrays.
-The figures below come from one run of ``make synth`` with that limit raised
-to 8,192 bits for the measurement, so those four tables are flops in it. A
+The run below was made while ``pd_mem`` still kept its read and write ID
+tables (2 x 2 instances of 256 x 22 bits) in plain arrays, which the flow's
+memory check refuses, so the limit was raised to 8,192 bits for that
+measurement and the four tables were flops in it. The tables have since moved
+behind ``pd_ram_1r1w``; ``make synth`` has not been run again since. A
 flat run was stopped after its ABC mapping (about 456,000 generic gates) had
 not finished in 100 minutes on a loaded machine, and synthesis now keeps the
 hierarchy (``SYNTH_HIERARCHICAL``), which finished in about 55 minutes.

@@ -82,7 +82,7 @@ Verilator.
 The load indicator is checked against bounds of the host's outstanding count.
 A request enters the upper bound when it is sent to a mapped address and the
 lower bound at its AR or W handshake, and leaves both when its data completion
-is seen or in the second cycle after its write response. The indicator must
+is seen or in the third cycle after its write response. The indicator must
 lie between the levels of the two bounds in the cycles one to five before the
 completion, and may be 2 while a regulator is programmed. The window is wider
 than the three cycles of the specification so that random traffic does not

@@ -115,6 +115,10 @@ module pd_mem_sva (
   assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid |-> axi_rlast);
   a_b_known :
   assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid |-> wr_busy[axi_bid]);
+  a_rd_table_order :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid && rd_issue |-> axi_rid != rd_id);
+  a_wr_table_order :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && wr_issue |-> axi_bid != wr_id);
   a_rdid_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_rdid_free_vld |-> rd_state[rsp_rdid_free] == ID_RETURNED);
@@ -168,7 +172,7 @@ bind pd_mem pd_mem_sva u_pd_mem_sva (
     .haz_iss_vld      (haz_iss_vld),
     .iss_op           (iss_op),
     .rd_issue         (rd_issue),
-    .wr_issue         (wr_issue),
+    .wr_issue         (wr_issue_q),
     .rd_id            (rd_id),
     .wr_id            (wr_id),
     .rd_id_avail      (rd_id_avail),

@@ -111,6 +111,7 @@ class pd_env;
   int load_late_max = 5;
   pd_txn b_leave[$];
   pd_txn b_leave_late[$];
+  pd_txn b_leave_later[$];
   int load_checks[HOSTS];
   int load_exact[HOSTS];
 
@@ -170,6 +171,7 @@ class pd_env;
     qos_reset();
     b_leave.delete();
     b_leave_late.delete();
+    b_leave_later.delete();
   endfunction
 
   function void qos_reset();
@@ -319,8 +321,9 @@ class pd_env;
       end
     end
 
-    // a write leaves the count the cycle after its B handshake
-    foreach (b_leave_late[i]) count_leave(b_leave_late[i]);
+    // a write leaves the count in the third cycle after its B handshake
+    foreach (b_leave_later[i]) count_leave(b_leave_later[i]);
+    b_leave_later = b_leave_late;
     b_leave_late = b_leave;
     b_leave.delete();
 

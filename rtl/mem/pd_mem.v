@@ -120,7 +120,33 @@ module pd_mem #(
   };
   wire iss_is_rd = (iss_op == PD_LOP_RD) || (iss_op == PD_LOP_SCRUB_RD);
   wire rd_issue = haz_iss_vld && iss_is_rd;
-  wire wr_issue = haz_iss_vld && !iss_is_rd;
+  wire wr_take = haz_iss_vld && !iss_is_rd;
+
+  // write issue register
+  // writes take one extra cycle here to keep the lane's issue register off
+  // the write id allocation, and the write queue stop counts that cycle
+  reg wr_issue_q;
+  reg [TBL_W-1:0] wr_entry_q;
+  reg [PD_CLINE_W-1:0] wr_cline_q;
+  reg [PD_WSLOT_W-1:0] wr_slot_q;
+  reg wr_zero_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_issue_q <= 1'b0;
+    end else begin
+      wr_issue_q <= wr_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_take) begin
+      wr_entry_q <= iss_entry;
+      wr_cline_q <= iss_cline;
+      wr_slot_q  <= haz_iss_desc[PD_LD_SLOT_LSB+:PD_WSLOT_W];
+      wr_zero_q  <= (iss_op == PD_LOP_SAN_WR);
+    end
+  end
 
   // id free lists
   wire [PD_AXI_ID_W-1:0] rd_id;
@@ -149,7 +175,7 @@ module pd_mem #(
   ) u_wr_ids (
       .clk     (clk),
       .rst_n   (rst_n),
-      .alloc   (wr_issue),
+      .alloc   (wr_issue_q),
       .alloc_id(wr_id),
       .avail   (wr_id_avail),
       .free_vld(b_vld_s1),
@@ -157,17 +183,38 @@ module pd_mem #(
   );
 
   // id tables
-  reg [TBL_W-1:0] rd_table_q[0:PD_RD_IDS-1];
-  reg [TBL_W-1:0] wr_table_q[0:PD_WR_IDS-1];
+  // an id is written at issue and read once its r or b has arrived, which is
+  // always a later cycle, so the ram never sees a read of the address it writes
+  wire [      TBL_W-1:0] r_entry;
+  reg                    r_vld_s1;
+  reg  [PD_AXI_ID_W-1:0] r_id_s1;
+  wire [      TBL_W-1:0] b_entry;
 
-  always @(posedge clk) begin
-    if (rd_issue) begin
-      rd_table_q[rd_id] <= iss_entry;
-    end
-    if (wr_issue) begin
-      wr_table_q[wr_id] <= iss_entry;
-    end
-  end
+  pd_ram_1r1w #(
+      .DEPTH(PD_RD_IDS),
+      .WIDTH(TBL_W)
+  ) u_rd_table (
+      .clk  (clk),
+      .we   (rd_issue),
+      .waddr(rd_id),
+      .wdata(iss_entry),
+      .re   (r_vld_s1),
+      .raddr(r_id_s1),
+      .rdata(r_entry)
+  );
+
+  pd_ram_1r1w #(
+      .DEPTH(PD_WR_IDS),
+      .WIDTH(TBL_W)
+  ) u_wr_table (
+      .clk  (clk),
+      .we   (wr_issue_q),
+      .waddr(wr_id),
+      .wdata(wr_entry_q),
+      .re   (axi_bvalid),
+      .raddr(axi_bid),
+      .rdata(b_entry)
+  );
 
   // ar queue
   wire [    AQ_W-1:0] ar_head;
@@ -208,11 +255,12 @@ module pd_mem #(
   pd_mem_wpath u_wpath (
       .clk              (clk),
       .rst_n            (rst_n),
-      .wr_push          (wr_issue),
+      .wr_pend          (wr_take),
+      .wr_push          (wr_issue_q),
       .wr_push_id       (wr_id),
-      .wr_push_cline    (iss_cline),
-      .wr_push_slot     (haz_iss_desc[PD_LD_SLOT_LSB+:PD_WSLOT_W]),
-      .wr_push_zero     (iss_op == PD_LOP_SAN_WR),
+      .wr_push_cline    (wr_cline_q),
+      .wr_push_slot     (wr_slot_q),
+      .wr_push_zero     (wr_zero_q),
       .wr_stop          (wr_stop),
       .mem_wd_rd_vld    (mem_wd_rd_vld),
       .mem_wd_rd_slot   (mem_wd_rd_slot),
@@ -249,18 +297,30 @@ module pd_mem #(
   end
   assign mem_stop = ar_stop_q || wr_stop;
 
-  // r input register
-  reg                   r_vld_s1;
-  reg [PD_AXI_ID_W-1:0] r_id_s1;
+  // r input register, then wait for the table
   reg [  PD_DATA_W-1:0] r_data_s1;
   reg                   r_poison_s1;
   reg                   r_corr_s1;
+  reg                   r_vld_s2;
+  reg [PD_AXI_ID_W-1:0] r_id_s2;
+  reg [  PD_DATA_W-1:0] r_data_s2;
+  reg                   r_poison_s2;
+  reg                   r_corr_s2;
+  reg                   r_vld_s3;
+  reg [PD_AXI_ID_W-1:0] r_id_s3;
+  reg [  PD_DATA_W-1:0] r_data_s3;
+  reg                   r_poison_s3;
+  reg                   r_corr_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_vld_s1 <= 1'b0;
+      r_vld_s2 <= 1'b0;
+      r_vld_s3 <= 1'b0;
     end else begin
       r_vld_s1 <= axi_rvalid;
+      r_vld_s2 <= r_vld_s1;
+      r_vld_s3 <= r_vld_s2;
     end
   end
 
@@ -271,28 +331,44 @@ module pd_mem #(
       r_poison_s1 <= (axi_rresp != RESP_OKAY);
       r_corr_s1   <= axi_ruser[0];
     end
+    if (r_vld_s1) begin
+      r_id_s2     <= r_id_s1;
+      r_data_s2   <= r_data_s1;
+      r_poison_s2 <= r_poison_s1;
+      r_corr_s2   <= r_corr_s1;
+    end
+    if (r_vld_s2) begin
+      r_id_s3     <= r_id_s2;
+      r_data_s3   <= r_data_s2;
+      r_poison_s3 <= r_poison_s2;
+      r_corr_s3   <= r_corr_s2;
+    end
   end
 
-  wire [TBL_W-1:0] r_entry = rd_table_q[r_id_s1];
-
   assign axi_rready = 1'b1;
-  assign mem_r_vld = r_vld_s1;
-  assign mem_r_rdid = r_id_s1;
+  assign mem_r_vld = r_vld_s3;
+  assign mem_r_rdid = r_id_s3;
   assign mem_r_rid = r_entry[TBL_RID_LSB+:PD_RID_W];
   assign mem_r_hidx = r_entry[TBL_HIDX_LSB+:PD_HAZ_W];
   assign mem_r_epoch = r_entry[TBL_EPOCH];
-  assign mem_r_data = r_data_s1;
-  assign mem_r_poison = r_poison_s1;
-  assign mem_r_corr = r_corr_s1;
+  assign mem_r_data = r_data_s3;
+  assign mem_r_poison = r_poison_s3;
+  assign mem_r_corr = r_corr_s3;
 
-  // b input register
+  // b input register, then wait for the table
+  // the write id goes back to its list from the first stage, since the table
+  // read has already been taken
   reg b_err_s1;
+  reg b_vld_s2;
+  reg b_err_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_vld_s1 <= 1'b0;
+      b_vld_s2 <= 1'b0;
     end else begin
       b_vld_s1 <= axi_bvalid;
+      b_vld_s2 <= b_vld_s1;
     end
   end
 
@@ -301,16 +377,17 @@ module pd_mem #(
       b_id_s1  <= axi_bid;
       b_err_s1 <= (axi_bresp != RESP_OKAY);
     end
+    if (b_vld_s1) begin
+      b_err_s2 <= b_err_s1;
+    end
   end
 
-  wire [TBL_W-1:0] b_entry = wr_table_q[b_id_s1];
-
   assign axi_bready  = 1'b1;
-  assign mem_b_vld   = b_vld_s1;
+  assign mem_b_vld   = b_vld_s2;
   assign mem_b_rid   = b_entry[TBL_RID_LSB+:PD_RID_W];
   assign mem_b_hidx  = b_entry[TBL_HIDX_LSB+:PD_HAZ_W];
   assign mem_b_epoch = b_entry[TBL_EPOCH];
-  assign mem_b_err   = b_err_s1;
+  assign mem_b_err   = b_err_s2;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // rlast is always set on single-beat bursts, the rest is watched by the bound checker

@@ -3,6 +3,7 @@ module pd_mem_wpath (
     input wire rst_n,
 
     // writes from the issue stage
+    input  wire        wr_pend,
     input  wire        wr_push,
     input  wire [ 7:0] wr_push_id,
     input  wire [30:0] wr_push_cline,
@@ -92,7 +93,8 @@ module pd_mem_wpath (
     if (!rst_n) begin
       stop_q <= 1'b0;
     end else begin
-      stop_q <= (wq_count + {{(WQ_CNT_W - 1) {1'b0}}, wr_push}) >= WQ_STOP_LEVEL;
+      stop_q <= (wq_count + {{(WQ_CNT_W - 1) {1'b0}}, wr_push} +
+                 {{(WQ_CNT_W - 1) {1'b0}}, wr_pend}) >= WQ_STOP_LEVEL;
     end
   end
   assign wr_stop = stop_q;

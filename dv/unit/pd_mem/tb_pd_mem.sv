@@ -132,6 +132,9 @@ module tb_pd_mem;
   bit            gnt_vld           [  3];
   pend_t         r_exp;
   pend_t         b_exp;
+  pend_t         r_exp_s1;
+  pend_t         r_exp_s2;
+  pend_t         b_exp_s1;
 
   int            cycle;
   int            passed;
@@ -199,7 +202,7 @@ module tb_pd_mem;
     if (rst_n) begin
       cycle++;
 
-      // read and write returns one cycle after r and b
+      // read returns three cycles after r, write returns two after b
       if (r_exp.vld) begin
         check(mem_r_vld, "r not forwarded");
         check(mem_r_rdid == r_exp.id, "mem_r_rdid mismatch");
@@ -228,8 +231,11 @@ module tb_pd_mem;
       end else begin
         check(!mem_b_vld, "mem_b_vld with no b");
       end
-      r_exp = '{axi_rvalid, axi_rid, axi_rdata, axi_rresp != 2'b00, axi_ruser[0], 2'b00};
-      b_exp = '{axi_bvalid, axi_bid, '0, 0, 0, axi_bresp};
+      r_exp = r_exp_s2;
+      r_exp_s2 = r_exp_s1;
+      b_exp = b_exp_s1;
+      r_exp_s1 = '{axi_rvalid, axi_rid, axi_rdata, axi_rresp != 2'b00, axi_ruser[0], 2'b00};
+      b_exp_s1 = '{axi_bvalid, axi_bid, '0, 0, 0, axi_bresp};
 
       // slot releases, in w beat order
       if (mem_slot_free_vld) begin
@@ -496,7 +502,10 @@ module tb_pd_mem;
     rsp_rdid_free_vld = 0;
     rsp_rdid_free = 0;
     r_exp.vld = 0;
+    r_exp_s1.vld = 0;
+    r_exp_s2.vld = 0;
     b_exp.vld = 0;
+    b_exp_s1.vld = 0;
     first_ar = -1;
     for (int i = 0; i < 3; i++) gnt_vld[i] = 0;
     for (int i = 0; i < 256; i++) begin

@@ -87,12 +87,12 @@ line a cycle per channel and 120 cycles of base latency.
 
 | figure | test | measured | target |
 |---|---|---|---|
-| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.970 of two lines a cycle | at least 0.92 |
-| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.026 | at most 0.03 |
-| share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.261 | at least 0.25 |
-| idle device-added read latency, worst of 200 | `perf_latency` | 20 cycles | at most 24 |
-| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.19 | at most 1.5 |
-| other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
+| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.967 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.020 | at most 0.03 |
+| share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.262 | at least 0.25 |
+| idle device-added read latency, worst of 200 | `perf_latency` | 22 cycles | at most 24 |
+| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.23 | at most 1.5 |
+| other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.32 | at least 0.97 |
 | other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
 
 ## Known issues
@@ -103,7 +103,6 @@ line a cycle per channel and 120 cycles of base latency.
 | The snoop filter, background traffic and telemetry are missing, so the fourth invariant (no other host holds a valid copy after a shared write) is not checked. | Not built yet. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `coverage` and `formal` targets are not available. | Planned once every unit runs at the top level. |
-| `make synth` stops at the flow's 4,096-bit memory check: the read and write ID tables of `pd_mem` (256 x 22 bits each) are plain flop arrays, not behind the RAM wrapper. | Kept in flops to save a cycle of read latency; they must move behind `pd_ram_1r1w`. |
-| Timing at 1875 ps is not met. With the memory limit raised for the measurement, `make synth` gave a worst setup slack of -387 ps from the APB address decode into the QoS registers, and -161 ps, -86 ps and -57 ps from the hazard stage's descriptor register into the park counters of `pd_qos`, the park-list heads and the write-ID free list of `pd_mem`. | These paths need another pipeline stage or less fan-out in the RTL. A worse path through `pd_rcfg` (reset used as data) has been fixed since and not re-measured. |
+| Timing at 1875 ps is not met. The one `make synth` run (made with the flow's memory limit raised, because `pd_mem`'s ID tables were then flop arrays) gave a worst setup slack of -387 ps from the APB address decode into the QoS registers, and -161 ps, -86 ps and -57 ps from the hazard stage into the park counters of `pd_qos`, the park-list heads and the write-ID free list of `pd_mem`. | The APB path needs a pipeline stage. The ID tables, the `pd_rcfg` reset-as-data path and the three lane paths have been changed since; synthesis (about an hour) has not been run again. |
 | Layout: only `pd_dec` passes `make pnr` (no DRC, no negative slack at WC and BC, measured before the last SDC change). `pd_map` routes with no DRC but misses hold at the BC corner by 26.4 ps. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | The flow repairs hold at the WC corner only; the other units wait for the timing fixes above. |
 | Mutant M01 survives and is waived: it adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows. | See `doc/mutants.rst`. |
