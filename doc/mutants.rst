@@ -86,8 +86,8 @@ faulted line is found at its number or, if the file has changed since the draw,
 as the nearest line with the old text when no other such line is as near. Runs
 of blanks compare as one, because Verible realigns lines when a neighbour
 changes. The row's test is built with the
-``unit-%`` rule of the Makefile and run on seed 1. Four rows run at once
-(``MUTANT_JOBS``).
+``unit-%`` rule of the Makefile and run on seed 1. ``MUTANT_JOBS`` rows run at
+once (four by default; CI uses one per core).
 
 .. list-table:: Row results
    :header-rows: 1
@@ -133,10 +133,11 @@ Results
 The table holds 30 rows, 15 control and 15 data, over six units: ``pd_csr``
 (13 rows, including ``pd_rcfg``), ``pd_hin`` (7), ``pd_dec`` (4), ``pd_qos``
 (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or ``pd_map``
-was drawn. Every named unit test passed on the unmutated tree. A full
-``make mutants`` took 1,814 s on four jobs.
+was drawn. Every named unit test passes on the unmutated tree, so every row
+runs in CI. The figures below are from ``make mutants-ci`` on a clean clone,
+which took 1,291 s on eight jobs.
 
-.. list-table:: Results of ``make mutants``
+.. list-table:: Results of ``make mutants-ci``
    :header-rows: 1
 
    * - Result
@@ -145,8 +146,8 @@ was drawn. Every named unit test passed on the unmutated tree. A full
      - Rows
    * - killed
      - 14
-     - 13
-     - M02 to M29 except M27
+     - 14
+     - M02 to M30 except M27
    * - equivalent
      - 0
      - 1
@@ -155,25 +156,14 @@ was drawn. Every named unit test passed on the unmutated tree. A full
      - 1
      - 0
      - M01
-   * - survived
-     - 0
-     - 1
-     - M30
 
-In 5 of the 27 kills the first failure reported was a bound assertion, and in
-the other 22 a testbench check.
-In the full run M01 was reported as line gone, because an earlier line had been
-added to ``pd_rcfg.v`` and its text occurs six times in the file. The runner
-now takes the nearest occurrence, and M01 was run again alone with the result
-above.
-
-Survivors
-   M30 (``pd_hin``, error-source turn after a snoop-response error) changes the
-   round robin among the protocol error sources of one port, so a credit
-   overflow is starved while snoop-response errors arrive every cycle. The
-   ``pd_hin`` unit test needs a case that sends a snoop-response error every
-   cycle, raises credit overflows during it, and checks that each overflow is
-   reported within the three-source turn.
+In 5 of the 28 kills the first failure reported was a bound assertion, and in
+the other 23 a testbench check. M30 survived the first full run, which was made
+before the table was committed; the ``pd_hin`` unit test then gained a case that
+sends a snoop-response error every cycle while credit overflows and request
+errors arrive, and checks that neither of those sources is starved. That case
+kills M30. The order among the three error sources of one port is not fixed by
+the specification, so the case checks a bound, not the order.
 
 Equivalent
    M27 changes the default of ``link_addr`` in ``pd_hin_free_list``. That value

@@ -60,11 +60,14 @@ release are refused.
 
 ## Running
 
-The test command, also run by CI:
+The test command:
 
 ```
 make lint test elab
 ```
+
+CI (`.ci/run`) runs it and then `make mutants-ci`, the planted faults of every
+unit whose own test passes.
 
 | target | what it does |
 |---|---|
@@ -72,7 +75,7 @@ make lint test elab
 | `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
-| `mutants` | planted one-line faults against their tests |
+| `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
 | `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a session |
 
