@@ -4,7 +4,7 @@ Physical implementation
 The block is implemented with the OpenROAD flow scripts on the ASAP7 PDK at
 one clock of 1875 ps. Synthesis takes the whole of ``pd_top``. Layout is done
 unit by unit, because the full block is well past the size that the flow
-routes in a working session. Both use one flow configuration
+routes in a few hours. Both use one flow configuration
 (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``), and
 the make fragment ``mk/syn.mk`` provides the targets. The flow is found
 through ``FLOW_HOME``.

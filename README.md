@@ -77,7 +77,7 @@ unit whose own test passes.
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
-| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a session |
+| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
 
 `make test-top-known` runs the tests listed as known issues; they do not fail
 the build. `make test-sweep` runs the random tests on 24 further seeds each
