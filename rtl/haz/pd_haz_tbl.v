@@ -10,6 +10,7 @@ module pd_haz_tbl (
     check_hit,
     check_hit_way,
     check_full,
+    check_spare,
     check_free_way,
     alloc_vld,
     alloc_way,
@@ -35,6 +36,7 @@ module pd_haz_tbl (
   output wire check_hit;
   output wire [HAZ_WAY_W-1:0] check_hit_way;
   output wire check_full;
+  output wire check_spare;
   output wire [HAZ_WAY_W-1:0] check_free_way;
   input wire alloc_vld;
   input wire [HAZ_WAY_W-1:0] alloc_way;
@@ -98,6 +100,8 @@ module pd_haz_tbl (
   assign check_hit = check_vld && (|way_hit);
   assign check_hit_way = {way_hit[3] | way_hit[2], way_hit[3] | way_hit[1]};
   assign check_full = &set_busy;
+  assign check_spare = !(set_busy[0] && set_busy[1] && (set_busy[2] || set_busy[3])) &&
+      !(set_busy[2] && set_busy[3] && (set_busy[0] || set_busy[1]));
   assign check_free_way = !set_busy[0] ? 2'd0 : !set_busy[1] ? 2'd1 : !set_busy[2] ? 2'd2 : 2'd3;
 
   // busy row of the next check

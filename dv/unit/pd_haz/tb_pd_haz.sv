@@ -7,6 +7,7 @@ module tb_pd_haz;
   localparam int DRAIN_CYCLES = 5_000;
   localparam int HOT_LINES = 4;
   localparam int GROUP_LINES = 8;
+  localparam int SETS = 256;
 
   typedef logic [PD_LD_W-1:0] desc_t;
   typedef logic [PD_CLINE_W-1:0] line_t;
@@ -39,7 +40,7 @@ module tb_pd_haz;
     endfunction
 
     function automatic int seq_of(desc_t desc);
-      return {desc[53:45], desc[10:0]};
+      return {desc[PD_LD_SLOT_LSB+:9], desc[PD_LD_RID_LSB+:PD_RID_W]};
     endfunction
 
     function automatic void check(bit ok, string what);
@@ -128,9 +129,10 @@ module tb_pd_haz;
   logic                        haz_iss_vld;
   desc_t                       haz_iss_desc;
   logic         [PD_HAZ_W-1:0] haz_iss_hidx;
-  logic                        mem_stop;
-  logic                        haz_pass_vld;
-  logic         [PD_SRC_W-1:0] haz_pass_src;
+  logic                        sf_stop;
+  logic                        haz_nxt_vld;
+  logic                        haz_nxt_shared;
+  line_t                       haz_nxt_line;
   logic                        mem_r_vld;
   logic         [PD_HAZ_W-1:0] mem_r_hidx;
   logic                        mem_b_vld;
@@ -143,10 +145,9 @@ module tb_pd_haz;
   bit                          hold               [int];
   int                          delay_min;
   int                          delay_max;
-  int                          mem_stop_pct;
+  int                          sf_stop_pct;
   int                          issues_after_stop;
-  logic                        iss_vld_d1;
-  logic         [PD_SRC_W-1:0] iss_src_d1;
+  longint                      release_due        [          $];
   bit                          full_slack;
   int                          lane;
   bit                          stop_seen;
@@ -155,27 +156,33 @@ module tb_pd_haz;
   int                          seen_takeover;
   int                          seen_join_promoted;
   int                          seen_set_full;
+  int                          seen_queue_hit;
+  int                          seen_recheck_park;
+  int                          seen_wake;
+  int                          seen_successor_go;
+  int                          stop_cycles;
   int                          seen_double_retire;
   int                          seen_reinj_win;
   line_t                       hot                [  HOT_LINES];
   line_t                       group              [GROUP_LINES];
 
   pd_haz u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .qos_gnt_vld (qos_gnt_vld),
-      .qos_gnt_desc(qos_gnt_desc),
-      .haz_stop    (haz_stop),
-      .haz_iss_vld (haz_iss_vld),
-      .haz_iss_desc(haz_iss_desc),
-      .haz_iss_hidx(haz_iss_hidx),
-      .mem_stop    (mem_stop),
-      .haz_pass_vld(haz_pass_vld),
-      .haz_pass_src(haz_pass_src),
-      .mem_r_vld   (mem_r_vld),
-      .mem_r_hidx  (mem_r_hidx),
-      .mem_b_vld   (mem_b_vld),
-      .mem_b_hidx  (mem_b_hidx)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .qos_gnt_vld   (qos_gnt_vld),
+      .qos_gnt_desc  (qos_gnt_desc),
+      .haz_stop      (haz_stop),
+      .haz_iss_vld   (haz_iss_vld),
+      .haz_iss_desc  (haz_iss_desc),
+      .haz_iss_hidx  (haz_iss_hidx),
+      .sf_stop       (sf_stop),
+      .haz_nxt_vld   (haz_nxt_vld),
+      .haz_nxt_shared(haz_nxt_shared),
+      .haz_nxt_line  (haz_nxt_line),
+      .mem_r_vld     (mem_r_vld),
+      .mem_r_hidx    (mem_r_hidx),
+      .mem_b_vld     (mem_b_vld),
+      .mem_b_hidx    (mem_b_hidx)
   );
 
   initial clk = 1'b0;
@@ -193,19 +200,12 @@ module tb_pd_haz;
       if (mem_r_vld) model.retire(int'(mem_r_hidx), cycle);
       if (mem_b_vld) model.retire(int'(mem_b_hidx), cycle);
       if (haz_iss_vld) model.issue(haz_iss_desc, int'(haz_iss_hidx), cycle);
-      if (iss_vld_d1 || haz_pass_vld) begin
-        model.check(haz_pass_vld && iss_vld_d1 && haz_pass_src == iss_src_d1,
-                    "pass follows the issue");
+      if (sf_stop && haz_iss_vld) begin
+        model.check(issues_after_stop < PD_STOP_SLACK - 1, "issue slack after sf_stop");
       end
-      iss_vld_d1 <= haz_iss_vld;
-      iss_src_d1 <= haz_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W];
-      if (mem_stop && haz_iss_vld) begin
-        model.check(issues_after_stop < PD_STOP_SLACK - 1, "issue slack after mem_stop");
-      end
-      issues_after_stop <= !mem_stop ? 0 : issues_after_stop + int'(haz_iss_vld);
+      issues_after_stop <= !sf_stop ? 0 : issues_after_stop + int'(haz_iss_vld);
     end else begin
       issues_after_stop <= 0;
-      iss_vld_d1 <= 1'b0;
     end
   end
 
@@ -215,6 +215,11 @@ module tb_pd_haz;
       seen_takeover <= 0;
       seen_join_promoted <= 0;
       seen_set_full <= 0;
+      seen_queue_hit <= 0;
+      seen_recheck_park <= 0;
+      seen_wake <= 0;
+      seen_successor_go <= 0;
+      stop_cycles <= 0;
       seen_double_retire <= 0;
       seen_reinj_win <= 0;
     end else begin
@@ -222,7 +227,13 @@ module tb_pd_haz;
       seen_join_promoted <= seen_join_promoted +
           int'(u_dut.join_s2 && |(u_dut.u_park.tail_hit &
                                   (u_dut.u_park.head_rd_hit | u_dut.u_park.head_wr_hit)));
-      seen_set_full <= seen_set_full + int'(u_dut.set_full_s2);
+      seen_set_full <= seen_set_full + int'(u_dut.enqueue_s2 && !u_dut.hit_s2);
+      seen_queue_hit <= seen_queue_hit + int'(u_dut.enqueue_s2 && u_dut.hit_s2);
+      seen_recheck_park <= seen_recheck_park + int'(u_dut.recheck_s2 && u_dut.park_vld);
+      seen_wake <= seen_wake + int'(|u_dut.u_park.wake_hit);
+      seen_successor_go <= seen_successor_go +
+          int'(|u_dut.u_park.queue_successor && u_dut.u_park.unlink_room);
+      stop_cycles <= stop_cycles + int'(haz_stop);
       seen_double_retire <= seen_double_retire + int'(mem_r_vld && mem_b_vld);
       seen_reinj_win <= seen_reinj_win + int'(u_dut.reinj_vld && u_dut.holder_s2);
     end
@@ -236,7 +247,7 @@ module tb_pd_haz;
       memory.delete();
       mem_r_vld <= 1'b0;
       mem_b_vld <= 1'b0;
-      mem_stop  <= 1'b0;
+      sf_stop   <= 1'b0;
     end else begin
       if (haz_iss_vld) begin
         outstanding_t item;
@@ -265,19 +276,24 @@ module tb_pd_haz;
         if (picked_wr >= 0) memory.delete(picked_wr);
         if (picked_rd >= 0) memory.delete(picked_rd);
       end
-      if (mem_stop_pct == 0) mem_stop <= 1'b0;
-      else if ($urandom_range(99) < mem_stop_pct) mem_stop <= !mem_stop;
+      if (sf_stop_pct == 0) sf_stop <= 1'b0;
+      else if ($urandom_range(99) < sf_stop_pct) sf_stop <= !sf_stop;
     end
   end
 
   // grant driver, standing in for pd_qos
   // grants change on the falling edge. The driver keeps at most PD_PARK_DEPTH
-  // requests between grant and issue, and sends at most PD_STOP_SLACK grants
+  // requests between grant and their release one to three cycles after issue,
+  // as the snoop filter holds them, and sends at most PD_STOP_SLACK grants
   // from the cycle in which haz_stop rises.
   task automatic tick();
     @(negedge clk);
     if (qos_gnt_vld) lane++;
-    if (haz_pass_vld) lane--;
+    if (haz_iss_vld) release_due.push_back(cycle + longint'($urandom_range(3, 1)));
+    while (release_due.size() != 0 && release_due[0] <= cycle) begin
+      void'(release_due.pop_front());
+      lane--;
+    end
     if (lane > lane_peak) lane_peak = lane;
     if (haz_stop && !stop_seen) begin
       stop_seen  = 1;
@@ -301,8 +317,8 @@ module tb_pd_haz;
     while (!may_grant()) tick();
     seq = next_seq++;
     desc = {$urandom, $urandom, $urandom};
-    desc[10:0] = seq[10:0];
-    desc[53:45] = seq[19:11];
+    desc[PD_LD_RID_LSB+:PD_RID_W] = seq[PD_RID_W-1:0];
+    desc[PD_LD_SLOT_LSB+:9] = seq[PD_RID_W+:9];
     desc[PD_LD_OP_LSB+:3] = op;
     desc[PD_LD_CLINE_LSB+:PD_CLINE_W] = line;
     qos_gnt_vld = 1'b1;
@@ -323,6 +339,23 @@ module tb_pd_haz;
 
   function automatic line_t random_line();
     return line_t'($urandom);
+  endfunction
+
+  // set index: channel line bits folded in 8-bit fields
+  function automatic int set_of(line_t line);
+    return int'(line[7:0] ^ line[15:8] ^ line[23:16] ^ {1'b0, line[30:24]});
+  endfunction
+
+  function automatic line_t line_in_set(int set);
+    line_t line = random_line();
+    line[7:0] = 8'(set) ^ line[15:8] ^ line[23:16] ^ {1'b0, line[30:24]};
+    return line;
+  endfunction
+
+  function automatic line_t other_line(int set);
+    line_t line;
+    do line = random_line(); while (set_of(line) == set);
+    return line;
   endfunction
 
   task automatic drain(string phase);
@@ -385,53 +418,108 @@ module tb_pd_haz;
     end
   endtask
 
-  // directed: a fifth line in a full set blocks the lane until a way frees
-  // the later rounds leave one to three idle cycles behind the blocked request
-  // and then send two requests to one line, so arrival order must survive the
-  // retry loop with a gap in it.
-  task automatic test_set_full();
+  // directed: requests to a full set queue on that set in arrival order
+  // four held reads fill a set. A write and a read of two new lines, a read of
+  // the first new line again and a read of a held line then queue on the set,
+  // while lines of other sets keep passing in three cycles and haz_stop stays
+  // low. The round's second half uses slow memory, so rechecks also wait on
+  // entries that are still in memory.
+  task automatic test_set_queue();
     int held[4];
-    int blocked;
-    int behind;
-    int filler;
-    line_t pair;
-    bit stop_rose;
-    delay_min = 1;
-    delay_max = 1;
+    int queued[4];
+    int filler[$];
+    int seq;
+    int set;
+    line_t held_line[4];
+    line_t first;
+    int stops;
     for (int round = 0; round < 4; round++) begin
-      stop_rose = 0;
+      delay_min = round < 2 ? 1 : 10;
+      delay_max = round < 2 ? 1 : 30;
+      set = $urandom_range(SETS - 1);
+      filler.delete();
       for (int i = 0; i < 4; i++) begin
+        held_line[i] = line_in_set(set);
         held[i] = next_seq;
         hold[held[i]] = 1;
-        send({15'(i + 1), 16'(16'h1234 + round)}, PD_LOP_RD, held[i]);
+        send(held_line[i], PD_LOP_RD, held[i]);
       end
       idle(6);
       foreach (held[i]) model.check(model.get(held[i]).issued, "ways of the set in use");
-      send({15'd9, 16'(16'h1234 + round)}, PD_LOP_WR, blocked);
-      if (round == 0) begin
-        send({15'd9, 16'h1234}, PD_LOP_RD, behind);
-        send(random_line(), PD_LOP_RD, filler);
-      end else begin
-        pair = random_line();
-        idle(round);
-        send(pair, PD_LOP_WR, behind);
-        send(pair, PD_LOP_RD, filler);
+      stops = stop_cycles;
+      first = line_in_set(set);
+      send(first, PD_LOP_WR, queued[0]);
+      send(other_line(set), random_op(), seq);
+      filler.push_back(seq);
+      send(line_in_set(set), PD_LOP_RD, queued[1]);
+      send(first, PD_LOP_RD, queued[2]);
+      send(held_line[2], PD_LOP_RD, queued[3]);
+      for (int i = 0; i < 12; i++) begin
+        send(other_line(set), random_op(), seq);
+        filler.push_back(seq);
+        if (round % 2 == 1) idle(i % 3);
       end
-      for (int i = 0; i < 20; i++) begin
-        stop_rose |= haz_stop;
-        tick();
+      idle(20);
+      foreach (queued[i]) model.check(!model.get(queued[i]).issued, "request to a full set waits");
+      foreach (filler[i]) begin
+        model.check(model.get(filler[i]).issue_cycle == model.get(filler[i]).grant_cycle + 3,
+                    "other sets keep passing while a set has a queue");
       end
-      model.check(stop_rose && haz_stop, "haz_stop raised by a full set");
-      model.check(!model.get(blocked).issued, "request to a full set waits");
+      model.check(stop_cycles == stops, "a full set does not raise haz_stop");
+
+      // one way frees: the queue drains behind it in arrival order
       hold.delete(held[1]);
-      idle(12);
-      model.check(model.get(blocked).issued && model.get(blocked).issue_cycle <= model.get(held[1]
-                  ).retire_cycle + 8, "blocked request issued once a way frees");
-      model.check(model.get(blocked).hidx == model.get(held[1]).hidx,
-                  "blocked request takes the freed way");
+      idle(200);
+      model.check(model.get(queued[0]).issued && model.get(queued[0]).hidx == model.get(held[1]
+                  ).hidx, "first queued request takes the freed way");
+      model.check(model.get(queued[0]).issue_cycle == model.get(held[1]).retire_cycle + 7,
+                  "first queued request issued seven cycles after the way frees");
+      for (int i = 1; i < 3; i++) begin
+        model.check(model.get(queued[i]).issued && model.get(queued[i]).issue_cycle > model.get(
+                    queued[i-1]).issue_cycle, $sformatf(
+                    "queued request %0d issued after the one ahead of it", i));
+      end
+      model.check(!model.get(queued[3]).issued, "queued read of a held line waits for it");
+      hold.delete(held[2]);
+      idle(60);
+      model.check(model.get(queued[3]).issued && model.get(queued[3]).issue_cycle > model.get(
+                  queued[2]).issue_cycle,
+                  "queued read of a held line follows the queue and the held read");
       hold.delete();
-      drain("set full");
+      drain("set queue");
     end
+  endtask
+
+  // directed: a stride of 2^16 lines, which shared one set when only line bits
+  // [15:0] were folded, interleaved with other lines
+  // every line of the pass is in a set of its own or shares it with one other,
+  // so every request must issue three cycles after its grant and haz_stop must
+  // stay low.
+  task automatic test_stride();
+    int first;
+    int seq;
+    int late = 0;
+    int stops = stop_cycles;
+    line_t base = random_line();
+    line_t other = {random_line() >> 8, 8'h00};
+    longint pass_cycles;
+    delay_min = 100;
+    delay_max = 120;
+    first = next_seq;
+    for (int k = 0; k < 256; k++) begin
+      line_t stride = base ^ line_t'(k << 16);
+      send(stride, k % 3 == 0 ? PD_LOP_WR : PD_LOP_RD, seq);
+      send(other + line_t'(k), random_op(), seq);
+    end
+    pass_cycles = model.get(seq).grant_cycle - model.get(first).grant_cycle;
+    drain("stride");
+    for (int s = first; s <= seq; s++) begin
+      if (model.get(s).issue_cycle != model.get(s).grant_cycle + 3) late++;
+    end
+    model.check(late == 0, $sformatf("stride: %0d of 512 requests late", late));
+    model.check(pass_cycles == 511, $sformatf("stride: 512 grants took %0d cycles", pass_cycles + 1
+                ));
+    model.check(stop_cycles == stops, "stride: haz_stop stays low");
   endtask
 
   // directed: distinct lines at one grant a cycle pass in three cycles each
@@ -458,10 +546,10 @@ module tb_pd_haz;
     int seq;
     int pick;
     line_t line;
-    delay_min = min_delay;
-    delay_max = max_delay;
-    mem_stop_pct = stop_pct;
-    full_slack = $urandom_range(1);
+    delay_min   = min_delay;
+    delay_max   = max_delay;
+    sf_stop_pct = stop_pct;
+    full_slack  = $urandom_range(1);
     for (int i = 0; i < cycles; i++) begin
       if ($urandom_range(99) < grant_pct && may_grant()) begin
         pick = $urandom_range(99);
@@ -473,7 +561,7 @@ module tb_pd_haz;
         tick();
       end
     end
-    mem_stop_pct = 0;
+    sf_stop_pct = 0;
     drain(phase);
   endtask
 
@@ -490,19 +578,23 @@ module tb_pd_haz;
     full_slack = 1;
     delay_min = 1;
     delay_max = 1;
-    mem_stop_pct = 0;
+    sf_stop_pct = 0;
     rst_n = 1'b0;
     qos_gnt_vld = 1'b0;
     qos_gnt_desc = '0;
     foreach (hot[i]) hot[i] = random_line();
-    foreach (group[i]) group[i] = {15'($urandom), 16'h5a5a};
+    begin
+      int group_set = $urandom_range(SETS - 1);
+      foreach (group[i]) group[i] = line_in_set(group_set);
+    end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     idle(2);
 
     test_forwarding();
     test_park_reinject();
-    test_set_full();
+    test_set_queue();
+    test_stride();
     test_throughput();
     test_random("hot lines", 20000, 50, 0, 80, 1, 40, 5);
     test_random("full sets", 20000, 10, 40, 90, 1, 60, 2);
@@ -510,12 +602,18 @@ module tb_pd_haz;
     test_random("memory stops", 20000, 30, 20, 90, 1, 30, 30);
 
     $display(
-        "events: take-over %0d, append behind promoted tail %0d, full set %0d, two retires %0d, re-injection beats new %0d, lane peak %0d",
-        seen_takeover, seen_join_promoted, seen_set_full, seen_double_retire, seen_reinj_win,
-        lane_peak);
+        "events: take-over %0d, append behind promoted tail %0d, full set %0d, queued on hit %0d",
+        seen_takeover, seen_join_promoted, seen_set_full, seen_queue_hit);
+    $display("events: recheck parked %0d, wake-up %0d, next queued sent %0d, two retires %0d",
+             seen_recheck_park, seen_wake, seen_successor_go, seen_double_retire);
+    $display("events: re-injection beats new %0d, lane peak %0d", seen_reinj_win, lane_peak);
     model.check(seen_takeover > 0, "take-over of a retiring entry exercised");
     model.check(seen_join_promoted > 0, "append behind a promoted tail exercised");
     model.check(seen_set_full > 0, "full set exercised");
+    model.check(seen_queue_hit > 0, "hit queued behind a set queue exercised");
+    model.check(seen_recheck_park > 0, "recheck parked again exercised");
+    model.check(seen_wake > 0, "queue wake-up by a freed way exercised");
+    model.check(seen_successor_go > 0, "next queued request sent on room exercised");
     model.check(seen_double_retire > 0, "read and write retire in one cycle exercised");
     model.check(seen_reinj_win > 0, "re-injection priority exercised");
     model.check(lane_peak == PD_PARK_DEPTH, "lane filled to PD_PARK_DEPTH");
