@@ -1,0 +1,281 @@
+module pd_sf_lane_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         haz_nxt_vld,
+    input logic         haz_nxt_shared,
+    input logic [ 30:0] haz_nxt_line,
+    input logic         haz_iss_vld,
+    input logic [ 69:0] haz_iss_desc,
+    input logic         sf_stop,
+    input logic         sf_iss_vld,
+    input logic [ 69:0] sf_iss_desc,
+    input logic         mem_stop,
+    input logic         sf_pass_vld,
+    input logic [  2:0] sf_pass_src,
+    input logic         trk_free_ok,
+    input logic         lane_alloc_vld,
+    input logic [  3:0] lane_alloc_mask,
+    input logic         sweep_q,
+    input logic         inq_push,
+    input logic         inq_pop,
+    input logic         inq_full,
+    input logic         inq_empty,
+    input logic [  3:0] inq_count,
+    input logic         f1r_vld_q,
+    input logic         arr_filter,
+    input logic         req_vld_s2,
+    input logic [ 69:0] desc_s2,
+    input logic [206:0] row_s2,
+    input logic         row_we,
+    input logic [206:0] row_wdata,
+    input logic         out_vld_q,
+    input logic         park_vld,
+    input logic         reinj_vld,
+    input logic         reinj_retry
+);
+
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+
+  int            arrivals_since_stop;
+  int            lane_count;
+  int            park_count;
+  logic [2047:0] in_lane;
+  logic [  10:0] arr_rid;
+  logic [  10:0] iss_rid;
+  logic          dup_ways_s2;
+  logic          dup_ways_wr;
+  logic          pres_illegal;
+  logic [   3:0] requester;
+  logic [   3:0] owner;
+
+  assign arr_rid = haz_iss_desc[PD_LD_RID_LSB+:PD_RID_W];
+  assign iss_rid = sf_iss_desc[PD_LD_RID_LSB+:PD_RID_W];
+
+  // occupancy and request identity
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrivals_since_stop <= 0;
+      lane_count <= 0;
+      park_count <= 0;
+      in_lane <= '0;
+    end else begin
+      arrivals_since_stop <= !sf_stop ? 0 : arrivals_since_stop + int'(haz_iss_vld);
+      lane_count <= lane_count + int'(haz_iss_vld) - int'(sf_iss_vld);
+      park_count <= park_count + int'(park_vld) - int'(reinj_vld && !reinj_retry);
+      if (haz_iss_vld) in_lane[arr_rid] <= 1'b1;
+      if (sf_iss_vld) in_lane[iss_rid] <= 1'b0;
+    end
+  end
+
+  a_arrival_slack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_stop && haz_iss_vld |-> arrivals_since_stop < PD_STOP_SLACK - 1)
+  else $error("pd_sf_lane: more than three arrivals new_pres sf_stop");
+
+  a_candidate_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld |-> $past(
+      haz_nxt_vld
+  ) && $past(
+      haz_nxt_line
+  ) == haz_iss_desc[PD_LD_CLINE_LSB+:PD_CLINE_W] && $past(
+      haz_nxt_shared
+  ) == haz_iss_desc[PD_LD_SHARED])
+  else $error("pd_sf_lane: arrival not announced on haz_nxt the cycle old_pres");
+
+  a_accept_once :
+  assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld |-> !in_lane[arr_rid])
+  else $error("pd_sf_lane: request %0h accepted while still in the lane", arr_rid);
+
+  a_issue_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_iss_vld |-> in_lane[iss_rid] || (haz_iss_vld && arr_rid == iss_rid))
+  else $error("pd_sf_lane: request %0h issued without being accepted", iss_rid);
+
+  // every request in the lane is in exactly one place
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_count == int'(inq_count) + int'(f1r_vld_q) + int'(req_vld_s2) + int'(out_vld_q) +
+      park_count)
+  else
+    $error(
+        "pd_sf_lane: %0d requests in the lane, %0d found",
+        lane_count,
+        int'(inq_count) + int'(f1r_vld_q) + int'(req_vld_s2) + int'(out_vld_q) + park_count
+    );
+
+  a_park_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) park_count <= PD_SF_PARK_DEPTH)
+  else $error("pd_sf_lane: %0d requests parked", park_count);
+
+  // issue port
+  a_issue_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_iss_vld |-> !mem_stop)
+  else $error("pd_sf_lane: issue while mem_stop");
+
+  a_pass_marks_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_iss_vld |=> sf_pass_vld &&
+      sf_pass_src == $past(
+      sf_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W]
+  ))
+  else $error("pd_sf_lane: pass does not mark the issue");
+
+  a_pass_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_pass_vld |-> $past(
+      sf_iss_vld
+  ) && $past(
+      rst_n
+  ))
+  else $error("pd_sf_lane: pass without an issue");
+
+  a_issue_known :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_iss_vld |-> !$isunknown(sf_iss_desc))
+  else $error("pd_sf_lane: unknown issue");
+
+  // input queue
+  a_inq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) inq_push && inq_full |-> inq_pop)
+  else $error("pd_sf_lane: input queue overflow");
+
+  a_inq_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) inq_pop |-> !inq_empty)
+  else $error("pd_sf_lane: input queue underflow");
+
+  // one filter read feeds f1
+  a_one_f1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(f1r_vld_q && arr_filter))
+  else $error("pd_sf_lane: two requests in f1");
+
+  a_sweep_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_q |-> !row_we && !req_vld_s2)
+  else $error("pd_sf_lane: filter decision during the sweep");
+
+  // R1: no two valid ways of a set hold one line
+  function automatic logic dup_ways(logic [206:0] row);
+    dup_ways = 1'b0;
+    for (int w = 0; w < 8; w++) begin
+      for (int v = w + 1; v < 8; v++) begin
+        if (row[w*25+21+:4] != 0 && row[v*25+21+:4] != 0 && row[w*25+:21] == row[v*25+:21])
+          dup_ways = 1'b1;
+      end
+    end
+  endfunction
+
+  assign dup_ways_s2 = dup_ways(row_s2);
+  assign dup_ways_wr = dup_ways(row_wdata);
+
+  a_row_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) req_vld_s2 |-> !dup_ways_s2)
+  else $error("pd_sf_lane: one line in two ways of the f2 row");
+
+  a_write_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) row_we |-> !dup_ways_wr)
+  else $error("pd_sf_lane: row write puts one line in two ways");
+
+  // presence is gained only by the requester, or the owner on an install
+  // with owner-may-hold
+  assign requester = (desc_s2[PD_LD_SRC_LSB+:PD_SRC_W] < PD_SRC_BG) ?
+      (4'b0001 << desc_s2[PD_LD_SRC_LSB+:PD_HOST_W]) : 4'b0000;
+  assign owner = 4'b0001 << desc_s2[PD_LD_OWNER_LSB+:PD_HOST_W];
+
+  always_comb begin
+    pres_illegal = 1'b0;
+    for (int w = 0; w < 8; w++) begin
+      logic [3:0] old_pres;
+      logic [3:0] new_pres;
+      logic       replaced;
+      old_pres = row_s2[w*25+21+:4];
+      new_pres = row_wdata[w*25+21+:4];
+      replaced = (old_pres == 0) || (row_s2[w*25+:21] != row_wdata[w*25+:21]);
+      if (replaced && new_pres != 0) begin
+        if ((new_pres & ~(requester | (desc_s2[PD_LD_OMH] ? owner : 4'b0))) != 0 ||
+            (new_pres & requester) == 0)
+          pres_illegal = 1'b1;
+      end else if (!replaced && (new_pres & ~old_pres & ~requester) != 0) begin
+        pres_illegal = 1'b1;
+      end
+    end
+  end
+
+  a_presence_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) row_we |-> !pres_illegal)
+  else $error("pd_sf_lane: presence set for a host without a request");
+
+  // allocation
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_alloc_vld |-> trk_free_ok)
+  else $error("pd_sf_lane: allocation without a free tracker entry");
+
+  a_alloc_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_alloc_vld |-> lane_alloc_mask != 0)
+  else $error("pd_sf_lane: allocation with nothing to snoop");
+
+endmodule
+
+module pd_sf_lane_park_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        park_vld,
+    input logic [63:0] slot_free,
+    input logic [63:0] slot_wait_q,
+    input logic [63:0] slot_full_q,
+    input logic [63:0] slot_ready_q,
+    input logic [63:0] slot_fly_q,
+    input logic        pick_vld,
+    input logic [63:0] pick_onehot,
+    input logic        reinj_vld,
+    input logic        reinj_retry,
+    input logic        reinj_decided
+);
+
+  int occupied;
+  int parked;
+
+  always_comb begin
+    occupied = 0;
+    for (int i = 0; i < 64; i++) begin
+      occupied += int'(!slot_free[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked <= 0;
+    end else begin
+      parked <= parked + int'(park_vld) - int'(reinj_vld && !reinj_retry);
+    end
+  end
+
+  // the park buffer never overflows
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) park_vld |-> slot_free != '0)
+  else $error("pd_sf_lane: park buffer overflow");
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) occupied == parked)
+  else $error("pd_sf_lane: %0d slots occupied, %0d parked", occupied, parked);
+
+  a_slot_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_wait_q & slot_full_q) == '0 && ((slot_wait_q | slot_full_q) & slot_ready_q) == '0 &&
+      ((slot_wait_q | slot_full_q | slot_ready_q) & slot_fly_q) == '0)
+  else $error("pd_sf_lane: park slot in two states");
+
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_vld |-> $onehot(
+      pick_onehot
+  ) && (pick_onehot & slot_ready_q) != '0)
+  else $error("pd_sf_lane: pick of a slot that is not ready");
+
+  a_reinj_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) reinj_vld |-> $past(pick_vld, 2))
+  else $error("pd_sf_lane: re-injection without a pick");
+
+  a_retry_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) reinj_retry |-> reinj_vld && reinj_decided)
+  else $error("pd_sf_lane: retry of a request that was not decided");
+
+endmodule
+
+bind pd_sf_lane pd_sf_lane_sva u_pd_sf_lane_sva (.*);
+bind pd_sf_lane_park pd_sf_lane_park_sva u_pd_sf_lane_park_sva (.*);
