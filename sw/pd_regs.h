@@ -24,6 +24,11 @@
 #define PD_TBL_DATA0   0x0114u
 #define PD_TBL_DATA1   0x0118u
 
+/* snoop filter registers, host h in 0..3 */
+#define PD_SF_CTRL       0x0200u
+#define PD_SF_STATUS     0x0204u
+#define PD_SF_TO_CNT(h)  (0x0210u + 0x4u * (h))
+
 /* per-host registers, host h in 0..3 */
 #define PD_HOST_BASE(h)        (0x1000u + 0x100u * (h))
 #define PD_DEC_BASE(h, d)      (PD_HOST_BASE(h) + 0x00u + 0x10u * (d))
@@ -76,6 +81,8 @@
 #define PD_FM_IRQ_COMMIT_DONE (1u << 1)
 #define PD_FM_IRQ_INIT_DONE   (1u << 2)
 #define PD_FM_IRQ_PORT_READY  (1u << 3)
+#define PD_FM_IRQ_SNP_TIMEOUT (1u << 4)
+#define PD_FM_IRQ_SHARE_DONE  (1u << 5)
 
 /* PERR_LOG */
 #define PD_PERR_LOG_VALID_SHIFT 0
@@ -143,6 +150,8 @@
 #define PD_FWD_SHARED_MASK      0x1u
 #define PD_FWD_VALID_SHIFT      13
 #define PD_FWD_VALID_MASK       0x1u
+#define PD_FWD_OWNER_SHIFT      14
+#define PD_FWD_OWNER_MASK       0x3u
 
 /* reverse entry, bits [31:0] in TBL_DATA0 and [52:32] in TBL_DATA1 */
 #define PD_REV_STATE_SHIFT      0
@@ -154,6 +163,15 @@
 #define PD_REV_HBLK_SHIFT(h)    (9 + 11 * (h))
 #define PD_REV_HBLK_MASK        0x7FFu
 #define PD_TBL_DATA1_MASK       0x1FFFFFu
+
+/* SF_CTRL, SF_STATUS and SF_TO_CNT */
+#define PD_SF_CTRL_TICK_SHIFT      0
+#define PD_SF_CTRL_TICK_MASK       0xFFFFu
+#define PD_SF_CTRL_TICK_RESET      0x1000u
+#define PD_SF_STATUS_INVAL_SHIFT   0
+#define PD_SF_STATUS_INVAL_MASK    0x7Fu
+#define PD_SF_TO_CNT_SHIFT         0
+#define PD_SF_TO_CNT_MASK          0xFFFFu
 
 /* DEC_BASE, DEC_SIZE, DEC_CTRL, DEC_DPA_BASE */
 #define PD_DEC_BASE_SHIFT     0
@@ -231,6 +249,7 @@
 #define PD_ERR_CAP_SUM       12u
 #define PD_ERR_PARK_SUM      13u
 #define PD_ERR_WEIGHT        14u
+#define PD_ERR_SHARE         15u
 
 /* protocol error kinds in PERR_LOG.KIND */
 #define PD_PERR_NO_HDR_CDT 1u

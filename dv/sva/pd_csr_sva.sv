@@ -8,9 +8,10 @@ module pd_csr_sva (
     input logic       csr_rc_req,
     input logic       rcfg_rc_done,
     input logic       pend_q,
-    input logic [3:0] fm_status_q,
-    input logic [3:0] fm_mask_q,
+    input logic [5:0] fm_status_q,
+    input logic [5:0] fm_mask_q,
     input logic       irq_fm,
+    input logic       wr_q,
     input logic [3:0] perr_count,
     input logic [3:0] perr_room,
     input logic [3:0] perr_taken
@@ -51,6 +52,12 @@ module pd_csr_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     rcfg_rc_done |-> apb_psel && apb_penable && apb_pready);
 
+  // a write is applied exactly in the cycle after its access phase
+  a_write_next :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_q |-> $past(
+      apb_psel && apb_penable && apb_pready && !apb_pslverr
+  ));
+
   // interrupt output
   a_irq_fm :
   assert property (@(posedge clk) disable iff (!rst_n) irq_fm == |(fm_status_q & ~fm_mask_q));
@@ -77,7 +84,14 @@ module pd_rcfg_sva (
     input logic          rcfg_init_done,
     input logic          rcfg_commit_busy,
     input logic          rcfg_commit_done,
+    input logic          rcfg_share_busy,
+    input logic          rcfg_share_done,
+    input logic          rcfg_epoch,
+    input logic          share_step,
     input logic          rcfg_rc_done,
+    input logic          rcfg_rc_err,
+    input logic [   3:0] rcfg_rc_code,
+    input logic [   1:0] req_kind_q,
     input logic          req_pend_q,
     input logic [   3:0] q_count,
     input logic [1279:0] rcfg_dcfg,
@@ -92,9 +106,16 @@ module pd_rcfg_sva (
       rcfg_fwd_en[h] |-> rcfg_hold[h] && !dec_busy[h] && !map_busy[h]);
   end
 
+  // one host alone is written only for a new sharer after the drain
   a_fwd_write_all_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (|rcfg_fwd_en) && rcfg_fwd_we |-> rcfg_hold == 4'hf);
+    (|rcfg_fwd_en) && rcfg_fwd_we && !share_step |-> rcfg_hold == 4'hf);
+
+  a_fwd_write_sharer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|rcfg_fwd_en) && rcfg_fwd_we && share_step |-> $onehot(
+      rcfg_fwd_en
+  ) && rcfg_share_busy);
 
   a_rev_write_all_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,7 +149,29 @@ module pd_rcfg_sva (
 
   a_hold_free_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_init_done && !rcfg_commit_busy && !req_pend_q |-> rcfg_hold == 4'h0);
+    rcfg_init_done && !rcfg_commit_busy && !req_pend_q && !share_step |-> rcfg_hold == 4'h0);
+
+  a_share_hold_one :
+  assert property (@(posedge clk) disable iff (!rst_n) share_step |-> $onehot(rcfg_hold));
+
+  // sharing: the epoch flips only at a commit, done ends the busy period, commands refused
+  a_epoch_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(rcfg_epoch) |-> rcfg_commit_done);
+
+  a_share_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_share_done |-> $past(
+      rcfg_share_busy
+  ) && !rcfg_share_busy);
+
+  a_share_busy_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rcfg_share_busy
+  ) && !rcfg_share_busy |-> rcfg_share_done);
+
+  a_busy_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_rc_done && $past(
+      rcfg_share_busy, 2
+  ) && rcfg_share_busy && (req_kind_q != 2'd2) |-> rcfg_rc_err && (rcfg_rc_code == 4'd2));
 
   // epoch counters never wrap
   a_epoch0_range :
@@ -152,6 +195,7 @@ bind pd_csr pd_csr_sva u_pd_csr_sva (
     .fm_status_q (fm_status_q),
     .fm_mask_q   (fm_mask_q),
     .irq_fm      (irq_fm),
+    .wr_q        (wr_q),
     .perr_count  (u_perr.count_q),
     .perr_room   (u_perr.room),
     .perr_taken  (u_perr.taken)
@@ -170,7 +214,14 @@ bind pd_rcfg pd_rcfg_sva u_pd_rcfg_sva (
     .rcfg_init_done  (rcfg_init_done),
     .rcfg_commit_busy(rcfg_commit_busy),
     .rcfg_commit_done(rcfg_commit_done),
+    .rcfg_share_busy (rcfg_share_busy),
+    .rcfg_share_done (rcfg_share_done),
+    .rcfg_epoch      (rcfg_epoch),
+    .share_step      ((state_q == 4'd8) || (state_q == 4'd9)),
     .rcfg_rc_done    (rcfg_rc_done),
+    .rcfg_rc_err     (rcfg_rc_err),
+    .rcfg_rc_code    (rcfg_rc_code),
+    .req_kind_q      (req_kind_q),
     .req_pend_q      (req_pend_q),
     .q_count         (q_count),
     .rcfg_dcfg       (rcfg_dcfg),

@@ -6,17 +6,20 @@ module pd_map_sva (
     input logic [  7:0] dec_op,
     input logic [ 31:0] dec_idx,
     input logic [  3:0] map_req_vld,
-    input logic [271:0] map_req_desc,
+    input logic [279:0] map_req_desc,
     input logic [  3:0] map_err_vld,
     input logic [ 31:0] map_err_idx,
     input logic [  3:0] map_slot_free_vld,
     input logic [  3:0] map_busy,
     input logic [  3:0] rcfg_fwd_en,
-    input logic         rcfg_fwd_we
+    input logic         rcfg_fwd_we,
+    input logic         rcfg_rev_en,
+    input logic         sf_rev_req,
+    input logic         map_rev_gnt
 );
 
   localparam int Lat = 2;
-  localparam int Ldw = 68;
+  localparam int Ldw = 70;
 
   for (genvar h = 0; h < 4; h++) begin : g_host
 
@@ -65,7 +68,14 @@ module pd_map_sva (
     assert property (@(posedge clk) disable iff (!rst_n) dec_vld[h] |=> map_busy[h] ##1 map_busy[h]);
   end
 
-  // several forward maps at once only for the initialization writes
+  // reverse table: pd_rcfg first, the snoop filter in every other cycle
+  a_rev_gnt_free :
+  assert property (@(posedge clk) disable iff (!rst_n) map_rev_gnt |-> sf_rev_req && !rcfg_rev_en);
+
+  a_rev_gnt_given :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_rev_req && !rcfg_rev_en |-> map_rev_gnt);
+
+  // several forward maps at once are written, never read
   a_fwd_multi_write :
   assert property (@(posedge clk) disable iff (!rst_n) !$onehot0(rcfg_fwd_en) |-> rcfg_fwd_we);
 
@@ -85,5 +95,8 @@ bind pd_map pd_map_sva u_pd_map_sva (
     .map_slot_free_vld(map_slot_free_vld),
     .map_busy         (map_busy),
     .rcfg_fwd_en      (rcfg_fwd_en),
-    .rcfg_fwd_we      (rcfg_fwd_we)
+    .rcfg_fwd_we      (rcfg_fwd_we),
+    .rcfg_rev_en      (rcfg_rev_en),
+    .sf_rev_req       (sf_rev_req),
+    .map_rev_gnt      (map_rev_gnt)
 );

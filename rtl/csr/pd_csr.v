@@ -1,86 +1,165 @@
 module pd_csr (
-    input wire clk,
-    input wire rst_n,
-
-    // apb4 subordinate
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [15:0] apb_paddr,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // pprot is ignored
-    input  wire [ 2:0] apb_pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [31:0] apb_prdata,
-    output wire        apb_pready,
-    output wire        apb_pslverr,
-
-    // block status and events
-    input wire [1:0] instance_id,
-    input wire [3:0] host_ready,
-    input wire [3:0] hin_port_rst,
-    input wire [3:0] hin_perr_vld,
-    input wire [4*3-1:0] hin_perr_kind,
-    input wire [4*16-1:0] hin_perr_tag,
-    input wire [3:0] hin_perr_lost,
-    input wire [3:0] bg_err_event,
-
-    // interrupts
-    output wire [3:0] irq_host,
-    output wire       irq_fm,
-
-    // quality of service settings
-    output wire [  5*8-1:0] csr_qos_weight,
-    output wire [ 5*16-1:0] csr_qos_peak_int,
-    output wire [ 5*24-1:0] csr_qos_peak_tol,
-    output wire [ 5*16-1:0] csr_qos_sust_int,
-    output wire [ 5*24-1:0] csr_qos_sust_tol,
-    output wire [ 5*16-1:0] csr_qos_guar_int,
-    output wire [ 5*24-1:0] csr_qos_guar_lim,
-    output wire [5*2*9-1:0] csr_qos_cap,
-    output wire [5*2*7-1:0] csr_qos_park,
-    output wire [4*3*9-1:0] csr_qos_load_thr,
-
-    // shadow decoders, decoder i = host * 4 + d
-    output reg [   16-1:0] csr_dec_en,
-    output reg [ 16*3-1:0] csr_dec_ways,
-    output reg [ 16*3-1:0] csr_dec_gran,
-    output reg [ 16*4-1:0] csr_dec_pos,
-    output reg [16*24-1:0] csr_dec_base,
-    output reg [16*11-1:0] csr_dec_size,
-    output reg [16*10-1:0] csr_dec_dbase,
-    output reg [      2:0] csr_chan_gran,
-
-    // requests to pd_rcfg
-    output reg         csr_rc_req,
-    output reg  [ 1:0] csr_rc_kind,
-    output reg  [31:0] csr_rc_wdata,
-    output reg  [10:0] csr_tbl_index,
-    output reg  [ 1:0] csr_tbl_host,
-    output reg         csr_tbl_sel,
-    input  wire        rcfg_rc_done,
-    input  wire        rcfg_rc_err,
-    input  wire [ 3:0] rcfg_rc_code,
-    input  wire [ 3:0] rcfg_rc_index,
-    input  wire [31:0] rcfg_rc_rdata,
-    input  wire [20:0] rcfg_tbl_data1,
-
-    // status from pd_rcfg
-    input wire        rcfg_init_done,
-    input wire        rcfg_commit_busy,
-    input wire [ 3:0] rcfg_queued,
-    input wire        rcfg_chan_lock,
-    input wire        rcfg_commit_done,
-    input wire        rcfg_epoch,
-    input wire [15:0] rcfg_epoch_cnt0,
-    input wire [15:0] rcfg_epoch_cnt1
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    instance_id,
+    host_ready,
+    hin_port_rst,
+    hin_perr_vld,
+    hin_perr_kind,
+    hin_perr_tag,
+    hin_perr_lost,
+    bg_err_event,
+    sf_to_vld,
+    sf_to_hosts,
+    sf_trk_count,
+    irq_host,
+    irq_fm,
+    csr_qos_weight,
+    csr_qos_peak_int,
+    csr_qos_peak_tol,
+    csr_qos_sust_int,
+    csr_qos_sust_tol,
+    csr_qos_guar_int,
+    csr_qos_guar_lim,
+    csr_qos_cap,
+    csr_qos_park,
+    csr_qos_load_thr,
+    csr_sf_tick,
+    csr_dec_en,
+    csr_dec_ways,
+    csr_dec_gran,
+    csr_dec_pos,
+    csr_dec_base,
+    csr_dec_size,
+    csr_dec_dbase,
+    csr_chan_gran,
+    csr_rc_req,
+    csr_rc_kind,
+    csr_rc_wdata,
+    csr_tbl_index,
+    csr_tbl_host,
+    csr_tbl_sel,
+    rcfg_rc_done,
+    rcfg_rc_err,
+    rcfg_rc_code,
+    rcfg_rc_index,
+    rcfg_rc_rdata,
+    rcfg_tbl_data1,
+    rcfg_init_done,
+    rcfg_commit_busy,
+    rcfg_share_busy,
+    rcfg_share_done,
+    rcfg_queued,
+    rcfg_chan_lock,
+    rcfg_commit_done,
+    rcfg_epoch,
+    rcfg_epoch_cnt0,
+    rcfg_epoch_cnt1
 );
 
   `include "pd_params.vh"
 
+  localparam H = PD_HOSTS;
+  localparam R = PD_REQS;
+  localparam NDEC = PD_HOSTS * PD_DECS;
+  localparam PARK_W = PD_PARK_W + 1;
+  localparam TRK_CNT_W = PD_TRK_ID_W + 1;
+  localparam QOS_DATA_W = 29;
   localparam [31:0] ID_VALUE = 32'h5044_0001;
+
+  input wire clk;
+  input wire rst_n;
+
+  // apb4 subordinate
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [15:0] apb_paddr;
+  input wire [31:0] apb_pwdata;
+  input wire [3:0] apb_pstrb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // pprot is ignored
+  input wire [2:0] apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg [31:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  // block status and events
+  input wire [1:0] instance_id;
+  input wire [H-1:0] host_ready;
+  input wire [H-1:0] hin_port_rst;
+  input wire [H-1:0] hin_perr_vld;
+  input wire [H*3-1:0] hin_perr_kind;
+  input wire [H*PD_TAG_W-1:0] hin_perr_tag;
+  input wire [H-1:0] hin_perr_lost;
+  input wire [H-1:0] bg_err_event;
+  input wire sf_to_vld;
+  input wire [H-1:0] sf_to_hosts;
+  input wire [TRK_CNT_W-1:0] sf_trk_count;
+
+  // interrupts
+  output wire [H-1:0] irq_host;
+  output wire irq_fm;
+
+  // quality of service and snoop filter settings
+  output wire [R*8-1:0] csr_qos_weight;
+  output wire [R*16-1:0] csr_qos_peak_int;
+  output wire [R*24-1:0] csr_qos_peak_tol;
+  output wire [R*16-1:0] csr_qos_sust_int;
+  output wire [R*24-1:0] csr_qos_sust_tol;
+  output wire [R*16-1:0] csr_qos_guar_int;
+  output wire [R*24-1:0] csr_qos_guar_lim;
+  output wire [R*PD_CHANS*PD_CAP_W-1:0] csr_qos_cap;
+  output wire [R*PD_CHANS*PARK_W-1:0] csr_qos_park;
+  output wire [H*3*PD_CAP_W-1:0] csr_qos_load_thr;
+  output reg [PD_SF_TICK_W-1:0] csr_sf_tick;
+
+  // shadow decoders, decoder i = host * 4 + d
+  output reg [NDEC-1:0] csr_dec_en;
+  output reg [NDEC*PD_WAYS_CODE_W-1:0] csr_dec_ways;
+  output reg [NDEC*PD_GRAN_W-1:0] csr_dec_gran;
+  output reg [NDEC*PD_POS_W-1:0] csr_dec_pos;
+  output reg [NDEC*PD_HPA_UNIT_W-1:0] csr_dec_base;
+  output reg [NDEC*PD_BLK_W-1:0] csr_dec_size;
+  output reg [NDEC*PD_DPA_UNIT_W-1:0] csr_dec_dbase;
+  output reg [2:0] csr_chan_gran;
+
+  // requests to pd_rcfg
+  output reg csr_rc_req;
+  output reg [1:0] csr_rc_kind;
+  output reg [31:0] csr_rc_wdata;
+  output reg [PD_BLK_W-1:0] csr_tbl_index;
+  output reg [PD_HOST_W-1:0] csr_tbl_host;
+  output reg csr_tbl_sel;
+  input wire rcfg_rc_done;
+  input wire rcfg_rc_err;
+  input wire [3:0] rcfg_rc_code;
+  input wire [3:0] rcfg_rc_index;
+  input wire [31:0] rcfg_rc_rdata;
+  input wire [PD_REV_W-33:0] rcfg_tbl_data1;
+
+  // status from pd_rcfg
+  input wire rcfg_init_done;
+  input wire rcfg_commit_busy;
+  input wire rcfg_share_busy;
+  input wire rcfg_share_done;
+  input wire [3:0] rcfg_queued;
+  input wire rcfg_chan_lock;
+  input wire rcfg_commit_done;
+  input wire rcfg_epoch;
+  input wire [15:0] rcfg_epoch_cnt0;
+  input wire [15:0] rcfg_epoch_cnt1;
 
   // registers
   localparam [4:0] R_NONE = 5'd0;
@@ -106,6 +185,9 @@ module pd_csr (
   localparam [4:0] R_HOST_STATUS = 5'd20;
   localparam [4:0] R_HOST_ENABLE = 5'd21;
   localparam [4:0] R_HOST_MASK = 5'd22;
+  localparam [4:0] R_SF_CTRL = 5'd23;
+  localparam [4:0] R_SF_STATUS = 5'd24;
+  localparam [4:0] R_SF_TO_CNT = 5'd25;
 
   // decoder register within a decoder
   localparam [1:0] DEC_BASE = 2'd0;
@@ -126,21 +208,26 @@ module pd_csr (
   localparam FM_COMMIT_DONE = 1;
   localparam FM_INIT_DONE = 2;
   localparam FM_PORT_READY = 3;
+  localparam FM_SNP_TIMEOUT = 4;
+  localparam FM_SHARE_DONE = 5;
+  localparam FM_W = 6;
 
-  // address decode
+  localparam [PD_SF_TICK_W-1:0] SF_TICK_RESET = 16'h1000;
+  localparam CNT_W = 16;
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+
+  // address decode in the setup phase, so the access phase starts from registers
+  reg [4:0] reg_sel;
+  reg read_only;
+  reg write_only;
+  reg [PD_SRC_W-1:0] req_sel;
   wire [7:0] offset = apb_paddr[7:0];
-  reg  [4:0] reg_sel;
-  reg        read_only;
-  reg        write_only;
-  reg  [2:0] req_sel;
-  reg  [3:0] dec_sel;
 
   always @(*) begin
     reg_sel    = R_NONE;
     read_only  = 1'b0;
     write_only = 1'b0;
     req_sel    = {1'b0, apb_paddr[9:8]};
-    dec_sel    = {apb_paddr[9:8], offset[5:4]};
     if (apb_paddr[1:0] == 2'b00) begin
       if (apb_paddr[15:8] == 8'h00) begin
         case (offset)
@@ -172,6 +259,15 @@ module pd_csr (
         read_only = (reg_sel == R_RCFG_STATUS) || (reg_sel == R_TBL_DATA0) ||
             (reg_sel == R_TBL_DATA1);
         write_only = (reg_sel == R_MAP_CMD) || (reg_sel == R_COMMIT);
+      end else if (apb_paddr[15:8] == 8'h02) begin
+        if (offset == 8'h00) begin
+          reg_sel = R_SF_CTRL;
+        end else if (offset == 8'h04) begin
+          reg_sel = R_SF_STATUS;
+        end else if (offset[7:4] == 4'h1) begin
+          reg_sel = R_SF_TO_CNT;
+        end
+        read_only = (reg_sel == R_SF_STATUS);
       end else if (apb_paddr[15:10] == 6'b000100) begin
         if (offset[7:6] == 2'b00) begin
           reg_sel = R_DEC;
@@ -193,22 +289,56 @@ module pd_csr (
     end
   end
 
+  reg [4:0] sel_q;
+  reg ro_q;
+  reg wo_q;
+  reg [PD_SRC_W-1:0] req_q;
+  reg [7:2] word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_q <= R_NONE;
+      ro_q  <= 1'b0;
+      wo_q  <= 1'b0;
+    end else if (apb_psel && !apb_penable) begin
+      sel_q <= reg_sel;
+      ro_q  <= read_only;
+      wo_q  <= write_only;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (apb_psel && !apb_penable) begin
+      req_q  <= req_sel;
+      word_q <= {apb_paddr[9:8], offset[5:2]};
+    end
+  end
+
+  wire [PD_HOST_W-1:0] host = word_q[7:6];
+  wire [3:0] dec_sel = word_q[7:4];
+  wire [1:0] dec_reg = word_q[3:2];
+  wire [3:0] qos_reg = word_q[5:2];
+  wire [PD_HOST_W-1:0] cnt_host = word_q[3:2];
+
   reg [31:0] value;
 
   // transfer classification
   wire access = apb_psel & apb_penable;
   wire full_strobe = (apb_pstrb == 4'hf);
-  wire cmd_reg = (reg_sel == R_MAP_CMD) || (reg_sel == R_COMMIT);
-  wire slow = (apb_pwrite && cmd_reg && full_strobe) || (!apb_pwrite && (reg_sel == R_TBL_DATA0));
-  wire bad = (reg_sel == R_NONE) || (apb_pwrite && read_only) || (!apb_pwrite && write_only) ||
+  wire cmd_reg = (sel_q == R_MAP_CMD) || (sel_q == R_COMMIT);
+  wire slow = (apb_pwrite && cmd_reg && full_strobe) || (!apb_pwrite && (sel_q == R_TBL_DATA0));
+  wire bad = (sel_q == R_NONE) || (apb_pwrite && ro_q) || (!apb_pwrite && wo_q) ||
       (apb_pwrite && cmd_reg && !full_strobe);
 
-  wire [23:0] byte_mask = {{8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
-  wire [23:0] wbits = apb_pwdata[23:0] & byte_mask;
-  wire [23:0] merged = (value[23:0] & ~byte_mask) | wbits;
+  wire [QOS_DATA_W-1:0] byte_mask = {
+    {5{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
+  };
+  wire [QOS_DATA_W-1:0] wbits = apb_pwdata[QOS_DATA_W-1:0] & byte_mask;
+  wire [QOS_DATA_W-1:0] merged = (value[QOS_DATA_W-1:0] & ~byte_mask) | wbits;
 
   // local refusals
   wire [31:0] qos_rdata;
+  wire [QOS_DATA_W-1:0] qos_merged;
   wire [3:0] qos_code;
   reg [3:0] local_code;
   reg [3:0] local_index;
@@ -216,20 +346,57 @@ module pd_csr (
   always @(*) begin
     local_code  = 4'd0;
     local_index = 4'd0;
-    if (apb_pwrite && (reg_sel == R_CTRL) && (rcfg_chan_lock || (merged[2:0] > CHAN_GRAN_MAX))) begin
+    if (apb_pwrite && (sel_q == R_CTRL) && (rcfg_chan_lock || (merged[2:0] > CHAN_GRAN_MAX))) begin
       local_code = ERR_CHAN_GRAN;
-    end else if (apb_pwrite && (reg_sel == R_QOS)) begin
+    end else if (apb_pwrite && (sel_q == R_QOS)) begin
       local_code  = qos_code;
-      local_index = {1'b0, req_sel};
+      local_index = {1'b0, req_q};
     end
   end
 
   wire refused = (local_code != 4'd0);
   wire write_ok = access & apb_pwrite & ~slow & ~bad & ~refused;
-  wire read_pop = access & ~apb_pwrite & (reg_sel == R_PERR_LOG);
+  wire read_pop = access & ~apb_pwrite & (sel_q == R_PERR_LOG);
 
   assign apb_pready  = slow ? rcfg_rc_done : 1'b1;
   assign apb_pslverr = apb_pready & (slow ? rcfg_rc_err : (bad | refused));
+
+  // accepted writes take effect in the next cycle, which takes the register update off the
+  // decode and refusal path; the next access phase is two cycles later, so reads see them
+  reg wr_q;
+  reg [4:0] wr_sel_q;
+  reg [7:2] wr_word_q;
+  reg [PD_SRC_W-1:0] wr_req_q;
+  reg [QOS_DATA_W-1:0] wr_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q <= 1'b0;
+    end else begin
+      wr_q <= write_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_ok) begin
+      wr_sel_q  <= sel_q;
+      wr_word_q <= word_q;
+      wr_req_q  <= req_q;
+      // status registers clear the written ones, the others take the merged value
+      if ((sel_q == R_FM_STATUS) || (sel_q == R_PORT_ERR) || (sel_q == R_HOST_STATUS)) begin
+        wr_data_q <= wbits;
+      end else if (sel_q == R_QOS) begin
+        wr_data_q <= qos_merged;
+      end else begin
+        wr_data_q <= merged;
+      end
+    end
+  end
+
+  wire [PD_HOST_W-1:0] wr_host = wr_word_q[7:6];
+  wire [3:0] wr_dec_sel = wr_word_q[7:4];
+  wire [1:0] wr_dec_reg = wr_word_q[3:2];
+  wire [PD_HOST_W-1:0] wr_cnt_host = wr_word_q[3:2];
 
   // requests to pd_rcfg
   reg pend_q;
@@ -250,8 +417,8 @@ module pd_csr (
 
   always @(posedge clk) begin
     if (access && slow && !pend_q) begin
-      csr_rc_kind  <= (reg_sel == R_MAP_CMD) ? KIND_MAP_CMD :
-          ((reg_sel == R_COMMIT) ? KIND_COMMIT : KIND_TBL_READ);
+      csr_rc_kind  <= (sel_q == R_MAP_CMD) ? KIND_MAP_CMD :
+          ((sel_q == R_COMMIT) ? KIND_COMMIT : KIND_TBL_READ);
       csr_rc_wdata <= apb_pwdata;
     end
   end
@@ -274,68 +441,72 @@ module pd_csr (
   end
 
   // global registers
-  reg  [3:0] fm_status_q;
-  reg  [3:0] fm_enable_q;
-  reg  [3:0] fm_mask_q;
-  reg  [3:0] port_err_q;
-  reg  [3:0] host_status_q;
-  reg  [3:0] host_enable_q;
-  reg  [3:0] host_mask_q;
-  reg        init_done_q;
-  reg  [3:0] host_ready_q;
+  reg [FM_W-1:0] fm_status_q;
+  reg [FM_W-1:0] fm_enable_q;
+  reg [FM_W-1:0] fm_mask_q;
+  reg [H-1:0] port_err_q;
+  reg [H-1:0] host_status_q;
+  reg [H-1:0] host_enable_q;
+  reg [H-1:0] host_mask_q;
+  reg init_done_q;
+  reg [H-1:0] host_ready_q;
 
-  wire [3:0] fm_event;
+  wire [FM_W-1:0] fm_event;
   assign fm_event[FM_PROTO_ERR]   = |(hin_perr_vld | hin_perr_lost);
   assign fm_event[FM_COMMIT_DONE] = rcfg_commit_done;
   assign fm_event[FM_INIT_DONE]   = rcfg_init_done & ~init_done_q;
   assign fm_event[FM_PORT_READY]  = |(host_ready & ~host_ready_q);
+  assign fm_event[FM_SNP_TIMEOUT] = sf_to_vld;
+  assign fm_event[FM_SHARE_DONE]  = rcfg_share_done;
 
-  wire [1:0] host = apb_paddr[9:8];
-  wire write_fm_status = write_ok && (reg_sel == R_FM_STATUS);
-  wire write_port_err = write_ok && (reg_sel == R_PORT_ERR);
-  wire write_host_status = write_ok && (reg_sel == R_HOST_STATUS);
-  reg [3:0] host_clear;
+  wire wr_apply_fm_status = wr_q && (wr_sel_q == R_FM_STATUS);
+  wire wr_apply_port_err = wr_q && (wr_sel_q == R_PORT_ERR);
+  reg [H-1:0] host_clear;
   integer h;
 
   always @(*) begin
-    for (h = 0; h < PD_HOSTS; h = h + 1) begin
-      host_clear[h] = write_host_status && (host == h[1:0]) && wbits[0];
+    for (h = 0; h < H; h = h + 1) begin
+      host_clear[h] = wr_q && (wr_sel_q == R_HOST_STATUS) && (wr_host == h[PD_HOST_W-1:0]) &&
+          wr_data_q[0];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fm_status_q   <= 4'd0;
-      fm_enable_q   <= 4'd0;
-      fm_mask_q     <= 4'd0;
-      port_err_q    <= 4'd0;
-      host_status_q <= 4'd0;
-      host_enable_q <= 4'd0;
-      host_mask_q   <= 4'd0;
+      fm_status_q   <= {FM_W{1'b0}};
+      fm_enable_q   <= {FM_W{1'b0}};
+      fm_mask_q     <= {FM_W{1'b0}};
+      port_err_q    <= {H{1'b0}};
+      host_status_q <= {H{1'b0}};
+      host_enable_q <= {H{1'b0}};
+      host_mask_q   <= {H{1'b0}};
       init_done_q   <= 1'b0;
-      host_ready_q  <= 4'd0;
+      host_ready_q  <= {H{1'b0}};
       csr_chan_gran <= 3'd0;
-      csr_tbl_index <= 11'd0;
-      csr_tbl_host  <= 2'd0;
+      csr_sf_tick   <= SF_TICK_RESET;
+      csr_tbl_index <= {PD_BLK_W{1'b0}};
+      csr_tbl_host  <= {PD_HOST_W{1'b0}};
       csr_tbl_sel   <= 1'b0;
     end else begin
       init_done_q <= rcfg_init_done;
       host_ready_q <= host_ready;
-      fm_status_q   <= (fm_status_q & ~(write_fm_status ? wbits[3:0] : 4'd0)) |
+      fm_status_q   <= (fm_status_q & ~(wr_apply_fm_status ? wr_data_q[FM_W-1:0] : {FM_W{1'b0}})) |
           (fm_event & fm_enable_q);
-      port_err_q <= (port_err_q & ~(write_port_err ? wbits[3:0] : 4'd0)) | hin_perr_vld | hin_perr_lost;
+      port_err_q <= (port_err_q & ~(wr_apply_port_err ? wr_data_q[H-1:0] : {H{1'b0}})) |
+          hin_perr_vld | hin_perr_lost;
       host_status_q <= (host_status_q & ~host_clear) | (bg_err_event & host_enable_q);
-      if (write_ok) begin
-        case (reg_sel)
-          R_CTRL: csr_chan_gran <= merged[2:0];
-          R_FM_ENABLE: fm_enable_q <= merged[3:0];
-          R_FM_MASK: fm_mask_q <= merged[3:0];
-          R_HOST_ENABLE: host_enable_q[host] <= merged[0];
-          R_HOST_MASK: host_mask_q[host] <= merged[0];
+      if (wr_q) begin
+        case (wr_sel_q)
+          R_CTRL: csr_chan_gran <= wr_data_q[2:0];
+          R_FM_ENABLE: fm_enable_q <= wr_data_q[FM_W-1:0];
+          R_FM_MASK: fm_mask_q <= wr_data_q[FM_W-1:0];
+          R_HOST_ENABLE: host_enable_q[wr_host] <= wr_data_q[0];
+          R_HOST_MASK: host_mask_q[wr_host] <= wr_data_q[0];
+          R_SF_CTRL: csr_sf_tick <= wr_data_q[PD_SF_TICK_W-1:0];
           R_TBL_ADDR: begin
-            csr_tbl_index <= merged[10:0];
-            csr_tbl_host  <= merged[13:12];
-            csr_tbl_sel   <= merged[16];
+            csr_tbl_index <= wr_data_q[PD_BLK_W-1:0];
+            csr_tbl_host  <= wr_data_q[12+:PD_HOST_W];
+            csr_tbl_sel   <= wr_data_q[16];
           end
           default: begin
           end
@@ -347,29 +518,47 @@ module pd_csr (
   assign irq_fm   = |(fm_status_q & ~fm_mask_q);
   assign irq_host = host_status_q & ~host_mask_q;
 
-  // shadow decoders
-  wire [1:0] dec_reg = offset[3:2];
+  // snoop time-out counts
+  reg [CNT_W-1:0] to_cnt_q[0:H-1];
 
+  always @(posedge clk or negedge rst_n) begin : to_counts
+    integer c;
+    if (!rst_n) begin
+      for (c = 0; c < H; c = c + 1) begin
+        to_cnt_q[c] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < H; c = c + 1) begin
+        if (wr_q && (wr_sel_q == R_SF_TO_CNT) && (wr_cnt_host == c[PD_HOST_W-1:0])) begin
+          to_cnt_q[c] <= {{(CNT_W - 1) {1'b0}}, sf_to_vld & sf_to_hosts[c]};
+        end else if (sf_to_vld && sf_to_hosts[c] && (to_cnt_q[c] != CNT_MAX)) begin
+          to_cnt_q[c] <= to_cnt_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // shadow decoders
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_dec_en    <= {16{1'b0}};
-      csr_dec_ways  <= {16 * 3{1'b0}};
-      csr_dec_gran  <= {16 * 3{1'b0}};
-      csr_dec_pos   <= {16 * 4{1'b0}};
-      csr_dec_base  <= {16 * 24{1'b0}};
-      csr_dec_size  <= {16 * 11{1'b0}};
-      csr_dec_dbase <= {16 * 10{1'b0}};
-    end else if (write_ok && (reg_sel == R_DEC)) begin
-      case (dec_reg)
-        DEC_BASE:     csr_dec_base[dec_sel*24+:24] <= merged[23:0];
-        DEC_SIZE:     csr_dec_size[dec_sel*11+:11] <= merged[10:0];
+      csr_dec_en    <= {NDEC{1'b0}};
+      csr_dec_ways  <= {(NDEC * PD_WAYS_CODE_W) {1'b0}};
+      csr_dec_gran  <= {(NDEC * PD_GRAN_W) {1'b0}};
+      csr_dec_pos   <= {(NDEC * PD_POS_W) {1'b0}};
+      csr_dec_base  <= {(NDEC * PD_HPA_UNIT_W) {1'b0}};
+      csr_dec_size  <= {(NDEC * PD_BLK_W) {1'b0}};
+      csr_dec_dbase <= {(NDEC * PD_DPA_UNIT_W) {1'b0}};
+    end else if (wr_q && (wr_sel_q == R_DEC)) begin
+      case (wr_dec_reg)
+        DEC_BASE: csr_dec_base[wr_dec_sel*PD_HPA_UNIT_W+:PD_HPA_UNIT_W] <= wr_data_q[23:0];
+        DEC_SIZE: csr_dec_size[wr_dec_sel*PD_BLK_W+:PD_BLK_W] <= wr_data_q[10:0];
         DEC_CTRL: begin
-          csr_dec_en[dec_sel]        <= merged[0];
-          csr_dec_ways[dec_sel*3+:3] <= merged[6:4];
-          csr_dec_gran[dec_sel*3+:3] <= merged[10:8];
-          csr_dec_pos[dec_sel*4+:4]  <= merged[19:16];
+          csr_dec_en[wr_dec_sel] <= wr_data_q[0];
+          csr_dec_ways[wr_dec_sel*PD_WAYS_CODE_W+:PD_WAYS_CODE_W] <= wr_data_q[6:4];
+          csr_dec_gran[wr_dec_sel*PD_GRAN_W+:PD_GRAN_W] <= wr_data_q[10:8];
+          csr_dec_pos[wr_dec_sel*PD_POS_W+:PD_POS_W] <= wr_data_q[19:16];
         end
-        DEC_DPA_BASE: csr_dec_dbase[dec_sel*10+:10] <= merged[9:0];
+        DEC_DPA_BASE: csr_dec_dbase[wr_dec_sel*PD_DPA_UNIT_W+:PD_DPA_UNIT_W] <= wr_data_q[9:0];
       endcase
     end
   end
@@ -379,15 +568,15 @@ module pd_csr (
   always @(*) begin
     dec_value = 32'd0;
     case (dec_reg)
-      DEC_BASE:     dec_value[23:0] = csr_dec_base[dec_sel*24+:24];
-      DEC_SIZE:     dec_value[10:0] = csr_dec_size[dec_sel*11+:11];
+      DEC_BASE:     dec_value[23:0] = csr_dec_base[dec_sel*PD_HPA_UNIT_W+:PD_HPA_UNIT_W];
+      DEC_SIZE:     dec_value[10:0] = csr_dec_size[dec_sel*PD_BLK_W+:PD_BLK_W];
       DEC_CTRL: begin
         dec_value[0]     = csr_dec_en[dec_sel];
-        dec_value[6:4]   = csr_dec_ways[dec_sel*3+:3];
-        dec_value[10:8]  = csr_dec_gran[dec_sel*3+:3];
-        dec_value[19:16] = csr_dec_pos[dec_sel*4+:4];
+        dec_value[6:4]   = csr_dec_ways[dec_sel*PD_WAYS_CODE_W+:PD_WAYS_CODE_W];
+        dec_value[10:8]  = csr_dec_gran[dec_sel*PD_GRAN_W+:PD_GRAN_W];
+        dec_value[19:16] = csr_dec_pos[dec_sel*PD_POS_W+:PD_POS_W];
       end
-      DEC_DPA_BASE: dec_value[9:0] = csr_dec_dbase[dec_sel*10+:10];
+      DEC_DPA_BASE: dec_value[9:0] = csr_dec_dbase[dec_sel*PD_DPA_UNIT_W+:PD_DPA_UNIT_W];
     endcase
   end
 
@@ -395,13 +584,17 @@ module pd_csr (
   pd_csr_qos u_qos (
       .clk             (clk),
       .rst_n           (rst_n),
-      .qos_wr          (write_ok && (reg_sel == R_QOS)),
-      .qos_req         (req_sel),
-      .qos_reg         (offset[5:2]),
-      .qos_wdata       (apb_pwdata[28:0]),
+      .qos_req         (req_q),
+      .qos_reg         (qos_reg),
+      .qos_wdata       (apb_pwdata[QOS_DATA_W-1:0]),
       .qos_strb        (apb_pstrb),
       .qos_rdata       (qos_rdata),
+      .qos_merged      (qos_merged),
       .qos_code        (qos_code),
+      .qos_wr          (wr_q && (wr_sel_q == R_QOS)),
+      .qos_wr_req      (wr_req_q),
+      .qos_wr_reg      (wr_word_q[5:2]),
+      .qos_wr_data     (wr_data_q),
       .csr_qos_weight  (csr_qos_weight),
       .csr_qos_peak_int(csr_qos_peak_int),
       .csr_qos_peak_tol(csr_qos_peak_tol),
@@ -429,25 +622,25 @@ module pd_csr (
   );
 
   // read data
-
   always @(*) begin
     value = 32'd0;
-    case (reg_sel)
+    case (sel_q)
       R_ID:          value = ID_VALUE;
       R_INSTANCE:    value[1:0] = instance_id;
       R_STATUS: begin
         value[0]    = rcfg_init_done;
         value[1]    = rcfg_commit_busy;
+        value[2]    = rcfg_share_busy;
         value[3]    = rcfg_epoch;
         value[7:4]  = host_ready;
         value[11:8] = hin_port_rst;
       end
       R_CTRL:        value[2:0] = csr_chan_gran;
-      R_FM_STATUS:   value[3:0] = fm_status_q;
-      R_FM_ENABLE:   value[3:0] = fm_enable_q;
-      R_FM_MASK:     value[3:0] = fm_mask_q;
+      R_FM_STATUS:   value[FM_W-1:0] = fm_status_q;
+      R_FM_ENABLE:   value[FM_W-1:0] = fm_enable_q;
+      R_FM_MASK:     value[FM_W-1:0] = fm_mask_q;
       R_PERR_LOG:    value = perr_rdata;
-      R_PORT_ERR:    value[3:0] = port_err_q;
+      R_PORT_ERR:    value[H-1:0] = port_err_q;
       R_EPOCH_CNT0:  value[15:0] = rcfg_epoch_cnt0;
       R_EPOCH_CNT1:  value[15:0] = rcfg_epoch_cnt1;
       R_RCFG_STATUS: begin
@@ -458,17 +651,20 @@ module pd_csr (
         value[15:12] = last_index_q;
       end
       R_TBL_ADDR: begin
-        value[10:0]  = csr_tbl_index;
-        value[13:12] = csr_tbl_host;
-        value[16]    = csr_tbl_sel;
+        value[PD_BLK_W-1:0] = csr_tbl_index;
+        value[12+:PD_HOST_W] = csr_tbl_host;
+        value[16] = csr_tbl_sel;
       end
       R_TBL_DATA0:   value = rcfg_rc_rdata;
-      R_TBL_DATA1:   value[20:0] = rcfg_tbl_data1;
+      R_TBL_DATA1:   value[PD_REV_W-33:0] = rcfg_tbl_data1;
       R_DEC:         value = dec_value;
       R_QOS:         value = qos_rdata;
       R_HOST_STATUS: value[0] = host_status_q[host];
       R_HOST_ENABLE: value[0] = host_enable_q[host];
       R_HOST_MASK:   value[0] = host_mask_q[host];
+      R_SF_CTRL:     value[PD_SF_TICK_W-1:0] = csr_sf_tick;
+      R_SF_STATUS:   value[TRK_CNT_W-1:0] = sf_trk_count;
+      R_SF_TO_CNT:   value[CNT_W-1:0] = to_cnt_q[cnt_host];
       default:       value = 32'd0;
     endcase
   end

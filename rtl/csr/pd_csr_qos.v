@@ -1,26 +1,27 @@
 module pd_csr_qos (
-    input wire clk,
-    input wire rst_n,
-
-    // addressed register: requester 0 to 4, register 0 (QOS_WEIGHT) to 9 (QOS_LOAD_THR)
-    input  wire        qos_wr,
-    input  wire [ 2:0] qos_req,
-    input  wire [ 3:0] qos_reg,
-    input  wire [28:0] qos_wdata,
-    input  wire [ 3:0] qos_strb,
-    output reg  [31:0] qos_rdata,
-    output reg  [ 3:0] qos_code,
-
-    output wire [  5*8-1:0] csr_qos_weight,
-    output wire [ 5*16-1:0] csr_qos_peak_int,
-    output wire [ 5*24-1:0] csr_qos_peak_tol,
-    output wire [ 5*16-1:0] csr_qos_sust_int,
-    output wire [ 5*24-1:0] csr_qos_sust_tol,
-    output wire [ 5*16-1:0] csr_qos_guar_int,
-    output wire [ 5*24-1:0] csr_qos_guar_lim,
-    output wire [5*2*9-1:0] csr_qos_cap,
-    output wire [5*2*7-1:0] csr_qos_park,
-    output wire [4*3*9-1:0] csr_qos_load_thr
+    clk,
+    rst_n,
+    qos_req,
+    qos_reg,
+    qos_wdata,
+    qos_strb,
+    qos_rdata,
+    qos_merged,
+    qos_code,
+    qos_wr,
+    qos_wr_req,
+    qos_wr_reg,
+    qos_wr_data,
+    csr_qos_weight,
+    csr_qos_peak_int,
+    csr_qos_peak_tol,
+    csr_qos_sust_int,
+    csr_qos_sust_tol,
+    csr_qos_guar_int,
+    csr_qos_guar_lim,
+    csr_qos_cap,
+    csr_qos_park,
+    csr_qos_load_thr
 );
 
   `include "pd_params.vh"
@@ -28,6 +29,37 @@ module pd_csr_qos (
   localparam R = PD_REQS;
   localparam PARK_W = PD_PARK_W + 1;
   localparam SUM_W = PD_CAP_W + 3;
+  localparam DATA_W = 29;
+
+  input wire clk;
+  input wire rst_n;
+
+  // addressed register in the access phase: requester 0 to 4, register 0 (QOS_WEIGHT) to 9
+  // (QOS_LOAD_THR)
+  input wire [PD_SRC_W-1:0] qos_req;
+  input wire [3:0] qos_reg;
+  input wire [DATA_W-1:0] qos_wdata;
+  input wire [3:0] qos_strb;
+  output reg [31:0] qos_rdata;
+  output wire [DATA_W-1:0] qos_merged;
+  output reg [3:0] qos_code;
+
+  // accepted write, one cycle after its access phase
+  input wire qos_wr;
+  input wire [PD_SRC_W-1:0] qos_wr_req;
+  input wire [3:0] qos_wr_reg;
+  input wire [DATA_W-1:0] qos_wr_data;
+
+  output wire [R*8-1:0] csr_qos_weight;
+  output wire [R*16-1:0] csr_qos_peak_int;
+  output wire [R*24-1:0] csr_qos_peak_tol;
+  output wire [R*16-1:0] csr_qos_sust_int;
+  output wire [R*24-1:0] csr_qos_sust_tol;
+  output wire [R*16-1:0] csr_qos_guar_int;
+  output wire [R*24-1:0] csr_qos_guar_lim;
+  output wire [R*PD_CHANS*PD_CAP_W-1:0] csr_qos_cap;
+  output wire [R*PD_CHANS*PARK_W-1:0] csr_qos_park;
+  output wire [PD_HOSTS*3*PD_CAP_W-1:0] csr_qos_load_thr;
 
   localparam [3:0] REG_WEIGHT = 4'd0;
   localparam [3:0] REG_PEAK_INT = 4'd1;
@@ -103,11 +135,38 @@ module pd_csr_qos (
     endcase
   end
 
-  wire [28:0] byte_mask = {{5{qos_strb[3]}}, {8{qos_strb[2]}}, {8{qos_strb[1]}}, {8{qos_strb[0]}}};
-  wire [28:0] merged = (qos_rdata[28:0] & ~byte_mask) | (qos_wdata & byte_mask);
+  wire [DATA_W-1:0] byte_mask = {
+    {5{qos_strb[3]}}, {8{qos_strb[2]}}, {8{qos_strb[1]}}, {8{qos_strb[0]}}
+  };
+  wire [DATA_W-1:0] merged = (qos_rdata[DATA_W-1:0] & ~byte_mask) | (qos_wdata & byte_mask);
 
-  // sums of the other requesters are registered, which is safe because an APB write
-  // takes two cycles and the sums settle in one
+  assign qos_merged = merged;
+
+  // next values of the caps and quotas, so the sums below always match the registers
+  reg [PD_CAP_W-1:0] cap0_d [0:R-1];
+  reg [PD_CAP_W-1:0] cap1_d [0:R-1];
+  reg [  PARK_W-1:0] park0_d[0:R-1];
+  reg [  PARK_W-1:0] park1_d[0:R-1];
+
+  always @(*) begin : next_limits
+    integer r;
+    for (r = 0; r < R; r = r + 1) begin
+      cap0_d[r]  = cap0_q[r];
+      cap1_d[r]  = cap1_q[r];
+      park0_d[r] = park0_q[r];
+      park1_d[r] = park1_q[r];
+      if (qos_wr && (qos_wr_req == r[PD_SRC_W-1:0]) && (qos_wr_reg == REG_CAP)) begin
+        cap0_d[r] = qos_wr_data[8:0];
+        cap1_d[r] = qos_wr_data[24:16];
+      end
+      if (qos_wr && (qos_wr_req == r[PD_SRC_W-1:0]) && (qos_wr_reg == REG_PARK)) begin
+        park0_d[r] = qos_wr_data[6:0];
+        park1_d[r] = qos_wr_data[22:16];
+      end
+    end
+  end
+
+  // sums of the other requesters, registered from the next values
   reg [SUM_W-1:0] cap0_other_q[0:R-1];
   reg [SUM_W-1:0] cap1_other_q[0:R-1];
   reg [SUM_W-1:0] park0_other_q[0:R-1];
@@ -127,10 +186,10 @@ module pd_csr_qos (
       park1_other[r] = {SUM_W{1'b0}};
       for (o = 0; o < R; o = o + 1) begin
         if (o != r) begin
-          cap0_other[r]  = cap0_other[r] + {3'b000, cap0_q[o]};
-          cap1_other[r]  = cap1_other[r] + {3'b000, cap1_q[o]};
-          park0_other[r] = park0_other[r] + {5'b00000, park0_q[o]};
-          park1_other[r] = park1_other[r] + {5'b00000, park1_q[o]};
+          cap0_other[r]  = cap0_other[r] + {3'b000, cap0_d[o]};
+          cap1_other[r]  = cap1_other[r] + {3'b000, cap1_d[o]};
+          park0_other[r] = park0_other[r] + {5'b00000, park0_d[o]};
+          park1_other[r] = park1_other[r] + {5'b00000, park1_d[o]};
         end
       end
     end
@@ -164,7 +223,7 @@ module pd_csr_qos (
     end
   end
 
-  wire write = qos_wr & (qos_code == 4'd0);
+  wire wr_host = (qos_wr_req != PD_SRC_BG);
 
   // registers
   always @(posedge clk or negedge rst_n) begin : qos_regs
@@ -188,28 +247,28 @@ module pd_csr_qos (
         thr2_q[r] <= THR2;
         thr3_q[r] <= THR3;
       end
-    end else if (write) begin
-      case (qos_reg)
-        REG_WEIGHT:   weight_q[qos_req] <= merged[7:0];
-        REG_PEAK_INT: peak_int_q[qos_req] <= merged[15:0];
-        REG_PEAK_TOL: peak_tol_q[qos_req] <= merged[23:0];
-        REG_SUST_INT: sust_int_q[qos_req] <= merged[15:0];
-        REG_SUST_TOL: sust_tol_q[qos_req] <= merged[23:0];
-        REG_GUAR_INT: guar_int_q[qos_req] <= merged[15:0];
-        REG_GUAR_LIM: guar_lim_q[qos_req] <= merged[23:0];
+    end else if (qos_wr) begin
+      case (qos_wr_reg)
+        REG_WEIGHT:   weight_q[qos_wr_req] <= qos_wr_data[7:0];
+        REG_PEAK_INT: peak_int_q[qos_wr_req] <= qos_wr_data[15:0];
+        REG_PEAK_TOL: peak_tol_q[qos_wr_req] <= qos_wr_data[23:0];
+        REG_SUST_INT: sust_int_q[qos_wr_req] <= qos_wr_data[15:0];
+        REG_SUST_TOL: sust_tol_q[qos_wr_req] <= qos_wr_data[23:0];
+        REG_GUAR_INT: guar_int_q[qos_wr_req] <= qos_wr_data[15:0];
+        REG_GUAR_LIM: guar_lim_q[qos_wr_req] <= qos_wr_data[23:0];
         REG_CAP: begin
-          cap0_q[qos_req] <= merged[8:0];
-          cap1_q[qos_req] <= merged[24:16];
+          cap0_q[qos_wr_req] <= qos_wr_data[8:0];
+          cap1_q[qos_wr_req] <= qos_wr_data[24:16];
         end
         REG_PARK: begin
-          park0_q[qos_req] <= merged[6:0];
-          park1_q[qos_req] <= merged[22:16];
+          park0_q[qos_wr_req] <= qos_wr_data[6:0];
+          park1_q[qos_wr_req] <= qos_wr_data[22:16];
         end
         REG_LOAD_THR: begin
-          if (is_host) begin
-            thr1_q[host_sel] <= merged[8:0];
-            thr2_q[host_sel] <= merged[18:10];
-            thr3_q[host_sel] <= merged[28:20];
+          if (wr_host) begin
+            thr1_q[qos_wr_req[PD_HOST_W-1:0]] <= qos_wr_data[8:0];
+            thr2_q[qos_wr_req[PD_HOST_W-1:0]] <= qos_wr_data[18:10];
+            thr3_q[qos_wr_req[PD_HOST_W-1:0]] <= qos_wr_data[28:20];
           end
         end
         default: begin
@@ -218,27 +277,42 @@ module pd_csr_qos (
     end
   end
 
-  // flat vectors to pd_qos
+  // flat vectors to pd_qos; a write shows on them in its own cycle, as if the register had
+  // been written at the end of the access phase, so the settings take effect no later than
+  // before the write path was registered
   genvar g;
 
   generate
     for (g = 0; g < R; g = g + 1) begin : g_req
-      assign csr_qos_weight[g*8+:8] = weight_q[g];
-      assign csr_qos_peak_int[g*16+:16] = peak_int_q[g];
-      assign csr_qos_peak_tol[g*24+:24] = peak_tol_q[g];
-      assign csr_qos_sust_int[g*16+:16] = sust_int_q[g];
-      assign csr_qos_sust_tol[g*24+:24] = sust_tol_q[g];
-      assign csr_qos_guar_int[g*16+:16] = guar_int_q[g];
-      assign csr_qos_guar_lim[g*24+:24] = guar_lim_q[g];
-      assign csr_qos_cap[(g*2+0)*PD_CAP_W+:PD_CAP_W] = cap0_q[g];
-      assign csr_qos_cap[(g*2+1)*PD_CAP_W+:PD_CAP_W] = cap1_q[g];
-      assign csr_qos_park[(g*2+0)*PARK_W+:PARK_W] = park0_q[g];
-      assign csr_qos_park[(g*2+1)*PARK_W+:PARK_W] = park1_q[g];
+      localparam [PD_SRC_W-1:0] REQ_ID = g;
+      wire hit = qos_wr && (qos_wr_req == REQ_ID);
+
+      assign csr_qos_weight[g*8+:8] = (hit && (qos_wr_reg == REG_WEIGHT)) ?
+          qos_wr_data[7:0] : weight_q[g];
+      assign csr_qos_peak_int[g*16+:16] = (hit && (qos_wr_reg == REG_PEAK_INT)) ?
+          qos_wr_data[15:0] : peak_int_q[g];
+      assign csr_qos_peak_tol[g*24+:24] = (hit && (qos_wr_reg == REG_PEAK_TOL)) ?
+          qos_wr_data[23:0] : peak_tol_q[g];
+      assign csr_qos_sust_int[g*16+:16] = (hit && (qos_wr_reg == REG_SUST_INT)) ?
+          qos_wr_data[15:0] : sust_int_q[g];
+      assign csr_qos_sust_tol[g*24+:24] = (hit && (qos_wr_reg == REG_SUST_TOL)) ?
+          qos_wr_data[23:0] : sust_tol_q[g];
+      assign csr_qos_guar_int[g*16+:16] = (hit && (qos_wr_reg == REG_GUAR_INT)) ?
+          qos_wr_data[15:0] : guar_int_q[g];
+      assign csr_qos_guar_lim[g*24+:24] = (hit && (qos_wr_reg == REG_GUAR_LIM)) ?
+          qos_wr_data[23:0] : guar_lim_q[g];
+      assign csr_qos_cap[(g*2+0)*PD_CAP_W+:PD_CAP_W] = cap0_d[g];
+      assign csr_qos_cap[(g*2+1)*PD_CAP_W+:PD_CAP_W] = cap1_d[g];
+      assign csr_qos_park[(g*2+0)*PARK_W+:PARK_W] = park0_d[g];
+      assign csr_qos_park[(g*2+1)*PARK_W+:PARK_W] = park1_d[g];
     end
     for (g = 0; g < PD_HOSTS; g = g + 1) begin : g_host
-      assign csr_qos_load_thr[(g*3+0)*PD_CAP_W+:PD_CAP_W] = thr1_q[g];
-      assign csr_qos_load_thr[(g*3+1)*PD_CAP_W+:PD_CAP_W] = thr2_q[g];
-      assign csr_qos_load_thr[(g*3+2)*PD_CAP_W+:PD_CAP_W] = thr3_q[g];
+      localparam [PD_SRC_W-1:0] HOST_ID = g;
+      wire hit = qos_wr && (qos_wr_req == HOST_ID) && (qos_wr_reg == REG_LOAD_THR);
+
+      assign csr_qos_load_thr[(g*3+0)*PD_CAP_W+:PD_CAP_W] = hit ? qos_wr_data[8:0] : thr1_q[g];
+      assign csr_qos_load_thr[(g*3+1)*PD_CAP_W+:PD_CAP_W] = hit ? qos_wr_data[18:10] : thr2_q[g];
+      assign csr_qos_load_thr[(g*3+2)*PD_CAP_W+:PD_CAP_W] = hit ? qos_wr_data[28:20] : thr3_q[g];
     end
   endgenerate
 

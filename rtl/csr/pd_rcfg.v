@@ -1,69 +1,67 @@
 module pd_rcfg (
-    input wire clk,
-    input wire rst_n,
-
-    // requests from pd_csr
-    input  wire        csr_rc_req,
-    input  wire [ 1:0] csr_rc_kind,
-    input  wire [31:0] csr_rc_wdata,
-    input  wire [10:0] csr_tbl_index,
-    input  wire [ 1:0] csr_tbl_host,
-    input  wire        csr_tbl_sel,
-    output reg         rcfg_rc_done,
-    output reg         rcfg_rc_err,
-    output reg  [ 3:0] rcfg_rc_code,
-    output reg  [ 3:0] rcfg_rc_index,
-    output reg  [31:0] rcfg_rc_rdata,
-    output reg  [20:0] rcfg_tbl_data1,
-
-    // shadow decoders and channel granularity
-    input wire [   16-1:0] csr_dec_en,
-    input wire [ 16*3-1:0] csr_dec_ways,
-    input wire [ 16*3-1:0] csr_dec_gran,
-    input wire [ 16*4-1:0] csr_dec_pos,
-    input wire [16*24-1:0] csr_dec_base,
-    input wire [16*11-1:0] csr_dec_size,
-    input wire [16*10-1:0] csr_dec_dbase,
-    input wire [      2:0] csr_chan_gran,
-
-    // status to pd_csr
-    output reg         rcfg_init_done,
-    output wire        rcfg_commit_busy,
-    output wire [ 3:0] rcfg_queued,
-    output reg         rcfg_chan_lock,
-    output reg         rcfg_commit_done,
-    output wire [15:0] rcfg_epoch_cnt0,
-    output wire [15:0] rcfg_epoch_cnt1,
-
-    // to the request path
-    output reg  [    4-1:0] rcfg_hold,
-    output wire [16*80-1:0] rcfg_dcfg,
-    output reg  [      2:0] rcfg_chan_gran,
-    output wire             rcfg_epoch,
-    input  wire [    4-1:0] dec_busy,
-    input  wire [    4-1:0] map_busy,
-    input  wire [    4-1:0] map_req_vld,
-    input  wire [ 4*68-1:0] map_req_desc,
-    input  wire [      1:0] mem_r_vld,
-    input  wire [      1:0] mem_r_epoch,
-    input  wire [      1:0] mem_b_vld,
-    input  wire [      1:0] mem_b_epoch,
-
-    // table ports
-    output reg  [   4-1:0] rcfg_fwd_en,
-    output reg             rcfg_fwd_we,
-    output reg  [    10:0] rcfg_fwd_addr,
-    output reg  [    13:0] rcfg_fwd_wdata,
-    input  wire [4*14-1:0] map_fwd_rdata,
-    output reg             rcfg_rev_en,
-    output reg             rcfg_rev_we,
-    output reg  [    10:0] rcfg_rev_addr,
-    output reg  [    52:0] rcfg_rev_wdata,
-    input  wire [    52:0] map_rev_rdata
+    clk,
+    rst_n,
+    csr_rc_req,
+    csr_rc_kind,
+    csr_rc_wdata,
+    csr_tbl_index,
+    csr_tbl_host,
+    csr_tbl_sel,
+    rcfg_rc_done,
+    rcfg_rc_err,
+    rcfg_rc_code,
+    rcfg_rc_index,
+    rcfg_rc_rdata,
+    rcfg_tbl_data1,
+    csr_dec_en,
+    csr_dec_ways,
+    csr_dec_gran,
+    csr_dec_pos,
+    csr_dec_base,
+    csr_dec_size,
+    csr_dec_dbase,
+    csr_chan_gran,
+    rcfg_init_done,
+    rcfg_commit_busy,
+    rcfg_share_busy,
+    rcfg_share_done,
+    rcfg_queued,
+    rcfg_chan_lock,
+    rcfg_commit_done,
+    rcfg_epoch_cnt0,
+    rcfg_epoch_cnt1,
+    rcfg_hold,
+    rcfg_dcfg,
+    rcfg_chan_gran,
+    rcfg_epoch,
+    dec_busy,
+    map_busy,
+    map_req_vld,
+    map_req_desc,
+    mem_r_vld,
+    mem_r_epoch,
+    mem_b_vld,
+    mem_b_epoch,
+    rcfg_fwd_en,
+    rcfg_fwd_we,
+    rcfg_fwd_addr,
+    rcfg_fwd_wdata,
+    map_fwd_rdata,
+    rcfg_rev_en,
+    rcfg_rev_we,
+    rcfg_rev_addr,
+    rcfg_rev_wdata,
+    map_rev_rdata
 );
 
   `include "pd_params.vh"
   `include "pd_defs.vh"
+
+  localparam H = PD_HOSTS;
+  localparam NDEC = PD_HOSTS * PD_DECS;
+  localparam QW = 4;
+  localparam IW = QW - 1;
+  localparam DATA1_W = PD_REV_W - 32;
 
   // request kinds
   localparam [1:0] KIND_MAP_CMD = 2'd0;
@@ -72,12 +70,9 @@ module pd_rcfg (
 
   // refusal codes
   localparam [3:0] ERR_INIT = 4'd1;
-  localparam [3:0] ERR_COMMIT = 4'd2;
+  localparam [3:0] ERR_BUSY = 4'd2;
   localparam [3:0] ERR_FULL = 4'd3;
   localparam [3:0] ERR_UNSUPPORTED = 4'd4;
-  localparam [3:0] ERR_NOT_FREE = 4'd5;
-  localparam [3:0] ERR_MAPPED = 4'd6;
-  localparam [3:0] ERR_CONFLICT = 4'd7;
 
   // MAP_CMD and COMMIT fields
   localparam CMD_POOL_LSB = 0;
@@ -91,29 +86,103 @@ module pd_rcfg (
   // trusted only after three held cycles
   localparam [1:0] SETTLE = 2'd3;
 
+  // command check steps: reads, latest earlier command, entries, owner entry, code
+  localparam [2:0] STEP_READ = 3'd0;
+  localparam [2:0] STEP_PREV = 3'd1;
+  localparam [2:0] STEP_ENTRY = 3'd2;
+  localparam [2:0] STEP_RESULT = 3'd4;
+  localparam [2:0] STEP_DECIDE = 3'd5;
+
   localparam [3:0] ST_INIT = 4'd0;
   localparam [3:0] ST_IDLE = 4'd1;
   localparam [3:0] ST_CHK_DEC = 4'd2;
   localparam [3:0] ST_CHK_CMD = 4'd3;
-  localparam [3:0] ST_CHK_END = 4'd4;
-  localparam [3:0] ST_APPLY = 4'd5;
-  localparam [3:0] ST_TBL_DRAIN = 4'd6;
-  localparam [3:0] ST_TBL_ISSUE = 4'd7;
-  localparam [3:0] ST_TBL_WAIT = 4'd8;
+  localparam [3:0] ST_APPLY = 4'd4;
+  localparam [3:0] ST_TBL_DRAIN = 4'd5;
+  localparam [3:0] ST_TBL_ISSUE = 4'd6;
+  localparam [3:0] ST_TBL_WAIT = 4'd7;
+  localparam [3:0] ST_SHR_DRAIN = 4'd8;
+  localparam [3:0] ST_SHR_WRITE = 4'd9;
 
-  localparam QW = 4;
   localparam [PD_BLK_W-1:0] SWEEP_LAST = {PD_BLK_W{1'b1}};
 
-  reg [         3:0] state_q;
+  input wire clk;
+  input wire rst_n;
+
+  // requests from pd_csr
+  input wire csr_rc_req;
+  input wire [1:0] csr_rc_kind;
+  input wire [31:0] csr_rc_wdata;
+  input wire [PD_BLK_W-1:0] csr_tbl_index;
+  input wire [PD_HOST_W-1:0] csr_tbl_host;
+  input wire csr_tbl_sel;
+  output reg rcfg_rc_done;
+  output reg rcfg_rc_err;
+  output reg [3:0] rcfg_rc_code;
+  output reg [3:0] rcfg_rc_index;
+  output reg [31:0] rcfg_rc_rdata;
+  output reg [DATA1_W-1:0] rcfg_tbl_data1;
+
+  // shadow decoders and channel granularity
+  input wire [NDEC-1:0] csr_dec_en;
+  input wire [NDEC*PD_WAYS_CODE_W-1:0] csr_dec_ways;
+  input wire [NDEC*PD_GRAN_W-1:0] csr_dec_gran;
+  input wire [NDEC*PD_POS_W-1:0] csr_dec_pos;
+  input wire [NDEC*PD_HPA_UNIT_W-1:0] csr_dec_base;
+  input wire [NDEC*PD_BLK_W-1:0] csr_dec_size;
+  input wire [NDEC*PD_DPA_UNIT_W-1:0] csr_dec_dbase;
+  input wire [2:0] csr_chan_gran;
+
+  // status to pd_csr
+  output reg rcfg_init_done;
+  output wire rcfg_commit_busy;
+  output wire rcfg_share_busy;
+  output reg rcfg_share_done;
+  output wire [QW-1:0] rcfg_queued;
+  output reg rcfg_chan_lock;
+  output reg rcfg_commit_done;
+  output wire [15:0] rcfg_epoch_cnt0;
+  output wire [15:0] rcfg_epoch_cnt1;
+
+  // to the request path
+  output reg [H-1:0] rcfg_hold;
+  output wire [NDEC*PD_DCFG_W-1:0] rcfg_dcfg;
+  output reg [2:0] rcfg_chan_gran;
+  output reg rcfg_epoch;
+  input wire [H-1:0] dec_busy;
+  input wire [H-1:0] map_busy;
+  input wire [H-1:0] map_req_vld;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the epoch bit of each descriptor is counted here
+  input wire [H*PD_LD_W-1:0] map_req_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [PD_CHANS-1:0] mem_r_vld;
+  input wire [PD_CHANS-1:0] mem_r_epoch;
+  input wire [PD_CHANS-1:0] mem_b_vld;
+  input wire [PD_CHANS-1:0] mem_b_epoch;
+
+  // table ports
+  output reg [H-1:0] rcfg_fwd_en;
+  output reg rcfg_fwd_we;
+  output reg [H*PD_BLK_W-1:0] rcfg_fwd_addr;
+  output reg [H*PD_FWD_W-1:0] rcfg_fwd_wdata;
+  input wire [H*PD_FWD_W-1:0] map_fwd_rdata;
+  output reg rcfg_rev_en;
+  output reg rcfg_rev_we;
+  output reg [PD_BLK_W-1:0] rcfg_rev_addr;
+  output reg [PD_REV_W-1:0] rcfg_rev_wdata;
+  input wire [PD_REV_W-1:0] map_rev_rdata;
+
+  reg [3:0] state_q;
   reg [PD_BLK_W-1:0] sweep_q;
 
   // pending request
-  reg                req_pend_q;
-  reg [         1:0] req_kind_q;
-  reg [        31:0] req_wdata_q;
+  reg req_pend_q;
+  reg [1:0] req_kind_q;
+  reg [31:0] req_wdata_q;
   reg [PD_BLK_W-1:0] tbl_index_q;
-  reg [         1:0] tbl_host_q;
-  reg                tbl_sel_q;
+  reg [PD_HOST_W-1:0] tbl_host_q;
+  reg tbl_sel_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,50 +205,102 @@ module pd_rcfg (
   end
 
   wire [2:0] req_op = req_wdata_q[CMD_OP_LSB+:3];
+  wire req_supported = (req_op == PD_CMD_ADD_OWNED) || (req_op == PD_CMD_ADD_SHARER) ||
+      (req_op == PD_CMD_CLEAR_OMH);
+
+  // new sharers waiting for the drain
+  reg [PD_MAP_CMDS-1:0] shr_pend_q;
+  assign rcfg_share_busy = |shr_pend_q;
+
+  // a request not yet answered, and one refused at once because a change is in progress
+  wire req_new = req_pend_q && !rcfg_rc_done;
+  wire refuse_busy = req_new && (req_kind_q != KIND_TBL_READ) &&
+      ((state_q == ST_APPLY) || rcfg_share_busy);
+  wire serve = (state_q == ST_IDLE) && req_new && !refuse_busy;
 
   // map command queue
-  reg [PD_BLK_W-1:0] q_pool[0:PD_MAP_CMDS-1];
-  reg [PD_BLK_W-1:0] q_hblk[0:PD_MAP_CMDS-1];
-  reg [PD_HOST_W-1:0] q_host[0:PD_MAP_CMDS-1];
   reg [QW-1:0] q_count;
+  reg [IW-1:0] cmd_q;
+  reg [2:0] step_q;
+  reg [3:0] code_q;
+  reg wait_q;
 
   assign rcfg_queued = q_count;
 
-  // earlier queued command naming the same pool block or host block
-  reg [PD_MAP_CMDS-1:0] conflict;
-  integer j;
-  integer k;
+  wire queue_full = (q_count == PD_MAP_CMDS);
+  wire push = serve && (req_kind_q == KIND_MAP_CMD) && !queue_full && req_supported;
+  wire last_cmd = ({1'b0, cmd_q} == q_count - 1'b1);
 
-  always @(*) begin
-    for (k = 0; k < PD_MAP_CMDS; k = k + 1) begin
-      conflict[k] = 1'b0;
-      for (j = 0; j < k; j = j + 1) begin
-        if ((q_pool[j] == q_pool[k]) || ((q_host[j] == q_host[k]) && (q_hblk[j] == q_hblk[k]))) begin
-          conflict[k] = 1'b1;
-        end
+  wire [PD_BLK_W-1:0] cmd_pool;
+  wire [PD_BLK_W-1:0] cmd_hblk;
+  wire [PD_HOST_W-1:0] cmd_host;
+  wire [PD_HOST_W-1:0] own_host;
+  wire [PD_BLK_W-1:0] own_hblk;
+  wire [3:0] chk_code;
+  wire [H-1:0] apply_fwd_en;
+  wire [H*PD_BLK_W-1:0] apply_fwd_addr;
+  wire [H*PD_FWD_W-1:0] apply_fwd_wdata;
+  wire apply_rev_we;
+  wire [PD_REV_W-1:0] apply_rev_wdata;
+  wire [PD_MAP_CMDS-1:0] sharers;
+  reg [IW-1:0] shr_idx;
+  wire [PD_HOST_W-1:0] shr_host;
+  wire [PD_BLK_W-1:0] shr_hblk;
+  wire [PD_FWD_W-1:0] shr_wdata;
+
+  wire checking = (state_q == ST_CHK_CMD);
+
+  pd_rcfg_cmd u_cmd (
+      .clk            (clk),
+      .push_vld       (push),
+      .push_idx       (q_count[IW-1:0]),
+      .push_op        (req_op),
+      .push_pool      (req_wdata_q[CMD_POOL_LSB+:PD_BLK_W]),
+      .push_hblk      (req_wdata_q[CMD_HBLK_LSB+:PD_BLK_W]),
+      .push_host      (req_wdata_q[CMD_HOST_LSB+:PD_HOST_W]),
+      .count          (q_count),
+      .cmd            (cmd_q),
+      .cmd_pool       (cmd_pool),
+      .cmd_hblk       (cmd_hblk),
+      .cmd_host       (cmd_host),
+      .prev_load      (checking && (step_q == STEP_PREV)),
+      .data_load      (checking && (step_q == STEP_ENTRY)),
+      .result_load    (checking && (step_q == STEP_RESULT)),
+      .map_fwd_rdata  (map_fwd_rdata),
+      .map_rev_rdata  (map_rev_rdata),
+      .own_host       (own_host),
+      .own_hblk       (own_hblk),
+      .chk_code       (chk_code),
+      .apply_fwd_en   (apply_fwd_en),
+      .apply_fwd_addr (apply_fwd_addr),
+      .apply_fwd_wdata(apply_fwd_wdata),
+      .apply_rev_we   (apply_rev_we),
+      .apply_rev_wdata(apply_rev_wdata),
+      .sharers        (sharers),
+      .shr_idx        (shr_idx),
+      .shr_host       (shr_host),
+      .shr_hblk       (shr_hblk),
+      .shr_wdata      (shr_wdata)
+  );
+
+  // oldest sharer still to be written
+  always @(*) begin : first_sharer
+    integer k;
+    shr_idx = {IW{1'b0}};
+    for (k = PD_MAP_CMDS - 1; k >= 0; k = k - 1) begin
+      if (shr_pend_q[k]) begin
+        shr_idx = k[IW-1:0];
       end
     end
   end
 
-  // command pointer and its read pipeline
-  reg  [       QW-2:0] cmd_q;
-  reg                  rd_vld_s1;
-  reg  [       QW-2:0] rd_cmd_s1;
-  reg                  rd_vld_s2;
-  reg  [       QW-2:0] rd_cmd_s2;
-
-  wire [ PD_BLK_W-1:0] cmd_pool = q_pool[cmd_q];
-  wire [ PD_BLK_W-1:0] cmd_hblk = q_hblk[cmd_q];
-  wire [PD_HOST_W-1:0] cmd_host = q_host[cmd_q];
-  wire                 last_cmd = ({1'b0, cmd_q} == q_count - 1'b1);
-
   // decoder checks and active settings
-  wire                 dchk_start;
-  wire                 dchk_done;
-  wire                 dchk_fail;
-  wire [          3:0] dchk_code;
-  wire [          3:0] dchk_index;
-  wire                 dcfg_load;
+  wire dchk_start;
+  wire dchk_done;
+  wire dchk_fail;
+  wire [3:0] dchk_code;
+  wire [3:0] dchk_index;
+  wire dcfg_load;
 
   pd_rcfg_dchk u_dchk (
       .clk          (clk),
@@ -201,101 +322,74 @@ module pd_rcfg (
   );
 
   // hold settle and drain
-  reg  [1:0] settle_q;
-  wire       all_idle = ~|(dec_busy | map_busy);
-  wire       host_idle = ~dec_busy[tbl_host_q] & ~map_busy[tbl_host_q];
-  wire       settled = (settle_q == SETTLE);
+  reg [1:0] settle_q;
+  wire settled = (settle_q == SETTLE);
+  wire all_idle = ~|(dec_busy | map_busy);
+  wire [PD_HOST_W-1:0] held_host = (state_q == ST_TBL_DRAIN) ? tbl_host_q : shr_host;
+  wire host_idle = ~dec_busy[held_host] & ~map_busy[held_host];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= 2'd0;
-    end else if (rcfg_hold == 4'd0) begin
+    end else if (rcfg_hold == {H{1'b0}}) begin
       settle_q <= 2'd0;
     end else if (!settled) begin
       settle_q <= settle_q + 2'd1;
     end
   end
 
-  // command checks against the tables
-  wire [PD_FWD_W-1:0] chk_fwd = map_fwd_rdata[q_host[rd_cmd_s2]*PD_FWD_W+:PD_FWD_W];
-  wire [2:0] chk_state = map_rev_rdata[PD_REV_STATE_LSB+:3];
-  reg [3:0] cmd_code;
-
-  always @(*) begin
-    if ((chk_state != PD_BLK_FREE) && (chk_state != PD_BLK_DIRTY)) begin
-      cmd_code = ERR_NOT_FREE;
-    end else if (chk_fwd[PD_FWD_VALID]) begin
-      cmd_code = ERR_MAPPED;
-    end else if (conflict[rd_cmd_s2]) begin
-      cmd_code = ERR_CONFLICT;
-    end else begin
-      cmd_code = 4'd0;
-    end
-  end
-
-  reg cmd_fail_q;
-  reg [3:0] cmd_fail_code_q;
-  reg [QW-2:0] cmd_fail_index_q;
-
-  // table read wait
-  reg wait_q;
+  // requests mapped before the last sharing commit are all answered
+  wire old_drained = rcfg_epoch ? (rcfg_epoch_cnt0 == 16'd0) : (rcfg_epoch_cnt1 == 16'd0);
 
   // sequencing
-  wire start_commit = (state_q == ST_IDLE) && req_pend_q && !rcfg_rc_done &&
-      (req_kind_q == KIND_COMMIT) && req_wdata_q[COMMIT_GO] && !req_wdata_q[COMMIT_DISCARD];
+  wire start_commit = serve && (req_kind_q == KIND_COMMIT) && req_wdata_q[COMMIT_GO] &&
+      !req_wdata_q[COMMIT_DISCARD];
   wire dec_phase_end = (state_q == ST_CHK_DEC) && dchk_done && settled && all_idle;
-  wire cmd_phase_end = (state_q == ST_CHK_END) && !rd_vld_s1 && !rd_vld_s2;
+  wire cmd_decide = checking && (step_q == STEP_DECIDE);
   wire commit_pass = (dec_phase_end && !dchk_fail && (q_count == 0)) ||
-      (cmd_phase_end && !cmd_fail_q);
+      (cmd_decide && (code_q == 4'd0) && last_cmd);
 
   assign dchk_start = start_commit;
   assign dcfg_load = commit_pass;
-  assign rcfg_commit_busy = (state_q == ST_CHK_DEC) || (state_q == ST_CHK_CMD) ||
-      (state_q == ST_CHK_END) || (state_q == ST_APPLY);
-
-  // the epoch flips only on release, which this release does not build
-  assign rcfg_epoch = 1'b0;
+  assign rcfg_commit_busy = (state_q == ST_CHK_DEC) || checking || (state_q == ST_APPLY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q          <= ST_INIT;
       sweep_q          <= {PD_BLK_W{1'b0}};
       rcfg_init_done   <= 1'b0;
-      rcfg_hold        <= 4'hf;
+      rcfg_hold        <= {H{1'b1}};
       rcfg_chan_lock   <= 1'b0;
       rcfg_chan_gran   <= 3'd0;
+      rcfg_epoch       <= 1'b0;
       rcfg_commit_done <= 1'b0;
+      rcfg_share_done  <= 1'b0;
       rcfg_rc_done     <= 1'b0;
       rcfg_rc_err      <= 1'b0;
       rcfg_rc_code     <= 4'd0;
       rcfg_rc_index    <= 4'd0;
       q_count          <= {QW{1'b0}};
-      cmd_q            <= {(QW - 1) {1'b0}};
-      rd_vld_s1        <= 1'b0;
-      rd_vld_s2        <= 1'b0;
-      cmd_fail_q       <= 1'b0;
-      cmd_fail_code_q  <= 4'd0;
-      cmd_fail_index_q <= {(QW - 1) {1'b0}};
+      cmd_q            <= {IW{1'b0}};
+      step_q           <= STEP_READ;
+      code_q           <= 4'd0;
       wait_q           <= 1'b0;
+      shr_pend_q       <= {PD_MAP_CMDS{1'b0}};
     end else begin
       rcfg_rc_done     <= 1'b0;
       rcfg_commit_done <= 1'b0;
-      rd_vld_s1        <= (state_q == ST_CHK_CMD);
-      rd_vld_s2        <= rd_vld_s1;
+      rcfg_share_done  <= 1'b0;
 
       // refusals that need no table access
-      if (req_pend_q && !rcfg_rc_done) begin
-        if (state_q == ST_INIT) begin
-          rcfg_rc_done  <= 1'b1;
-          rcfg_rc_err   <= 1'b1;
-          rcfg_rc_code  <= ERR_INIT;
-          rcfg_rc_index <= 4'd0;
-        end else if ((state_q == ST_APPLY) && (req_kind_q != KIND_TBL_READ)) begin
-          rcfg_rc_done  <= 1'b1;
-          rcfg_rc_err   <= 1'b1;
-          rcfg_rc_code  <= ERR_COMMIT;
-          rcfg_rc_index <= 4'd0;
-        end
+      if (req_new && (state_q == ST_INIT)) begin
+        rcfg_rc_done  <= 1'b1;
+        rcfg_rc_err   <= 1'b1;
+        rcfg_rc_code  <= ERR_INIT;
+        rcfg_rc_index <= 4'd0;
+      end else if (refuse_busy) begin
+        rcfg_rc_done  <= 1'b1;
+        rcfg_rc_err   <= 1'b1;
+        rcfg_rc_code  <= ERR_BUSY;
+        rcfg_rc_index <= 4'd0;
       end
 
       case (state_q)
@@ -304,20 +398,20 @@ module pd_rcfg (
           if (sweep_q == SWEEP_LAST) begin
             state_q        <= ST_IDLE;
             rcfg_init_done <= 1'b1;
-            rcfg_hold      <= 4'h0;
+            rcfg_hold      <= {H{1'b0}};
           end
         end
 
         ST_IDLE: begin
-          if (req_pend_q && !rcfg_rc_done) begin
+          if (serve) begin
             case (req_kind_q)
               KIND_MAP_CMD: begin
                 rcfg_rc_done  <= 1'b1;
                 rcfg_rc_index <= 4'd0;
-                if (q_count == PD_MAP_CMDS) begin
+                if (queue_full) begin
                   rcfg_rc_err  <= 1'b1;
                   rcfg_rc_code <= ERR_FULL;
-                end else if (req_op != PD_CMD_ADD_OWNED) begin
+                end else if (!req_supported) begin
                   rcfg_rc_err  <= 1'b1;
                   rcfg_rc_code <= ERR_UNSUPPORTED;
                 end else begin
@@ -335,7 +429,7 @@ module pd_rcfg (
                   // the command checks read the forward maps, so every host is held from the
                   // start and a refused commit only delays requests
                   state_q   <= ST_CHK_DEC;
-                  rcfg_hold <= 4'hf;
+                  rcfg_hold <= {H{1'b1}};
                 end else begin
                   rcfg_rc_done <= 1'b1;
                   rcfg_rc_err  <= 1'b0;
@@ -350,16 +444,19 @@ module pd_rcfg (
                 end
               end
             endcase
+          end else if (rcfg_share_busy && old_drained) begin
+            state_q             <= ST_SHR_DRAIN;
+            rcfg_hold[shr_host] <= 1'b1;
           end
         end
 
         ST_CHK_DEC: begin
-          cmd_q      <= {(QW - 1) {1'b0}};
-          cmd_fail_q <= 1'b0;
+          cmd_q  <= {IW{1'b0}};
+          step_q <= STEP_READ;
           if (dec_phase_end) begin
             if (dchk_fail) begin
               state_q       <= ST_IDLE;
-              rcfg_hold     <= 4'h0;
+              rcfg_hold     <= {H{1'b0}};
               rcfg_rc_done  <= 1'b1;
               rcfg_rc_err   <= 1'b1;
               rcfg_rc_code  <= dchk_code;
@@ -372,37 +469,43 @@ module pd_rcfg (
           end
         end
 
+        // one command at a time, because each is checked against the tables as left by the
+        // commands before it
         ST_CHK_CMD: begin
-          cmd_q <= cmd_q + 1'b1;
-          if (last_cmd) begin
-            state_q <= ST_CHK_END;
+          step_q <= step_q + 3'd1;
+          if (step_q == STEP_RESULT) begin
+            code_q <= chk_code;
           end
-        end
-
-        ST_CHK_END: begin
-          cmd_q <= {(QW - 1) {1'b0}};
-          if (cmd_phase_end) begin
-            if (cmd_fail_q) begin
+          if (cmd_decide) begin
+            step_q <= STEP_READ;
+            if (code_q != 4'd0) begin
               state_q       <= ST_IDLE;
-              rcfg_hold     <= 4'h0;
+              rcfg_hold     <= {H{1'b0}};
               rcfg_rc_done  <= 1'b1;
               rcfg_rc_err   <= 1'b1;
-              rcfg_rc_code  <= cmd_fail_code_q;
-              rcfg_rc_index <= {1'b0, cmd_fail_index_q};
-            end else begin
+              rcfg_rc_code  <= code_q;
+              rcfg_rc_index <= {1'b0, cmd_q};
+            end else if (last_cmd) begin
               state_q <= ST_APPLY;
+              cmd_q   <= {IW{1'b0}};
+            end else begin
+              cmd_q <= cmd_q + 1'b1;
             end
           end
         end
 
         ST_APPLY: begin
+          cmd_q <= cmd_q + 1'b1;
           if ((q_count == 0) || last_cmd) begin
             state_q          <= ST_IDLE;
             q_count          <= {QW{1'b0}};
-            rcfg_hold        <= 4'h0;
+            rcfg_hold        <= {H{1'b0}};
             rcfg_commit_done <= 1'b1;
+            // a commit that adds a sharer starts a new epoch while every host is held
+            if (rcfg_share_busy) begin
+              rcfg_epoch <= ~rcfg_epoch;
+            end
           end
-          cmd_q <= cmd_q + 1'b1;
         end
 
         ST_TBL_DRAIN: begin
@@ -420,7 +523,7 @@ module pd_rcfg (
           wait_q <= 1'b1;
           if (wait_q) begin
             state_q       <= ST_IDLE;
-            rcfg_hold     <= 4'h0;
+            rcfg_hold     <= {H{1'b0}};
             rcfg_rc_done  <= 1'b1;
             rcfg_rc_err   <= 1'b0;
             rcfg_rc_code  <= 4'd0;
@@ -428,17 +531,23 @@ module pd_rcfg (
           end
         end
 
+        ST_SHR_DRAIN: begin
+          if (settled && host_idle) begin
+            state_q <= ST_SHR_WRITE;
+          end
+        end
+
+        ST_SHR_WRITE: begin
+          state_q             <= ST_IDLE;
+          rcfg_hold           <= {H{1'b0}};
+          shr_pend_q[shr_idx] <= 1'b0;
+          rcfg_share_done     <= (shr_pend_q == ({{(PD_MAP_CMDS - 1) {1'b0}}, 1'b1} << shr_idx));
+        end
+
         default: begin
           state_q <= ST_IDLE;
         end
       endcase
-
-      // command check results, first failure in queue order
-      if (rd_vld_s2 && !cmd_fail_q && (cmd_code != 4'd0)) begin
-        cmd_fail_q       <= 1'b1;
-        cmd_fail_code_q  <= cmd_code;
-        cmd_fail_index_q <= rd_cmd_s2;
-      end
 
       // a passing commit is answered while the tables are written
       if (commit_pass) begin
@@ -448,22 +557,8 @@ module pd_rcfg (
         rcfg_rc_index  <= 4'd0;
         rcfg_chan_lock <= 1'b1;
         rcfg_chan_gran <= csr_chan_gran;
+        shr_pend_q     <= sharers;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    rd_cmd_s1 <= cmd_q;
-    rd_cmd_s2 <= rd_cmd_s1;
-  end
-
-  // queue storage
-  always @(posedge clk) begin
-    if ((state_q == ST_IDLE) && req_pend_q && !rcfg_rc_done && (req_kind_q == KIND_MAP_CMD) &&
-        (q_count != PD_MAP_CMDS) && (req_op == PD_CMD_ADD_OWNED)) begin
-      q_pool[q_count[QW-2:0]] <= req_wdata_q[CMD_POOL_LSB+:PD_BLK_W];
-      q_hblk[q_count[QW-2:0]] <= req_wdata_q[CMD_HBLK_LSB+:PD_BLK_W];
-      q_host[q_count[QW-2:0]] <= req_wdata_q[CMD_HOST_LSB+:PD_HOST_W];
     end
   end
 
@@ -471,14 +566,14 @@ module pd_rcfg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcfg_rc_rdata  <= 32'd0;
-      rcfg_tbl_data1 <= {(PD_REV_W - 32) {1'b0}};
+      rcfg_tbl_data1 <= {DATA1_W{1'b0}};
     end else if ((state_q == ST_TBL_WAIT) && wait_q) begin
       if (tbl_sel_q) begin
         rcfg_rc_rdata  <= map_rev_rdata[31:0];
         rcfg_tbl_data1 <= map_rev_rdata[PD_REV_W-1:32];
       end else begin
         rcfg_rc_rdata  <= {{(32 - PD_FWD_W) {1'b0}}, map_fwd_rdata[tbl_host_q*PD_FWD_W+:PD_FWD_W]};
-        rcfg_tbl_data1 <= {(PD_REV_W - 32) {1'b0}};
+        rcfg_tbl_data1 <= {DATA1_W{1'b0}};
       end
     end else if (rcfg_rc_done && (req_kind_q != KIND_TBL_READ)) begin
       rcfg_rc_rdata <= 32'd0;
@@ -486,62 +581,66 @@ module pd_rcfg (
   end
 
   // table ports
-  reg [PD_REV_W-1:0] owned_entry;
-
-  always @(*) begin : owned_entry_form
+  always @(*) begin : table_ports
     integer h;
-    owned_entry = {PD_REV_W{1'b0}};
-    owned_entry[PD_REV_STATE_LSB+:3] = PD_BLK_OWNED;
-    owned_entry[PD_REV_OWNER_LSB+:PD_HOST_W] = cmd_host;
-    for (h = 0; h < PD_HOSTS; h = h + 1) begin
-      if (cmd_host == h[PD_HOST_W-1:0]) begin
-        owned_entry[PD_REV_HVALID_LSB+h] = 1'b1;
-        owned_entry[PD_REV_HBLK_LSB+h*PD_BLK_W+:PD_BLK_W] = cmd_hblk;
-      end
-    end
-  end
-
-  always @(*) begin
-    rcfg_fwd_en    = 4'h0;
+    rcfg_fwd_en    = {H{1'b0}};
     rcfg_fwd_we    = 1'b0;
-    rcfg_fwd_addr  = cmd_hblk;
-    rcfg_fwd_wdata = {PD_FWD_W{1'b0}};
+    rcfg_fwd_wdata = {(H * PD_FWD_W) {1'b0}};
     rcfg_rev_en    = 1'b0;
     rcfg_rev_we    = 1'b0;
     rcfg_rev_addr  = cmd_pool;
-    rcfg_rev_wdata = owned_entry;
+    rcfg_rev_wdata = apply_rev_wdata;
+    for (h = 0; h < H; h = h + 1) begin
+      rcfg_fwd_addr[h*PD_BLK_W+:PD_BLK_W] = cmd_hblk;
+    end
     case (state_q)
       ST_INIT: begin
-        rcfg_fwd_en    = 4'hf;
+        rcfg_fwd_en    = {H{1'b1}};
         rcfg_fwd_we    = 1'b1;
-        rcfg_fwd_addr  = sweep_q;
         rcfg_rev_en    = 1'b1;
         rcfg_rev_we    = 1'b1;
         rcfg_rev_addr  = sweep_q;
-        rcfg_rev_wdata = {{(PD_REV_W - 3) {1'b0}}, PD_BLK_DIRTY};
+        rcfg_rev_wdata = {PD_REV_W{1'b0}};
+        rcfg_rev_wdata[PD_REV_STATE_LSB+:3] = PD_BLK_DIRTY;
+        for (h = 0; h < H; h = h + 1) begin
+          rcfg_fwd_addr[h*PD_BLK_W+:PD_BLK_W] = sweep_q;
+        end
       end
       ST_CHK_CMD: begin
-        rcfg_fwd_en[cmd_host] = 1'b1;
-        rcfg_rev_en = 1'b1;
+        if (step_q == STEP_READ) begin
+          rcfg_fwd_en[cmd_host] = 1'b1;
+          rcfg_rev_en = 1'b1;
+        end else if (step_q == STEP_ENTRY) begin
+          rcfg_fwd_en[own_host] = 1'b1;
+          rcfg_fwd_addr[own_host*PD_BLK_W+:PD_BLK_W] = own_hblk;
+        end
       end
       ST_APPLY: begin
         if (q_count != 0) begin
-          rcfg_fwd_en[cmd_host] = 1'b1;
-          rcfg_fwd_we = 1'b1;
-          rcfg_fwd_wdata[PD_FWD_VALID] = 1'b1;
-          rcfg_fwd_wdata[PD_FWD_BLK_LSB+:PD_BLK_W] = cmd_pool;
-          rcfg_rev_en = 1'b1;
-          rcfg_rev_we = 1'b1;
+          rcfg_fwd_en    = apply_fwd_en;
+          rcfg_fwd_we    = 1'b1;
+          rcfg_fwd_addr  = apply_fwd_addr;
+          rcfg_fwd_wdata = apply_fwd_wdata;
+          rcfg_rev_en    = apply_rev_we;
+          rcfg_rev_we    = 1'b1;
         end
       end
       ST_TBL_ISSUE: begin
-        rcfg_fwd_addr = tbl_index_q;
         rcfg_rev_addr = tbl_index_q;
+        for (h = 0; h < H; h = h + 1) begin
+          rcfg_fwd_addr[h*PD_BLK_W+:PD_BLK_W] = tbl_index_q;
+        end
         if (tbl_sel_q) begin
           rcfg_rev_en = 1'b1;
         end else begin
           rcfg_fwd_en[tbl_host_q] = 1'b1;
         end
+      end
+      ST_SHR_WRITE: begin
+        rcfg_fwd_en[shr_host] = 1'b1;
+        rcfg_fwd_we = 1'b1;
+        rcfg_fwd_addr[shr_host*PD_BLK_W+:PD_BLK_W] = shr_hblk;
+        rcfg_fwd_wdata[shr_host*PD_FWD_W+:PD_FWD_W] = shr_wdata;
       end
       default: begin
       end
@@ -549,11 +648,11 @@ module pd_rcfg (
   end
 
   // epoch counters
-  reg [3:0] map_req_epoch;
+  reg [H-1:0] map_req_epoch;
 
   always @(*) begin : epoch_bits
     integer h;
-    for (h = 0; h < PD_HOSTS; h = h + 1) begin
+    for (h = 0; h < H; h = h + 1) begin
       map_req_epoch[h] = map_req_desc[h*PD_LD_W+PD_LD_EPOCH];
     end
   end

@@ -1,25 +1,20 @@
 module pd_rcfg_dchk (
-    input wire clk,
-    input wire rst_n,
-
-    // shadow decoders, decoder i = host * 4 + d
-    input wire [16-1:0] csr_dec_en,
-    input wire [16*3-1:0] csr_dec_ways,
-    input wire [16*3-1:0] csr_dec_gran,
-    input wire [16*4-1:0] csr_dec_pos,
-    input wire [16*24-1:0] csr_dec_base,
-    input wire [16*11-1:0] csr_dec_size,
-    input wire [16*10-1:0] csr_dec_dbase,
-
-    // check and load
-    input  wire       chk_start,
-    output reg        chk_done,
-    output reg        chk_fail,
-    output reg  [3:0] chk_code,
-    output reg  [3:0] chk_index,
-    input  wire       dcfg_load,
-
-    output reg [16*80-1:0] rcfg_dcfg
+    clk,
+    rst_n,
+    csr_dec_en,
+    csr_dec_ways,
+    csr_dec_gran,
+    csr_dec_pos,
+    csr_dec_base,
+    csr_dec_size,
+    csr_dec_dbase,
+    chk_start,
+    chk_done,
+    chk_fail,
+    chk_code,
+    chk_index,
+    dcfg_load,
+    rcfg_dcfg
 );
 
   `include "pd_params.vh"
@@ -28,8 +23,30 @@ module pd_rcfg_dchk (
   localparam NDEC = PD_HOSTS * PD_DECS;
   localparam LIM_W = PD_HPA_UNIT_W + 1;
   localparam DLIM_W = PD_DPA_UNIT_W + 2;
-  localparam SIZE_W = 11;
+  localparam SIZE_W = PD_BLK_W;
   localparam SW_W = SIZE_W + 5;
+
+  input wire clk;
+  input wire rst_n;
+
+  // shadow decoders, decoder i = host * 4 + d
+  input wire [NDEC-1:0] csr_dec_en;
+  input wire [NDEC*PD_WAYS_CODE_W-1:0] csr_dec_ways;
+  input wire [NDEC*PD_GRAN_W-1:0] csr_dec_gran;
+  input wire [NDEC*PD_POS_W-1:0] csr_dec_pos;
+  input wire [NDEC*PD_HPA_UNIT_W-1:0] csr_dec_base;
+  input wire [NDEC*SIZE_W-1:0] csr_dec_size;
+  input wire [NDEC*PD_DPA_UNIT_W-1:0] csr_dec_dbase;
+
+  // check and load
+  input wire chk_start;
+  output reg chk_done;
+  output reg chk_fail;
+  output reg [3:0] chk_code;
+  output reg [3:0] chk_index;
+  input wire dcfg_load;
+
+  output reg [NDEC*PD_DCFG_W-1:0] rcfg_dcfg;
 
   localparam [3:0] ERR_FIELD = 4'd8;
   localparam [3:0] ERR_OVERLAP = 4'd9;
@@ -255,7 +272,7 @@ module pd_rcfg_dchk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rcfg_dcfg <= {16 * PD_DCFG_W{1'b0}};
+      rcfg_dcfg <= {(NDEC * PD_DCFG_W) {1'b0}};
     end else if (dcfg_load) begin
       for (i = 0; i < NDEC; i = i + 1) begin
         rcfg_dcfg[i*PD_DCFG_W+:PD_DCFG_W] <= {

@@ -1,55 +1,94 @@
 module pd_map (
-    input wire clk,
-    input wire rst_n,
-
-    // from the decoders
-    input wire [4-1:0] dec_vld,
-    input wire [4*8-1:0] dec_idx,
-    input wire [4*2-1:0] dec_op,
-    input wire [4*7-1:0] dec_slot,
-    input wire [4-1:0] dec_perr,
-    input wire [4-1:0] dec_err,
-    input wire [4*32-1:0] dec_dpa_line,
-
-    // configuration
-    input wire [2:0] rcfg_chan_gran,
-    input wire       rcfg_epoch,
-
-    // to pd_qos
-    output wire [   4-1:0] map_req_vld,
-    output wire [   4-1:0] map_req_chan,
-    output wire [4*68-1:0] map_req_desc,
-
-    // error completions
-    output wire [  4-1:0] map_err_vld,
-    output wire [4*8-1:0] map_err_idx,
-    output wire [4*2-1:0] map_err_status,
-    output wire [  4-1:0] map_slot_free_vld,
-    output wire [4*7-1:0] map_slot_free,
-    output wire [  4-1:0] map_busy,
-
-    // forward map ports for pd_rcfg
-    input  wire [   4-1:0] rcfg_fwd_en,
-    input  wire            rcfg_fwd_we,
-    input  wire [    10:0] rcfg_fwd_addr,
-    input  wire [    13:0] rcfg_fwd_wdata,
-    output wire [4*14-1:0] map_fwd_rdata,
-
-    // reverse table port for pd_rcfg
-    input  wire        rcfg_rev_en,
-    input  wire        rcfg_rev_we,
-    input  wire [10:0] rcfg_rev_addr,
-    input  wire [52:0] rcfg_rev_wdata,
-    output wire [52:0] map_rev_rdata
+    clk,
+    rst_n,
+    dec_vld,
+    dec_idx,
+    dec_op,
+    dec_slot,
+    dec_perr,
+    dec_err,
+    dec_dpa_line,
+    rcfg_chan_gran,
+    rcfg_epoch,
+    map_req_vld,
+    map_req_chan,
+    map_req_desc,
+    map_err_vld,
+    map_err_idx,
+    map_err_status,
+    map_slot_free_vld,
+    map_slot_free,
+    map_busy,
+    rcfg_fwd_en,
+    rcfg_fwd_we,
+    rcfg_fwd_addr,
+    rcfg_fwd_wdata,
+    map_fwd_rdata,
+    rcfg_rev_en,
+    rcfg_rev_we,
+    rcfg_rev_addr,
+    rcfg_rev_wdata,
+    map_rev_rdata,
+    sf_rev_req,
+    sf_rev_addr,
+    map_rev_gnt
 );
 
   `include "pd_params.vh"
   `include "pd_defs.vh"
 
+  localparam H = PD_HOSTS;
+
+  input wire clk;
+  input wire rst_n;
+
+  // from the decoders
+  input wire [H-1:0] dec_vld;
+  input wire [H*PD_TRK_W-1:0] dec_idx;
+  input wire [H*PD_OP_W-1:0] dec_op;
+  input wire [H*PD_SLOT_W-1:0] dec_slot;
+  input wire [H-1:0] dec_perr;
+  input wire [H-1:0] dec_err;
+  input wire [H*PD_PLINE_W-1:0] dec_dpa_line;
+
+  // configuration
+  input wire [2:0] rcfg_chan_gran;
+  input wire rcfg_epoch;
+
+  // to pd_qos
+  output wire [H-1:0] map_req_vld;
+  output wire [H-1:0] map_req_chan;
+  output wire [H*PD_LD_W-1:0] map_req_desc;
+
+  // error completions
+  output wire [H-1:0] map_err_vld;
+  output wire [H*PD_TRK_W-1:0] map_err_idx;
+  output wire [H*PD_STATUS_W-1:0] map_err_status;
+  output wire [H-1:0] map_slot_free_vld;
+  output wire [H*PD_SLOT_W-1:0] map_slot_free;
+  output wire [H-1:0] map_busy;
+
+  // forward map ports for pd_rcfg
+  input wire [H-1:0] rcfg_fwd_en;
+  input wire rcfg_fwd_we;
+  input wire [H*PD_BLK_W-1:0] rcfg_fwd_addr;
+  input wire [H*PD_FWD_W-1:0] rcfg_fwd_wdata;
+  output wire [H*PD_FWD_W-1:0] map_fwd_rdata;
+
+  // reverse table: pd_rcfg first, then the snoop filter
+  input wire rcfg_rev_en;
+  input wire rcfg_rev_we;
+  input wire [PD_BLK_W-1:0] rcfg_rev_addr;
+  input wire [PD_REV_W-1:0] rcfg_rev_wdata;
+  output wire [PD_REV_W-1:0] map_rev_rdata;
+  input wire sf_rev_req;
+  input wire [PD_BLK_W-1:0] sf_rev_addr;
+  output wire map_rev_gnt;
+
   genvar h;
 
   generate
-    for (h = 0; h < PD_HOSTS; h = h + 1) begin : g_host
+    for (h = 0; h < H; h = h + 1) begin : g_host
       pd_map_host #(
           .HOST(h)
       ) u_host (
@@ -66,8 +105,8 @@ module pd_map (
           .rcfg_epoch       (rcfg_epoch),
           .rcfg_fwd_en      (rcfg_fwd_en[h]),
           .rcfg_fwd_we      (rcfg_fwd_we),
-          .rcfg_fwd_addr    (rcfg_fwd_addr),
-          .rcfg_fwd_wdata   (rcfg_fwd_wdata),
+          .rcfg_fwd_addr    (rcfg_fwd_addr[h*PD_BLK_W+:PD_BLK_W]),
+          .rcfg_fwd_wdata   (rcfg_fwd_wdata[h*PD_FWD_W+:PD_FWD_W]),
           .map_fwd_rdata    (map_fwd_rdata[h*PD_FWD_W+:PD_FWD_W]),
           .map_req_vld      (map_req_vld[h]),
           .map_req_chan     (map_req_chan[h]),
@@ -83,14 +122,20 @@ module pd_map (
   endgenerate
 
   // reverse ownership table
+  wire rev_en = rcfg_rev_en | sf_rev_req;
+  wire rev_we = rcfg_rev_en & rcfg_rev_we;
+  wire [PD_BLK_W-1:0] rev_addr = rcfg_rev_en ? rcfg_rev_addr : sf_rev_addr;
+
+  assign map_rev_gnt = sf_rev_req & ~rcfg_rev_en;
+
   pd_ram_1p #(
       .DEPTH(PD_BLOCKS),
       .WIDTH(PD_REV_W)
   ) u_rev_ram (
       .clk  (clk),
-      .en   (rcfg_rev_en),
-      .we   (rcfg_rev_we),
-      .addr (rcfg_rev_addr),
+      .en   (rev_en),
+      .we   (rev_we),
+      .addr (rev_addr),
       .wdata(rcfg_rev_wdata),
       .rdata(map_rev_rdata)
   );

@@ -1,49 +1,75 @@
-module pd_map_host #(
-    parameter HOST = 0
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // from the decoder
-    input wire        dec_vld,
-    input wire [ 7:0] dec_idx,
-    input wire [ 1:0] dec_op,
-    input wire [ 6:0] dec_slot,
-    input wire        dec_perr,
-    input wire        dec_err,
-    input wire [31:0] dec_dpa_line,
-
-    // configuration
-    input wire [2:0] rcfg_chan_gran,
-    input wire       rcfg_epoch,
-
-    // table port for pd_rcfg
-    input  wire        rcfg_fwd_en,
-    input  wire        rcfg_fwd_we,
-    input  wire [10:0] rcfg_fwd_addr,
-    input  wire [13:0] rcfg_fwd_wdata,
-    output wire [13:0] map_fwd_rdata,
-
-    // to pd_qos
-    output wire        map_req_vld,
-    output wire        map_req_chan,
-    output wire [67:0] map_req_desc,
-
-    // to pd_rsp and pd_hin
-    output wire       map_err_vld,
-    output wire [7:0] map_err_idx,
-    output wire [1:0] map_err_status,
-    output wire       map_slot_free_vld,
-    output wire [6:0] map_slot_free,
-
-    output wire map_busy
+module pd_map_host (
+    clk,
+    rst_n,
+    dec_vld,
+    dec_idx,
+    dec_op,
+    dec_slot,
+    dec_perr,
+    dec_err,
+    dec_dpa_line,
+    rcfg_chan_gran,
+    rcfg_epoch,
+    rcfg_fwd_en,
+    rcfg_fwd_we,
+    rcfg_fwd_addr,
+    rcfg_fwd_wdata,
+    map_fwd_rdata,
+    map_req_vld,
+    map_req_chan,
+    map_req_desc,
+    map_err_vld,
+    map_err_idx,
+    map_err_status,
+    map_slot_free_vld,
+    map_slot_free,
+    map_busy
 );
+
+  parameter HOST = 0;
 
   `include "pd_params.vh"
   `include "pd_defs.vh"
 
   localparam LOW_W = PD_BLOCK_OFF_W - PD_LINE_OFF_W - 1;
   localparam [PD_HOST_W-1:0] HOST_ID = HOST;
+
+  input wire clk;
+  input wire rst_n;
+
+  // from the decoder
+  input wire dec_vld;
+  input wire [PD_TRK_W-1:0] dec_idx;
+  input wire [PD_OP_W-1:0] dec_op;
+  input wire [PD_SLOT_W-1:0] dec_slot;
+  input wire dec_perr;
+  input wire dec_err;
+  input wire [PD_PLINE_W-1:0] dec_dpa_line;
+
+  // configuration
+  input wire [2:0] rcfg_chan_gran;
+  input wire rcfg_epoch;
+
+  // table port for pd_rcfg
+  input wire rcfg_fwd_en;
+  input wire rcfg_fwd_we;
+  input wire [PD_BLK_W-1:0] rcfg_fwd_addr;
+  input wire [PD_FWD_W-1:0] rcfg_fwd_wdata;
+  output wire [PD_FWD_W-1:0] map_fwd_rdata;
+
+  // to pd_qos
+  output wire map_req_vld;
+  output wire map_req_chan;
+  output reg [PD_LD_W-1:0] map_req_desc;
+
+  // to pd_rsp and pd_hin
+  output wire map_err_vld;
+  output wire [PD_TRK_W-1:0] map_err_idx;
+  output wire [PD_STATUS_W-1:0] map_err_status;
+  output wire map_slot_free_vld;
+  output wire [PD_SLOT_W-1:0] map_slot_free;
+
+  output wire map_busy;
 
   // forward map
   wire ram_en = dec_vld | rcfg_fwd_en;
@@ -96,15 +122,15 @@ module pd_map_host #(
   end
 
   // stage 1: table read issued
-  reg                vld_s1;
-  reg [         7:0] idx_s1;
-  reg [         1:0] op_s1;
-  reg [         6:0] slot_s1;
-  reg                perr_s1;
-  reg                err_s1;
-  reg [PD_BLK_W-1:0] hblk_s1;
-  reg                chan_s1;
-  reg [   LOW_W-1:0] low_s1;
+  reg                 vld_s1;
+  reg [ PD_TRK_W-1:0] idx_s1;
+  reg [  PD_OP_W-1:0] op_s1;
+  reg [PD_SLOT_W-1:0] slot_s1;
+  reg                 perr_s1;
+  reg                 err_s1;
+  reg [ PD_BLK_W-1:0] hblk_s1;
+  reg                 chan_s1;
+  reg [    LOW_W-1:0] low_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,15 +152,15 @@ module pd_map_host #(
   end
 
   // stage 2: entry returned
-  reg                vld_s2;
-  reg [         7:0] idx_s2;
-  reg [         1:0] op_s2;
-  reg [         6:0] slot_s2;
-  reg                perr_s2;
-  reg                err_s2;
-  reg [PD_BLK_W-1:0] hblk_s2;
-  reg                chan_s2;
-  reg [   LOW_W-1:0] low_s2;
+  reg                 vld_s2;
+  reg [ PD_TRK_W-1:0] idx_s2;
+  reg [  PD_OP_W-1:0] op_s2;
+  reg [PD_SLOT_W-1:0] slot_s2;
+  reg                 perr_s2;
+  reg                 err_s2;
+  reg [ PD_BLK_W-1:0] hblk_s2;
+  reg                 chan_s2;
+  reg [    LOW_W-1:0] low_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,23 +185,25 @@ module pd_map_host #(
   wire pass_s2 = vld_s2 & ~perr_s2 & ~err_s2 & entry[PD_FWD_VALID];
   wire is_write_s2 = (op_s2 == PD_OP_WR) | (op_s2 == PD_OP_PWR);
 
-  assign map_req_vld = pass_s2;
+  assign map_req_vld  = pass_s2;
   assign map_req_chan = chan_s2;
-  assign map_req_desc = {
-    rcfg_epoch,
-    hblk_s2,
-    entry[PD_FWD_OMH],
-    entry[PD_FWD_SHARED],
-    HOST_ID,
-    slot_s2,
-    entry[PD_FWD_BLK_LSB+:PD_BLK_W],
-    low_s2,
-    1'b0,
-    op_s2,
-    1'b0,
-    HOST_ID,
-    idx_s2
-  };
+
+  // lane descriptor
+  always @(*) begin
+    map_req_desc = {PD_LD_W{1'b0}};
+    map_req_desc[PD_LD_IDX_LSB+:PD_TRK_W] = idx_s2;
+    map_req_desc[PD_LD_SRC_LSB+:PD_SRC_W] = {1'b0, HOST_ID};
+    map_req_desc[PD_LD_OP_LSB+:PD_OP_W] = op_s2;
+    map_req_desc[PD_LD_CLINE_LSB+:LOW_W] = low_s2;
+    map_req_desc[PD_LD_CLINE_LSB+LOW_W+:PD_BLK_W] = entry[PD_FWD_BLK_LSB+:PD_BLK_W];
+    map_req_desc[PD_LD_SLOT_LSB+:PD_SLOT_W] = slot_s2;
+    map_req_desc[PD_LD_SLOT_LSB+PD_SLOT_W+:PD_HOST_W] = HOST_ID;
+    map_req_desc[PD_LD_SHARED] = entry[PD_FWD_SHARED];
+    map_req_desc[PD_LD_OMH] = entry[PD_FWD_OMH];
+    map_req_desc[PD_LD_HBLK_LSB+:PD_BLK_W] = hblk_s2;
+    map_req_desc[PD_LD_EPOCH] = rcfg_epoch;
+    map_req_desc[PD_LD_OWNER_LSB+:PD_HOST_W] = entry[PD_FWD_OWNER_LSB+:PD_HOST_W];
+  end
 
   assign map_err_vld = vld_s2 & ~pass_s2;
   assign map_err_idx = idx_s2;

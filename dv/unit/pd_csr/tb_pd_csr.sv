@@ -5,6 +5,7 @@ module tb_pd_csr;
   localparam int DecLat = 5;
   localparam int MapLat = 2;
   localparam int DcfgW = 80;
+  localparam int LdW = 70;
 
   // register addresses
   localparam logic [15:0] A_ID = 16'h0000;
@@ -24,14 +25,25 @@ module tb_pd_csr;
   localparam logic [15:0] A_TBL_ADDR = 16'h0110;
   localparam logic [15:0] A_TBL_DATA0 = 16'h0114;
   localparam logic [15:0] A_TBL_DATA1 = 16'h0118;
+  localparam logic [15:0] A_SF_CTRL = 16'h0200;
+  localparam logic [15:0] A_SF_STATUS = 16'h0204;
+  localparam logic [15:0] A_SF_TO_CNT = 16'h0210;
 
   // block states and refusal codes
   localparam int St_Free = 0;
   localparam int St_Owned = 1;
+  localparam int St_Shared = 2;
   localparam int St_Dirty = 5;
   localparam int E_Init = 1, E_Commit = 2, E_Full = 3, E_Unsupported = 4, E_NotFree = 5;
   localparam int E_Mapped = 6, E_Conflict = 7, E_Field = 8, E_Overlap = 9, E_Beyond = 10;
-  localparam int E_Gran = 11, E_Cap = 12, E_Park = 13, E_Weight = 14;
+  localparam int E_Gran = 11, E_Cap = 12, E_Park = 13, E_Weight = 14, E_Share = 15;
+
+  // map commands and forward entry fields
+  localparam int Op_AddOwned = 1, Op_AddSharer = 2, Op_ClearOmh = 4;
+  localparam int F_Omh = 11, F_Shared = 12, F_Valid = 13;
+
+  // fabric-manager interrupt bits
+  localparam int Fm_SnpTimeout = 16, Fm_ShareDone = 32;
 
   logic                clk;
   logic                rst_n;
@@ -115,7 +127,7 @@ module tb_pd_csr;
   logic [       127:0] dec_dpa_line;
   logic [         3:0] map_req_vld;
   logic [         3:0] map_req_chan;
-  logic [       271:0] map_req_desc;
+  logic [   4*LdW-1:0] map_req_desc;
   logic [         3:0] map_err_vld;
   logic [        31:0] map_err_idx;
   logic [         7:0] map_err_status;
@@ -124,18 +136,31 @@ module tb_pd_csr;
   logic [         3:0] map_busy;
   logic [         1:0] mem_r_vld;
   logic [         1:0] mem_b_vld;
+  logic [         1:0] mem_r_epoch;
+  logic [         1:0] mem_b_epoch;
 
   // table ports
   logic [         3:0] rcfg_fwd_en;
   logic                rcfg_fwd_we;
-  logic [        10:0] rcfg_fwd_addr;
-  logic [        13:0] rcfg_fwd_wdata;
-  logic [        55:0] map_fwd_rdata;
+  logic [        43:0] rcfg_fwd_addr;
+  logic [        63:0] rcfg_fwd_wdata;
+  logic [        63:0] map_fwd_rdata;
   logic                rcfg_rev_en;
   logic                rcfg_rev_we;
   logic [        10:0] rcfg_rev_addr;
   logic [        52:0] rcfg_rev_wdata;
   logic [        52:0] map_rev_rdata;
+
+  // snoop filter side
+  logic                sf_rev_req;
+  logic [        10:0] sf_rev_addr;
+  logic                map_rev_gnt;
+  logic                sf_to_vld;
+  logic [         3:0] sf_to_hosts;
+  logic [         6:0] sf_trk_count;
+  logic [        15:0] csr_sf_tick;
+  logic                rcfg_share_busy;
+  logic                rcfg_share_done;
 
   pd_csr u_csr (
       .clk             (clk),
@@ -158,6 +183,9 @@ module tb_pd_csr;
       .hin_perr_tag    (hin_perr_tag),
       .hin_perr_lost   (hin_perr_lost),
       .bg_err_event    (bg_err_event),
+      .sf_to_vld       (sf_to_vld),
+      .sf_to_hosts     (sf_to_hosts),
+      .sf_trk_count    (sf_trk_count),
       .irq_host        (irq_host),
       .irq_fm          (irq_fm),
       .csr_qos_weight  (csr_qos_weight),
@@ -170,6 +198,7 @@ module tb_pd_csr;
       .csr_qos_cap     (csr_qos_cap),
       .csr_qos_park    (csr_qos_park),
       .csr_qos_load_thr(csr_qos_load_thr),
+      .csr_sf_tick     (csr_sf_tick),
       .csr_dec_en      (csr_dec_en),
       .csr_dec_ways    (csr_dec_ways),
       .csr_dec_gran    (csr_dec_gran),
@@ -192,6 +221,8 @@ module tb_pd_csr;
       .rcfg_tbl_data1  (rcfg_tbl_data1),
       .rcfg_init_done  (rcfg_init_done),
       .rcfg_commit_busy(rcfg_commit_busy),
+      .rcfg_share_busy (rcfg_share_busy),
+      .rcfg_share_done (rcfg_share_done),
       .rcfg_queued     (rcfg_queued),
       .rcfg_chan_lock  (rcfg_chan_lock),
       .rcfg_commit_done(rcfg_commit_done),
@@ -225,6 +256,8 @@ module tb_pd_csr;
       .csr_chan_gran   (csr_chan_gran),
       .rcfg_init_done  (rcfg_init_done),
       .rcfg_commit_busy(rcfg_commit_busy),
+      .rcfg_share_busy (rcfg_share_busy),
+      .rcfg_share_done (rcfg_share_done),
       .rcfg_queued     (rcfg_queued),
       .rcfg_chan_lock  (rcfg_chan_lock),
       .rcfg_commit_done(rcfg_commit_done),
@@ -239,9 +272,9 @@ module tb_pd_csr;
       .map_req_vld     (map_req_vld),
       .map_req_desc    (map_req_desc),
       .mem_r_vld       (mem_r_vld),
-      .mem_r_epoch     (2'b00),
+      .mem_r_epoch     (mem_r_epoch),
       .mem_b_vld       (mem_b_vld),
-      .mem_b_epoch     (2'b00),
+      .mem_b_epoch     (mem_b_epoch),
       .rcfg_fwd_en     (rcfg_fwd_en),
       .rcfg_fwd_we     (rcfg_fwd_we),
       .rcfg_fwd_addr   (rcfg_fwd_addr),
@@ -284,7 +317,10 @@ module tb_pd_csr;
       .rcfg_rev_we      (rcfg_rev_we),
       .rcfg_rev_addr    (rcfg_rev_addr),
       .rcfg_rev_wdata   (rcfg_rev_wdata),
-      .map_rev_rdata    (map_rev_rdata)
+      .map_rev_rdata    (map_rev_rdata),
+      .sf_rev_req       (sf_rev_req),
+      .sf_rev_addr      (sf_rev_addr),
+      .map_rev_gnt      (map_rev_gnt)
   );
 
   initial clk = 1'b0;
@@ -326,6 +362,7 @@ module tb_pd_csr;
   } dec_t;
 
   typedef struct {
+    int op;
     int host;
     int hblk;
     int pool;
@@ -333,8 +370,7 @@ module tb_pd_csr;
 
   dec_t shadow[16];
   logic [16*DcfgW-1:0] exp_dcfg;
-  bit fwd_valid[4][2048];
-  int fwd_pool[4][2048];
+  logic [15:0] fwd[4][2048];
   int rev_state[2048];
   int rev_owner[2048];
   int rev_hvalid[2048];
@@ -347,6 +383,10 @@ module tb_pd_csr;
   int exp_fm_enable;
   int exp_fm_mask;
   int exp_fm_status;
+  int model_epoch;
+
+  // new sharers whose forward entries wait for the drain
+  cmd_t pend_sharers[$];
 
   // qos: requester r, registers 0 (weight) to 9 (load thresholds)
   int qos[5][10];
@@ -367,7 +407,7 @@ module tb_pd_csr;
   function automatic void model_reset();
     foreach (shadow[i]) shadow[i] = '{0, 0, 0, 0, 0, 0, 0};
     exp_dcfg = '0;
-    for (int h = 0; h < 4; h++) for (int b = 0; b < 2048; b++) fwd_valid[h][b] = 0;
+    for (int h = 0; h < 4; h++) for (int b = 0; b < 2048; b++) fwd[h][b] = '0;
     for (int b = 0; b < 2048; b++) begin
       rev_state[b]  = St_Dirty;
       rev_owner[b]  = 0;
@@ -375,6 +415,8 @@ module tb_pd_csr;
       for (int h = 0; h < 4; h++) rev_hblk[b][h] = 0;
     end
     queue.delete();
+    pend_sharers.delete();
+    model_epoch = 0;
     exp_last_err = 0;
     exp_last_index = 0;
     exp_chan_gran = 0;
@@ -422,20 +464,85 @@ module tb_pd_csr;
         return;
       end
     end
-    foreach (queue[n]) begin
-      cmd_t c = queue[n];
-      bit   conflict = 0;
-      for (int j = 0; j < n; j++)
-      if (queue[j].pool == c.pool || (queue[j].host == c.host && queue[j].hblk == c.hblk))
-        conflict = 1;
-      if (rev_state[c.pool] != St_Free && rev_state[c.pool] != St_Dirty) code = E_NotFree;
-      else if (fwd_valid[c.host][c.hblk]) code = E_Mapped;
-      else if (conflict) code = E_Conflict;
-      if (code != 0) begin
-        index = n;
-        return;
+    // queued commands: add owned against the tables before the commit; add sharer against
+    // the block's state and owner as left by the earlier commands and its host's valid bit and
+    // entry before the commit; clear owner-may-hold against the block as left; code 7 last
+    begin
+      int st [int];
+      int own[int];
+      bit omh[int];
+      foreach (queue[n]) begin
+        cmd_t c = queue[n];
+        bit   conflict = 0;
+        int   s_left;
+        int   o_left;
+        bit   m_left;
+        s_left = st.exists(c.pool) ? st[c.pool] : rev_state[c.pool];
+        o_left = own.exists(c.pool) ? own[c.pool] : rev_owner[c.pool];
+        m_left = omh.exists(c.pool) ? omh[c.pool] : block_omh(c.pool);
+        for (int j = 0; j < n; j++) begin
+          cmd_t e = queue[j];
+          bit   maps = (e.op == Op_AddOwned) || (e.op == Op_AddSharer);
+          bit   same_hblk = (e.host == c.host) && (e.hblk == c.hblk);
+          if (c.op == Op_AddOwned && (e.pool == c.pool || (maps && same_hblk))) conflict = 1;
+          if (c.op == Op_AddSharer && maps && (same_hblk || (e.pool == c.pool && e.host == c.host)))
+            conflict = 1;
+        end
+        case (c.op)
+          Op_AddOwned: begin
+            if (rev_state[c.pool] != St_Free && rev_state[c.pool] != St_Dirty) code = E_NotFree;
+            else if (fwd[c.host][c.hblk][F_Valid]) code = E_Mapped;
+            else if (conflict) code = E_Conflict;
+          end
+          Op_AddSharer: begin
+            if (s_left != St_Owned && s_left != St_Shared) code = E_Share;
+            else if (o_left == c.host || rev_hvalid[c.pool][c.host]) code = E_Share;
+            else if (fwd[c.host][c.hblk][F_Valid]) code = E_Mapped;
+            else if (conflict) code = E_Conflict;
+          end
+          default: begin
+            if (s_left != St_Shared || !m_left) code = E_Share;
+          end
+        endcase
+        if (code != 0) begin
+          index = n;
+          return;
+        end
+        case (c.op)
+          Op_AddOwned: begin
+            st[c.pool]  = St_Owned;
+            own[c.pool] = c.host;
+            omh[c.pool] = 0;
+          end
+          Op_AddSharer: begin
+            omh[c.pool] = m_left || (s_left == St_Owned);
+            st[c.pool]  = St_Shared;
+            own[c.pool] = o_left;
+          end
+          default: begin
+            omh[c.pool] = 0;
+            st[c.pool]  = s_left;
+            own[c.pool] = o_left;
+          end
+        endcase
       end
     end
+  endfunction
+
+  // owner-may-hold of a block is the flag in its owner's forward entry
+  function automatic bit block_omh(int pool);
+    if (rev_state[pool] != St_Owned && rev_state[pool] != St_Shared) return 0;
+    return fwd[rev_owner[pool]][rev_hblk[pool][rev_owner[pool]]][F_Omh];
+  endfunction
+
+  function automatic logic [15:0] fwd_word(int owner, bit shared, bit omh, int pool);
+    logic [15:0] v = '0;
+    v[15:14] = 2'(owner);
+    v[F_Valid] = 1'b1;
+    v[F_Shared] = shared;
+    v[F_Omh] = omh;
+    v[10:0] = 11'(pool);
+    return v;
   endfunction
 
   function automatic void model_commit_apply();
@@ -457,15 +564,45 @@ module tb_pd_csr;
     end
     foreach (queue[n]) begin
       cmd_t c = queue[n];
-      fwd_valid[c.host][c.hblk] = 1;
-      fwd_pool[c.host][c.hblk] = c.pool;
-      rev_state[c.pool] = St_Owned;
-      rev_owner[c.pool] = c.host;
-      rev_hvalid[c.pool] = 1 << c.host;
-      for (int h = 0; h < 4; h++) rev_hblk[c.pool][h] = (h == c.host) ? c.hblk : 0;
+      int   o = rev_owner[c.pool];
+      int   ob = rev_hblk[c.pool][o];
+      case (c.op)
+        Op_AddOwned: begin
+          fwd[c.host][c.hblk] = fwd_word(c.host, 0, 0, c.pool);
+          rev_state[c.pool]   = St_Owned;
+          rev_owner[c.pool]   = c.host;
+          rev_hvalid[c.pool]  = 1 << c.host;
+          for (int h = 0; h < 4; h++) rev_hblk[c.pool][h] = (h == c.host) ? c.hblk : 0;
+        end
+        Op_AddSharer: begin
+          fwd[o][ob][F_Shared] = 1;
+          if (rev_state[c.pool] == St_Owned) fwd[o][ob][F_Omh] = 1;
+          rev_state[c.pool] = St_Shared;
+          rev_hvalid[c.pool] |= 1 << c.host;
+          rev_hblk[c.pool][c.host] = c.hblk;
+          pend_sharers.push_back(c);
+        end
+        default: begin
+          for (int h = 0; h < 4; h++)
+          if ((rev_hvalid[c.pool] >> h) & 1) fwd[h][rev_hblk[c.pool][h]][F_Omh] = 0;
+        end
+      endcase
     end
+    if (pend_sharers.size() != 0) model_epoch ^= 1;
     queue.delete();
     gran_locked = 1;
+  endfunction
+
+  // the entry a pending sharer gets after the drain
+  function automatic logic [15:0] sharer_entry(cmd_t c);
+    int o = rev_owner[c.pool];
+    return fwd_word(o, 1, fwd[o][rev_hblk[c.pool][o]][F_Omh], c.pool);
+  endfunction
+
+  function automatic void model_share_done();
+    foreach (pend_sharers[n])
+    fwd[pend_sharers[n].host][pend_sharers[n].hblk] = sharer_entry(pend_sharers[n]);
+    pend_sharers.delete();
   endfunction
 
   function automatic logic [52:0] model_rev(int b);
@@ -481,6 +618,7 @@ module tb_pd_csr;
 
   task automatic apb(input bit wr, input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
                      output logic [31:0] rd, output bit err);
+    int waits;
     @(negedge clk);
     psel = 1;
     penable = 0;
@@ -491,10 +629,15 @@ module tb_pd_csr;
     @(negedge clk);
     penable = 1;
     #1;
+    waits = 0;
     while (!pready) begin
       @(negedge clk);
       #1;
+      waits++;
     end
+    // only the command registers and the table read may wait
+    if (!((wr && (a == A_MAP_CMD || a == A_COMMIT)) || (!wr && a == A_TBL_DATA0)))
+      check(waits == 0, $sformatf("no wait state on 0x%04h", a));
     rd  = prdata;
     err = pslverr;
     @(posedge clk);
@@ -549,11 +692,16 @@ module tb_pd_csr;
     return (op << 28) | (host << 24) | (hblk << 12) | pool;
   endfunction
 
-  task automatic push_cmd(input int host, input int hblk, input int pool, input string what);
+  task automatic push_op(input int op, input int host, input int hblk, input int pool,
+                         input string what);
     int code;
     code = (queue.size() == 8) ? E_Full : 0;
-    if (code == 0) queue.push_back('{host, hblk, pool});
-    expect_write(A_MAP_CMD, cmd_word(1, host, hblk, pool), code, 0, what);
+    if (code == 0) queue.push_back('{op, host, hblk, pool});
+    expect_write(A_MAP_CMD, cmd_word(op, host, hblk, pool), code, 0, what);
+  endtask
+
+  task automatic push_cmd(input int host, input int hblk, input int pool, input string what);
+    push_op(Op_AddOwned, host, hblk, pool, what);
   endtask
 
   task automatic discard();
@@ -564,15 +712,35 @@ module tb_pd_csr;
   endtask
 
   int commit_done_seen;
+  int share_done_seen;
   always @(posedge clk) if (rcfg_commit_done) commit_done_seen++;
+  always @(posedge clk) if (rcfg_share_done) share_done_seen++;
+
+  // after a commit with new sharers: busy until the drain has written every entry
+  task automatic wait_share_done(input string what, input int done_count);
+    logic [31:0] d;
+    bit err;
+    int polls = 0;
+    do begin
+      rd(A_STATUS, d, err);
+      polls++;
+    end while (d[2] && polls < 5000);
+    check(!d[2], {what, ": RCFG_BUSY falls"});
+    repeat (2) @(posedge clk);
+    check(share_done_seen == done_count + 1, {what, ": one SHARE_DONE event"});
+    model_share_done();
+    if (exp_fm_enable & Fm_ShareDone) exp_fm_status |= Fm_ShareDone;
+  endtask
 
   task automatic commit(input string what);
     int code;
     int index;
     int done_count;
+    int share_count;
     bit err;
     model_commit_check(code, index);
-    done_count = commit_done_seen;
+    done_count  = commit_done_seen;
+    share_count = share_done_seen;
     wr(A_COMMIT, 32'h1, err);
     check(err == (code != 0), $sformatf(
           "%s: commit err %0d, expected code %0d index %0d", what, err, code, index));
@@ -601,6 +769,7 @@ module tb_pd_csr;
       check(same, {what, ": active decoders"});
     end
     check(rcfg_chan_gran == 3'(exp_chan_gran) || !gran_locked, {what, ": channel granularity"});
+    if (pend_sharers.size() != 0) wait_share_done(what, share_count);
   endtask
 
   // the limits of a disabled decoder are never used
@@ -639,7 +808,7 @@ module tb_pd_csr;
     check(!err, "TBL_DATA0 read");
     rd(A_TBL_DATA1, d1, err);
     if (sel == 0) begin
-      logic [31:0] exp = fwd_valid[host][index] ? (32'h2000 | 32'(fwd_pool[host][index])) : 0;
+      logic [31:0] exp = 32'(fwd[host][index]);
       check(d0 == exp && d1 == 0, $sformatf(
             "forward h%0d[%0d] = 0x%08h, expected 0x%08h", host, index, d0, exp));
     end else begin
@@ -672,6 +841,9 @@ module tb_pd_csr;
   int map_err_seen;
   int launched_in_hold;
 
+  // one host block per host that traffic favours, or -1
+  int hot_hblk[4] = '{-1, -1, -1, -1};
+
   function automatic dreq_t random_req(int h);
     dreq_t r;
     int hblk;
@@ -681,6 +853,7 @@ module tb_pd_csr;
     r.perr = ($urandom_range(0, 19) == 0);
     r.err  = !r.perr && ($urandom_range(0, 19) == 0);
     hblk   = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 15) : $urandom_range(0, 2047);
+    if (hot_hblk[h] >= 0 && $urandom_range(0, 2) == 0) hblk = hot_hblk[h];
     r.line = {11'(hblk), 21'($urandom())};
     return r;
   endfunction
@@ -715,6 +888,45 @@ module tb_pd_csr;
     end
   end
 
+  // requests of each epoch mapped and not yet answered by the memory stand-in
+  int tb_epoch_cnt  [2];
+  bit inflight_epoch[$];
+  bit hold_returns;
+
+  // the old epoch has drained once no request of it is in flight
+  function automatic bit old_epoch_drained();
+    return tb_epoch_cnt[model_epoch^1] == 0;
+  endfunction
+
+  // a pending sharer's entry may be written once the old epoch has drained
+  function automatic int pending_sharer(int h, int hblk);
+    foreach (pend_sharers[n])
+    if (pend_sharers[n].host == h && pend_sharers[n].hblk == hblk) return n;
+    return -1;
+  endfunction
+
+  function automatic logic [LdW-1:0] expected_desc(int h, dreq_t r, logic [15:0] e);
+    logic [LdW-1:0] v;
+    logic [20:0] off = r.line[20:0];
+    logic [20:0] shifted;
+    int g = exp_chan_gran;
+    v = '0;
+    shifted = off >> (g + 3);
+    v[7:0] = 8'(r.idx);
+    v[10:8] = 3'(h);
+    v[13:11] = 3'(r.op);
+    v[33:14] = 20'((shifted << (g + 2)) | (off & ((21'd1 << (g + 2)) - 1)));
+    v[44:34] = e[10:0];
+    v[51:45] = 7'(r.slot);
+    v[53:52] = 2'(h);
+    v[54] = e[F_Shared];
+    v[55] = e[F_Omh];
+    v[66:56] = r.line[31:21];
+    v[67] = 1'(model_epoch);
+    v[69:68] = e[15:14];
+    return v;
+  endfunction
+
   // expected result of each request, from the model tables at the time it leaves
   always @(posedge clk) begin
     if (rst_n) begin
@@ -722,53 +934,43 @@ module tb_pd_csr;
         if (map_req_vld[h] || map_err_vld[h]) begin
           dreq_t r;
           int hblk;
-          int g;
-          logic [20:0] off;
-          logic [67:0] exp_desc;
+          int ps;
+          logic [15:0] e;
           bit ok;
+          bit either;
           if (inflight[h].size() == 0) begin
             check(0, $sformatf("host %0d: map output with no request", h));
           end else begin
             r = inflight[h].pop_front();
             hblk = int'(r.line[31:21]);
-            off = r.line[20:0];
-            g = exp_chan_gran;
-            ok = !r.perr && !r.err && fwd_valid[h][hblk];
-            check(map_req_vld[h] == ok && map_err_vld[h] == !ok, $sformatf(
-                  "host %0d idx %0d: outcome req %0d err %0d, expected ok %0d",
-                  h,
-                  r.idx,
-                  map_req_vld[h],
-                  map_err_vld[h],
-                  ok
-                  ));
-            if (ok) begin
-              logic [19:0] low;
-              logic [20:0] shifted;
-              shifted = off >> (g + 3);
-              low = 20'((shifted << (g + 2)) | (off & ((21'd1 << (g + 2)) - 1)));
-              exp_desc = {
-                1'b0,
-                11'(hblk),
-                1'b0,
-                1'b0,
-                2'(h),
-                7'(r.slot),
-                11'(fwd_pool[h][hblk]),
-                low,
-                1'b0,
-                2'(r.op),
-                1'b0,
-                2'(h),
-                8'(r.idx)
-              };
-              check(map_req_desc[h*68+:68] == exp_desc, $sformatf(
-                    "host %0d descriptor 0x%017h, expected 0x%017h",
+            e = fwd[h][hblk];
+            ps = pending_sharer(h, hblk);
+            // a new sharer's entry turns valid at some point after the old epoch drained
+            either = (ps >= 0) && old_epoch_drained();
+            if (either && map_req_vld[h]) e = sharer_entry(pend_sharers[ps]);
+            ok = !r.perr && !r.err && e[F_Valid];
+            check(
+                (map_req_vld[h] == ok && map_err_vld[h] == !ok) ||
+                  (either && !r.perr && !r.err && map_err_vld[h]),
+                $sformatf(
+                "host %0d idx %0d hblk %0d: outcome req %0d err %0d, expected ok %0d",
+                h,
+                r.idx,
+                hblk,
+                map_req_vld[h],
+                map_err_vld[h],
+                ok
+                ));
+            if (map_req_vld[h]) begin
+              logic [LdW-1:0] exp_desc;
+              exp_desc = expected_desc(h, r, e);
+              check(map_req_desc[h*LdW+:LdW] == exp_desc, $sformatf(
+                    "host %0d descriptor 0x%018h, expected 0x%018h",
                     h,
-                    map_req_desc[h*68+:68],
+                    map_req_desc[h*LdW+:LdW],
                     exp_desc
                     ));
-              check(map_req_chan[h] == off[g+2], $sformatf("host %0d channel", h));
+              check(map_req_chan[h] == r.line[exp_chan_gran+2], $sformatf("host %0d channel", h));
               mapped_out++;
               map_ok_seen++;
             end else begin
@@ -785,37 +987,95 @@ module tb_pd_csr;
     end
   end
 
-  // memory returns for mapped requests, each epoch 0
+  // a new sharer's forward entry is written only after the old epoch has drained
+  int sharer_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && rcfg_fwd_we && rcfg_init_done) begin
+      for (int h = 0; h < 4; h++) begin
+        if (rcfg_fwd_en[h]) begin
+          int b;
+          int ps;
+          b  = int'(rcfg_fwd_addr[h*11+:11]);
+          ps = pending_sharer(h, b);
+          if (ps >= 0 && rcfg_fwd_wdata[h*16+F_Valid]) begin
+            sharer_writes++;
+            check(old_epoch_drained(), $sformatf(
+                  "sharer entry h%0d[%0d] written with %0d requests of the old epoch in flight",
+                  h,
+                  b,
+                  tb_epoch_cnt[model_epoch^1]
+                  ));
+            check(rcfg_fwd_wdata[h*16+:16] == sharer_entry(pend_sharers[ps]), $sformatf(
+                  "sharer entry h%0d[%0d] = 0x%04h, expected 0x%04h",
+                  h,
+                  b,
+                  rcfg_fwd_wdata[h*16+:16],
+                  sharer_entry(
+                      pend_sharers[ps]
+                  )
+                  ));
+            check(rcfg_hold == 4'(1 << h),
+                  "only the new sharer is held while its entry is written");
+          end
+        end
+      end
+    end
+  end
+
+  // memory returns for mapped requests, each with the epoch it was stamped with
   always @(posedge clk) begin
     if (!rst_n) begin
       req_seen  <= 0;
       returned  <= 0;
       mem_r_vld <= 2'b00;
       mem_b_vld <= 2'b00;
+      inflight_epoch.delete();
+      tb_epoch_cnt = '{0, 0};
     end else begin
-      int pending;
       logic [1:0] r;
       logic [1:0] b;
-      pending = req_seen - returned - int'(mem_r_vld[0]) - int'(mem_r_vld[1]) -
-          int'(mem_b_vld[0]) - int'(mem_b_vld[1]);
-      r = '0;
-      b = '0;
-      for (int c = 0; c < 2; c++) begin
-        if (pending > 0 && $urandom_range(0, 2) == 0) begin
-          r[c] = 1'b1;
-          pending--;
-        end
-        if (pending > 0 && $urandom_range(0, 2) == 0) begin
-          b[c] = 1'b1;
-          pending--;
+      logic [1:0] re;
+      logic [1:0] be;
+      int n;
+      n = 0;
+      for (int h = 0; h < 4; h++) begin
+        if (map_req_vld[h]) begin
+          bit e;
+          e = map_req_desc[h*LdW+67];
+          inflight_epoch.push_back(e);
+          tb_epoch_cnt[e]++;
+          n++;
         end
       end
-      req_seen <= req_seen + int'(map_req_vld[0]) + int'(map_req_vld[1]) + int'(map_req_vld[2]) +
-          int'(map_req_vld[3]);
-      returned <= returned + int'(mem_r_vld[0]) + int'(mem_r_vld[1]) + int'(mem_b_vld[0]) +
-          int'(mem_b_vld[1]);
+      req_seen <= req_seen + n;
+      r  = '0;
+      b  = '0;
+      re = '0;
+      be = '0;
+      for (int c = 0; c < 2; c++) begin
+        if (!hold_returns && inflight_epoch.size() > 0 && $urandom_range(0, 2) == 0) begin
+          int i;
+          i     = $urandom_range(0, inflight_epoch.size() - 1);
+          r[c]  = 1'b1;
+          re[c] = inflight_epoch[i];
+          tb_epoch_cnt[re[c]]--;
+          inflight_epoch.delete(i);
+        end
+        if (!hold_returns && inflight_epoch.size() > 0 && $urandom_range(0, 2) == 0) begin
+          int i;
+          i     = $urandom_range(0, inflight_epoch.size() - 1);
+          b[c]  = 1'b1;
+          be[c] = inflight_epoch[i];
+          tb_epoch_cnt[be[c]]--;
+          inflight_epoch.delete(i);
+        end
+      end
+      returned <= returned + int'(r[0]) + int'(r[1]) + int'(b[0]) + int'(b[1]);
       mem_r_vld <= r;
       mem_b_vld <= b;
+      mem_r_epoch <= re;
+      mem_b_epoch <= be;
     end
   end
 
@@ -902,7 +1162,10 @@ module tb_pd_csr;
         16'h002C,
         16'h010C,
         16'h011C,
-        16'h0200,
+        16'h0208,
+        16'h020C,
+        16'h0220,
+        16'h0300,
         16'h1040,
         16'h10A8,
         16'h10CC,
@@ -920,7 +1183,8 @@ module tb_pd_csr;
         A_EPOCH_CNT0,
         A_RCFG_STATUS,
         A_TBL_DATA0,
-        A_TBL_DATA1
+        A_TBL_DATA1,
+        A_SF_STATUS
     };
     logic [31:0] d;
     bit err;
@@ -946,7 +1210,7 @@ module tb_pd_csr;
 
   task automatic test_commands();
     for (int op = 0; op < 8; op++) begin
-      if (op == 1) continue;
+      if (op == Op_AddOwned || op == Op_AddSharer || op == Op_ClearOmh) continue;
       expect_write(A_MAP_CMD, cmd_word(op, 1, 2, 3), E_Unsupported, 0, $sformatf("op %0d", op));
     end
     for (int n = 0; n < 9; n++) push_cmd(n % 4, 100 + n, 300 + n, "fill queue");
@@ -1126,11 +1390,17 @@ module tb_pd_csr;
     discard();
   endtask
 
+  // add owned mostly, some add sharer and clear owner-may-hold
+  task automatic push_random(input int pools, input string what);
+    int pick = $urandom_range(0, 9);
+    int op = (pick < 6) ? Op_AddOwned : ((pick < 9) ? Op_AddSharer : Op_ClearOmh);
+    push_op(op, $urandom_range(0, 3), $urandom_range(0, 15), $urandom_range(0, pools - 1), what);
+  endtask
+
   task automatic test_random_commands(input int rounds);
     for (int n = 0; n < rounds; n++) begin
       int len = $urandom_range(1, 8);
-      for (int k = 0; k < len; k++)
-      push_cmd($urandom_range(0, 3), $urandom_range(0, 15), $urandom_range(0, 47), "random");
+      for (int k = 0; k < len; k++) push_random(48, "random");
       commit($sformatf("random commands %0d", n));
       if (queue.size() != 0) discard();
       for (int k = 0; k < 4; k++) begin
@@ -1169,7 +1439,7 @@ module tb_pd_csr;
         exp_last_index = 0;
         code_seen[E_Commit]++;
       end else begin
-        queue.push_back('{0, 2000, 2000});
+        queue.push_back('{Op_AddOwned, 0, 2000, 2000});
         discard();
       end
       repeat (12) @(posedge clk);
@@ -1253,6 +1523,34 @@ module tb_pd_csr;
       expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, 32'(qos[r][q]), "QoS readback");
     end
     check_rcfg_status("after QoS");
+
+    // back to back: the second cap write sees the first in its sum
+    begin
+      int others0 = 0;
+      int others1 = 0;
+      int c0;
+      int c1;
+      logic [31:0] unused;
+      for (int o = 2; o < 5; o++) begin
+        others0 += qos[o][7] & 'h1ff;
+        others1 += (qos[o][7] >> 16) & 'h1ff;
+      end
+      c0 = 256 - others0 - (qos[1][7] & 'h1ff);
+      c1 = 256 - others1 - ((qos[1][7] >> 16) & 'h1ff);
+      apb(1, 16'h109C, (c1 << 16) | c0, 4'hf, unused, err);
+      check(!err, "cap write that fills both channels");
+      qos[0][7] = (c1 << 16) | c0;
+      apb(1, 16'h119C, qos[1][7] + 1, 4'hf, unused, err);
+      check(err, "next cap write one over the sum, back to back");
+      exp_last_err   = E_Cap;
+      exp_last_index = 1;
+      code_seen[E_Cap]++;
+      apb(1, 16'h10A4, 32'h0123_4567, 4'hf, unused, err);
+      apb(0, 16'h10A4, 0, 4'h0, unused, err);
+      check(unused == (32'h0123_4567 & 32'h1ff7_fdff), "load thresholds read back at once");
+      qos[0][9] = int'(32'h0123_4567 & 32'h1ff7_fdff);
+    end
+    check_rcfg_status("after back-to-back QoS");
     check_qos_vectors();
   endtask
 
@@ -1407,9 +1705,7 @@ module tb_pd_csr;
           0, 2
       ))
         0: begin
-          for (int k = $urandom_range(1, 4); k > 0; k--)
-          push_cmd($urandom_range(0, 3), $urandom_range(0, 15), $urandom_range(0, 63),
-                   "traffic command");
+          for (int k = $urandom_range(1, 4); k > 0; k--) push_random(64, "traffic command");
           commit("commit under traffic");
           if (queue.size() != 0) discard();
         end
@@ -1420,9 +1716,9 @@ module tb_pd_csr;
     traffic_on = 0;
     repeat (40) @(posedge clk);
     for (int h = 0; h < 4; h++) check(inflight[h].size() == 0, "every request left the map");
-    expect_read(A_EPOCH_CNT0, 32'(mapped_out - returned), "EPOCH_CNT0 settles");
     check(mapped_out == returned && req_seen == returned, "every mapped request returned");
-    expect_read(A_EPOCH_CNT1, 0, "EPOCH_CNT1");
+    expect_read(A_EPOCH_CNT0, 0, "EPOCH_CNT0 settles");
+    expect_read(A_EPOCH_CNT1, 0, "EPOCH_CNT1 settles");
     check(map_ok_seen > 50 && map_err_seen > 50, "traffic met mapped and unmapped blocks");
   endtask
 
@@ -1435,11 +1731,331 @@ module tb_pd_csr;
     repeat (30) @(posedge clk);
     traffic_on = 0;
     repeat (12) @(posedge clk);
-    rd(A_EPOCH_CNT0, d, err);
-    check(!err && d <= 32'(mapped_out - returned + 4) && d + 4 >= 32'(mapped_out - returned),
-          "EPOCH_CNT0 tracks requests in flight");
+    rd(model_epoch ? A_EPOCH_CNT1 : A_EPOCH_CNT0, d, err);
+    check(
+        !err && d <= 32'(tb_epoch_cnt[model_epoch] + 4) && d + 4 >= 32'(tb_epoch_cnt[model_epoch]),
+        "EPOCH_CNT of the current epoch tracks requests in flight");
     repeat (200) @(posedge clk);
     expect_read(A_EPOCH_CNT0, 0, "EPOCH_CNT0 drains");
+    expect_read(A_EPOCH_CNT1, 0, "EPOCH_CNT1 drains");
+  endtask
+
+  // sharing commands, their refusals and the entries they leave
+  task automatic check_block(input int pool);
+    check_table(1, 0, pool);
+    for (int h = 0; h < 4; h++)
+      if ((rev_hvalid[pool] >> h) & 1) check_table(0, h, rev_hblk[pool][h]);
+  endtask
+
+  task automatic test_sharing();
+    // an owned block: the forward entry carries its owner
+    push_cmd(2, 1500, 1500, "owned by host 2");
+    commit("owned block");
+    check_block(1500);
+    check(fwd[2][1500] == (16'h8000 | 16'h2000 | 16'd1500), "forward entry with owner 2");
+    push_cmd(1, 1503, 1503, "owned by host 1");
+    push_cmd(3, 1505, 1505, "owned by host 3");
+    commit("two more owned blocks");
+
+    // add sharer refusals, one per commit
+    push_op(Op_AddSharer, 1, 1501, 1501, "sharer of a dirty block");
+    commit("refused: block not owned");
+    discard();
+    push_op(Op_AddSharer, 2, 1502, 1500, "sharer that owns the block");
+    commit("refused: host is the owner");
+    discard();
+    push_op(Op_AddSharer, 1, 1503, 1500, "sharer at a mapped host block");
+    commit("refused: host block mapped");
+    discard();
+    push_op(Op_AddSharer, 0, 1504, 1500, "first");
+    push_op(Op_AddSharer, 0, 1504, 1505, "same host and host block");
+    commit("refused: conflict on the host block");
+    discard();
+    push_op(Op_AddSharer, 0, 1504, 1500, "first");
+    push_op(Op_AddSharer, 0, 1506, 1500, "same pool block and host");
+    commit("refused: conflict on the pool block and host");
+    discard();
+    push_op(Op_AddSharer, 0, 1504, 1500, "first");
+    push_op(Op_AddOwned, 3, 1507, 1500, "owned at a block named before");
+    commit("refused: add owned after a sharer of the block");
+    discard();
+    push_op(Op_ClearOmh, 0, 0, 1503, "clear on an owned block");
+    commit("refused: owner-may-hold of an owned block");
+    discard();
+
+    // two sharers in one commit
+    push_op(Op_AddSharer, 0, 1504, 1500, "sharer 0");
+    push_op(Op_AddSharer, 3, 1504, 1500, "sharer 3");
+    commit("two sharers");
+    check(rev_state[1500] == St_Shared && rev_hvalid[1500] == 4'b1101, "model: shared by 0, 2, 3");
+    check(fwd[0][1504] == (16'h8000 | 16'h3800 | 16'd1500), "model: sharer entry");
+    check_block(1500);
+    check(model_epoch == 1, "model: epoch flipped");
+    expect_read(A_STATUS, {20'd0, hin_port_rst, host_ready, 4'b1001},
+                "STATUS after sharing: init done, epoch 1, not busy");
+
+    // a host with its valid bit set, add owned of a shared block
+    push_op(Op_AddSharer, 3, 1508, 1500, "host already maps the block");
+    commit("refused: valid bit set");
+    discard();
+    push_op(Op_AddOwned, 1, 1509, 1500, "owned of a shared block");
+    commit("refused: shared block not free");
+    discard();
+
+    // clear owner-may-hold in every forward entry, then again
+    push_op(Op_ClearOmh, 1, 2, 1500, "clear");
+    commit("clear owner-may-hold");
+    check(!fwd[2][1500][F_Omh] && !fwd[0][1504][F_Omh] && !fwd[3][1504][F_Omh],
+          "model: flag cleared in all three entries");
+    check_block(1500);
+    push_op(Op_ClearOmh, 0, 0, 1500, "clear again");
+    commit("refused: owner-may-hold already clear");
+    discard();
+
+    // add owned, add sharer and clear in one commit, each against the tables as left
+    push_op(Op_AddOwned, 2, 1510, 1510, "owned");
+    push_op(Op_AddSharer, 3, 1510, 1510, "sharer of the block just added");
+    push_op(Op_ClearOmh, 0, 0, 1510, "clear after the sharer");
+    commit("owned, sharer and clear together");
+    check(fwd[3][1510] == (16'h8000 | 16'h3000 | 16'd1510), "model: sharer without the flag");
+    check_block(1510);
+
+    // a second sharer of a shared block keeps the block's flag; a clear twice in one queue
+    push_cmd(1, 1520, 1520, "owned by 1");
+    commit("owned for the second round");
+    push_op(Op_AddSharer, 0, 1520, 1520, "sharer 0");
+    push_op(Op_ClearOmh, 0, 0, 1520, "clear");
+    push_op(Op_ClearOmh, 0, 0, 1520, "clear twice");
+    commit("refused: second clear in one queue");
+    discard();
+    push_op(Op_AddSharer, 0, 1520, 1520, "sharer 0");
+    commit("one sharer, flag set");
+    push_op(Op_AddSharer, 2, 1521, 1520, "sharer 2 of a shared block");
+    commit("second sharer keeps the flag");
+    check(fwd[2][1521][F_Omh] && fwd[1][1520][F_Omh], "model: flag kept");
+    check_block(1520);
+  endtask
+
+  // the new sharer's entry waits for every request of the old epoch
+  task automatic test_drain();
+    int code;
+    int index;
+    int share_count;
+    int writes_before;
+    bit err;
+    logic [31:0] d;
+    expect_write(A_FM_ENABLE, 32'h3f, 0, 0, "enable every source");
+    exp_fm_enable = 63;
+    expect_write(A_FM_STATUS, 32'h3f, 0, 0, "clear every source");
+    exp_fm_status = 0;
+    push_cmd(0, 1530, 1530, "owned by 0");
+    commit("owned for the drain");
+
+    // traffic to the block while no response returns
+    hot_hblk = '{1530, 1531, -1, -1};
+    hold_returns = 1;
+    traffic_on = 1;
+    launch_pct = 50;
+    repeat (150) @(posedge clk);
+    check(tb_epoch_cnt[model_epoch] > 10, "requests of the old epoch in flight");
+
+    push_op(Op_AddSharer, 1, 1531, 1530, "sharer 1");
+    push_op(Op_AddSharer, 2, 1531, 1530, "sharer 2");
+    model_commit_check(code, index);
+    check(code == 0, "sharing commit valid");
+    share_count   = share_done_seen;
+    writes_before = sharer_writes;
+    wr(A_COMMIT, 32'h1, err);
+    check(!err, "sharing commit accepted");
+    model_commit_apply();
+    exp_fm_status |= 2;
+    repeat (20) @(posedge clk);
+    rd(A_STATUS, d, err);
+    check(d[2] && (d[3] == 1'(model_epoch)), $sformatf("RCFG_BUSY and new epoch, STATUS 0x%08h", d
+          ));
+
+    // refused as busy while waiting, table reads still served
+    expect_write(A_MAP_CMD, cmd_word(Op_AddOwned, 0, 1540, 1540), E_Commit, 0,
+                 "command while busy");
+    expect_write(A_COMMIT, 32'h1, E_Commit, 0, "commit while busy");
+    expect_write(A_COMMIT, 32'h2, E_Commit, 0, "discard while busy");
+    check_table(0, 1, 1531);
+    check_table(0, 0, 1530);
+    check_table(1, 0, 1530);
+    repeat (300) @(posedge clk);
+    rd(A_STATUS, d, err);
+    check(d[2], "still busy while the old epoch is in flight");
+    check(share_done_seen == share_count, "no SHARE_DONE yet");
+    check(sharer_writes == writes_before, "no sharer entry written yet");
+    rd(A_FM_STATUS, d, err);
+    check(!d[5], "SHARE_DONE not raised yet");
+
+    // responses return, the old epoch drains and both entries are written
+    hold_returns = 0;
+    wait_share_done("drain", share_count);
+    check(sharer_writes == writes_before + 2, "both sharer entries written");
+    traffic_on = 0;
+    hot_hblk   = '{-1, -1, -1, -1};
+    repeat (40) @(posedge clk);
+    check_table(0, 1, 1531);
+    check_table(0, 2, 1531);
+    expect_read(A_FM_STATUS, 32'(exp_fm_status), "SHARE_DONE raised");
+    check(irq_fm, "irq_fm on SHARE_DONE");
+    expect_write(A_FM_STATUS, 32'h3f, 0, 0, "clear");
+    exp_fm_status = 0;
+    check(!irq_fm, "irq_fm cleared");
+    expect_write(A_FM_ENABLE, 32'hf, 0, 0, "four sources again");
+    exp_fm_enable = 15;
+    push_cmd(0, 1541, 1541, "command after the drain");
+    discard();
+  endtask
+
+  // reverse table port: pd_rcfg first, the snoop filter otherwise, data two cycles later
+  bit sf_drive;
+  int sf_granted;
+  int sf_refused;
+  int sf_checked;
+  logic [10:0] sf_due_addr[$];
+  int sf_due_age[$];
+
+  always @(negedge clk) begin
+    if (sf_drive && $urandom_range(0, 3) != 0) begin
+      sf_rev_req <= 1'b1;
+      sf_rev_addr <= (sf_rev_addr < 11'd1400) ? 11'($urandom_range(
+          1500, 1531
+      )) : 11'($urandom_range(
+          0, 2047
+      ));
+    end else begin
+      sf_rev_req <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (sf_due_age[i]) sf_due_age[i]++;
+      if (sf_due_age.size() > 0 && sf_due_age[0] == 2) begin
+        logic [52:0] exp;
+        exp = model_rev(int'(sf_due_addr[0]));
+        check(map_rev_rdata == exp, $sformatf(
+              "snoop filter read of %0d: 0x%014h, expected 0x%014h",
+              sf_due_addr[0],
+              map_rev_rdata,
+              exp
+              ));
+        sf_checked++;
+        void'(sf_due_addr.pop_front());
+        void'(sf_due_age.pop_front());
+      end
+      if (sf_rev_req) begin
+        check(map_rev_gnt == !rcfg_rev_en, "snoop filter grant when pd_rcfg leaves the port free");
+        if (rcfg_rev_en) sf_refused++;
+        if (map_rev_gnt) begin
+          sf_granted++;
+          sf_due_addr.push_back(sf_rev_addr);
+          sf_due_age.push_back(0);
+        end
+      end else begin
+        check(!map_rev_gnt, "no grant without a request");
+      end
+    end
+  end
+
+  task automatic test_rev_port();
+    sf_drive = 1;
+    for (int n = 0; n < 12; n++) begin
+      check_table(1, 0, $urandom_range(1500, 1531));
+      check_table(0, $urandom_range(0, 3), $urandom_range(1500, 1531));
+      // a refused commit reads the reverse table for its checks
+      push_op(Op_AddSharer, 0, 1600 + n, 1500 + n, "sharer for the port test");
+      push_op(Op_AddOwned, 1, 1600 + n, 1530, "owned of a shared block");
+      commit("refused commit beside snoop filter reads");
+      discard();
+    end
+    sf_drive = 0;
+    repeat (4) @(posedge clk);
+    check(sf_granted > 100 && sf_refused >= 5 && sf_checked == sf_granted, $sformatf(
+          "snoop filter reads: %0d granted, %0d refused, %0d checked",
+          sf_granted,
+          sf_refused,
+          sf_checked
+          ));
+  endtask
+
+  // snoop filter registers and the time-out interrupt
+  task automatic test_sf_regs();
+    logic [31:0] d;
+    bit err;
+    expect_read(A_SF_CTRL, 32'h1000, "SF_CTRL reset");
+    check(csr_sf_tick == 16'h1000, "tick output reset");
+    for (int h = 0; h < 4; h++) expect_read(A_SF_TO_CNT + 16'(4 * h), 0, "SF_TO_CNT reset");
+    expect_write(A_SF_CTRL, 32'hdead_beef, 0, 0, "SF_CTRL write");
+    expect_read(A_SF_CTRL, 32'h0000_beef, "SF_CTRL field");
+    apb(1, A_SF_CTRL, 32'h0000_1200, 4'b0010, d, err);
+    check(!err, "SF_CTRL byte write");
+    expect_read(A_SF_CTRL, 32'h0000_12ef, "SF_CTRL byte strobes");
+    check(csr_sf_tick == 16'h12ef, "tick output follows");
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      sf_trk_count = 7'($urandom_range(0, 64));
+      expect_read(A_SF_STATUS, 32'(sf_trk_count), "SF_STATUS");
+    end
+    sf_trk_count = 0;
+
+    // time-outs count per host and raise SNP_TIMEOUT
+    expect_write(A_FM_ENABLE, 32'hff, 0, 0, "enable all, upper bits dropped");
+    expect_read(A_FM_ENABLE, 32'h3f, "FM_IRQ_ENABLE six bits");
+    exp_fm_enable = 63;
+    expect_write(A_FM_MASK, 32'h2f, 0, 0, "mask all but SNP_TIMEOUT");
+    expect_read(A_FM_MASK, 32'h2f, "FM_IRQ_MASK six bits");
+    exp_fm_mask = 47;
+    expect_read(A_FM_STATUS, 0, "no source yet");
+    @(negedge clk);
+    sf_to_hosts = 4'b1111;
+    repeat (3) @(negedge clk);
+    check(!irq_fm, "hosts without the valid count nothing");
+    for (int n = 0; n < 3; n++) begin
+      sf_to_vld   = 1;
+      sf_to_hosts = 4'b0101;
+      @(negedge clk);
+      sf_to_vld = 0;
+      @(negedge clk);
+    end
+    sf_to_vld   = 1;
+    sf_to_hosts = 4'b0010;
+    @(negedge clk);
+    sf_to_vld   = 0;
+    sf_to_hosts = 0;
+    @(negedge clk);
+    check(irq_fm, "irq_fm on SNP_TIMEOUT");
+    expect_read(A_FM_STATUS, Fm_SnpTimeout, "SNP_TIMEOUT");
+    expect_read(A_SF_TO_CNT + 0, 3, "host 0 count");
+    expect_read(A_SF_TO_CNT + 4, 1, "host 1 count");
+    expect_read(A_SF_TO_CNT + 8, 3, "host 2 count");
+    expect_read(A_SF_TO_CNT + 12, 0, "host 3 count");
+    expect_write(A_SF_TO_CNT + 8, 32'h1234, 0, 0, "any write clears");
+    expect_read(A_SF_TO_CNT + 8, 0, "host 2 cleared");
+    expect_read(A_SF_TO_CNT + 0, 3, "host 0 kept");
+    expect_write(A_FM_STATUS, Fm_SnpTimeout, 0, 0, "clear SNP_TIMEOUT");
+    expect_read(A_FM_STATUS, 0, "SNP_TIMEOUT cleared");
+    check(!irq_fm, "irq_fm cleared");
+
+    // saturation
+    @(negedge clk);
+    sf_to_vld   = 1;
+    sf_to_hosts = 4'b1000;
+    repeat (65540) @(negedge clk);
+    sf_to_vld   = 0;
+    sf_to_hosts = 0;
+    expect_read(A_SF_TO_CNT + 12, 32'hffff, "host 3 saturates");
+    expect_write(A_SF_TO_CNT + 12, 32'h0, 0, 0, "clear host 3");
+    expect_read(A_SF_TO_CNT + 12, 0, "host 3 cleared");
+    expect_write(A_FM_STATUS, 32'h3f, 0, 0, "clear all");
+    expect_write(A_FM_MASK, 32'h0, 0, 0, "unmask");
+    expect_write(A_FM_ENABLE, 32'hf, 0, 0, "four sources again");
+    exp_fm_mask   = 0;
+    exp_fm_enable = 15;
+    exp_fm_status = 0;
   endtask
 
   initial begin
@@ -1460,6 +2076,12 @@ module tb_pd_csr;
     hin_perr_tag = 0;
     hin_perr_lost = 0;
     bg_err_event = 0;
+    sf_rev_req = 0;
+    sf_rev_addr = 0;
+    sf_to_vld = 0;
+    sf_to_hosts = 0;
+    sf_trk_count = 0;
+    hold_returns = 0;
     traffic_on = 0;
     launch_pct = 0;
     mapped_out = 0;
@@ -1479,6 +2101,10 @@ module tb_pd_csr;
     test_commit_busy();
     test_qos();
     test_irq();
+    test_sharing();
+    test_drain();
+    test_rev_port();
+    test_sf_regs();
     test_traffic(40);
     test_epoch_count();
 
@@ -1490,7 +2116,7 @@ module tb_pd_csr;
       check_table(1, 0, $urandom_range(0, 2047));
     end
 
-    for (int c = 1; c <= E_Weight; c++)
+    for (int c = 1; c <= E_Share; c++)
     check(code_seen[c] > 0, $sformatf("refusal code %0d met", c));
 
     $display("%0d passed, %0d failed", passed, failed);
