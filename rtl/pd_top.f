@@ -6,6 +6,7 @@
 -f rtl/csr/csr.f
 -f rtl/qos/qos.f
 -f rtl/haz/haz.f
+-f rtl/sf/sf.f
 -f rtl/mem/mem.f
 -f rtl/rsp/rsp.f
 rtl/top/pd_top.v

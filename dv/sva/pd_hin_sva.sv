@@ -36,7 +36,12 @@ module pd_hin_sva (
     input logic        snp_take,
     input logic        hin_dc_cdt_ok,
     input logic        hin_ndc_cdt_ok,
-    input logic        hin_snp_cdt_ok
+    input logic        hin_snp_cdt_ok,
+    input logic        host_snp_rsp_vld,
+    input logic        hin_srsp_vld,
+    input logic        sf_srsp_bad,
+    input logic        perr_srsp_q,
+    input logic        hin_perr_lost
 );
 
   // shadow of allocated tracker entries and slots
@@ -152,45 +157,64 @@ module pd_hin_sva (
   a_snp_take :
   assert property (@(posedge clk) disable iff (!rst_n) snp_take |-> hin_snp_cdt_ok);
 
+  // every credited snoop response goes to the filter; the rest are errors
+  logic srsp_cdt;
+  logic srsp_no_cdt;
+  assign srsp_cdt = host_snp_rsp_vld && !port_rst_q && snp_cdt_q != '0;
+  assign srsp_no_cdt = host_snp_rsp_vld && !port_rst_q && snp_cdt_q == '0;
+
+  a_srsp_fwd :
+  assert property (@(posedge clk) disable iff (!rst_n) srsp_cdt |=> hin_srsp_vld);
+  a_srsp_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !srsp_cdt |=> !hin_srsp_vld);
+  a_srsp_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srsp_no_cdt || sf_srsp_bad |=> perr_srsp_q || hin_perr_lost);
+
 endmodule
 
 bind pd_hin pd_hin_sva u_pd_hin_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .port_rst_n     (port_rst_n),
-    .rcfg_init_done (rcfg_init_done),
-    .port_rst_q     (port_rst_q),
-    .port_idle      (port_idle),
-    .pd_cdt_req     (pd_cdt_req),
-    .pd_cdt_wd      (pd_cdt_wd),
-    .pd_cdt_snp_rsp (pd_cdt_snp_rsp),
-    .hdr_cdt_q      (hdr_cdt_q),
-    .wd_cdt_q       (wd_cdt_q),
-    .snp_cdt_q      (snp_cdt_q),
-    .iq_count       (iq_count),
-    .iq_full        (iq_full),
-    .iq_empty       (iq_empty),
-    .launch         (launch),
-    .rcfg_hold      (rcfg_hold),
-    .resv_q         (resv_q),
-    .qos_buf_pop    (qos_buf_pop),
-    .map_drop       (map_drop),
-    .req_vld_s1     (req_vld_s1),
-    .req_slot_s1    (req_slot_s1),
-    .trk_idx        (trk_idx),
-    .trk_free_count (trk_free_count),
-    .slot_idx       (slot_idx),
-    .slot_free_count(slot_free_count),
-    .rsp_dc_free    (rsp_dc_free),
-    .rsp_ndc_free   (rsp_ndc_free),
-    .rsp_dc_idx     (rsp_dc_idx),
-    .rsp_ndc_idx    (rsp_ndc_idx),
-    .slot_free_vld  (slot_free_vld),
-    .slot_free      (slot_free),
-    .rsp_dc_take    (rsp_dc_take),
-    .rsp_ndc_take   (rsp_ndc_take),
-    .snp_take       (snp_take),
-    .hin_dc_cdt_ok  (hin_dc_cdt_ok),
-    .hin_ndc_cdt_ok (hin_ndc_cdt_ok),
-    .hin_snp_cdt_ok (hin_snp_cdt_ok)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_rst_n      (port_rst_n),
+    .rcfg_init_done  (rcfg_init_done),
+    .port_rst_q      (port_rst_q),
+    .port_idle       (port_idle),
+    .pd_cdt_req      (pd_cdt_req),
+    .pd_cdt_wd       (pd_cdt_wd),
+    .pd_cdt_snp_rsp  (pd_cdt_snp_rsp),
+    .hdr_cdt_q       (hdr_cdt_q),
+    .wd_cdt_q        (wd_cdt_q),
+    .snp_cdt_q       (snp_cdt_q),
+    .iq_count        (iq_count),
+    .iq_full         (iq_full),
+    .iq_empty        (iq_empty),
+    .launch          (launch),
+    .rcfg_hold       (rcfg_hold),
+    .resv_q          (resv_q),
+    .qos_buf_pop     (qos_buf_pop),
+    .map_drop        (map_drop),
+    .req_vld_s1      (req_vld_s1),
+    .req_slot_s1     (req_slot_s1),
+    .trk_idx         (trk_idx),
+    .trk_free_count  (trk_free_count),
+    .slot_idx        (slot_idx),
+    .slot_free_count (slot_free_count),
+    .rsp_dc_free     (rsp_dc_free),
+    .rsp_ndc_free    (rsp_ndc_free),
+    .rsp_dc_idx      (rsp_dc_idx),
+    .rsp_ndc_idx     (rsp_ndc_idx),
+    .slot_free_vld   (slot_free_vld),
+    .slot_free       (slot_free),
+    .rsp_dc_take     (rsp_dc_take),
+    .rsp_ndc_take    (rsp_ndc_take),
+    .snp_take        (snp_take),
+    .hin_dc_cdt_ok   (hin_dc_cdt_ok),
+    .hin_ndc_cdt_ok  (hin_ndc_cdt_ok),
+    .hin_snp_cdt_ok  (hin_snp_cdt_ok),
+    .host_snp_rsp_vld(host_snp_rsp_vld),
+    .hin_srsp_vld    (hin_srsp_vld),
+    .sf_srsp_bad     (sf_srsp_bad),
+    .perr_srsp_q     (perr_srsp_q),
+    .hin_perr_lost   (hin_perr_lost)
 );

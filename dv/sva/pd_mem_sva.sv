@@ -1,7 +1,7 @@
 module pd_mem_sva (
     input logic         clk,
     input logic         rst_n,
-    input logic         haz_iss_vld,
+    input logic         sf_iss_vld,
     input logic [  2:0] iss_op,
     input logic         rd_issue,
     input logic         wr_issue,
@@ -55,14 +55,14 @@ module pd_mem_sva (
       if (rd_issue) rd_state[rd_id] <= ID_ISSUED;
       if (axi_bvalid) wr_busy[axi_bid] <= 1'b0;
       if (wr_issue) wr_busy[wr_id] <= 1'b1;
-      issues_in_stop <= mem_stop ? issues_in_stop + int'(haz_iss_vld) : 0;
+      issues_in_stop <= mem_stop ? issues_in_stop + int'(sf_iss_vld) : 0;
     end
   end
 
   // issue
   a_iss_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      haz_iss_vld |-> iss_op inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5});
+      sf_iss_vld |-> iss_op inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5});
   a_rd_id_avail :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> rd_id_avail);
   a_wr_id_avail :
@@ -73,7 +73,7 @@ module pd_mem_sva (
   assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wr_busy[wr_id]);
   a_stop_slack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_stop && haz_iss_vld |-> issues_in_stop < STOP_SLACK);
+      mem_stop && sf_iss_vld |-> issues_in_stop < STOP_SLACK);
   a_arq_room :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !ar_full);
 
@@ -169,7 +169,7 @@ endmodule
 bind pd_mem pd_mem_sva u_pd_mem_sva (
     .clk              (clk),
     .rst_n            (rst_n),
-    .haz_iss_vld      (haz_iss_vld),
+    .sf_iss_vld      (sf_iss_vld),
     .iss_op           (iss_op),
     .rd_issue         (rd_issue),
     .wr_issue         (wr_issue_q),

@@ -294,6 +294,16 @@ module pd_csr (
   reg wo_q;
   reg [PD_SRC_W-1:0] req_q;
   reg [7:2] word_q;
+  reg live_q;
+
+  // no transfer completes while the register file is in reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,10 +365,10 @@ module pd_csr (
   end
 
   wire refused = (local_code != 4'd0);
-  wire write_ok = access & apb_pwrite & ~slow & ~bad & ~refused;
-  wire read_pop = access & ~apb_pwrite & (sel_q == R_PERR_LOG);
+  wire write_ok = live_q & access & apb_pwrite & ~slow & ~bad & ~refused;
+  wire read_pop = live_q & access & ~apb_pwrite & (sel_q == R_PERR_LOG);
 
-  assign apb_pready  = slow ? rcfg_rc_done : 1'b1;
+  assign apb_pready  = live_q & (slow ? rcfg_rc_done : 1'b1);
   assign apb_pslverr = apb_pready & (slow ? rcfg_rc_err : (bad | refused));
 
   // accepted writes take effect in the next cycle, which takes the register update off the

@@ -48,6 +48,8 @@ module pd_hin (
     hin_port_rst,
     hin_srsp_vld,
     hin_srsp_id,
+    sf_srsp_bad,
+    sf_srsp_bad_id,
     hin_perr_vld,
     hin_perr_kind,
     hin_perr_tag,
@@ -150,6 +152,8 @@ module pd_hin (
   output wire hin_port_rst;
   output reg hin_srsp_vld;
   output reg [PD_SNP_ID_W-1:0] hin_srsp_id;
+  input wire sf_srsp_bad;
+  input wire [PD_SNP_ID_W-1:0] sf_srsp_bad_id;
 
   output wire hin_perr_vld;
   output reg [PERR_KIND_W-1:0] hin_perr_kind;
@@ -194,14 +198,13 @@ module pd_hin (
   wire err_bad_op = req_take && (host_req_op == PD_OP_RSVD);
 
   // snoop responses
-  // a response is expected only while a snoop sent to this port (snp_take) is unanswered.
-  // The snoop filter checks the ID itself, and this count catches a response with none pending.
-  reg [SNP_CDT_W-1:0] snp_pend_q;
+  // every credited response goes to the snoop filter, which checks its ID and
+  // reports a response that matches no outstanding snoop on sf_srsp_bad.
   wire srsp_seen = host_snp_rsp_vld && host_ready;
   wire srsp_ok = (snp_cdt_q != {SNP_CDT_W{1'b0}});
   wire srsp_take = srsp_seen && srsp_ok;
-  wire srsp_pass = srsp_take && (snp_pend_q != {SNP_CDT_W{1'b0}});
-  wire err_srsp = srsp_seen && !srsp_pass;
+  wire srsp_no_cdt = srsp_seen && !srsp_ok;
+  wire err_srsp = srsp_no_cdt || sf_srsp_bad;
 
   // port register
   reg req_vld_s1;
@@ -223,7 +226,7 @@ module pd_hin (
       req_vld_s1   <= req_take;
       req_slot_s1  <= req_wd_take;
       req_perr_s1  <= err_no_wd || err_bad_op;
-      hin_srsp_vld <= srsp_pass;
+      hin_srsp_vld <= srsp_take;
     end
   end
 
@@ -235,7 +238,7 @@ module pd_hin (
       req_data_s1 <= host_req_data;
       req_mask_s1 <= (host_req_op == PD_OP_WR) ? {PD_MASK_W{1'b1}} : host_req_mask;
     end
-    if (srsp_pass) begin
+    if (srsp_take) begin
       hin_srsp_id <= host_snp_rsp_id;
     end
   end
@@ -423,17 +426,6 @@ module pd_hin (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snp_pend_q <= {SNP_CDT_W{1'b0}};
-    end else if (port_rst_d) begin
-      snp_pend_q <= {SNP_CDT_W{1'b0}};
-    end else begin
-      snp_pend_q <= snp_pend_q + {{(SNP_CDT_W - 1) {1'b0}}, snp_sent}
-          - {{(SNP_CDT_W - 1) {1'b0}}, srsp_pass};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       dc_cdt_q      <= {PD_OUT_CDT_W{1'b0}};
       ndc_cdt_q     <= {PD_OUT_CDT_W{1'b0}};
       snp_out_cdt_q <= {PD_OUT_CDT_W{1'b0}};
@@ -510,7 +502,8 @@ module pd_hin (
   end
 
   wire lost_req = new_req_err && perr_req_q && !pick_req;
-  wire lost_srsp = err_srsp && perr_srsp_q && !pick_srsp;
+  // two snoop-response errors in one cycle keep the filter's and lose the other
+  wire lost_srsp = (err_srsp && perr_srsp_q && !pick_srsp) || (srsp_no_cdt && sf_srsp_bad);
   wire lost_cdt = err_cdt_ovf && perr_cdt_q && !pick_cdt;
 
   always @(posedge clk or negedge rst_n) begin
@@ -540,8 +533,8 @@ module pd_hin (
       perr_req_kind_q <= new_req_kind;
       perr_req_tag_q  <= host_req_tag;
     end
-    if (err_srsp && !lost_srsp) begin
-      perr_srsp_id_q <= host_snp_rsp_id;
+    if (err_srsp && !(perr_srsp_q && !pick_srsp)) begin
+      perr_srsp_id_q <= sf_srsp_bad ? sf_srsp_bad_id : host_snp_rsp_id;
     end
   end
 

@@ -47,6 +47,7 @@ localparam PD_FWD_BLK_LSB = 0;
 localparam PD_FWD_OMH = 11;
 localparam PD_FWD_SHARED = 12;
 localparam PD_FWD_VALID = 13;
+localparam PD_FWD_OWNER_LSB = 14;
 
 // reverse ownership table entry
 localparam PD_REV_STATE_LSB = 0;
@@ -80,7 +81,8 @@ localparam PD_LD_SHARED = 54;
 localparam PD_LD_OMH = 55;
 localparam PD_LD_HBLK_LSB = 56;
 localparam PD_LD_EPOCH = 67;
-localparam PD_LD_W = 68;
+localparam PD_LD_OWNER_LSB = 68;
+localparam PD_LD_W = 70;
 
 // protocol error kinds
 localparam [2:0] PD_PERR_NO_HDR_CDT = 3'd1;

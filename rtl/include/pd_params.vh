@@ -76,7 +76,25 @@ localparam PD_RD_IDS = 256;
 localparam PD_WR_IDS = 256;
 
 // map tables
-localparam PD_FWD_W = 14;
+localparam PD_FWD_W = 16;
 localparam PD_REV_W = 53;
 localparam PD_MAP_CMDS = 8;
+
+// snoop filter, per lane half
+localparam PD_SF_SETS = 1024;
+localparam PD_SF_SET_W = 10;
+localparam PD_SF_WAYS = 8;
+localparam PD_SF_WAY_W = 3;
+localparam PD_SF_TAG_W = PD_CLINE_W - PD_SF_SET_W;
+localparam PD_SF_PLRU_W = PD_SF_WAYS - 1;
+localparam PD_SF_WAY_BITS = PD_SF_TAG_W + PD_HOSTS;
+localparam PD_SF_ROW_W = PD_SF_WAYS * PD_SF_WAY_BITS + PD_SF_PLRU_W;
+localparam PD_SF_PARK_DEPTH = 64;
+localparam PD_SF_PARK_W = 6;
+
+// invalidation tracker, shared by both lanes; the snoop id is the entry index
+localparam PD_TRK_ENTRIES = 64;
+localparam PD_TRK_ID_W = 6;
+localparam PD_SF_TICK_W = 16;
+localparam PD_SF_TO_TICKS = 3;
 /* verilator lint_on UNUSEDPARAM */

@@ -7,10 +7,10 @@ module pd_mem #(
     input wire clk,
     input wire rst_n,
 
-    // issue from the lane
-    input  wire        haz_iss_vld,
-    input  wire [67:0] haz_iss_desc,
-    input  wire [ 9:0] haz_iss_hidx,
+    // issue from the snoop filter
+    input  wire        sf_iss_vld,
+    input  wire [69:0] sf_iss_desc,
+    input  wire [ 9:0] sf_iss_hidx,
     output wire        mem_stop,
 
     // axi write address and data
@@ -113,14 +113,14 @@ module pd_mem #(
   localparam AQ_W = AQ_CLINE_LSB + PD_CLINE_W;
 
   // issue decode
-  wire [2:0] iss_op = haz_iss_desc[PD_LD_OP_LSB+:3];
-  wire [PD_CLINE_W-1:0] iss_cline = haz_iss_desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
+  wire [2:0] iss_op = sf_iss_desc[PD_LD_OP_LSB+:3];
+  wire [PD_CLINE_W-1:0] iss_cline = sf_iss_desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
   wire [TBL_W-1:0] iss_entry = {
-    haz_iss_desc[PD_LD_EPOCH], haz_iss_hidx, haz_iss_desc[PD_LD_RID_LSB+:PD_RID_W]
+    sf_iss_desc[PD_LD_EPOCH], sf_iss_hidx, sf_iss_desc[PD_LD_RID_LSB+:PD_RID_W]
   };
   wire iss_is_rd = (iss_op == PD_LOP_RD) || (iss_op == PD_LOP_SCRUB_RD);
-  wire rd_issue = haz_iss_vld && iss_is_rd;
-  wire wr_take = haz_iss_vld && !iss_is_rd;
+  wire rd_issue = sf_iss_vld && iss_is_rd;
+  wire wr_take = sf_iss_vld && !iss_is_rd;
 
   // write issue register
   // writes take one extra cycle here to keep the lane's issue register off
@@ -143,7 +143,7 @@ module pd_mem #(
     if (wr_take) begin
       wr_entry_q <= iss_entry;
       wr_cline_q <= iss_cline;
-      wr_slot_q  <= haz_iss_desc[PD_LD_SLOT_LSB+:PD_WSLOT_W];
+      wr_slot_q  <= sf_iss_desc[PD_LD_SLOT_LSB+:PD_WSLOT_W];
       wr_zero_q  <= (iss_op == PD_LOP_SAN_WR);
     end
   end
@@ -391,7 +391,7 @@ module pd_mem #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // rlast is always set on single-beat bursts, the rest is watched by the bound checker
-  wire unused_mem = axi_rlast ^ ar_full ^ rd_id_avail ^ wr_id_avail ^ (^haz_iss_desc);
+  wire unused_mem = axi_rlast ^ ar_full ^ rd_id_avail ^ wr_id_avail ^ (^sf_iss_desc);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -11,8 +11,8 @@ module pd_qos (
     qos_gnt_vld,
     qos_gnt_desc,
     haz_stop,
-    haz_pass_vld,
-    haz_pass_src,
+    sf_pass_vld,
+    sf_pass_src,
     mem_b_vld,
     mem_b_rid,
     rsp_rd_retire_vld,
@@ -62,8 +62,8 @@ module pd_qos (
   output reg [CHANS-1:0] qos_gnt_vld;
   output reg [CHANS*LDW-1:0] qos_gnt_desc;
   input wire [CHANS-1:0] haz_stop;
-  input wire [CHANS-1:0] haz_pass_vld;
-  input wire [CHANS*SRC_W-1:0] haz_pass_src;
+  input wire [CHANS-1:0] sf_pass_vld;
+  input wire [CHANS*SRC_W-1:0] sf_pass_src;
   input wire [CHANS-1:0] mem_b_vld;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the source field of a write response releases a cap count
@@ -190,7 +190,7 @@ module pd_qos (
         localparam OTHER = r * CHANS + 1 - c;
         wire rd_retire = rsp_rd_retire_vld[c] && (rsp_rd_retire_src[c*SRC_W+:SRC_W] == r);
         wire wr_retire = mem_b_vld[c] && (mem_b_rid[c*PD_RID_W+PD_LD_SRC_LSB+:SRC_W] == r);
-        wire passed = haz_pass_vld[c] && (haz_pass_src[c*SRC_W+:SRC_W] == r);
+        wire passed = sf_pass_vld[c] && (sf_pass_src[c*SRC_W+:SRC_W] == r);
 
         pd_qos_cnt #(
             .WIDTH(CAP_W)

@@ -95,158 +95,175 @@ module pd_top (
   localparam LDW = PD_LD_W;
 
   // resets
-  wire         core_rst_n;
-  wire [H-1:0] port_rst_n;
+  wire                     core_rst_n;
+  wire [            H-1:0] port_rst_n;
 
   // ingress to decode
-  wire [  H-1:0] hin_req_vld;
-  wire [H*8-1:0] hin_req_idx;
-  wire [H*2-1:0] hin_req_op;
-  wire [H*46-1:0] hin_req_line;
-  wire [H*7-1:0] hin_req_slot;
-  wire [  H-1:0] hin_req_perr;
+  wire [            H-1:0] hin_req_vld;
+  wire [          H*8-1:0] hin_req_idx;
+  wire [          H*2-1:0] hin_req_op;
+  wire [         H*46-1:0] hin_req_line;
+  wire [          H*7-1:0] hin_req_slot;
+  wire [            H-1:0] hin_req_perr;
 
   // write data into the store
-  wire [    H-1:0] hin_wd_vld;
-  wire [  H*7-1:0] hin_wd_slot;
-  wire [H*512-1:0] hin_wd_data;
-  wire [ H*64-1:0] hin_wd_mask;
+  wire [            H-1:0] hin_wd_vld;
+  wire [          H*7-1:0] hin_wd_slot;
+  wire [        H*512-1:0] hin_wd_data;
+  wire [         H*64-1:0] hin_wd_mask;
 
   // store reads
-  wire [    C-1:0] mem_wd_rd_vld;
-  wire [  C*9-1:0] mem_wd_rd_slot;
-  wire [    C-1:0] wds_wd_rd_gnt;
-  wire [    C-1:0] wds_wd_rd_dvld;
-  wire [C*512-1:0] wds_wd_rd_data;
-  wire [ C*64-1:0] wds_wd_rd_mask;
+  wire [            C-1:0] mem_wd_rd_vld;
+  wire [          C*9-1:0] mem_wd_rd_slot;
+  wire [            C-1:0] wds_wd_rd_gnt;
+  wire [            C-1:0] wds_wd_rd_dvld;
+  wire [        C*512-1:0] wds_wd_rd_data;
+  wire [         C*64-1:0] wds_wd_rd_mask;
 
   // slot release per host: channel 0, channel 1, map error
-  wire [  H*3-1:0] slot_free_vld;
-  wire [ H*21-1:0] slot_free;
+  wire [          H*3-1:0] slot_free_vld;
+  wire [         H*21-1:0] slot_free;
 
   // tracker and credits between pd_rsp and pd_hin
-  wire [ H*8-1:0] rsp_dc_idx;
-  wire [ H*8-1:0] rsp_ndc_idx;
-  wire [H*16-1:0] hin_dc_tag;
-  wire [H*16-1:0] hin_ndc_tag;
-  wire [   H-1:0] rsp_dc_free;
-  wire [   H-1:0] rsp_ndc_free;
-  wire [   H-1:0] hin_dc_cdt_ok;
-  wire [   H-1:0] hin_ndc_cdt_ok;
-  // snoop credits and responses are used by the snoop filter, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   H-1:0] hin_snp_cdt_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [   H-1:0] rsp_dc_take;
-  wire [   H-1:0] rsp_ndc_take;
-  wire [   H-1:0] hin_port_rst;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   H-1:0] hin_srsp_vld;
-  wire [ H*6-1:0] hin_srsp_id;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [   H-1:0] hin_perr_vld;
-  wire [ H*3-1:0] hin_perr_kind;
-  wire [H*16-1:0] hin_perr_tag;
-  wire [   H-1:0] hin_perr_lost;
+  wire [          H*8-1:0] rsp_dc_idx;
+  wire [          H*8-1:0] rsp_ndc_idx;
+  wire [         H*16-1:0] hin_dc_tag;
+  wire [         H*16-1:0] hin_ndc_tag;
+  wire [            H-1:0] rsp_dc_free;
+  wire [            H-1:0] rsp_ndc_free;
+  wire [            H-1:0] hin_dc_cdt_ok;
+  wire [            H-1:0] hin_ndc_cdt_ok;
+  wire [            H-1:0] hin_snp_cdt_ok;
+  wire [            H-1:0] rsp_dc_take;
+  wire [            H-1:0] rsp_ndc_take;
+  wire [            H-1:0] hin_port_rst;
+  wire [            H-1:0] hin_srsp_vld;
+  wire [          H*6-1:0] hin_srsp_id;
+  wire [            H-1:0] hin_perr_vld;
+  wire [          H*3-1:0] hin_perr_kind;
+  wire [         H*16-1:0] hin_perr_tag;
+  wire [            H-1:0] hin_perr_lost;
 
   // decode to map
-  wire [   H-1:0] dec_vld;
-  wire [ H*8-1:0] dec_idx;
-  wire [ H*2-1:0] dec_op;
-  wire [ H*7-1:0] dec_slot;
-  wire [   H-1:0] dec_perr;
-  wire [   H-1:0] dec_err;
-  wire [H*32-1:0] dec_dpa_line;
-  wire [   H-1:0] dec_busy;
+  wire [            H-1:0] dec_vld;
+  wire [          H*8-1:0] dec_idx;
+  wire [          H*2-1:0] dec_op;
+  wire [          H*7-1:0] dec_slot;
+  wire [            H-1:0] dec_perr;
+  wire [            H-1:0] dec_err;
+  wire [         H*32-1:0] dec_dpa_line;
+  wire [            H-1:0] dec_busy;
 
   // map to arbitration and completions
-  wire [     H-1:0] map_req_vld;
-  wire [     H-1:0] map_req_chan;
-  wire [ H*LDW-1:0] map_req_desc;
-  wire [     H-1:0] map_err_vld;
-  wire [   H*8-1:0] map_err_idx;
-  wire [   H*2-1:0] map_err_status;
-  wire [     H-1:0] map_slot_free_vld;
-  wire [   H*7-1:0] map_slot_free;
-  wire [     H-1:0] map_busy;
+  wire [            H-1:0] map_req_vld;
+  wire [            H-1:0] map_req_chan;
+  wire [        H*LDW-1:0] map_req_desc;
+  wire [            H-1:0] map_err_vld;
+  wire [          H*8-1:0] map_err_idx;
+  wire [          H*2-1:0] map_err_status;
+  wire [            H-1:0] map_slot_free_vld;
+  wire [          H*7-1:0] map_slot_free;
+  wire [            H-1:0] map_busy;
 
   // configuration
-  wire [      H-1:0] rcfg_hold;
-  wire               rcfg_init_done;
+  wire [            H-1:0] rcfg_hold;
+  wire                     rcfg_init_done;
   wire [H*4*PD_DCFG_W-1:0] rcfg_dcfg;
-  wire [        2:0] rcfg_chan_gran;
-  wire               rcfg_epoch;
+  wire [              2:0] rcfg_chan_gran;
+  wire                     rcfg_epoch;
 
   // map table ports
-  wire [     H-1:0] rcfg_fwd_en;
-  wire              rcfg_fwd_we;
-  wire [      10:0] rcfg_fwd_addr;
-  wire [PD_FWD_W-1:0] rcfg_fwd_wdata;
-  wire [H*PD_FWD_W-1:0] map_fwd_rdata;
-  wire              rcfg_rev_en;
-  wire              rcfg_rev_we;
-  wire [      10:0] rcfg_rev_addr;
-  wire [PD_REV_W-1:0] rcfg_rev_wdata;
-  wire [PD_REV_W-1:0] map_rev_rdata;
+  wire [            H-1:0] rcfg_fwd_en;
+  wire                     rcfg_fwd_we;
+  wire [           H*11-1:0] rcfg_fwd_addr;
+  wire [   H*PD_FWD_W-1:0] rcfg_fwd_wdata;
+  wire [   H*PD_FWD_W-1:0] map_fwd_rdata;
+  wire                     rcfg_rev_en;
+  wire                     rcfg_rev_we;
+  wire [             10:0] rcfg_rev_addr;
+  wire [     PD_REV_W-1:0] rcfg_rev_wdata;
+  wire [     PD_REV_W-1:0] map_rev_rdata;
 
   // qos configuration
-  wire [  5*8-1:0] csr_qos_weight;
-  wire [ 5*16-1:0] csr_qos_peak_int;
-  wire [ 5*24-1:0] csr_qos_peak_tol;
-  wire [ 5*16-1:0] csr_qos_sust_int;
-  wire [ 5*24-1:0] csr_qos_sust_tol;
-  wire [ 5*16-1:0] csr_qos_guar_int;
-  wire [ 5*24-1:0] csr_qos_guar_lim;
-  wire [5*2*9-1:0] csr_qos_cap;
-  wire [5*2*7-1:0] csr_qos_park;
-  wire [4*3*9-1:0] csr_qos_load_thr;
+  wire [          5*8-1:0] csr_qos_weight;
+  wire [         5*16-1:0] csr_qos_peak_int;
+  wire [         5*24-1:0] csr_qos_peak_tol;
+  wire [         5*16-1:0] csr_qos_sust_int;
+  wire [         5*24-1:0] csr_qos_sust_tol;
+  wire [         5*16-1:0] csr_qos_guar_int;
+  wire [         5*24-1:0] csr_qos_guar_lim;
+  wire [        5*2*9-1:0] csr_qos_cap;
+  wire [        5*2*7-1:0] csr_qos_park;
+  wire [        4*3*9-1:0] csr_qos_load_thr;
 
   // arbitration to lanes
-  wire [    H*2-1:0] qos_buf_pop;
-  wire [    H*2-1:0] qos_load;
-  wire [      C-1:0] qos_gnt_vld;
-  wire [  C*LDW-1:0] qos_gnt_desc;
-  wire [      C-1:0] haz_stop;
-  wire [      C-1:0] haz_pass_vld;
-  wire [    C*3-1:0] haz_pass_src;
+  wire [          H*2-1:0] qos_buf_pop;
+  wire [          H*2-1:0] qos_load;
+  wire [            C-1:0] qos_gnt_vld;
+  wire [        C*LDW-1:0] qos_gnt_desc;
+  wire [            C-1:0] haz_stop;
+  wire [            C-1:0] sf_pass_vld;
+  wire [          C*3-1:0] sf_pass_src;
   // background requester, tied off until pd_bg exists
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               qos_bg_pop;
+  wire                     qos_bg_pop;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // lanes to memory
-  wire [        C-1:0] haz_iss_vld;
-  wire [    C*LDW-1:0] haz_iss_desc;
-  wire [C*PD_HAZ_W-1:0] haz_iss_hidx;
-  wire [        C-1:0] mem_stop;
+  // hazard stage to snoop filter
+  wire [            C-1:0] haz_nxt_vld;
+  wire [            C-1:0] haz_nxt_shared;
+  wire [ C*PD_CLINE_W-1:0] haz_nxt_line;
+  wire [            C-1:0] haz_iss_vld;
+  wire [        C*LDW-1:0] haz_iss_desc;
+  wire [   C*PD_HAZ_W-1:0] haz_iss_hidx;
+  wire [            C-1:0] sf_stop;
+
+  // snoop filter to memory
+  wire [            C-1:0] sf_iss_vld;
+  wire [        C*LDW-1:0] sf_iss_desc;
+  wire [   C*PD_HAZ_W-1:0] sf_iss_hidx;
+  wire [            C-1:0] mem_stop;
+
+  // snoops, responses and the reverse table
+  wire [            H-1:0] sf_snp_take;
+  wire [            H-1:0] sf_srsp_bad;
+  wire [          H*6-1:0] sf_srsp_bad_id;
+  wire                     sf_rev_req;
+  wire [             10:0] sf_rev_addr;
+  wire                     map_rev_gnt;
+  wire                     sf_to_vld;
+  wire [            H-1:0] sf_to_hosts;
+  wire [              6:0] sf_trk_count;
+  wire [             15:0] csr_sf_tick;
 
   // memory returns
-  wire [         C-1:0] mem_r_vld;
-  wire [       C*8-1:0] mem_r_rdid;
-  wire [C*PD_RID_W-1:0] mem_r_rid;
-  wire [C*PD_HAZ_W-1:0] mem_r_hidx;
-  wire [         C-1:0] mem_r_epoch;
-  wire [     C*512-1:0] mem_r_data;
-  wire [         C-1:0] mem_r_poison;
-  wire [         C-1:0] mem_r_corr;
-  wire [         C-1:0] mem_b_vld;
-  wire [C*PD_RID_W-1:0] mem_b_rid;
-  wire [C*PD_HAZ_W-1:0] mem_b_hidx;
-  wire [         C-1:0] mem_b_epoch;
-  wire [         C-1:0] mem_b_err;
-  wire [         C-1:0] mem_slot_free_vld;
-  wire [       C*9-1:0] mem_slot_free;
-  wire [         C-1:0] rsp_rdid_free_vld;
-  wire [       C*8-1:0] rsp_rdid_free;
-  wire [         C-1:0] rsp_rd_retire_vld;
-  wire [       C*3-1:0] rsp_rd_retire_src;
+  wire [            C-1:0] mem_r_vld;
+  wire [          C*8-1:0] mem_r_rdid;
+  wire [   C*PD_RID_W-1:0] mem_r_rid;
+  wire [   C*PD_HAZ_W-1:0] mem_r_hidx;
+  wire [            C-1:0] mem_r_epoch;
+  wire [        C*512-1:0] mem_r_data;
+  wire [            C-1:0] mem_r_poison;
+  wire [            C-1:0] mem_r_corr;
+  wire [            C-1:0] mem_b_vld;
+  wire [   C*PD_RID_W-1:0] mem_b_rid;
+  wire [   C*PD_HAZ_W-1:0] mem_b_hidx;
+  wire [            C-1:0] mem_b_epoch;
+  wire [            C-1:0] mem_b_err;
+  wire [            C-1:0] mem_slot_free_vld;
+  wire [          C*9-1:0] mem_slot_free;
+  wire [            C-1:0] rsp_rdid_free_vld;
+  wire [          C*8-1:0] rsp_rdid_free;
+  wire [            C-1:0] rsp_rd_retire_vld;
+  wire [          C*3-1:0] rsp_rd_retire_src;
 
-  // reverse translation, idle until the snoop filter exists
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        dec_xlt_vld;
-  wire        dec_xlt_hit;
-  wire [45:0] dec_xlt_line;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // reverse translation for snoops
+  wire                     sf_xlt_vld;
+  wire [              1:0] sf_xlt_host;
+  wire [             31:0] sf_xlt_dpa_line;
+  wire                     dec_xlt_vld;
+  wire                     dec_xlt_hit;
+  wire [             45:0] dec_xlt_line;
 
   // reset synchronizers
   pd_rst_sync u_core_rst_sync (
@@ -268,11 +285,11 @@ module pd_top (
       );
 
       // slot release routed to the owning bank
-      assign slot_free_vld[h*3+0] = mem_slot_free_vld[0] && (mem_slot_free[0*9+7+:2] == h);
-      assign slot_free_vld[h*3+1] = mem_slot_free_vld[1] && (mem_slot_free[1*9+7+:2] == h);
-      assign slot_free_vld[h*3+2] = map_slot_free_vld[h];
-      assign slot_free[h*21+0+:7] = mem_slot_free[0*9+:7];
-      assign slot_free[h*21+7+:7] = mem_slot_free[1*9+:7];
+      assign slot_free_vld[h*3+0]  = mem_slot_free_vld[0] && (mem_slot_free[0*9+7+:2] == h);
+      assign slot_free_vld[h*3+1]  = mem_slot_free_vld[1] && (mem_slot_free[1*9+7+:2] == h);
+      assign slot_free_vld[h*3+2]  = map_slot_free_vld[h];
+      assign slot_free[h*21+0+:7]  = mem_slot_free[0*9+:7];
+      assign slot_free[h*21+7+:7]  = mem_slot_free[1*9+:7];
       assign slot_free[h*21+14+:7] = map_slot_free[h*7+:7];
 
       pd_hin #(
@@ -323,10 +340,12 @@ module pd_top (
           .hin_snp_cdt_ok  (hin_snp_cdt_ok[h]),
           .rsp_dc_take     (rsp_dc_take[h]),
           .rsp_ndc_take    (rsp_ndc_take[h]),
-          .snp_take        (1'b0),
+          .snp_take        (sf_snp_take[h]),
           .hin_port_rst    (hin_port_rst[h]),
           .hin_srsp_vld    (hin_srsp_vld[h]),
           .hin_srsp_id     (hin_srsp_id[h*6+:6]),
+          .sf_srsp_bad     (sf_srsp_bad[h]),
+          .sf_srsp_bad_id  (sf_srsp_bad_id[h*6+:6]),
           .hin_perr_vld    (hin_perr_vld[h]),
           .hin_perr_kind   (hin_perr_kind[h*3+:3]),
           .hin_perr_tag    (hin_perr_tag[h*16+:16]),
@@ -352,11 +371,6 @@ module pd_top (
           .dec_dpa_line(dec_dpa_line[h*32+:32]),
           .dec_busy    (dec_busy[h])
       );
-
-      // snoops stay idle until the snoop filter exists
-      assign host_snp_vld[h] = 1'b0;
-      assign host_snp_id[h*6+:6] = 6'd0;
-      assign host_snp_addr[h*46+:46] = 46'd0;
     end
   endgenerate
 
@@ -364,9 +378,9 @@ module pd_top (
       .clk            (clk),
       .rst_n          (core_rst_n),
       .rcfg_dcfg      (rcfg_dcfg),
-      .sf_xlt_vld     (1'b0),
-      .sf_xlt_host    (2'd0),
-      .sf_xlt_dpa_line(32'd0),
+      .sf_xlt_vld     (sf_xlt_vld),
+      .sf_xlt_host    (sf_xlt_host),
+      .sf_xlt_dpa_line(sf_xlt_dpa_line),
       .dec_xlt_vld    (dec_xlt_vld),
       .dec_xlt_hit    (dec_xlt_hit),
       .dec_xlt_line   (dec_xlt_line)
@@ -417,7 +431,10 @@ module pd_top (
       .rcfg_rev_we      (rcfg_rev_we),
       .rcfg_rev_addr    (rcfg_rev_addr),
       .rcfg_rev_wdata   (rcfg_rev_wdata),
-      .map_rev_rdata    (map_rev_rdata)
+      .map_rev_rdata    (map_rev_rdata),
+      .sf_rev_req       (sf_rev_req),
+      .sf_rev_addr      (sf_rev_addr),
+      .map_rev_gnt      (map_rev_gnt)
   );
 
   pd_qos u_qos (
@@ -433,8 +450,8 @@ module pd_top (
       .qos_gnt_vld      (qos_gnt_vld),
       .qos_gnt_desc     (qos_gnt_desc),
       .haz_stop         (haz_stop),
-      .haz_pass_vld     (haz_pass_vld),
-      .haz_pass_src     (haz_pass_src),
+      .sf_pass_vld      (sf_pass_vld),
+      .sf_pass_src      (sf_pass_src),
       .mem_b_vld        (mem_b_vld),
       .mem_b_rid        (mem_b_rid),
       .rsp_rd_retire_vld(rsp_rd_retire_vld),
@@ -458,21 +475,22 @@ module pd_top (
     for (c = 0; c < C; c = c + 1) begin : g_lane
 
       pd_haz u_haz (
-          .clk         (clk),
-          .rst_n       (core_rst_n),
-          .qos_gnt_vld (qos_gnt_vld[c]),
-          .qos_gnt_desc(qos_gnt_desc[c*LDW+:LDW]),
-          .haz_stop    (haz_stop[c]),
-          .haz_iss_vld (haz_iss_vld[c]),
-          .haz_iss_desc(haz_iss_desc[c*LDW+:LDW]),
-          .haz_iss_hidx(haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
-          .mem_stop    (mem_stop[c]),
-          .haz_pass_vld(haz_pass_vld[c]),
-          .haz_pass_src(haz_pass_src[c*3+:3]),
-          .mem_r_vld   (mem_r_vld[c]),
-          .mem_r_hidx  (mem_r_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
-          .mem_b_vld   (mem_b_vld[c]),
-          .mem_b_hidx  (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W])
+          .clk           (clk),
+          .rst_n         (core_rst_n),
+          .qos_gnt_vld   (qos_gnt_vld[c]),
+          .qos_gnt_desc  (qos_gnt_desc[c*LDW+:LDW]),
+          .haz_stop      (haz_stop[c]),
+          .haz_iss_vld   (haz_iss_vld[c]),
+          .haz_iss_desc  (haz_iss_desc[c*LDW+:LDW]),
+          .haz_iss_hidx  (haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .sf_stop       (sf_stop[c]),
+          .haz_nxt_vld   (haz_nxt_vld[c]),
+          .haz_nxt_shared(haz_nxt_shared[c]),
+          .haz_nxt_line  (haz_nxt_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .mem_r_vld     (mem_r_vld[c]),
+          .mem_r_hidx    (mem_r_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_b_vld     (mem_b_vld[c]),
+          .mem_b_hidx    (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W])
       );
 
       pd_mem #(
@@ -480,9 +498,9 @@ module pd_top (
       ) u_mem (
           .clk              (clk),
           .rst_n            (core_rst_n),
-          .haz_iss_vld      (haz_iss_vld[c]),
-          .haz_iss_desc     (haz_iss_desc[c*LDW+:LDW]),
-          .haz_iss_hidx     (haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .sf_iss_vld       (sf_iss_vld[c]),
+          .sf_iss_desc      (sf_iss_desc[c*LDW+:LDW]),
+          .sf_iss_hidx      (sf_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
           .mem_stop         (mem_stop[c]),
           .axi_awvalid      (axi_awvalid[c]),
           .axi_awready      (axi_awready[c]),
@@ -544,6 +562,49 @@ module pd_top (
       );
     end
   endgenerate
+
+  pd_sf u_sf (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .haz_nxt_vld    (haz_nxt_vld),
+      .haz_nxt_shared (haz_nxt_shared),
+      .haz_nxt_line   (haz_nxt_line),
+      .haz_iss_vld    (haz_iss_vld),
+      .haz_iss_desc   (haz_iss_desc),
+      .haz_iss_hidx   (haz_iss_hidx),
+      .sf_stop        (sf_stop),
+      .sf_iss_vld     (sf_iss_vld),
+      .sf_iss_desc    (sf_iss_desc),
+      .sf_iss_hidx    (sf_iss_hidx),
+      .mem_stop       (mem_stop),
+      .sf_pass_vld    (sf_pass_vld),
+      .sf_pass_src    (sf_pass_src),
+      .sf_snp_vld     (host_snp_vld),
+      .sf_snp_id      (host_snp_id),
+      .sf_snp_line    (host_snp_addr),
+      .sf_snp_take    (sf_snp_take),
+      .hin_snp_cdt_ok (hin_snp_cdt_ok),
+      .hin_port_rst   (hin_port_rst),
+      .hin_srsp_vld   (hin_srsp_vld),
+      .hin_srsp_id    (hin_srsp_id),
+      .sf_srsp_bad    (sf_srsp_bad),
+      .sf_srsp_bad_id (sf_srsp_bad_id),
+      .sf_rev_req     (sf_rev_req),
+      .sf_rev_addr    (sf_rev_addr),
+      .map_rev_gnt    (map_rev_gnt),
+      .map_rev_rdata  (map_rev_rdata),
+      .sf_xlt_vld     (sf_xlt_vld),
+      .sf_xlt_host    (sf_xlt_host),
+      .sf_xlt_dpa_line(sf_xlt_dpa_line),
+      .dec_xlt_vld    (dec_xlt_vld),
+      .dec_xlt_hit    (dec_xlt_hit),
+      .dec_xlt_line   (dec_xlt_line),
+      .csr_chan_gran  (rcfg_chan_gran),
+      .csr_sf_tick    (csr_sf_tick),
+      .sf_to_vld      (sf_to_vld),
+      .sf_to_hosts    (sf_to_hosts),
+      .sf_trk_count   (sf_trk_count)
+  );
 
   pd_rsp u_rsp (
       .clk              (clk),
@@ -617,6 +678,8 @@ module pd_top (
   wire         rcfg_commit_done;
   wire [ 15:0] rcfg_epoch_cnt0;
   wire [ 15:0] rcfg_epoch_cnt1;
+  wire         rcfg_share_busy;
+  wire         rcfg_share_done;
 
   pd_csr u_csr (
       .clk             (clk),
@@ -678,7 +741,13 @@ module pd_top (
       .rcfg_commit_done(rcfg_commit_done),
       .rcfg_epoch      (rcfg_epoch),
       .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
-      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1)
+      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1),
+      .rcfg_share_busy (rcfg_share_busy),
+      .rcfg_share_done (rcfg_share_done),
+      .sf_to_vld       (sf_to_vld),
+      .sf_to_hosts     (sf_to_hosts),
+      .sf_trk_count    (sf_trk_count),
+      .csr_sf_tick     (csr_sf_tick)
   );
 
   pd_rcfg u_rcfg (
@@ -711,6 +780,8 @@ module pd_top (
       .rcfg_commit_done(rcfg_commit_done),
       .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
       .rcfg_epoch_cnt1 (rcfg_epoch_cnt1),
+      .rcfg_share_busy (rcfg_share_busy),
+      .rcfg_share_done (rcfg_share_done),
       .rcfg_hold       (rcfg_hold),
       .rcfg_dcfg       (rcfg_dcfg),
       .rcfg_chan_gran  (rcfg_chan_gran),

@@ -46,6 +46,8 @@ module tb_pd_hin;
   logic             dc_take   [P];
   logic             ndc_take  [P];
   logic             snp_take  [P];
+  logic             sfbad     [P];
+  logic [      5:0] sfbad_id  [P];
 
   // port results
   wire              ready     [P];
@@ -136,6 +138,8 @@ module tb_pd_hin;
         .hin_port_rst    (in_reset[p]),
         .hin_srsp_vld    (fwd_vld[p]),
         .hin_srsp_id     (fwd_id[p]),
+        .sf_srsp_bad     (sfbad[p]),
+        .sf_srsp_bad_id  (sfbad_id[p]),
         .hin_perr_vld    (perr_vld[p]),
         .hin_perr_kind   (perr_kind[p]),
         .hin_perr_tag    (perr_tag[p]),
@@ -228,6 +232,7 @@ module tb_pd_hin;
   int exp_req_tag[P][$];
   int exp_req_cyc[P][$];
   int exp_srsp_cyc[P][$];
+  int exp_srsp_id[P][$];
   int exp_cdt_cyc[P][$];
   int seen_kind[P][8];
   int made_kind[P][8];
@@ -256,6 +261,7 @@ module tb_pd_hin;
   bit [2:0] cdt_flood[P];
   bit snoops_on[P];
   int p_srsp_bad[P];
+  int p_srsp_any[P];
   bit junk_sends[P];
   bit relaxed_perr[P];
   bit loose_srsp[P];
@@ -273,6 +279,7 @@ module tb_pd_hin;
   int conflict_cycles;
   int four_write_cycles;
   int reads_checked;
+  int fwd_unsolicited;
   int min_latency = 1000;
 
   function automatic bit [511:0] rand_data();
@@ -367,7 +374,12 @@ module tb_pd_hin;
     end else if (k == 4) begin
       if (loose_srsp[p]) return;
       `CHK(exp_srsp_cyc[p].size() != 0, $sformatf("port %0d unexpected snoop error", p));
-      if (exp_srsp_cyc[p].size() != 0) void'(exp_srsp_cyc[p].pop_front());
+      if (exp_srsp_cyc[p].size() != 0) begin
+        `CHK(perr_tag[p] == 16'(exp_srsp_id[p][0]), $sformatf(
+             "port %0d snoop error tag %h, expected %h", p, perr_tag[p], exp_srsp_id[p][0]));
+        void'(exp_srsp_cyc[p].pop_front());
+        void'(exp_srsp_id[p].pop_front());
+      end
     end else if (k == 5) begin
       `CHK(exp_cdt_cyc[p].size() != 0, $sformatf("port %0d unexpected credit error", p));
       if (exp_cdt_cyc[p].size() != 0) void'(exp_cdt_cyc[p].pop_front());
@@ -493,6 +505,8 @@ module tb_pd_hin;
     end
 
     // snoops to the host and its responses
+    // every credited response is forwarded; a bad-ID report of the snoop
+    // filter is a kind-4 error with the ID as its tag
     snp_take[p] = snoops_on[p] && snp_ok[p] && snp_pend[p] < 60 && pct(20);
     take_snp = snp_take[p];
     srsp_vld[p] = 1'b0;
@@ -500,21 +514,28 @@ module tb_pd_hin;
     srsp_pass = 0;
     next_fwd[p] = 0;
     next_srsp_ret[p] = 0;
+    sfbad[p] = pct(p_srsp_bad[p]) || shot[p][1];
+    sfbad_id[p] = $urandom;
     if (rdy || junk_sends[p]) begin
-      if ((snp_pend[p] > 0 && pct(40)) || pct(p_srsp_bad[p]) || shot[p][1]) srsp_vld[p] = 1'b1;
+      if ((snp_pend[p] > 0 && pct(40)) || pct(p_srsp_any[p])) srsp_vld[p] = 1'b1;
     end
     if (srsp_vld[p] && rdy) begin
-      srsp_pass = (snp_held[p] > 0) && (snp_pend[p] > 0);
+      // credits return every cycle, so a host never runs out of them
+      `CHK(snp_held[p] > 0, $sformatf("port %0d holds no snoop-response credit", p));
       if (snp_held[p] > 0) begin
         snp_held[p]--;
         next_srsp_ret[p] = 1;
-      end
-      if (srsp_pass) begin
         next_fwd[p] = 1;
         next_fwd_id[p] = srsp_id[p];
-      end else begin
-        made_kind[p][4]++;
-        if (!relaxed_perr[p] && !loose_srsp[p]) exp_srsp_cyc[p].push_back(cyc);
+        if (snp_pend[p] > 0) srsp_pass = 1;
+        else fwd_unsolicited++;
+      end
+    end
+    if (sfbad[p]) begin
+      made_kind[p][4]++;
+      if (!relaxed_perr[p] && !loose_srsp[p]) begin
+        exp_srsp_cyc[p].push_back(cyc);
+        exp_srsp_id[p].push_back(sfbad_id[p]);
       end
     end
 
@@ -824,6 +845,7 @@ module tb_pd_hin;
       dc_take[p] = 0;
       ndc_take[p] = 0;
       snp_take[p] = 0;
+      sfbad[p] = 0;
       first_ready_cycle[p] = 0;
       p_comp[p] = 70;
       p_early[p] = 20;
@@ -872,12 +894,16 @@ module tb_pd_hin;
     set_traffic(3, 60, 40);
     wait_cycles(300);
 
-    // snoop responses with none pending
+    // bad-ID reports of the snoop filter, and responses with no snoop sent,
+    // which pd_hin forwards
     p_bad_op[1]   = 0;
     p_srsp_bad[1] = 5;
+    p_srsp_any[1] = 5;
     wait_cycles(400);
     p_srsp_bad[1] = 0;
-    `CHK(made_kind[1][4] > 0, "no unexpected snoop response was sent");
+    p_srsp_any[1] = 0;
+    `CHK(made_kind[1][4] > 0, "no bad-ID report was sent");
+    `CHK(fwd_unsolicited > 0, "no response without a snoop was sent");
 
     // outbound credit overflow
     p_bad_op[0]   = 0;

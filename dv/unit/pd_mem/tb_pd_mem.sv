@@ -11,9 +11,9 @@ module tb_pd_mem;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic         haz_iss_vld;
-  logic [ 67:0] haz_iss_desc;
-  logic [  9:0] haz_iss_hidx;
+  logic         sf_iss_vld;
+  logic [ 69:0] sf_iss_desc;
+  logic [  9:0] sf_iss_hidx;
   logic         mem_stop;
   logic         axi_awvalid;
   logic         axi_awready;
@@ -397,7 +397,7 @@ module tb_pd_mem;
       stop_seen = mem_stop;
       if (!stop_seen) issued_after_stop = 0;
       can_issue = !stop_seen || (issued_after_stop < slack_use);
-      haz_iss_vld <= 1'b0;
+      sf_iss_vld <= 1'b0;
       if (can_issue && $urandom_range(99) < iss_rate) begin
         q.cline = 31'($urandom_range(line_span - 1));
         q.rid = {1'b0, 2'($urandom), 8'($urandom)};
@@ -413,7 +413,7 @@ module tb_pd_mem;
               rd_out++;
               rd_issued++;
               line_busy[q.cline] = 1;
-              haz_iss_vld <= 1'b1;
+              sf_iss_vld <= 1'b1;
             end
           end else if (wr_out < out_limit) begin
             k = $urandom_range(2);
@@ -429,14 +429,14 @@ module tb_pd_mem;
               wr_out++;
               wr_issued++;
               line_busy[q.cline] = 1;
-              haz_iss_vld <= 1'b1;
+              sf_iss_vld <= 1'b1;
             end
           end
         end
         if (stop_seen) issued_after_stop++;
       end
-      haz_iss_desc <= {q.epoch, 11'($urandom), 2'b00, q.slot, q.cline, q.op, q.rid};
-      haz_iss_hidx <= q.hidx;
+      sf_iss_desc <= {2'b00, q.epoch, 11'($urandom), 2'b00, q.slot, q.cline, q.op, q.rid};
+      sf_iss_hidx <= q.hidx;
 
       if (cycle > WATCHDOG) begin
         $display("%0d passed, %0d failed", passed, failed + 1);
@@ -480,9 +480,9 @@ module tb_pd_mem;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    haz_iss_vld = 0;
-    haz_iss_desc = '0;
-    haz_iss_hidx = '0;
+    sf_iss_vld = 0;
+    sf_iss_desc = '0;
+    sf_iss_hidx = '0;
     axi_awready = 0;
     axi_wready = 0;
     axi_arready = 0;
@@ -531,7 +531,7 @@ module tb_pd_mem;
       iss_rate = 100;
       @(posedge clk);
       iss_rate = 0;
-      wait (haz_iss_vld);
+      wait (sf_iss_vld);
       t_iss = cycle;
       wait (axi_arvalid);
       check(cycle - t_iss == 1, $sformatf("ar %0d cycles after the issue, expected 1", cycle - t_iss

@@ -30,8 +30,8 @@ module tb_pd_qos;
   logic [1:0] qos_gnt_vld;
   logic [2*LDW-1:0] qos_gnt_desc;
   logic [1:0] haz_stop;
-  logic [1:0] haz_pass_vld;
-  logic [5:0] haz_pass_src;
+  logic [1:0] sf_pass_vld;
+  logic [5:0] sf_pass_src;
   logic [1:0] mem_b_vld;
   logic [2*PD_RID_W-1:0] mem_b_rid;
   logic [1:0] rsp_rd_retire_vld;
@@ -63,8 +63,8 @@ module tb_pd_qos;
       .qos_gnt_vld      (qos_gnt_vld),
       .qos_gnt_desc     (qos_gnt_desc),
       .haz_stop         (haz_stop),
-      .haz_pass_vld     (haz_pass_vld),
-      .haz_pass_src     (haz_pass_src),
+      .sf_pass_vld     (sf_pass_vld),
+      .sf_pass_src     (sf_pass_src),
       .mem_b_vld        (mem_b_vld),
       .mem_b_rid        (mem_b_rid),
       .rsp_rd_retire_vld(rsp_rd_retire_vld),
@@ -439,8 +439,8 @@ module tb_pd_qos;
       pend_pass[c] = lanes.pick(lanes.pass_due, c, cyc, 1, lanes.next_pass);
       pend_rd[c] = lanes.pick(lanes.rd_due, c, cyc, 0, lanes.next_rd);
       pend_wr[c] = lanes.pick(lanes.wr_due, c, cyc, 0, lanes.next_wr);
-      haz_pass_vld[c] = pend_pass[c] >= 0;
-      haz_pass_src[c*3+:3] = (pend_pass[c] >= 0) ? 3'(pend_pass[c]) : 3'd0;
+      sf_pass_vld[c] = pend_pass[c] >= 0;
+      sf_pass_src[c*3+:3] = (pend_pass[c] >= 0) ? 3'(pend_pass[c]) : 3'd0;
       rsp_rd_retire_vld[c] = pend_rd[c] >= 0;
       rsp_rd_retire_src[c*3+:3] = (pend_rd[c] >= 0) ? 3'(pend_rd[c]) : 3'd0;
       mem_b_vld[c] = pend_wr[c] >= 0;
@@ -728,8 +728,8 @@ module tb_pd_qos;
     bg_req_chan = 1'b0;
     bg_req_desc = '0;
     haz_stop = '0;
-    haz_pass_vld = '0;
-    haz_pass_src = '0;
+    sf_pass_vld = '0;
+    sf_pass_src = '0;
     mem_b_vld = '0;
     mem_b_rid = '0;
     rsp_rd_retire_vld = '0;

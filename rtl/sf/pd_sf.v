@@ -1,0 +1,257 @@
+module pd_sf (
+    clk,
+    rst_n,
+    haz_nxt_vld,
+    haz_nxt_shared,
+    haz_nxt_line,
+    haz_iss_vld,
+    haz_iss_desc,
+    haz_iss_hidx,
+    sf_stop,
+    sf_iss_vld,
+    sf_iss_desc,
+    sf_iss_hidx,
+    mem_stop,
+    sf_pass_vld,
+    sf_pass_src,
+    sf_snp_vld,
+    sf_snp_id,
+    sf_snp_line,
+    sf_snp_take,
+    hin_snp_cdt_ok,
+    hin_port_rst,
+    hin_srsp_vld,
+    hin_srsp_id,
+    sf_srsp_bad,
+    sf_srsp_bad_id,
+    sf_rev_req,
+    sf_rev_addr,
+    map_rev_gnt,
+    map_rev_rdata,
+    sf_xlt_vld,
+    sf_xlt_host,
+    sf_xlt_dpa_line,
+    dec_xlt_vld,
+    dec_xlt_hit,
+    dec_xlt_line,
+    csr_chan_gran,
+    csr_sf_tick,
+    sf_to_vld,
+    sf_to_hosts,
+    sf_trk_count
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam C = PD_CHANS;
+  localparam H = PD_HOSTS;
+  localparam ID_W = PD_TRK_ID_W;
+  localparam PAIRS = H * PD_TRK_ENTRIES;
+  localparam CHAN_GRAN_W = 3;
+  localparam COUNT_W = ID_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [C-1:0] haz_nxt_vld;
+  input wire [C-1:0] haz_nxt_shared;
+  input wire [C*PD_CLINE_W-1:0] haz_nxt_line;
+  input wire [C-1:0] haz_iss_vld;
+  input wire [C*PD_LD_W-1:0] haz_iss_desc;
+  input wire [C*PD_HAZ_W-1:0] haz_iss_hidx;
+  output wire [C-1:0] sf_stop;
+  output wire [C-1:0] sf_iss_vld;
+  output wire [C*PD_LD_W-1:0] sf_iss_desc;
+  output wire [C*PD_HAZ_W-1:0] sf_iss_hidx;
+  input wire [C-1:0] mem_stop;
+  output wire [C-1:0] sf_pass_vld;
+  output wire [C*PD_SRC_W-1:0] sf_pass_src;
+
+  output wire [H-1:0] sf_snp_vld;
+  output wire [H*ID_W-1:0] sf_snp_id;
+  output wire [H*PD_HLINE_W-1:0] sf_snp_line;
+  output wire [H-1:0] sf_snp_take;
+  input wire [H-1:0] hin_snp_cdt_ok;
+  input wire [H-1:0] hin_port_rst;
+  input wire [H-1:0] hin_srsp_vld;
+  input wire [H*ID_W-1:0] hin_srsp_id;
+  output wire [H-1:0] sf_srsp_bad;
+  output wire [H*ID_W-1:0] sf_srsp_bad_id;
+
+  output wire sf_rev_req;
+  output wire [PD_BLK_W-1:0] sf_rev_addr;
+  input wire map_rev_gnt;
+  input wire [PD_REV_W-1:0] map_rev_rdata;
+  output wire sf_xlt_vld;
+  output wire [PD_HOST_W-1:0] sf_xlt_host;
+  output wire [PD_PLINE_W-1:0] sf_xlt_dpa_line;
+  input wire dec_xlt_vld;
+  input wire dec_xlt_hit;
+  input wire [PD_HLINE_W-1:0] dec_xlt_line;
+
+  input wire [CHAN_GRAN_W-1:0] csr_chan_gran;
+  input wire [PD_SF_TICK_W-1:0] csr_sf_tick;
+  output wire sf_to_vld;
+  output wire [H-1:0] sf_to_hosts;
+  output wire [COUNT_W-1:0] sf_trk_count;
+
+  // lane halves and the tracker
+  wire [C-1:0] lane_q_vld;
+  wire [C*PD_CLINE_W-1:0] lane_q_line;
+  wire [C*PD_SF_SET_W-1:0] lane_q_set;
+  wire [C-1:0] trk_hit;
+  wire [C*ID_W-1:0] trk_hit_id;
+  wire [C*PD_SF_WAYS-1:0] trk_way_pend;
+  wire [C-1:0] trk_free_ok;
+  wire [C*ID_W-1:0] trk_free_id;
+  wire [C-1:0] lane_alloc_vld;
+  wire [C*PD_CLINE_W-1:0] lane_alloc_line;
+  wire [C*PD_SF_SET_W-1:0] lane_alloc_set;
+  wire [C*PD_SF_WAY_W-1:0] lane_alloc_way;
+  wire [C-1:0] lane_alloc_wr;
+  wire [C*H-1:0] lane_alloc_mask;
+  wire [C-1:0] trk_rel_vld;
+  wire [C*ID_W-1:0] trk_rel_id;
+
+  // tracker and snoop path
+  wire [PAIRS-1:0] trk_need;
+  wire [PAIRS-1:0] trk_queued;
+  wire [PAIRS-1:0] trk_clear;
+  wire snp_xlt_start;
+  wire [ID_W-1:0] snp_xlt_start_id;
+  wire [PD_HOST_W-1:0] snp_xlt_start_host;
+  wire snp_xlt_done;
+  wire [ID_W-1:0] snp_xlt_done_id;
+  wire [PD_HOST_W-1:0] snp_xlt_done_host;
+  wire snp_xlt_done_hit;
+  wire [H-1:0] snp_send;
+  wire [H*ID_W-1:0] snp_send_id;
+  wire [ID_W-1:0] snp_rd_id;
+  wire [PD_CLINE_W-1:0] trk_rd_line;
+  wire trk_rd_lane;
+
+  genvar c;
+  generate
+    for (c = 0; c < C; c = c + 1) begin : g_lane
+      pd_sf_lane u_lane (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .haz_nxt_vld    (haz_nxt_vld[c]),
+          .haz_nxt_shared (haz_nxt_shared[c]),
+          .haz_nxt_line   (haz_nxt_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .haz_iss_vld    (haz_iss_vld[c]),
+          .haz_iss_desc   (haz_iss_desc[c*PD_LD_W+:PD_LD_W]),
+          .haz_iss_hidx   (haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .sf_stop        (sf_stop[c]),
+          .sf_iss_vld     (sf_iss_vld[c]),
+          .sf_iss_desc    (sf_iss_desc[c*PD_LD_W+:PD_LD_W]),
+          .sf_iss_hidx    (sf_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_stop       (mem_stop[c]),
+          .sf_pass_vld    (sf_pass_vld[c]),
+          .sf_pass_src    (sf_pass_src[c*PD_SRC_W+:PD_SRC_W]),
+          .lane_q_vld     (lane_q_vld[c]),
+          .lane_q_line    (lane_q_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .lane_q_set     (lane_q_set[c*PD_SF_SET_W+:PD_SF_SET_W]),
+          .trk_hit        (trk_hit[c]),
+          .trk_hit_id     (trk_hit_id[c*ID_W+:ID_W]),
+          .trk_way_pend   (trk_way_pend[c*PD_SF_WAYS+:PD_SF_WAYS]),
+          .trk_free_ok    (trk_free_ok[c]),
+          .trk_free_id    (trk_free_id[c*ID_W+:ID_W]),
+          .lane_alloc_vld (lane_alloc_vld[c]),
+          .lane_alloc_line(lane_alloc_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .lane_alloc_set (lane_alloc_set[c*PD_SF_SET_W+:PD_SF_SET_W]),
+          .lane_alloc_way (lane_alloc_way[c*PD_SF_WAY_W+:PD_SF_WAY_W]),
+          .lane_alloc_wr  (lane_alloc_wr[c]),
+          .lane_alloc_mask(lane_alloc_mask[c*H+:H]),
+          .trk_rel_vld    (trk_rel_vld[c]),
+          .trk_rel_id     (trk_rel_id[c*ID_W+:ID_W])
+      );
+    end
+  endgenerate
+
+  pd_sf_trk u_trk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lane_q_vld        (lane_q_vld),
+      .lane_q_line       (lane_q_line),
+      .lane_q_set        (lane_q_set),
+      .trk_hit           (trk_hit),
+      .trk_hit_id        (trk_hit_id),
+      .trk_way_pend      (trk_way_pend),
+      .trk_free_ok       (trk_free_ok),
+      .trk_free_id       (trk_free_id),
+      .lane_alloc_vld    (lane_alloc_vld),
+      .lane_alloc_line   (lane_alloc_line),
+      .lane_alloc_set    (lane_alloc_set),
+      .lane_alloc_way    (lane_alloc_way),
+      .lane_alloc_wr     (lane_alloc_wr),
+      .lane_alloc_mask   (lane_alloc_mask),
+      .trk_rel_vld       (trk_rel_vld),
+      .trk_rel_id        (trk_rel_id),
+      .hin_port_rst      (hin_port_rst),
+      .hin_srsp_vld      (hin_srsp_vld),
+      .hin_srsp_id       (hin_srsp_id),
+      .sf_srsp_bad       (sf_srsp_bad),
+      .sf_srsp_bad_id    (sf_srsp_bad_id),
+      .csr_sf_tick       (csr_sf_tick),
+      .sf_to_vld         (sf_to_vld),
+      .sf_to_hosts       (sf_to_hosts),
+      .sf_trk_count      (sf_trk_count),
+      .trk_need          (trk_need),
+      .trk_queued        (trk_queued),
+      .trk_clear         (trk_clear),
+      .snp_xlt_start     (snp_xlt_start),
+      .snp_xlt_start_id  (snp_xlt_start_id),
+      .snp_xlt_start_host(snp_xlt_start_host),
+      .snp_xlt_done      (snp_xlt_done),
+      .snp_xlt_done_id   (snp_xlt_done_id),
+      .snp_xlt_done_host (snp_xlt_done_host),
+      .snp_xlt_done_hit  (snp_xlt_done_hit),
+      .snp_send          (snp_send),
+      .snp_send_id       (snp_send_id),
+      .snp_rd_id         (snp_rd_id),
+      .trk_rd_line       (trk_rd_line),
+      .trk_rd_lane       (trk_rd_lane)
+  );
+
+  pd_sf_snp u_snp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .trk_need          (trk_need),
+      .trk_queued        (trk_queued),
+      .trk_clear         (trk_clear),
+      .snp_xlt_start     (snp_xlt_start),
+      .snp_xlt_start_id  (snp_xlt_start_id),
+      .snp_xlt_start_host(snp_xlt_start_host),
+      .snp_xlt_done      (snp_xlt_done),
+      .snp_xlt_done_id   (snp_xlt_done_id),
+      .snp_xlt_done_host (snp_xlt_done_host),
+      .snp_xlt_done_hit  (snp_xlt_done_hit),
+      .snp_send          (snp_send),
+      .snp_send_id       (snp_send_id),
+      .snp_rd_id         (snp_rd_id),
+      .trk_rd_line       (trk_rd_line),
+      .trk_rd_lane       (trk_rd_lane),
+      .csr_chan_gran     (csr_chan_gran),
+      .sf_rev_req        (sf_rev_req),
+      .sf_rev_addr       (sf_rev_addr),
+      .map_rev_gnt       (map_rev_gnt),
+      .map_rev_rdata     (map_rev_rdata),
+      .sf_xlt_vld        (sf_xlt_vld),
+      .sf_xlt_host       (sf_xlt_host),
+      .sf_xlt_dpa_line   (sf_xlt_dpa_line),
+      .dec_xlt_vld       (dec_xlt_vld),
+      .dec_xlt_hit       (dec_xlt_hit),
+      .dec_xlt_line      (dec_xlt_line),
+      .hin_snp_cdt_ok    (hin_snp_cdt_ok),
+      .hin_port_rst      (hin_port_rst),
+      .sf_snp_vld        (sf_snp_vld),
+      .sf_snp_id         (sf_snp_id),
+      .sf_snp_line       (sf_snp_line),
+      .sf_snp_take       (sf_snp_take)
+  );
+
+endmodule
