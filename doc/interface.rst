@@ -25,6 +25,10 @@ sweep finishes, no host port is ready, no credit is returned, and map commands
 and commit are refused as busy (``STATUS.INIT_DONE`` is 0). The first cycle in
 which ``STATUS.INIT_DONE`` reads 1, register commands are accepted.
 
+While ``rst_n`` is low, and for three cycles after it rises, ``apb_pready`` is
+low and no APB transfer completes. A transfer started then completes once that
+time is over.
+
 ``host_rst_n[h]`` is the active-low reset of host port ``h``. It is synchronized
 inside the block (asynchronous assertion, synchronous deassertion). It is
 described under Port reset.
@@ -493,31 +497,123 @@ Requests to different lines are not ordered against each other.
 Back-invalidate and the host rule
 ---------------------------------
 
-The snoop filter tracks lines of blocks in the shared state. A write from host
-``h`` to a line that other hosts may hold completes only after each of them has
-acknowledged a back-invalidate snoop for that line. Each snoop is sent on
-``host_snp_*`` with a 6-bit ID and the line address in that host's address
-space, one per snoop credit. The host answers with ``host_snp_rsp_vld`` and the
-same ID. A filter eviction also snoops every host that may hold the line.
+The block keeps a snoop filter of 16,384 lines (8,192 per channel, eight ways
+per set) for blocks in the shared state. Each filter line records which hosts
+may hold a copy. Requests to blocks that are not shared do not use the filter
+and are never delayed by it.
 
-Hosts must obey this rule. A host that receives a snoop for a line acknowledges
-it at once and drops its copy of the line, even while its own read or write of
-that line is outstanding. The data that an outstanding read returns is then used
-once and not kept, and after an outstanding write completes the host keeps no
-copy of the line. With this rule the channels need no ordering among
-themselves.
+A read from host ``h`` of a shared line records ``h`` as a holder. When the
+block's forward entries carry owner-may-hold and the line is not yet in the
+filter, the owner is recorded too. A line that enters a full set evicts another
+line of that set, and every host recorded for the evicted line is snooped. The
+read that caused the eviction does not wait for those acknowledgments.
 
-A host keeps a line after its own write completes only if it held a valid
-copy of the line when it sent the write and received no snoop for the line
-before the completion. A write that misses the snoop filter does not allocate,
-so a copy kept after it would not be snooped by a later write of another host.
-A host can receive a snoop for a line it no longer holds, because dropping a
-clean copy does not clear its presence bit, and it acknowledges that snoop at
-once.
+A write or partial write from host ``h`` to a shared line that another host may
+hold goes to memory only after each of those hosts has acknowledged a
+back-invalidate snoop for the line. Its no-data completion follows the AXI
+write response as for any write. After the write, ``h`` stays recorded if it
+was and every other host is removed. A write to a line that is not in the
+filter does not enter it. With owner-may-hold set, such a write from a host
+other than the owner first snoops the owner.
 
-A write that must snoop, or a read that needs a filter way, waits while no
-tracker entry is free or every way of its set has a pending invalidation. It
-is never refused, and the wait ends when a tracker entry is released.
+A request to a line whose eviction snoops are still unanswered waits until
+they are all in. A write that must snoop, or a read that needs a filter way,
+waits while no tracker entry is free or every way of its set has a pending
+invalidation. It is never refused, and the wait ends when a tracker entry is
+released.
+
+Snoops
+   Each snoop is sent on ``host_snp_*`` with a 6-bit ID and the line address
+   in that host's address space, one per snoop credit. The host answers with
+   ``host_snp_rsp_vld`` and the same ID. The ID names one of 64 invalidations
+   in progress, and at most one snoop per ID is outstanding to a port. An ID
+   is used again once every host has answered it. The address is formed from
+   the pool line through the block's reverse table (the host block index that
+   maps the pool block) and the host's active decoders. A snoop whose line
+   the host no longer maps, through either, is acknowledged by the block and
+   not sent. Snoops to one host leave in any order.
+
+Host rule
+   A host that receives a snoop for a line acknowledges it at once and drops
+   its copy of the line, even while its own read or write of that line is
+   outstanding. The data that an outstanding read returns is then used once
+   and not kept, and after an outstanding write completes the host keeps no
+   copy of the line. With this rule the channels need no ordering among
+   themselves. A host keeps a line after its own write completes only if it
+   held a valid copy of the line when it sent the write and received no snoop
+   for the line before the completion. A host can receive a snoop for a line
+   it no longer holds, because dropping a clean copy does not clear its
+   record, and it acknowledges that snoop at once.
+
+Time-out
+   ``SF_CTRL.TICK`` sets a tick in cycles (0 turns the time-out off). An
+   invalidation whose acknowledgments are not all in between three and four
+   ticks after it started is completed by the block. Each host whose
+   acknowledgment was missing adds one to its ``SF_TO_CNT`` for each tick at
+   which any of its snoops were completed by the time-out, and the
+   ``SNP_TIMEOUT`` fabric-manager interrupt source is raised. A write waiting
+   for that invalidation then goes to memory and completes with status ok. A
+   host that missed the time-out may still hold a copy that is no longer
+   current, so the fabric manager must treat it as failed. A late response to
+   a timed-out snoop is a protocol error (kind 4), unless a new snoop with the
+   same ID has been sent to that port and is unanswered, in which case it
+   answers the new snoop.
+
+Port reset
+   While a port is in reset, every snoop to it is acknowledged by the block and
+   never sent, and acknowledgments it still owed count as received, so writes
+   of other hosts finish. Its records in the filter are left in place, because
+   they only cause snoops that the host, after reset, acknowledges at once.
+
+Credits
+   A host that withholds snoop credits delays the writes of other hosts to
+   lines it may hold, up to the time-out. Its own requests are not delayed by
+   its snoops.
+
+.. list-table:: Requests that meet on one shared line
+   :header-rows: 1
+
+   * - First
+     - Second
+     - Outcome
+   * - read by ``h``
+     - read by ``k``
+     - both served in grant order; both recorded
+   * - read by ``k`` (``k`` recorded)
+     - write by ``h``
+     - ``k`` is snooped; the write reaches memory after the acknowledgment;
+       ``k``'s read, if still outstanding, returns the older data and is not
+       kept
+   * - write by ``h``
+     - write by ``k``
+     - grant order; each snoops the hosts recorded when it reaches the filter;
+       neither host keeps the line if it was snooped before its completion
+   * - write by ``h`` in flight
+     - snoop to ``h`` for the same line
+     - ``h`` acknowledges at once and keeps no copy after its write completes
+   * - read by ``h`` in flight
+     - snoop to ``h`` for the same line
+     - ``h`` acknowledges at once and uses the returned data once
+   * - eviction of the line (snoops outstanding)
+     - any request to the line
+     - the request waits until every acknowledgment is in
+   * - eviction of the line
+     - write by a holder ``h`` already past the filter
+     - ``h`` is snooped with the others; it keeps no copy after its write
+   * - write waiting for acknowledgments
+     - time-out
+     - the write goes to memory and completes with status ok; ``SF_TO_CNT``
+       of each silent host counts
+   * - write waiting for acknowledgments
+     - port reset of a snooped host
+     - that host's acknowledgment counts as received; the write goes on
+   * - partial write
+     - any of the above
+     - as a write
+   * - read returned poisoned
+     - later write by another host
+     - the reader is recorded and snooped as for any read; poison does not
+       change the filter
 
 Port reset
 ----------
@@ -549,8 +645,9 @@ Reconfiguration
 
 The fabric manager writes the shadow decoder registers and queues up to eight
 map commands in ``MAP_CMD``, then writes ``COMMIT``. A commit first checks the
-shadow decoders and every queued command in queue order, each against the
-tables as left by the commands before it. If any check fails, nothing is
+shadow decoders and every queued command in queue order, in the order given
+under Registers, so a command can build on an earlier one of the same
+commit. If any check fails, nothing is
 applied, the queue is kept, ``COMMIT`` answers with ``PSLVERR`` and
 ``RCFG_STATUS`` gives the reason and the failing index. Otherwise the block
 holds new requests of every host at the decoder input, waits until the decode
@@ -576,26 +673,52 @@ are delayed, never refused.
        block, shared and owner-may-hold clear
    * - 2
      - add sharer
-     - not supported in this release; refused at ``MAP_CMD``
-     -
+     - the pool block is owned or shared (15); ``HOST`` is not its owner and
+       its reverse valid bit is clear (15); the host's entry at the host block
+       index is invalid (6); no earlier queued command names the same host and
+       host block index, or the same pool block and host (7)
+     - at commit: reverse entry state shared, that host's valid bit and host
+       block index; the owner's forward entry gets shared set, and
+       owner-may-hold set if the block was owned. After the drain below: the
+       forward entry of ``HOST`` at ``HOST_BLOCK`` becomes valid with the pool
+       block, shared set, the owner and the block's owner-may-hold
    * - 3
      - remove sharer
      - not supported in this release; refused at ``MAP_CMD``
      -
    * - 4
      - clear owner-may-hold
-     - not supported in this release; refused at ``MAP_CMD``
-     -
+     - the pool block is shared and its owner's forward entry has
+       owner-may-hold set (15)
+     - at commit: owner-may-hold is cleared in the forward entries of the owner
+       and of every sharer
    * - 5
      - release
      - not supported in this release; refused at ``MAP_CMD``
      -
 
+A commit that holds at least one add sharer flips the epoch when it applies
+its commands and then waits until ``EPOCH_CNT`` of the
+old epoch reads zero, so that no request mapped before the commit (which could
+have passed by the filter) is still in flight. It then writes the new sharers'
+forward entries, one host at a time, holding that host at the decoder input
+for a few cycles. While it waits, ``STATUS.RCFG_BUSY`` reads 1 and
+``MAP_CMD`` and ``COMMIT`` are refused with code 2. The ``SHARE_DONE``
+fabric-manager interrupt source is raised when the last entry is written. A
+sharer's requests before then get an access error. A commit without add sharer
+leaves the epoch unchanged.
+
+The fabric manager clears owner-may-hold once the owner has written back and
+dropped every copy it took while the block was owned. Until then, reads of the
+block record the owner as a holder and a sharer's write of a line that is not
+in the filter snoops the owner.
+
 Removing a sharer and changing a decoder must not leave old requests or cached
 copies behind. Both block new requests of the affected host, drain the old
 epoch, and sweep that host's filter entries through the old reverse translation
-before the reverse entry or the decoders change. The release and sharing
-commands that follow these rules are not built in this release.
+before the reverse entry or the decoders change. Remove sharer and release,
+which follow these rules, are not built in this release and are refused with
+code 4.
 
 Each request is stamped at map time with the current epoch bit
 (``STATUS.EPOCH``), and two counters (``EPOCH_CNT0``, ``EPOCH_CNT1``) count the
@@ -680,7 +803,8 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
    * - 0x0008
      - ``STATUS``
      - RO
-     - [0] INIT_DONE, [1] COMMIT_BUSY, [2] RCFG_BUSY (0 in this release),
+     - [0] INIT_DONE, [1] COMMIT_BUSY, [2] RCFG_BUSY (a sharing change waits
+       for its drain),
        [3] EPOCH, [7:4] PORT_READY, [11:8] PORT_IN_RESET
    * - 0x000C
      - ``CTRL``
@@ -691,7 +815,8 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
    * - 0x0010
      - ``FM_IRQ_STATUS``
      - W1C
-     - [0] PROTO_ERR, [1] COMMIT_DONE, [2] INIT_DONE, [3] PORT_READY (0 each)
+     - [0] PROTO_ERR, [1] COMMIT_DONE, [2] INIT_DONE, [3] PORT_READY,
+       [4] SNP_TIMEOUT, [5] SHARE_DONE (0 each)
    * - 0x0014
      - ``FM_IRQ_ENABLE``
      - RW
@@ -740,13 +865,26 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
    * - 0x0114
      - ``TBL_DATA0``
      - RO
-     - reading performs the table read: forward entry in [13:0] (bit 13 valid,
-       12 shared, 11 owner-may-hold, [10:0] pool block), or reverse entry bits
-       [31:0]
+     - reading performs the table read: forward entry in [15:0] ([15:14]
+       owner, bit 13 valid, 12 shared, 11 owner-may-hold, [10:0] pool block),
+       or reverse entry bits [31:0]
    * - 0x0118
      - ``TBL_DATA1``
      - RO
      - reverse entry bits [52:32] of the last table read
+   * - 0x0200
+     - ``SF_CTRL``
+     - RW
+     - [15:0] TICK, snoop time-out tick in cycles, 0 for no time-out (0x1000)
+   * - 0x0204
+     - ``SF_STATUS``
+     - RO
+     - [6:0] invalidations in progress (tracker entries in use)
+   * - 0x0210 + 4 * h
+     - ``SF_TO_CNT[h]``
+     - RW
+     - [15:0] ticks at which snoops to host ``h`` were completed by the
+       time-out, saturating at 0xFFFF (0); any write clears it
 
 The reverse entry holds the state in bits [2:0], the owner in [4:3], the
 per-host valid bits in [8:5] and the host block index of host ``h`` in
@@ -756,8 +894,13 @@ Refusals are checked in a fixed order. A ``MAP_CMD`` write checks codes 1, 2,
 3 and 4 in that order. A commit checks the decoders first, in the order host
 times four plus decoder, each for field range (8), then extent (10), then
 overlap (9), an overlap being reported on the higher-numbered decoder. It then
-checks the queued commands in queue order, codes 5 and 6 against the tables as
-left by earlier commands and code 7 against earlier queued commands.
+checks the queued commands in queue order. An add owned block is checked
+against the tables as they were before the commit (5, then 6). An add sharer is
+checked against the state and owner of its pool block as left by the earlier
+commands, and against its host's valid bit and forward entry as they were
+before the commit (15, then 6). A clear owner-may-hold is checked against its
+pool block as left by the earlier commands (15). Code 7 comes last, against the
+earlier queued commands. A clear owner-may-hold names only its pool block.
 ``LAST_ERR_INDEX`` gives the decoder number (host times four plus decoder), the
 queue position or the QoS requester of the refusal, and is 0 otherwise. Writes
 refused for an unmapped or read-only address, or for missing strobes, do not
@@ -784,7 +927,7 @@ with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
    * - 1
      - initialization sweep running
    * - 2
-     - commit in progress
+     - commit or sharing change in progress
    * - 3
      - map command queue full
    * - 4
@@ -809,6 +952,9 @@ with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
      - park quota sum over 64
    * - 14
      - weight of zero
+   * - 15
+     - pool block not owned or shared, host is its owner or already maps it, or
+       owner-may-hold already clear
 
 .. list-table:: Per-host registers, host ``h`` at 0x1000 + 0x100 * h
    :header-rows: 1
@@ -898,7 +1044,7 @@ only at commit. QoS registers take effect within three cycles of the write.
 Units not built in this release
 -------------------------------
 
-The snoop filter, background traffic (patrol scrub, sanitize, error logs) and
-telemetry are not built. Their consequences at the ports: ``host_snp_vld`` is
-never raised, every snoop response is a protocol error (kind 4), a dirty block
-added as owned is not sanitized, and ``HOST_IRQ_STATUS`` has no source.
+Background traffic (patrol scrub, sanitize, error logs) and telemetry are not
+built, nor are the map commands remove sharer and release. Their consequences
+at the ports: a dirty block added as owned is not sanitized, ``HOST_IRQ_STATUS``
+has no source, and map command codes 3 and 5 are refused with code 4.

@@ -11,9 +11,9 @@ Units and data flow
 ::
 
    host port h (x4)                                       lane c (x2, one per AXI port)
-   pd_hin --> pd_dec --> pd_map --> pd_qos buffer (h) ---> grant --> pd_haz --> pd_mem --> AXI c
-     |  write data --> pd_wds (shared store) -------------------------------------^    |
-     |                                                                                 v
+   pd_hin --> pd_dec --> pd_map --> pd_qos buffer (h) -> grant -> pd_haz -> pd_sf -> pd_mem -> AXI c
+     |  write data --> pd_wds (shared store) ------------------------------------^      |
+     |  snoops, responses <---------------------------------------- pd_sf              v
    port <--------------------------- pd_rsp (completions, credits) <------------- R / B
    pd_csr and pd_rcfg sit beside the path and own configuration and the tables' writes.
 
@@ -47,6 +47,9 @@ Units and data flow
    * - ``pd_haz``
      - 2
      - same-line serialization, park buffer, re-injection
+   * - ``pd_sf``
+     - 1
+     - snoop filter, two lane halves, invalidation tracker, snoop path
    * - ``pd_mem``
      - 2
      - AXI ID allocation, write-data prefetch, AR, AW and W issue, R and B receive
@@ -64,7 +67,7 @@ Conventions
 -----------
 
 Signals carry the prefix of the unit that drives them (``hin_``, ``wds_``,
-``dec_``, ``map_``, ``qos_``, ``haz_``, ``mem_``, ``rsp_``, ``rcfg_``, ``csr_``).
+``dec_``, ``map_``, ``qos_``, ``haz_``, ``sf_``, ``mem_``, ``rsp_``, ``rcfg_``, ``csr_``).
 Inside a unit, a signal that belongs to a pipeline stage ends in ``_s<N>``, where
 ``s1`` is the output of the unit's first register. Signals between units have
 no stage suffix. Vectors of per-host or per-channel fields are flattened, host
@@ -86,7 +89,7 @@ Every accepted request is named by an 11-bit request ID: a 3-bit source (hosts
 host the index is its tag-tracker entry. Only the ID travels downstream; the
 host tag is read back from the tracker when the completion is sent.
 
-.. list-table:: Lane descriptor (``PD_LD_W`` = 68 bits)
+.. list-table:: Lane descriptor (``PD_LD_W`` = 70 bits)
    :header-rows: 1
 
    * - Bits
@@ -107,6 +110,8 @@ host tag is read back from the tracker when the completion is sent.
      - host block index
    * - [67]
      - epoch
+   * - [69:68]
+     - owner of the block (meaningful when shared)
 
 Unit boundaries
 ---------------
@@ -195,7 +200,12 @@ pd_hin (one per host, parameter ``HOST``)
       * - ``hin_srsp_vld``, ``hin_srsp_id``
         - out
         - 1, 6
-        - snoop response received, for the snoop filter
+        - a snoop response that arrived with a snoop-response credit
+      * - ``sf_srsp_bad``, ``sf_srsp_bad_id``
+        - in
+        - 1, 6
+        - that response answered no snoop sent; a kind-4 protocol error with
+          the ID in the tag field
       * - ``hin_perr_vld``, ``hin_perr_kind``, ``hin_perr_tag``
         - out
         - 1, 3, 16
@@ -232,16 +242,20 @@ pd_map
    ``map_err_status``, and ``map_slot_free_vld`` with ``map_slot_free`` for a
    write holding a slot). ``map_drop`` equals ``map_err_vld``. ``map_busy``
    per host is set while a stage holds a request. Table ports for ``pd_rcfg``:
-   ``rcfg_fwd_en[h]``, ``rcfg_fwd_we``, ``rcfg_fwd_addr``, ``rcfg_fwd_wdata``
-   and ``map_fwd_rdata[h]`` two cycles later, used only while that host is held
-   and empty; ``rcfg_rev_en``, ``rcfg_rev_we``, ``rcfg_rev_addr``,
-   ``rcfg_rev_wdata`` and ``map_rev_rdata``. ``rcfg_chan_gran`` selects the
-   channel bit and ``rcfg_epoch`` is stamped.
+   ``rcfg_fwd_en[h]``, ``rcfg_fwd_we``, ``rcfg_fwd_addr[h]``,
+   ``rcfg_fwd_wdata[h]`` and ``map_fwd_rdata[h]`` two cycles later, used only
+   while that host is held and empty; ``rcfg_rev_en``, ``rcfg_rev_we``, ``rcfg_rev_addr``,
+   ``rcfg_rev_wdata`` and ``map_rev_rdata``. The snoop filter reads the
+   reverse table through ``sf_rev_req`` and ``sf_rev_addr``, granted by
+   ``map_rev_gnt`` in the same cycle when ``pd_rcfg`` does not use the port,
+   with the entry on ``map_rev_rdata`` two cycles later. ``rcfg_chan_gran``
+   selects the channel bit, ``rcfg_epoch`` is stamped, and the forward entry's
+   owner is copied into the descriptor.
 
 pd_qos
    Per host ``map_req_*`` in with no stall. Per channel, ``qos_gnt_vld[c]`` and
    ``qos_gnt_desc[c]`` out to ``pd_haz``, stopped by ``haz_stop[c]``.
-   ``haz_pass_vld[c]`` and ``haz_pass_src[c]`` release a park reservation.
+   ``sf_pass_vld[c]`` and ``sf_pass_src[c]`` release a park reservation.
    ``mem_b_vld[c]`` with the source of ``mem_b_rid[c]`` releases a write's cap
    count; ``rsp_rd_retire_vld[c]`` and ``rsp_rd_retire_src[c]`` release a read's.
    ``qos_buf_pop`` (2 bits per host) to ``pd_hin``; ``qos_load`` (2 bits per
@@ -253,12 +267,17 @@ pd_qos
 
 pd_haz (one per channel)
    ``qos_gnt_*`` in, ``haz_stop`` out. ``haz_iss_vld``, ``haz_iss_desc`` and
-   ``haz_iss_hidx`` (10-bit hazard entry) out to ``pd_mem``, stopped by
-   ``mem_stop``. ``haz_pass_vld`` and ``haz_pass_src`` follow each issue by one cycle.
-   Retirement: ``mem_r_vld`` or ``mem_b_vld`` with their ``hidx``.
+   ``haz_iss_hidx`` (10-bit hazard entry) out to ``pd_sf``, stopped by
+   ``sf_stop``. ``haz_nxt_vld``, ``haz_nxt_shared`` and ``haz_nxt_line`` are
+   combinational and name the request that the issue registers load at the
+   next edge, a re-injected request or else the request in the check stage.
+   Whenever ``haz_iss_vld`` is high, ``haz_nxt_vld`` was high in the cycle
+   before with the same line and shared bit. A candidate may also be parked
+   and never issued from that cycle. Retirement: ``mem_r_vld`` or
+   ``mem_b_vld`` with their ``hidx``.
 
 pd_mem (one per channel)
-   ``haz_iss_*`` in, ``mem_stop`` out, AXI out. Read return: ``mem_r_vld``,
+   ``sf_iss_*`` in, ``mem_stop`` out, AXI out. Read return: ``mem_r_vld``,
    ``mem_r_rdid``, ``mem_r_rid``, ``mem_r_hidx``, ``mem_r_epoch``,
    ``mem_r_data``, ``mem_r_poison``, ``mem_r_corr``. Write return: ``mem_b_vld``,
    ``mem_b_rid``, ``mem_b_hidx``, ``mem_b_epoch``, ``mem_b_err``. Slot release
@@ -279,28 +298,287 @@ pd_rcfg and pd_csr
    settings (``rcfg_dcfg``, with limits computed at commit), the per-host hold
    (``rcfg_hold``), the epoch and its two counters.
 
-Snoop filter lookup rules
--------------------------
+Snoop filter
+------------
 
-The snoop filter is not built in this release. Its protocol was model-checked
-first (see the protocol model document), and these rules come from that work.
+``pd_sf`` sits in each lane between ``pd_haz`` and ``pd_mem``. It holds two
+lane halves (``pd_sf_lane``, one per channel), the invalidation tracker
+(``pd_sf_trk``, 64 entries shared by both lanes) and the snoop path
+(``pd_sf_snp``). Only requests whose descriptor has the shared bit set use the
+filter. Every other request passes through ``pd_sf`` in the same cycle it
+leaves ``pd_haz``, so private traffic sees no added latency. The protocol was
+model-checked first (see the protocol model document), and the rules below
+come from that work.
 
-The filter row and the hazard tags are read in the first lookup stage and used
-in the second, which writes the row at the end of the cycle. The second stage
-uses the row written in the previous cycle in place of the one it read, and the
-hazard compare uses the previous cycle's insert. The tracker is held in flops
-and is checked in the second stage by every request, new or re-injected. A
-re-injected request skips the hazard compare and runs the whole filter step.
+Filter organization
+   Each lane half has 1,024 sets of eight ways in one ``pd_ram_1r1w`` of
+   ``PD_SF_ROW_W`` (207) bits. A way holds a 21-bit tag and a 4-bit presence
+   vector, and a way whose presence is zero is free. The row ends with seven
+   tree pseudo-LRU bits. For channel line address ``L`` (31 bits) the set is
+   ``L[9:0] ^ L[19:10] ^ L[29:20] ^ {9'b0, L[30]}`` and the tag is
+   ``L[30:10]``, so the line of a way is rebuilt from its tag and set for an
+   eviction snoop. Way ``w`` of the row is bits
+   ``[w*25 +: 25]``, tag in the low 21 bits and presence (host ``h`` at bit
+   ``21+h``) above, and the pseudo-LRU bits are ``[206:200]``.
 
-A write that needs a tracker entry and finds none parks on a full tracker, as
-an allocating read does, and so does a read whose set has every way under a
-pending invalidation. Every release of a tracker entry re-injects all requests
-parked on a full tracker. A write whose acknowledgments are all in is
-re-injected and runs the filter step again. A park on a hazard or tracker entry
-in the cycle that its holder retires, or that its last acknowledgment arrives,
-must be seen by that retirement. A park reservation is taken at grant and
-released with ``haz_pass``, and the quota compares reservations. Requests woken
-together are re-injected in host and slot order, ahead of any new grant.
+   The pseudo-LRU tree has node 0 at the root, and node ``n`` has children
+   ``2n+1`` (ways of the lower half) and ``2n+2`` (upper half); nodes 3 to 6
+   each choose between two ways. Node ``n`` is bit ``200+n``, and a 1 points
+   to the upper half. A hit or install at way ``w`` sets every node on the
+   path to ``w`` to point away from it. The pseudo-LRU way is found by
+   following the bits from the root.
+
+Lane pipeline
+   The filter RAM is read in the cycle before a shared request reaches
+   ``pd_sf``, from ``haz_nxt_line``, so its row is ready one cycle after the
+   request arrives. Stage ``f1`` holds the request and compares its line with
+   every tracker entry. Stage ``f2`` gets the row, replaces it with the newer
+   of the rows written in the two previous cycles when their set matches
+   (a read in cycle ``t`` misses the writes of ``t`` and ``t+1``), takes the
+   tracker result, decides, writes the row and registers a passing request
+   into the output register ``out``. A shared read therefore leaves ``pd_sf``
+   two cycles after a private one. A request that arrives while the RAM read
+   of its cycle went to another request (a re-injection or a queued request)
+   goes into an eight-entry input queue and later makes its own read, two
+   cycles before its ``f2``. At most one request is at ``f2`` in a cycle.
+   After ``rst_n`` each lane half clears its filter RAM, one set a cycle, and
+   holds ``sf_stop`` high until it has. ``sf_stop`` rises when the input queue
+   holds five requests.
+
+Read port order
+   Each cycle the filter RAM read serves, in this order, a re-injected waiter
+   of the lane's park buffer, the head of the input queue if it is shared, and
+   the ``pd_haz`` candidate (``haz_nxt_*``).
+
+Issue order
+   ``sf_iss`` to ``pd_mem`` is driven combinationally, when ``mem_stop`` is
+   low, from the first of: ``out``; a decided request re-injected from the
+   park buffer; a private request at the input queue head; a private request
+   arriving from ``pd_haz`` with the queue empty. A request that cannot issue
+   is queued (new arrivals) or keeps its place (queue head). A request that
+   passes ``f2`` while ``out`` is occupied and not leaving is parked as
+   decided and issued later without a second filter step.
+
+Decision at f2
+   In this order:
+
+   #. A request whose line matches a tracker entry (an eviction of that line
+      in progress, or the entry allocated by this lane in the previous cycle)
+      parks on that entry.
+   #. A read that hits way ``w`` sets its host's presence bit and passes. A
+      read that misses installs its line with its host's bit, and the owner's
+      bit too when the descriptor's owner-may-hold bit is set, in the first
+      free way, else in the pseudo-LRU way if that way has no pending write
+      invalidation, else in the lowest way with none. A victim with presence
+      takes a tracker entry (kind eviction, snoop mask its presence) and is
+      replaced at once, and the read passes without waiting. A read with no
+      usable way, or needing an entry when none is free, parks on a full
+      tracker.
+   #. A write or partial write from host ``h`` that hits computes
+      ``others = presence & ~h``. With ``others`` zero it passes. Otherwise it
+      takes a tracker entry (kind write, snoop mask ``others``, with its set
+      and way), the way keeps only ``h``'s bit, and the write parks on its own
+      entry. With no free entry it parks on a full tracker and changes nothing.
+   #. A write that misses passes and allocates nothing, except that a write by
+      a host other than the owner with owner-may-hold set takes a tracker entry
+      with snoop mask ``{owner}`` and parks on it.
+   #. A write woken by its own entry runs the decision again, with the
+      owner-may-hold snoop of step 4 switched off (``acked`` flag), so it parks
+      again only behind an eviction of its line started meanwhile. The flag is
+      kept only while the write waits on its own entry.
+   #. Requests of the background requester pass and change nothing.
+
+   A read hit, an install, and a write hit that passes or takes an entry
+   update the pseudo-LRU bits of the way. A request that parks changes
+   nothing.
+
+Parking and re-injection
+   Each lane half has a 64-slot park buffer. A slot waits on one tracker entry,
+   on a full tracker, or is ready. Park reservations (``pd_qos``) are held until
+   ``pd_sf`` issues the request to memory, so the requests parked in
+   ``pd_haz`` and ``pd_sf`` of a lane together never exceed the quota sum of 64,
+   and neither buffer can overflow. The tracker releases at most one entry per
+   lane per cycle (``trk_rel_*``). A release wakes every slot waiting on that
+   entry and every slot waiting on a full tracker, including a request parking
+   on it in the same cycle. Ready slots are re-injected lowest slot first.
+
+Tracker
+   Each entry holds its lane, line, kind, set and way (write kind), and for
+   each host a state: idle, waiting for translation, queued to send, sent. An
+   entry is active while any host state is not idle or its translation is in
+   progress, and released when all are idle. The snoop ID of an entry's
+   snoops is its index. Lane 0 allocates the lowest free entry and lane 1 the
+   highest; lane 1 may allocate only when at least two are free. Hosts in port
+   reset are dropped from the mask at allocation. A global counter raises a
+   tick every ``SF_CTRL.TICK`` cycles. Each entry counts the ticks since its
+   allocation, and on the tick after ``PD_SF_TO_TICKS`` of them the block
+   completes every host state that is not idle and reports those hosts on
+   ``sf_to_hosts``, except a host whose response is accepted in that cycle. An
+   entry whose states are all idle, with no translation in flight, is released
+   at the earliest three cycles later.
+
+Snoop path
+   An entry that needs translation is picked (rotating priority), the
+   reverse table is read at its pool block, and for each host in its mask the
+   DPA line ``{host block index, pool line[20:0]}`` is translated by
+   ``pd_dec_rev``. A hit stores the host line address and marks the host
+   queued. A miss, or a host whose reverse valid bit is clear, is acknowledged
+   by the block. Each host sends its queued snoops one per credit, by rotating
+   priority over entries. A response from host ``h`` with ID ``e`` is accepted
+   when ``e``'s state for ``h`` is sent; otherwise it is reported on
+   ``sf_srsp_bad``. While ``hin_port_rst[h]`` is high every non-idle state of
+   host ``h`` becomes idle (acknowledged by the block) and nothing is sent to
+   it. The pool line of an entry is its channel line with the channel bit
+   inserted at position ``2 + csr_chan_gran``. The translation pick takes one
+   host of one entry a cycle and reads the reverse table for that pair. The
+   pair's in-progress flag is set in the pick cycle and cleared when the answer
+   returns. Each host stages two snoops (picked, then with its line read) and
+   sends the second when ``hin_snp_cdt_ok`` is 1. A staged snoop that is no
+   longer queued is dropped.
+
+Unit boundaries of pd_sf
+   Lane signals are per channel ``c`` and host signals per host ``h``,
+   flattened as elsewhere.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``haz_nxt_vld``, ``haz_nxt_shared``, ``haz_nxt_line``
+        - in
+        - 1, 1, 31
+        - combinational candidate of the ``pd_haz`` issue registers; if
+          ``haz_iss_vld`` is 1 in cycle ``t+1``, ``haz_nxt_vld`` was 1 in
+          cycle ``t`` with the same line
+      * - ``haz_iss_vld``, ``haz_iss_desc``, ``haz_iss_hidx``
+        - in
+        - 1, ``PD_LD_W``, 10
+        - request from ``pd_haz``; always accepted
+      * - ``sf_stop``
+        - out
+        - 1
+        - registered; ``pd_haz`` issues at most three requests after it rises
+      * - ``sf_iss_vld``, ``sf_iss_desc``, ``sf_iss_hidx``
+        - out
+        - 1, ``PD_LD_W``, 10
+        - request to ``pd_mem``; never valid while ``mem_stop`` is high
+      * - ``mem_stop``
+        - in
+        - 1
+        - registered stop of ``pd_mem``
+      * - ``sf_pass_vld``, ``sf_pass_src``
+        - out
+        - 1, 3
+        - one cycle after each ``sf_iss``, releases the park reservation of
+          that source in ``pd_qos``
+      * - ``sf_snp_vld``, ``sf_snp_id``, ``sf_snp_line``
+        - out
+        - 1, 6, 46
+        - per host, registered, held low while ``hin_port_rst`` is 1, driven
+          straight to ``host_snp_*``
+      * - ``sf_snp_take``
+        - out
+        - 1
+        - per host, combinational: the snoop register loads this cycle, one
+          snoop credit is used (``snp_take`` of ``pd_hin``); only while
+          ``hin_snp_cdt_ok`` is 1 and ``hin_port_rst`` is 0
+      * - ``hin_snp_cdt_ok``
+        - in
+        - 1
+        - per host, the host has given at least one snoop credit
+      * - ``hin_port_rst``
+        - in
+        - 1
+        - per host, the port is in reset
+      * - ``hin_srsp_vld``, ``hin_srsp_id``
+        - in
+        - 1, 6
+        - per host, a credited snoop response
+      * - ``sf_srsp_bad``, ``sf_srsp_bad_id``
+        - out
+        - 1, 6
+        - per host, registered: that response matched no snoop sent and
+          unanswered (protocol error kind 4)
+      * - ``sf_rev_req``, ``sf_rev_addr``
+        - out
+        - 1, 11
+        - reverse table read at a pool block
+      * - ``map_rev_gnt``
+        - in
+        - 1
+        - same cycle: the read was taken (``pd_rcfg`` has priority)
+      * - ``map_rev_rdata``
+        - in
+        - 53
+        - reverse entry, two cycles after a granted read
+      * - ``sf_xlt_vld``, ``sf_xlt_host``, ``sf_xlt_dpa_line``
+        - out
+        - 1, 2, 32
+        - translation request to ``pd_dec_rev``
+      * - ``dec_xlt_vld``, ``dec_xlt_hit``, ``dec_xlt_line``
+        - in
+        - 1, 1, 46
+        - its answer, three cycles later
+      * - ``csr_chan_gran``, ``csr_sf_tick``
+        - in
+        - 3, 16
+        - channel granularity code, timeout tick in cycles (0: no timeout)
+      * - ``sf_to_vld``, ``sf_to_hosts``
+        - out
+        - 1, 4
+        - registered pulse: entries completed by timeout this cycle, and the
+          hosts whose acknowledgments they were missing
+      * - ``sf_trk_count``
+        - out
+        - 7
+        - tracker entries active
+
+   Between the lane halves and the tracker, per lane ``c``:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Dir (of the lane)
+        - Width
+        - Meaning
+      * - ``lane_q_vld``, ``lane_q_line``, ``lane_q_set``
+        - out
+        - 1, 31, 10
+        - the request in ``f1``
+      * - ``trk_hit``, ``trk_hit_id``
+        - in
+        - 1, 6
+        - in ``f2``, registered compare of that line with the active entries
+          of lane ``c``, computed in ``f1`` without an entry released in that
+          cycle
+      * - ``trk_way_pend``
+        - in
+        - 8
+        - in ``f2``, ways of the ``f1`` set with an active write entry
+      * - ``trk_free_ok``, ``trk_free_id``
+        - in
+        - 1, 6
+        - combinational from the free flops: the entry lane ``c`` may
+          allocate this cycle
+      * - ``lane_alloc_vld``, ``lane_alloc_line``, ``lane_alloc_set``,
+          ``lane_alloc_way``, ``lane_alloc_wr``, ``lane_alloc_mask``
+        - out
+        - 1, 31, 10, 3, 1, 4
+        - allocate entry ``trk_free_id`` in ``f2``; ``lane_alloc_wr`` is 1 for
+          a write that hits (the entry keeps its set and way), 0 for an
+          eviction and for the owner snoop of a write that misses
+      * - ``trk_rel_vld``, ``trk_rel_id``
+        - in
+        - 1, 6
+        - entry released this cycle; at most one per lane
+
+   The lane keeps its own allocation of the previous cycle and compares it
+   in ``f2`` for both the line and the set and way, because the tracker
+   compare in ``f1`` did not see it.
 
 Units as built
 --------------
@@ -311,8 +589,11 @@ pd_hin
    so no fill is needed after reset. The tracker takes two releases a cycle and
    the slot list three. Each error source of a port (request, snoop response,
    credit count) holds one pending log event; an event that finds its source
-   pending is dropped and reported on ``hin_perr_lost``. The snoop-response
-   check counts snoops sent (``snp_take``) minus responses received.
+   pending is dropped and reported on ``hin_perr_lost``. Every snoop response
+   received with a credit is passed on ``hin_srsp_*``. A response without a
+   credit and a bad-ID report of ``pd_sf`` (``sf_srsp_bad``) share the
+   snoop-response error source, and when both come in one cycle the report of
+   ``pd_sf`` is kept and the other is lost.
 
 pd_dec
    Stage 1 compares the address with each decoder's base and stored limit
@@ -340,18 +621,31 @@ pd_qos
 
 pd_haz
    The table has 256 sets of four ways. The set index is the exclusive OR of
-   channel line bits [7:0] and [15:8], and the tag is bits [30:8]. Tags sit in
-   four one-read-one-write RAMs written only on insert; the 1,024 busy flags
+   channel line bits [7:0], [15:8], [23:16] and [30:24], and the tag is bits
+   [30:8]. The set is folded when a grant arrives and travels with it. Tags sit
+   in four one-read-one-write RAMs written only on insert; the 1,024 busy flags
    are flops, and the hazard index is the set and way. Each check compares with
    the inserts of the two previous cycles. The park buffer has 64 slots whose
    state, hazard index and next pointer are flops and whose descriptors are in
-   a RAM. A request that finds its set full waits in a three-register retry loop
-   with ``haz_stop`` raised, while the requests behind it circulate in arrival
-   order and new grants wait in an eight-entry input queue. The issue outputs
-   are registered, so the lane stage takes three cycles from grant to issue,
-   and a retirement re-injects the next waiter four cycles later. pd_haz
-   accepts four grants after raising ``haz_stop`` and issues at most three after
-   ``mem_stop`` rises.
+   a RAM. The issue outputs are registered, so the lane stage takes three
+   cycles from grant to issue, and a retirement re-injects the next waiter four
+   cycles later.
+
+   A request that finds its set full is parked on a queue of that set, and so
+   is every later request to the set while the queue is not empty, even one
+   that hits. Other sets go on. A way freed in the set sends the queue head
+   back through the lookup ahead of new grants, where it is checked again and
+   then issued or parked like a new request. It keeps its park slot until that
+   check, and the set keeps its queue until then, so requests to one set leave
+   the queue in arrival order. The next head is sent back at once when the
+   check leaves a way free. A head sent back always finds a way, because
+   nothing else allocates in a set with a queue. The first request of a queue
+   issues seven cycles after the retirement that frees its way. The recheck
+   read has priority over re-injection on the descriptor RAM. New grants wait
+   in an eight-entry input queue only while a recheck holds the lookup, and
+   ``haz_stop`` is raised from that queue's level alone. pd_haz accepts four
+   grants after raising ``haz_stop`` and issues at most three after
+   ``sf_stop`` rises.
 
 pd_mem
    The read and write ID tables (256 entries each) sit in one-read-one-write
@@ -375,9 +669,16 @@ pd_rsp
    and a no-data completion three cycles after ``mem_b_vld``.
 
 pd_rcfg and pd_csr
-   A commit holds every host from the start of its checks, reads the forward
-   maps and the reverse table for each queued command, and applies one command
-   a cycle after the decode and map stages have emptied. The error log takes up
+   A commit holds every host from the start of its checks. It checks one
+   queued command every six cycles, reading the forward maps and the reverse
+   table, and keeps each command's result (reverse entry, owner-may-hold,
+   sharers added) so a later command of the same commit sees it. After the
+   decode and map stages have emptied it applies one command a cycle, writing
+   the forward entries of several hosts in one cycle where a command needs it.
+   A commit with add sharer flips the epoch, waits for the old epoch's count to
+   reach zero, then writes each new sharer's forward entry with only that host
+   held. ``pd_csr`` decodes the APB address in the setup phase and applies an
+   accepted write one cycle after its access phase. The error log takes up
    to four events a cycle.
 
 Latency
