@@ -38,6 +38,22 @@ Verilator.
        make the host return data-completion credits one at a time at a fixed
        period, and checks after ``host_rst_n`` falls that the port sends and
        returns nothing two cycles later.
+   * - Host cache (x4)
+     - Keeps the lines the host read from shared blocks, with the version of
+       each, and drops a random copy now and then (a dropped copy keeps its
+       record in the filter). A snoop drops the copy at once, marks every own
+       read or write of the line in flight, and is answered after a random
+       delay that never depends on the host's own requests. The data of a
+       snooped read is used once and not kept. After its own write the host
+       keeps the line only if it held a valid copy when it sent the write and
+       got no snoop before the completion. A host can be made silent (it never
+       answers and counts as failed, as the fabric manager must treat it) or
+       can withhold snoop credits. Every snoop is checked: a credit was given,
+       the address maps through the host's decoders and forward map to a
+       shared block the host maps, the host may be recorded for the line (it
+       has read it, or it is the owner of a block that had owner-may-hold),
+       its ID is not one the host still owes an answer for, and the port is
+       not in reset.
    * - Traffic generator (x4)
      - Picks lines at random over the host's mapped blocks, from a small line
        set, or from addresses that must fail decode or map. The read share, the
@@ -64,17 +80,28 @@ Verilator.
    * - Reference model
      - Decoders (shadow and active), forward maps, reverse table and block
        states from the register writes the testbench issued, commit checks in
-       queue order, the channel bit and channel address, and memory contents by
-       channel line. A dirty block keeps its contents when it is added, as the
-       specification states for this release. A test can ask for the
-       sanitizing behaviour instead.
+       queue order (add owned block, add sharer and clear owner-may-hold with
+       their refusals), the deferred sharer entries of a sharing change, the
+       channel bit and channel address, and memory contents by channel line.
+       Each line of a shared block keeps the list of its versions in the order
+       the writes reached AXI. A dirty block keeps its contents when it is
+       added, as the specification states for this release. A test can ask
+       for the sanitizing behaviour instead.
    * - Scoreboard
      - Computes the outcome of every request when it is sent. It checks the tag,
        kind, status, data and poison of every completion, that every accepted
        request completes exactly once, that a write completes only after its
        AXI write response, that every AR and every W beat matches an accepted
        request of the owning host with the right strobes and data, and the load
-       indicator of every data completion.
+       indicator of every data completion. Requests to shared lines are
+       resolved at AXI, where hosts race: a write is known there by its data
+       and strobes, and it must not reach memory before an earlier write of
+       the same host to the line. A shared read must return a version no
+       older than the one current when it was sent or than the host's earlier
+       writes, and no newer than the one current at its completion or than
+       the host's later writes. A read that was not snooped must return the
+       current version, because a write that took effect after it would have
+       had to snoop the reader.
    * - Watchdog
      - Fails a test when work is outstanding and nothing moves for 20,000
        cycles.
@@ -88,9 +115,9 @@ completion, and may be 2 while a regulator is programmed. The window is wider
 than the three cycles of the specification so that random traffic does not
 depend on it, and ``load_late`` checks the exact lateness.
 
-Because only one host can own a block in this release, no two hosts ever reach
-one line. Requests of one host to one line take effect in the order sent, so
-the expected data of a read is exact and needs no set of candidates.
+Lines of private blocks are reached by one host only, whose requests to one
+line take effect in the order sent, so the expected data of such a read is
+exact. Lines of shared blocks are checked through the version window above.
 
 Checked invariants
 ------------------
@@ -111,7 +138,9 @@ Checked invariants
      - Host monitor: a read that returns the data of another host which no
        longer owns the block fails
    * - After a shared write completes no other host holds a valid copy
-     - Not checked, because the snoop filter is not built
+     - Host cache models, when the write reaches AXI and again at its
+       completion. When it reaches AXI, no other host that is up and not
+       failed may still owe an answer to a snoop for the line either.
 
 Running
 -------
@@ -123,14 +152,16 @@ target. ``make test-top-known`` runs the tests of
 ``dv/tests/known_tests.txt`` and never fails the build. One test runs as
 ``$(BUILD)/top/sim +test=NAME +seed=N +verilator+seed+N
 +verilator+rand+reset+2``. Every run starts from random initial state.
-``+debug`` prints the port activity and ``+windows=N`` sets the number of
-share windows. The log of each run is ``$(BUILD)/top/NAME-SEED.log``.
+``+debug`` prints the port activity, ``+windows=N`` sets the number of
+share windows, and ``+no_zero_mask`` keeps the generated partial-write masks
+nonzero, which only serves to tell failures apart. The log of each run is ``$(BUILD)/top/NAME-SEED.log``.
 
 ``make test-sweep`` runs the random tests on further seeds, outside CI. The
 tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
 the logs and ``summary.txt`` go to ``$(BUILD)/top/sweep``. A seed that fails is
 added to ``dv/tests/known_tests.txt`` with its reason. Each test ends with the line ``N passed, N failed``, and each
-measurement prints ``PERF name value target PASS|FAIL``.
+measurement prints ``PERF name value target PASS|FAIL`` (``FIGURE name value``
+for a figure without a target).
 
 Tests
 -----
@@ -180,8 +211,9 @@ Tests
      - Identity, status and every reset value, read-write fields, byte strobes,
        refused writes to read-only and unmapped addresses, weight, cap and park
        refusals, ``CTRL`` before and after the first commit, ``COMMIT_DONE``
-       interrupt, map command refusals (codes 3 to 7, kept queue, discard) and
-       table reads of both tables.
+       interrupt, map command refusals (codes 3 to 7, kept queue, discard),
+       table reads of both tables, and the reset values, writes and clearing
+       of ``SF_CTRL``, ``SF_STATUS`` and ``SF_TO_CNT``.
    * - ``rst_global``
      - 8
      - ``rst_n`` in mid-traffic, ports quiet during reset, then on every port a
@@ -223,7 +255,7 @@ Tests
    * - ``sb_selfcheck``
      - 23
      - The environment itself: a corrupted read, a corrupted write beat, an
-       access outside the owned blocks, an unexpected AXI access, a write error
+       access to a block the host neither owns nor shares, an unexpected AXI access, a write error
        response the scoreboard did not inject and a wrong load threshold must
        each be reported.
    * - ``hammer``
@@ -265,6 +297,113 @@ Tests
      - Completions leave back to back while host 0's count falls, with the
        thresholds one apart so that the load value gives the count. Each
        completion must show the count exactly three cycles before it leaves.
+   * - ``sf_same_set_reads``
+     - 31
+     - Two hosts read 2 to 26 lines of one filter set, queued together so the
+       lane grants them back to back, some lines read by both, then a third
+       host writes or partially writes every line. Every reader must have
+       received a snoop for each line it read, from the write or from an
+       eviction.
+   * - ``sf_same_line_grants``
+     - 32
+     - Every host reads one shared line in consecutive grants, with a write
+       among the reads, and one host reads one private line four times. At
+       most one AXI read of a line is open at a time.
+   * - ``sf_evict_parked_write``
+     - 33
+     - Host 0 reads line A, and once the read is at AXI host 1 writes A,
+       which waits behind the read, and host 0 reads 15 more lines of A's set, so A is evicted while the write
+       waits. Host 0 answers its snoops after 300 cycles. The write must reach
+       AXI after host 0 answered the eviction snoop for A.
+   * - ``sf_port_reset_write``
+     - 34
+     - Two hosts read a line, one of them never answers, a third writes the
+       line and the silent host queues its own read of it. Its port is then
+       reset under other traffic. The write must not complete before the
+       reset and must complete after it, the port leaves reset, its first
+       read leaves in the cycle its credits arrive, and a second write of the
+       line snoops it again and completes.
+   * - ``sf_crossing_writes``
+     - 35
+     - Two hosts read a line and then both write it in the same cycle, full
+       or partial, the first writer withholding its no-data credits for 400
+       cycles so the second write's snoop meets its own outstanding write.
+       Both writes complete, each host is snooped, and a later read sees the
+       last write.
+   * - ``sf_evict_own_write``
+     - 36
+     - Host B reads and writes line L while another host reads 15 lines of
+       L's set. The eviction snoop must reach B before B's completion, and a
+       later write by a third host sends B no snoop.
+   * - ``sf_write_no_copy``
+     - 37
+     - A host writes a line no host has read, then another host writes it.
+       Nobody is snooped, and a read returns the second write.
+   * - ``sf_park_quota``
+     - 38
+     - Park quotas summing to 64 on each lane. Every host sends reads and
+       writes to 48 lines packed into four filter sets, with snoop answers
+       delayed up to 200 cycles. ``SF_STATUS`` is polled, never exceeds 64 and
+       must show invalidations in progress. No hang, every check of the
+       scoreboard.
+   * - ``sf_poison``
+     - 39
+     - A shared line reads as poisoned, then another host writes it. The
+       poisoned reader must be snooped, and its next read returns the write.
+   * - ``sf_timeout``
+     - 40
+     - ``SF_CTRL.TICK`` of 64 and a silent holder. The write must reach AXI
+       no earlier than three ticks after it was sent and no later than four
+       ticks and 60 cycles after the silent host got its snoop, and complete
+       with status ok. ``SF_TO_CNT`` of the silent host counts each time-out
+       and that of a host that answered stays 0, ``SNP_TIMEOUT`` and
+       ``irq_fm`` rise and clear, and the late answer is a protocol error of
+       kind 4 carrying the snoop ID. With a tick of zero a write waits for a
+       silent host for 1,280 cycles and goes on only when it answers.
+   * - ``sf_withhold_snp``
+     - 41
+     - A holder gives no snoop credits. Another host's write of the line must
+       not reach AXI and no snoop may be sent while the holder completes 40
+       requests of its own. One credit then lets the snoop go, and the write
+       reaches AXI after the answer.
+   * - ``sf_omh``
+     - 42
+     - Refusals of add sharer (code 15 for a dirty block, for the owner and
+       for a second add of one host in a commit, code 6 for a mapped host
+       block) and of clear owner-may-hold on an owned block (15). The owner
+       reads lines while the block is private, then two sharers are added
+       while a read held at AXI keeps the old epoch open: ``RCFG_BUSY`` reads
+       1, ``MAP_CMD`` and ``COMMIT`` are refused with code 2, a sharer's read
+       gets an access error, and ``SHARE_DONE`` rises after the drain. Forward
+       and reverse entries read back as the model predicts. A sharer's write
+       miss snoops the owner, an allocation records the owner, the owner's own
+       write miss snoops nobody, and after clear owner-may-hold a sharer's
+       write miss snoops nobody. A second clear is refused with code 15, and a
+       third block is shared under traffic.
+   * - ``sf_bad_srsp``
+     - 43
+     - While a write waits for two holders, one holder answers twice and a
+       third host answers with the slow holder's ID. Each wrong answer is a
+       protocol error of kind 4 with the ID and the right host, the write
+       reaches AXI only after the slow holder's own answer, and ``PORT_ERR``
+       shows both offending ports.
+   * - ``sf_selfcheck``
+     - 44
+     - The environment itself: a copy planted in a host cache must be
+       reported at the next shared write of the line, and a snoop for a line
+       whose record the testbench erased must be reported.
+   * - ``sf_random``
+     - 45 to 48
+     - All hosts on two private and four shared blocks (owners rotating,
+       every host a sharer), half of the traffic on shared blocks, with hot
+       lines every host hammers and lines packed into filter sets for
+       evictions. AXI backpressure and jitter, poisoned and corrected lines,
+       1% of writes answered with an error, reserved opcodes and error
+       addresses. Fourteen phases, each with a port reset under traffic, a
+       host withholding snoop credits for 300 to 800 cycles, a host
+       withholding completion credits, or new snoop answer delays of up to
+       350 cycles. At least 500 shared writes and 1,000 shared reads must be
+       checked.
 
 Performance measurements
 ------------------------
@@ -300,9 +439,11 @@ round trip from the AR handshake to ``axi_rvalid``.
      - at least 0.25
    * - ``perf_latency``
      - 16
-     - Largest device-added latency of 200 reads on an idle device, one at a
-       time. The load indicator must read 0.
-     - at most 24
+     - Largest device-added latency of 200 reads of private blocks on an idle
+       device, one at a time, and separately of 200 reads of a shared block
+       (100 lines that each allocate a filter way, then the same lines again).
+       The load indicator must read 0.
+     - at most 24, each
    * - ``perf_p99``
      - 17
      - p99 read latency of host 0 issuing one read every 40 cycles (5% of a
@@ -320,6 +461,10 @@ round trip from the AR handshake to ``axi_rvalid``.
      - Throughput of hosts 2 and 3 while hosts 0 and 1 hammer one line each,
        over their throughput alone
      - at least 0.97
+
+``perf_shared_mix`` (seed 49) reports, without a target, the pool throughput
+with every host backlogged at 2:1 reads to writes and half of each host's
+traffic on four shared blocks, over 10,000 cycles after 3,000 of warmup.
 
 The share target is checked in four windows only, to keep the test list under
 its run-time budget. The regulator tests hold the limit exactly, but only ask
@@ -353,6 +498,49 @@ Known issues
        host 1. Host 1 reads host 0's data, because the sanitizer is not built
        and a dirty block is added without being cleared.
 
+Cover points
+------------
+
+Each cover point is reached by the test named, which fails when it is not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Test and check
+   * - Reads of different lines of one filter set in consecutive grants, with
+       and without a full set
+     - ``sf_same_set_reads``: every reader snooped
+   * - An eviction whose snoop meets the holder's read in flight
+     - ``sf_evict_parked_write``: eviction snoop seen for line A
+   * - A write waiting in the lane while an eviction of its line starts
+     - ``sf_evict_parked_write``: write after the eviction answer
+   * - An eviction snoop that meets the holder's own write
+     - ``sf_evict_own_write``: the write is marked snooped before its
+       completion
+   * - A write snoop that meets the holder's own write
+     - ``sf_crossing_writes``: both hosts snooped
+   * - A write held by a snoop to a port that is then reset
+     - ``sf_port_reset_write``: write open until the reset, done after it
+   * - A snoop completed by the time-out, and a late answer
+     - ``sf_timeout``: ``SF_TO_CNT``, ``SNP_TIMEOUT`` and ``PERR_LOG`` kind 4
+   * - A snoop held for lack of a snoop credit
+     - ``sf_withhold_snp``: no snoop sent and the write open until one credit
+       is given
+   * - Owner snooped by a sharer's write miss, owner recorded by an
+       allocation, neither after clear owner-may-hold
+     - ``sf_omh``: snoop counts of the owner
+   * - A sharing change held by its drain
+     - ``sf_omh``: ``RCFG_BUSY`` read as 1 and code 2 refusals
+   * - Invalidations in progress seen in ``SF_STATUS``
+     - ``sf_park_quota``: largest value above 0
+   * - Poisoned read of a shared line
+     - ``sf_poison``: poisoned completions counted
+   * - A snoop answered twice, and an answer from a port that was not
+       snooped
+     - ``sf_bad_srsp``: ``PERR_LOG`` kind 4 for each
+
 Tests not yet written
 ---------------------
 
@@ -362,43 +550,8 @@ Tests not yet written
 
    * - Test
      - Reason
-   * - Host cache model with the back-invalidate rule, and the shared-write
-       invariant in every random test
-     - The snoop filter is not built.
-   * - ``sf_same_set_reads``: two hosts read two lines of one filter set in
-       consecutive grants, then a third host writes each line. Both readers are
-       snooped and no two ways hold one line.
-     - The snoop filter is not built. From the model run
-       ``lane_no_filter_bypass``.
-   * - ``sf_same_line_grants``: two hosts read one line in consecutive grants.
-       At most one AXI request for the line is open at a time.
-     - Sharing is not built, so two hosts never reach one line. From
-       ``lane_no_haz_forward``.
-   * - ``sf_evict_parked_write``: host 0 reads line A, host 1 writes A and
-       parks behind the read, and host 0 reads a line of the set that evicts A.
-       The write reaches AXI only after host 0 acknowledges the eviction snoop.
-     - The snoop filter is not built. From ``lane_no_reinject_check``.
-   * - ``sf_park_quota``: quotas summing to 64, every host sends bursts of
-       reads and writes to a few lines of one set with evictions. The park
-       buffer never overflows and no host holds more reservations than its
-       quota.
-     - Evictions need the snoop filter. From ``lane_parked_quota``.
-   * - ``sf_crossing_writes``: hosts A and B read line L, then both write it.
-       Both writes complete and neither host keeps L.
-     - The snoop filter is not built. From ``message_held_ack``.
-   * - ``sf_evict_own_write``: host B reads and then writes L, and an eviction
-       of L starts before B's completion arrives. B keeps no copy, and a later
-       write by another host sends B no snoop.
-     - The snoop filter is not built. From ``message_kept_write``.
-   * - ``sf_write_no_copy``: host A writes L without holding it, then host B
-       writes L. B's write sends no snoop and no copy of L is left at A.
-     - The snoop filter is not built. From ``message_write_miss``.
-   * - Port reset while another host writes a shared line the reset host held
-     - Sharing and the snoop filter are not built.
-   * - Poison on a shared line
-     - Sharing is not built.
    * - Scrub colliding with a partial write, and all hosts hammering one line
        while scrub corrects it
      - Patrol scrub is not built. The hammer test covers the lane without it.
-   * - Block release with writes in flight
-     - Release is not built.
+   * - Block release with writes in flight, removal of a sharer
+     - Release and remove sharer are not built.

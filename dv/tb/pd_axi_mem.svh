@@ -37,10 +37,12 @@ class pd_axi_mem;
   bit corrupt_r_next;
   bit corrupt_w_next;
   bit corrupt_b_next;
+  bit one_read_per_line;
 
   // contents survive rst_n
   bit [511:0] mem[bit [33:0]];
   bit fail_write[bit [33:0]];
+  bit poison_line[bit [33:0]];
 
   // transaction state
   int rd_out;
@@ -87,6 +89,7 @@ class pd_axi_mem;
 
   function bit bad_line(bit [39:0] addr);
     bit [63:0] h;
+    if (poison_line.exists(addr[39:6])) return 1;
     if (poison_pm == 0) return 0;
     h = mix64({29'h0, c[0], addr[39:6]} ^ poison_salt);
     return h[31:0] % 1000 < poison_pm;
@@ -197,6 +200,8 @@ class pd_axi_mem;
       pd_log::err($sformatf("axi%0d: AR attributes wrong at addr %h", c, addr));
     if (line_wr.exists(addr[39:6]) && line_wr[addr[39:6]] > 0)
       pd_log::err($sformatf("axi%0d: AR to line %h while a write to it is in flight", c, addr));
+    if (one_read_per_line && line_rd.exists(addr[39:6]) && line_rd[addr[39:6]] > 0)
+      pd_log::err($sformatf("axi%0d: second AR to line %h while a read of it is in flight", c, addr));
     n_ar++;
     rd_out++;
     if (line_rd.exists(addr[39:6])) line_rd[addr[39:6]]++;

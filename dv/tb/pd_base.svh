@@ -34,6 +34,9 @@ localparam bit [15:0] R_RCFG_STATUS = 16'h0108;
 localparam bit [15:0] R_TBL_ADDR = 16'h0110;
 localparam bit [15:0] R_TBL_DATA0 = 16'h0114;
 localparam bit [15:0] R_TBL_DATA1 = 16'h0118;
+localparam bit [15:0] R_SF_CTRL = 16'h0200;
+localparam bit [15:0] R_SF_STATUS = 16'h0204;
+localparam bit [15:0] R_SF_TO_CNT = 16'h0210;
 localparam bit [15:0] R_HOST_BASE = 16'h1000;
 localparam bit [15:0] R_BG_BASE = 16'h1400;
 
@@ -60,6 +63,24 @@ localparam int FM_PROTO_ERR = 0;
 localparam int FM_COMMIT_DONE = 1;
 localparam int FM_INIT_DONE = 2;
 localparam int FM_PORT_READY = 3;
+localparam int FM_SNP_TIMEOUT = 4;
+localparam int FM_SHARE_DONE = 5;
+
+// STATUS fields
+localparam int ST_COMMIT_BUSY = 1;
+localparam int ST_RCFG_BUSY = 2;
+
+// map command opcodes
+localparam bit [2:0] MAP_ADD_OWNED = 3'd1;
+localparam bit [2:0] MAP_ADD_SHARER = 3'd2;
+localparam bit [2:0] MAP_REMOVE_SHARER = 3'd3;
+localparam bit [2:0] MAP_CLEAR_OMH = 3'd4;
+localparam bit [2:0] MAP_RELEASE = 3'd5;
+
+// snoop filter organization, used to aim tests at one set
+localparam int SF_WAYS = 8;
+localparam int SF_TRK_ENTRIES = 64;
+localparam int SF_TICK_RESET = 16'h1000;
 
 // refusal codes
 localparam int E_INIT = 1;
@@ -76,10 +97,12 @@ localparam int E_CHAN_GRAN = 11;
 localparam int E_CAP_SUM = 12;
 localparam int E_PARK_SUM = 13;
 localparam int E_WEIGHT = 14;
+localparam int E_SHARE = 15;
 
 // block states
 localparam bit [2:0] BLK_FREE = 3'd0;
 localparam bit [2:0] BLK_OWNED = 3'd1;
+localparam bit [2:0] BLK_SHARED = 3'd2;
 localparam bit [2:0] BLK_DIRTY = 3'd5;
 
 class pd_log;
@@ -233,9 +256,23 @@ class pd_txn;
   bit in_lower;
   bit in_upper;
 
+  // shared lines: versions of the line, host cache rule
+  bit shared;
+  bit cacheable;
+  bit snooped;
+  bit held_at_send;
+  longint seq;
+  int ver_send = -1;
+  int ver = -1;
+  int ver_pre = -1;
+  longint w_cycle = -1;
+  pd_txn prior_w[$];
+  pd_txn later_w[$];
+
   // timing
   longint send_cycle;
   longint ar_cycle;
   longint r_cycle;
+  longint done_cycle = -1;
   bit measured;
 endclass

@@ -89,6 +89,17 @@ class pd_env;
   // expected AXI accesses by memory line
   pd_txn exp_ax[bit [34:0]][$];
 
+  // shared lines: reads not yet seen at AXI, AXI reads returned and not yet completed,
+  // and every host's requests in flight by host and line
+  pd_txn sh_rd[bit [34:0]][$];
+  int sh_r_avail[bit [34:0]];
+  pd_txn own_sh[bit [36:0]][$];
+  pd_txn last_w[bit [34:0]][$];
+  longint seq;
+  longint n_sh_wr_checked;
+  longint n_sh_rd_checked;
+  longint n_installs;
+
   // measurement
   longint lines_by_host[5];
   longint lines_by_chan[CHANS];
@@ -160,7 +171,12 @@ class pd_env;
         end
       end while (exp_ax.next(k));
     exp_ax.delete();
+    sh_rd.delete();
+    sh_r_avail.delete();
+    own_sh.delete();
+    last_w.delete();
     for (int h = 0; h < HOSTS; h++) begin
+      host[h].may_rec.delete();
       host[h].port_down(now);
       host[h].dropped.delete();
       host[h].pending = null;
@@ -366,8 +382,16 @@ class pd_env;
     end
     t.key = pd_ref::key_of(t.chan, t.axi_addr);
     t.axi_exp = 1;
+    t.seq = ++seq;
+    t.shared = ref_model.is_shared(t.pool_block);
     count_enter(t, 0);
+    if (t.shared) begin
+      send_shared(t);
+      return;
+    end
+    if (t.op != OP_RD) void'(host[t.host].cache.delete(t.key));
     if (t.op == OP_RD) begin
+      t.cacheable = host[t.host].cache_blocks.exists(t.pool_block);
       t.exp_dc = 1;
       t.exp_data = ref_model.read_line(t.key);
       t.exp_poison = mem[t.chan].bad_line(t.axi_addr);
@@ -398,6 +422,89 @@ class pd_env;
     exp_ax[t.key].push_back(t);
   endfunction
 
+  function bit [36:0] own_key(pd_txn t);
+    return {2'(t.host), t.key};
+  endfunction
+
+  function void own_remove(pd_txn t);
+    bit [36:0] k = own_key(t);
+    if (!own_sh.exists(k)) return;
+    foreach (own_sh[k][i])
+      if (own_sh[k][i] == t) begin
+        own_sh[k].delete(i);
+        break;
+      end
+    if (own_sh[k].size() == 0) own_sh.delete(k);
+  endfunction
+
+  // a request to a shared line: its effect is known only when it reaches AXI
+  function void send_shared(pd_txn t);
+    bit [36:0] k = own_key(t);
+    pd_host hp = host[t.host];
+    int last = ref_model.hist_last(t.key);
+    if (t.op == OP_RD) begin
+      t.exp_dc = 1;
+      t.cacheable = 1;
+      t.ver_send = last;
+
+      // poison comes only from the line, because racing reads of one line are not told apart at AXI
+      t.exp_poison = mem[t.chan].bad_line(t.axi_addr);
+      if (own_sh.exists(k)) foreach (own_sh[k][i]) if (own_sh[k][i].op != OP_RD) t.prior_w.push_back(own_sh[k][i]);
+      hp.may_rec[t.key] = 1;
+      sh_rd[t.key].push_back(t);
+    end else begin
+      t.exp_strb = t.op == OP_WR ? '1 : t.mask;
+      t.exp_wdata = t.data;
+      t.axi_optional = t.exp_strb == 0;
+      t.held_at_send = hp.holds(t.key);
+      if (!t.axi_optional && mem[t.chan].fail_write.exists(t.axi_addr[39:6])) begin
+        void'(mem[t.chan].fail_write.delete(t.axi_addr[39:6]));
+        t.inj_bresp = 2'b10;
+      end else if (!t.axi_optional && mem[t.chan].wr_err_pm != 0 && mem[t.chan].rng.chance(mem[t.chan].wr_err_pm)) begin
+        t.inj_bresp = mem[t.chan].rng.chance(500) ? 2'b11 : 2'b10;
+      end
+      t.exp_status = t.inj_bresp != 2'b00 ? ST_ACC_ERR : ST_OK;
+      if (own_sh.exists(k)) foreach (own_sh[k][i]) if (own_sh[k][i].op == OP_RD) own_sh[k][i].later_w.push_back(t);
+      exp_ax[t.key].push_back(t);
+    end
+    own_sh[k].push_back(t);
+  endfunction
+
+  // the second host rule check: no other host may still hold the line when a write reaches memory
+  function void check_no_copy(pd_txn t, string when);
+    for (int k = 0; k < HOSTS; k++) begin
+      if (k == t.host || !host[k].holds(t.key)) continue;
+      if (when == "completion" && host[k].cache[t.key] >= t.ver) continue;
+      pd_log::err($sformatf("host%0d holds version %0d of line %h at the %s of host %0d's write tag %h (version %0d)", k,
+                            host[k].cache[t.key], t.key, when, t.host, t.tag, t.ver));
+      return;
+    end
+    pd_log::ok();
+  endfunction
+
+  // a snoop must name a line of a shared block the host maps and may be recorded for
+  function bit snoop_target(int h, bit [51:0] addr, output bit [34:0] key);
+    int chan;
+    bit [39:0] axi;
+    bit [10:0] pb;
+    key = 0;
+    if (ref_model.route(h, addr, chan, axi, pb) != ST_OK) begin
+      pd_log::err($sformatf("host%0d: snoop to %h, an address the host does not map", h, addr));
+      return 0;
+    end
+    key = pd_ref::key_of(chan, axi);
+    if (!ref_model.is_shared(pb) || !ref_model.rev_hvalid[pb][h]) begin
+      pd_log::err($sformatf("host%0d: snoop to %h in pool block %0d, which it does not share", h, addr, pb));
+      return 0;
+    end
+    if (!host[h].may_rec.exists(key) && !(int'(ref_model.rev_owner[pb]) == h && ref_model.omh_ever[pb])) begin
+      pd_log::err($sformatf("host%0d: snoop to %h (line %h), which the filter cannot have recorded for it", h, addr, key));
+      return 0;
+    end
+    pd_log::ok();
+    return 1;
+  endfunction
+
   function void remove_exp(pd_txn t);
     if (!exp_ax.exists(t.key)) return;
     foreach (exp_ax[t.key][i])
@@ -408,24 +515,44 @@ class pd_env;
     if (exp_ax[t.key].size() == 0) exp_ax.delete(t.key);
   endfunction
 
-  function pd_txn match_axi(int c, bit [39:0] addr, bit want_read, string what);
+  function pd_txn match_axi(int c, bit [39:0] addr, bit want_read, string what, bit [511:0] wdata = '0,
+                            bit [63:0] wstrb = '0);
     bit [34:0] k = pd_ref::key_of(c, addr);
     bit [37:0] pool = ref_model.chan_join(c, addr);
     bit [10:0] blk = pool[37:27];
     pd_txn t = null;
     if (exp_ax.exists(k))
-      foreach (exp_ax[k][i])
-        if ((exp_ax[k][i].op == OP_RD) == want_read && !exp_ax[k][i].axi_seen) begin
-          t = exp_ax[k][i];
-          break;
-        end
+      foreach (exp_ax[k][i]) begin
+        pd_txn e = exp_ax[k][i];
+        if ((e.op == OP_RD) != want_read || e.axi_seen) continue;
+
+        // a write to a shared line is known by its data, because hosts race for the line
+        if (e.shared && (wstrb != e.exp_strb || (wdata & strobe_bits(wstrb)) != (e.exp_wdata & strobe_bits(wstrb))))
+          continue;
+        t = e;
+        break;
+      end
+    if (t == null && want_read && sh_rd.exists(k) && sh_rd[k].size() != 0) t = sh_rd[k].pop_front();
     if (t == null) begin
       pd_log::err($sformatf("axi%0d: %s at %h (pool block %0d, state %0d, owner %0d) matches no accepted access",
                             c, what, addr, blk, ref_model.rev_state[blk], ref_model.rev_owner[blk]));
+      if (!want_read) begin
+        pd_log::note($sformatf("  strobes %h data %h..", wstrb, wdata[63:0]));
+        if (exp_ax.exists(k))
+          foreach (exp_ax[k][i])
+            pd_log::note($sformatf("  open: host%0d tag %h op %0d strobes %h data %h.. seen %0d", exp_ax[k][i].host,
+                                   exp_ax[k][i].tag, exp_ax[k][i].op, exp_ax[k][i].exp_strb,
+                                   exp_ax[k][i].exp_wdata[63:0], exp_ax[k][i].axi_seen));
+        if (last_w.exists(k))
+          foreach (last_w[k][i])
+            pd_log::note($sformatf("  done: host%0d tag %h op %0d strobes %h data %h.. at %0d", last_w[k][i].host,
+                                   last_w[k][i].tag, last_w[k][i].op, last_w[k][i].exp_strb,
+                                   last_w[k][i].exp_wdata[63:0], last_w[k][i].w_cycle));
+      end
       return null;
     end
-    if (ref_model.rev_state[blk] != BLK_OWNED || int'(ref_model.rev_owner[blk]) != t.host)
-      pd_log::err($sformatf("axi%0d: %s at %h for host %0d outside its owned blocks", c, what, addr, t.host));
+    if (!ref_model.may_access(t.host, blk))
+      pd_log::err($sformatf("axi%0d: %s at %h for host %0d outside its owned and shared blocks", c, what, addr, t.host));
     else pd_log::ok();
     t.axi_seen = 1;
     return t;
@@ -437,18 +564,58 @@ class pd_env;
     lines_by_chan[c]++;
     if (t == null) return null;
     t.ar_cycle = now;
-    count_enter(t, 1);
     lines_by_host[t.host]++;
+    if (t.shared) return t;
+    count_enter(t, 1);
     remove_exp(t);
     return t;
   endfunction
 
+  // a shared write takes effect in memory: order against the host's own earlier writes, new version
+  function void shared_write_effect(pd_txn t, longint now);
+    bit [36:0] k = own_key(t);
+    t.w_cycle = now;
+    last_w[t.key].push_back(t);
+    if (last_w[t.key].size() > 4) void'(last_w[t.key].pop_front());
+    if (own_sh.exists(k))
+      foreach (own_sh[k][i]) begin
+        pd_txn e = own_sh[k][i];
+        if (e == t) break;
+        if (e.op != OP_RD && !e.axi_seen && !e.axi_optional)
+          pd_log::err($sformatf("host%0d: write tag %h reached memory before the host's earlier write tag %h to line %h",
+                                t.host, t.tag, e.tag, t.key));
+      end
+    t.ver_pre = ref_model.hist_last(t.key);
+    if (t.inj_bresp == 2'b00) ref_model.hist_write(t.key, t.exp_wdata, t.exp_strb, t.host);
+    t.ver = ref_model.hist_last(t.key);
+    check_no_copy(t, "memory write");
+    check_acked(t);
+  endfunction
+
+  // only the writer's own eviction snoop may still be open when its write reaches memory
+  function void check_acked(pd_txn t);
+    for (int k = 0; k < HOSTS; k++) begin
+      bit [5:0] id;
+      if (k == t.host || !host[k].up || host[k].failed) continue;
+      if (host[k].snp_pending.first(id))
+        do
+          if (host[k].snp_pending[id] == t.key) begin
+            pd_log::err($sformatf("host%0d: write tag %h of host %0d reached memory before snoop ID %0d for line %h was answered",
+                                  k, t.tag, t.host, id, t.key));
+            return;
+          end
+        while (host[k].snp_pending.next(id));
+    end
+    pd_log::ok();
+  endfunction
+
   function pd_txn on_w(int c, bit [7:0] id, bit [39:0] addr, bit [511:0] data, bit [63:0] strb, longint now);
-    pd_txn t = match_axi(c, addr, 0, "write");
+    pd_txn t = match_axi(c, addr, 0, "write", data, strb);
     last_progress = now;
     lines_by_chan[c]++;
     if (t == null) return null;
     count_enter(t, 1);
+    if (t.shared) shared_write_effect(t, now);
     lines_by_host[t.host]++;
     if (strb != t.exp_strb || (data & strobe_bits(strb)) != (t.exp_wdata & strobe_bits(strb)))
       pd_log::err($sformatf("axi%0d: write to %h from host %0d tag %h has wrong data or strobes (strb %h, expected %h)",
@@ -463,6 +630,10 @@ class pd_env;
     if (t != null) begin
       t.r_cycle = now;
       t.resp_seen = 1;
+      if (t.shared) begin
+        if (sh_r_avail.exists(t.key)) sh_r_avail[t.key]++;
+        else sh_r_avail[t.key] = 1;
+      end
     end
   endfunction
 
@@ -477,6 +648,7 @@ class pd_env;
   // a dropped request leaves the count while its port is down, when nothing is checked
   function void on_drop(pd_txn t);
     count_leave(t);
+    if (t.shared) own_remove(t);
   endfunction
 
   bit rec_dev_lat;
@@ -509,7 +681,65 @@ class pd_env;
     end
     if (t.inj_bresp != 2'b00) n_werr_done++;
     if (t.axi_exp && !t.axi_seen) remove_exp(t);
+    t.done_cycle = now;
+    if (t.shared) shared_write_done(hp, t, status);
     pd_log::ok();
+  endfunction
+
+  // fourth invariant at the completion, then the host keeps the line only by the host rule
+  function void shared_write_done(pd_host hp, pd_txn t, bit [1:0] status);
+    own_remove(t);
+    if (t.ver >= 0) begin
+      check_no_copy(t, "completion");
+      n_sh_wr_checked++;
+    end
+    if (status == ST_OK && t.held_at_send && !t.snooped && hp.cache.exists(t.key)) begin
+      int v = t.ver > hp.cache[t.key] ? t.ver : hp.cache[t.key];
+      int last = ref_model.hist_last(t.key);
+
+      // the host's own later writes that already reached memory are in its copy
+      while (v < last && ref_model.hist_host[t.key][v+1] == hp.h) v++;
+      if (!hp.failed && v != last)
+        pd_log::err($sformatf("host%0d: keeps version %0d of line %h after its write tag %h, but version %0d is current",
+                              hp.h, v, t.key, t.tag, last));
+      hp.cache[t.key] = last;
+    end else void'(hp.cache.delete(t.key));
+  endfunction
+
+  // a shared read returns a version between the one current at its send and the one current now,
+  // after the host's earlier writes and before its later ones
+  function void shared_read_done(pd_host hp, pd_txn t, bit [511:0] data, bit poison);
+    int lo = t.ver_send;
+    int hi = ref_model.hist_last(t.key);
+    int v = -1;
+    own_remove(t);
+    n_sh_rd_checked++;
+    foreach (t.prior_w[i]) begin
+      if (t.prior_w[i].ver < 0 && !t.prior_w[i].axi_optional)
+        pd_log::err($sformatf("host%0d: read tag %h of line %h returned before the host's earlier write tag %h reached memory",
+                              hp.h, t.tag, t.key, t.prior_w[i].tag));
+      if (t.prior_w[i].ver > lo) lo = t.prior_w[i].ver;
+    end
+    foreach (t.later_w[i]) if (t.later_w[i].ver_pre >= 0 && t.later_w[i].ver_pre < hi) hi = t.later_w[i].ver_pre;
+    if (poison) v = hi;
+    else
+      for (int i = hi; i >= lo; i--)
+        if (ref_model.hist[t.key][i] == data) begin
+          v = i;
+          break;
+        end
+    if (v < 0) begin
+      pd_log::err($sformatf("host%0d: tag %h addr %h read of a shared line returned %h.., no version from %0d to %0d matches",
+                            hp.h, t.tag, t.addr, data[63:0], lo, hi));
+      return;
+    end
+    t.ver = v;
+    if (t.snooped || t.later_w.size() != 0) return;
+    n_installs++;
+    if (!hp.failed && !poison && v != ref_model.hist_last(t.key))
+      pd_log::err($sformatf("host%0d: read tag %h of line %h keeps version %0d, but version %0d was written and the host was not snooped",
+                            hp.h, t.tag, t.key, v, ref_model.hist_last(t.key)));
+    hp.install(t.key, ref_model.hist_last(t.key));
   endfunction
 
   function void on_dc(pd_host hp, bit [15:0] tag, bit [511:0] data, bit poison, bit [1:0] load, longint now);
@@ -532,7 +762,14 @@ class pd_env;
                             t.op, t.addr, t.exp_status));
       return;
     end
-    if (!t.resp_seen) begin
+    if (t.shared) begin
+      if (!sh_r_avail.exists(t.key) || sh_r_avail[t.key] == 0) begin
+        pd_log::err($sformatf("host%0d: tag %h data completion of shared line %h before an AXI read of it returned", hp.h,
+                              tag, t.key));
+        return;
+      end
+      sh_r_avail[t.key]--;
+    end else if (!t.resp_seen) begin
       pd_log::err($sformatf("host%0d: tag %h data completion before its AXI read returned", hp.h, tag));
       return;
     end
@@ -545,11 +782,13 @@ class pd_env;
         !(ref_model.rev_state[t.pool_block] == BLK_OWNED && int'(ref_model.rev_owner[t.pool_block]) == t.stale_writer))
       pd_log::err($sformatf("host%0d: tag %h addr %h returned data written by host %0d before the block was reassigned",
                             hp.h, tag, t.addr, t.stale_writer));
-    if (!poison && data != t.exp_data) begin
+    t.done_cycle = now;
+    if (t.shared) shared_read_done(hp, t, data, poison);
+    else if (!poison && data != t.exp_data) begin
       pd_log::err($sformatf("host%0d: tag %h addr %h read data mismatch (got %h.., expected %h..)", hp.h, tag, t.addr,
                             data[63:0], t.exp_data[63:0]));
       return;
-    end
+    end else if (t.cacheable && !poison) hp.install(t.key, 0);
     if (poison) n_poison_done++;
     if (hp.keep_lat) hp.lat.push_back(int'(now - t.send_cycle));
     if (rec_dev_lat) dev_lat.push_back(int'((now - t.send_cycle) - (t.r_cycle - t.ar_cycle)));

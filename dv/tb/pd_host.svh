@@ -19,6 +19,11 @@ class pd_gen;
   int region_dec[$];
   bit [37:0] region_lo[$];
   longint unsigned region_lines[$];
+  bit region_shared[$];
+  int shr_pm = -1;
+  bit [51:0] hot_lines[$];
+  int hot_pm;
+  bit no_zero_mask;
 
   function new(int h, pd_ref ref_model, bit [63:0] seed);
     this.h = h;
@@ -33,20 +38,37 @@ class pd_gen;
     region_dec.delete();
     region_lo.delete();
     region_lines.delete();
+    region_shared.delete();
+    hot_lines.delete();
+    hot_pm = 0;
+    shr_pm = -1;
   endfunction
 
-  function void add_region(int d, bit [37:0] dpa_lo, longint unsigned n_lines);
+  function void add_region(int d, bit [37:0] dpa_lo, longint unsigned n_lines, bit shared = 0);
     region_dec.push_back(d);
     region_lo.push_back(dpa_lo);
     region_lines.push_back(n_lines);
+    region_shared.push_back(shared);
+  endfunction
+
+  // a region of the kind asked for, or any when the host has none of it
+  function int pick_region();
+    int of_kind[$];
+    bit want;
+    if (shr_pm < 0) return int'(rng.below(region_dec.size()));
+    want = rng.chance(shr_pm);
+    foreach (region_shared[i]) if (region_shared[i] == want) of_kind.push_back(i);
+    if (of_kind.size() == 0) return int'(rng.below(region_dec.size()));
+    return of_kind[rng.below(of_kind.size())];
   endfunction
 
   function bit [51:0] pick_addr();
     if (err_lines.size() != 0 && rng.chance(err_pm)) return err_lines[rng.below(err_lines.size())];
+    if (hot_lines.size() != 0 && rng.chance(hot_pm)) return hot_lines[rng.below(hot_lines.size())];
     if (lines.size() != 0 && (region_dec.size() == 0 || rng.chance(set_pm)))
       return lines[rng.below(lines.size())];
     if (region_dec.size() != 0) begin
-      int r = int'(rng.below(region_dec.size()));
+      int r = pick_region();
       bit [37:0] dpa = region_lo[r] + 38'({rng.next() % region_lines[r], 6'h0});
       return ref_model.hpa_of(h, region_dec[r], dpa);
     end
@@ -73,6 +95,7 @@ class pd_gen;
       1: t.mask = '1;
       default: t.mask = rng.next();
     endcase
+    if (no_zero_mask && t.mask == 0) t.mask = 64'h1;
     return t;
   endfunction
 endclass
@@ -126,8 +149,33 @@ class pd_host;
   pd_txn outst[int];
   pd_txn dropped[$];
   int tag_next;
+
+  // snoop responses waiting for their time and a credit
   bit [5:0] srsp_q[$];
+  longint srsp_due[$];
   bit srsp_force;
+  int snp_delay_min;
+  int snp_delay_max = 20;
+  bit silent;
+  bit failed;
+  bit [34:0] snp_pending[bit [5:0]];
+  bit [5:0] silent_ids[$];
+
+  // cache of lines read from shared blocks: version of the line held
+  int cache[bit [34:0]];
+  bit cache_blocks[bit [10:0]];
+  bit may_rec[bit [34:0]];
+  int cache_max = 256;
+  int drop_pm = 50;
+
+  // snoops seen and answered
+  longint n_snp;
+  longint n_ack;
+  bit [34:0] snp_key_log[$];
+  longint snp_cycle_log[$];
+  bit [5:0] snp_id_log[$];
+  bit [34:0] ack_key_log[$];
+  longint ack_cycle_log[$];
 
   // statistics
   longint n_sent;
@@ -191,11 +239,18 @@ class pd_host;
     ret_due.delete();
     ret_kind.delete();
     srsp_q.delete();
+    srsp_due.delete();
+    snp_pending.delete();
+    silent_ids.delete();
+    cache.delete();
+    failed = 0;
   endfunction
 
   function void port_up(longint now);
     int late = 0;
-    foreach (dropped[i]) if (dropped[i].axi_exp && !dropped[i].resp_seen) late++;
+
+    // a shared read is not tied to one AXI read, so only private requests are counted here
+    foreach (dropped[i]) if (dropped[i].axi_exp && !dropped[i].resp_seen && !(dropped[i].shared && dropped[i].op == OP_RD)) late++;
     if (late != 0)
       pd_log::err($sformatf("host%0d: port left reset with %0d accepted requests still at memory", h, late));
     else if (dropped.size() != 0) pd_log::ok();
@@ -281,8 +336,7 @@ class pd_host;
     if (snp_v) begin
       if (blk_snp <= 0) pd_log::err($sformatf("host%0d: snoop without a credit", h));
       else blk_snp--;
-      pd_log::err($sformatf("host%0d: snoop raised but the snoop filter is not built", h));
-      srsp_q.push_back(vif.host_snp_id[h*6+:6]);
+      on_snoop(vif.host_snp_id[h*6+:6], vif.host_snp_addr[h*46+:46], now);
       schedule_return(2, now);
     end
 
@@ -296,6 +350,62 @@ class pd_host;
     if (req_cdt > REQ_CDT_TOTAL || wd_cdt > WD_CDT_TOTAL || srsp_cdt > SRSP_CDT_TOTAL)
       pd_log::err($sformatf("host%0d: block returned more credits than it owns (%0d %0d %0d)", h,
                             req_cdt, wd_cdt, srsp_cdt));
+  endfunction
+
+  function void respond(bit [5:0] id, longint due);
+    srsp_q.push_back(id);
+    srsp_due.push_back(due);
+  endfunction
+
+  // a snoop drops the copy at once and marks every own request of the line in flight; one the
+  // scoreboard cannot explain is still answered, so the block is not held up by the error
+  function void on_snoop(bit [5:0] id, bit [45:0] line, longint now);
+    bit [34:0] key;
+    bit reading = 0;
+    bit known;
+    int t;
+    n_snp++;
+    known = env.snoop_target(h, {line, 6'h0}, key);
+    snp_key_log.push_back(key);
+    snp_cycle_log.push_back(now);
+    snp_id_log.push_back(id);
+
+    // a silent host is failed, and the block may give a timed-out ID to a new snoop
+    if (snp_pending.exists(id) && !failed)
+      pd_log::err($sformatf("host%0d: snoop ID %0d sent again before the host answered it", h, id));
+    snp_pending[id] = key;
+    if (known) begin
+      void'(cache.delete(key));
+      if (outst.first(t))
+        do
+          if (outst[t].shared && outst[t].key == key) begin
+            outst[t].snooped = 1;
+            if (outst[t].op == OP_RD) reading = 1;
+          end
+        while (outst.next(t));
+      if (!reading) void'(may_rec.delete(key));
+    end
+    if (silent) begin
+      failed = 1;
+      silent_ids.push_back(id);
+    end else respond(id, now + 1 + (snp_delay_max > snp_delay_min ? rng.range(snp_delay_min, snp_delay_max) : snp_delay_min));
+  endfunction
+
+  // a clean copy may be dropped at any time; its record in the filter stays
+  function void install(bit [34:0] key, int ver);
+    bit [34:0] k;
+    if (cache.num() >= cache_max || rng.chance(drop_pm)) begin
+      int skip = int'(rng.below(cache.num()));
+      if (cache.first(k)) begin
+        while (skip-- > 0) void'(cache.next(k));
+        void'(cache.delete(k));
+      end
+    end
+    cache[key] = ver;
+  endfunction
+
+  function bit holds(bit [34:0] key);
+    return cache.exists(key) && !failed;
   endfunction
 
   // drive half of a cycle; credits seen this cycle are not used until the next
@@ -343,11 +453,23 @@ class pd_host;
     end
 
     // snoop responses
-    if (srsp_q.size() != 0 && (srsp_cdt - c_srsp > 0 || srsp_force)) begin
-      vif.host_snp_rsp_vld[h] = 1;
-      vif.host_snp_rsp_id[h*6+:6] = srsp_q.pop_front();
-      if (srsp_cdt - c_srsp > 0) srsp_cdt--;
-    end
+    if (srsp_cdt - c_srsp > 0 || srsp_force)
+      foreach (srsp_q[i])
+        if (srsp_due[i] <= now) begin
+          bit [5:0] id = srsp_q[i];
+          vif.host_snp_rsp_vld[h] = 1;
+          vif.host_snp_rsp_id[h*6+:6] = id;
+          if (srsp_cdt - c_srsp > 0) srsp_cdt--;
+          srsp_q.delete(i);
+          srsp_due.delete(i);
+          if (snp_pending.exists(id)) begin
+            ack_key_log.push_back(snp_pending[id]);
+            ack_cycle_log.push_back(now);
+            void'(snp_pending.delete(id));
+            n_ack++;
+          end
+          break;
+        end
 
     // next request
     if (pending == null) begin

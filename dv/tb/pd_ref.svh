@@ -14,6 +14,8 @@ class pd_ref;
   pd_dec_t active[HOSTS][4];
   bit fwd_valid[HOSTS][2048];
   bit [10:0] fwd_blk[HOSTS][2048];
+  bit fwd_shared[HOSTS][2048];
+  bit fwd_omh[HOSTS][2048];
   bit [2:0] rev_state[2048];
   bit [1:0] rev_owner[2048];
   bit [3:0] rev_hvalid[2048];
@@ -22,6 +24,15 @@ class pd_ref;
   bit committed_once;
   bit init_done;
   bit [31:0] cmd_q[$];
+
+  // sharers whose forward entry waits for the drain of the old epoch
+  bit [31:0] share_wait[$];
+  bit share_busy;
+  bit omh_ever[2048];
+
+  // versions of each shared line in the order the writes reached AXI
+  bit [511:0] hist[bit [34:0]][$];
+  int hist_host[bit [34:0]][$];
 
   // a dirty block added as owned is zeroed only when the sanitizer exists
   bit sanitize_on_add;
@@ -40,8 +51,14 @@ class pd_ref;
       shadow[h][d] = '0;
       active[h][d] = '0;
     end
-    for (int h = 0; h < HOSTS; h++) for (int b = 0; b < 2048; b++) fwd_valid[h][b] = 0;
+    for (int h = 0; h < HOSTS; h++)
     for (int b = 0; b < 2048; b++) begin
+      fwd_valid[h][b] = 0;
+      fwd_shared[h][b] = 0;
+      fwd_omh[h][b] = 0;
+    end
+    for (int b = 0; b < 2048; b++) begin
+      omh_ever[b] = 0;
       rev_state[b] = BLK_DIRTY;
       rev_owner[b] = 0;
       rev_hvalid[b] = 0;
@@ -51,6 +68,10 @@ class pd_ref;
     committed_once = 0;
     init_done = 0;
     cmd_q.delete();
+    share_wait.delete();
+    share_busy = 0;
+    hist.delete();
+    hist_host.delete();
   endfunction
 
   static function longint unsigned ways_n(bit [2:0] code);
@@ -177,6 +198,47 @@ class pd_ref;
     if (mask != 0) writer_of[key] = host;
   endfunction
 
+  // shared lines: the first access takes the line as it stands
+  function int hist_last(bit [34:0] key);
+    if (!hist.exists(key)) begin
+      hist[key].push_back(read_line(key));
+      hist_host[key].push_back(-1);
+    end
+    return hist[key].size() - 1;
+  endfunction
+
+  function void hist_write(bit [34:0] key, bit [511:0] data, bit [63:0] mask, int host);
+    int last = hist_last(key);
+    bit [511:0] v = merge_line(hist[key][last], data, mask);
+    hist[key].push_back(v);
+    hist_host[key].push_back(host);
+    content[key] = v;
+    if (mask != 0) writer_of[key] = host;
+  endfunction
+
+  function bit is_shared(bit [10:0] blk);
+    return rev_state[blk] == BLK_SHARED;
+  endfunction
+
+  function bit may_access(int h, bit [10:0] blk);
+    return (rev_state[blk] == BLK_OWNED || rev_state[blk] == BLK_SHARED) && rev_hvalid[blk][h];
+  endfunction
+
+  // pool line of a channel line, and the host address that reaches it through host h's map
+  function bit [51:0] hpa_of_key(int h, bit [34:0] key, output bit ok);
+    bit [37:0] pool = chan_join(int'(key[34]), {key[33:0], 6'h0});
+    bit [10:0] pb = pool[37:27];
+    bit [10:0] hb = rev_hblk[pb][h];
+    ok = rev_hvalid[pb][h] && fwd_valid[h][hb] && fwd_blk[h][hb] == pb;
+    for (int d = 0; d < 4; d++) begin
+      pd_dec_t c = active[h][d];
+      longint unsigned lo = 64'(hb) << 27;
+      if (c.en && lo >= dpa_lo(c) && lo < dpa_hi(c)) return hpa_of(h, d, {hb, pool[26:0]});
+    end
+    ok = 0;
+    return 0;
+  endfunction
+
   function void sanitize_block(bit [10:0] blk);
     bit [34:0] k;
     zeroed_blk[blk] = 1;
@@ -189,8 +251,9 @@ class pd_ref;
   // register side
   function int map_cmd_refusal(bit [31:0] v);
     if (!init_done) return E_INIT;
+    if (share_busy) return E_COMMIT;
     if (cmd_q.size() >= 8) return E_QFULL;
-    if (v[30:28] != 3'd1) return E_UNSUP;
+    if (!(v[30:28] inside {MAP_ADD_OWNED, MAP_ADD_SHARER, MAP_CLEAR_OMH})) return E_UNSUP;
     return 0;
   endfunction
 
@@ -198,10 +261,17 @@ class pd_ref;
   function void commit_check(ref int codes[$], output int index);
     bit [2:0] st[2048];
     bit fv[HOSTS][2048];
+    bit [1:0] own[2048];
+    bit [3:0] hv[2048];
+    bit omh[2048];
     index = -1;
     codes.delete();
     if (!init_done) begin
       codes.push_back(E_INIT);
+      return;
+    end
+    if (share_busy) begin
+      codes.push_back(E_COMMIT);
       return;
     end
 
@@ -228,26 +298,58 @@ class pd_ref;
     end
     if (codes.size() != 0) return;
 
-    // queued commands in order
+    // queued commands in order, each against the tables as the earlier ones leave them
     st = rev_state;
     fv = fwd_valid;
+    own = rev_owner;
+    hv = rev_hvalid;
+    for (int b = 0; b < 2048; b++) omh[b] = rev_state[b] == BLK_SHARED && fwd_omh[rev_owner[b]][rev_hblk[b][rev_owner[b]]];
     foreach (cmd_q[i]) begin
       bit [10:0] pb = cmd_q[i][10:0];
       bit [10:0] hb = cmd_q[i][22:12];
       int hh = int'(cmd_q[i][25:24]);
+      bit [2:0] op = cmd_q[i][30:28];
       bit earlier = 0;
-      for (int j = 0; j < i; j++)
-        if (cmd_q[j][10:0] == pb || (cmd_q[j][25:24] == cmd_q[i][25:24] && cmd_q[j][22:12] == hb))
+      for (int j = 0; j < i; j++) begin
+        bit same_host_blk = cmd_q[j][25:24] == cmd_q[i][25:24] && cmd_q[j][22:12] == hb;
+        if (op == MAP_ADD_OWNED && (cmd_q[j][10:0] == pb || same_host_blk)) earlier = 1;
+        if (op == MAP_ADD_SHARER && (same_host_blk || (cmd_q[j][10:0] == pb && cmd_q[j][25:24] == cmd_q[i][25:24])))
           earlier = 1;
+      end
       if (earlier) codes.push_back(E_QCONFLICT);
-      if (st[pb] != BLK_FREE && st[pb] != BLK_DIRTY) codes.push_back(E_BLK_STATE);
-      if (fv[hh][hb]) codes.push_back(E_HBLK_MAPPED);
+      case (op)
+        MAP_ADD_OWNED: begin
+          if (st[pb] != BLK_FREE && st[pb] != BLK_DIRTY) codes.push_back(E_BLK_STATE);
+          if (fv[hh][hb]) codes.push_back(E_HBLK_MAPPED);
+        end
+        MAP_ADD_SHARER: begin
+          if (st[pb] != BLK_OWNED && st[pb] != BLK_SHARED) codes.push_back(E_SHARE);
+          else if (int'(own[pb]) == hh || hv[pb][hh]) codes.push_back(E_SHARE);
+          if (fv[hh][hb]) codes.push_back(E_HBLK_MAPPED);
+        end
+        default: begin
+          if (st[pb] != BLK_SHARED || !omh[pb]) codes.push_back(E_SHARE);
+        end
+      endcase
       if (codes.size() != 0) begin
         index = i;
         return;
       end
-      st[pb] = BLK_OWNED;
-      fv[hh][hb] = 1;
+      case (op)
+        MAP_ADD_OWNED: begin
+          st[pb] = BLK_OWNED;
+          own[pb] = 2'(hh);
+          hv[pb] = 4'h1 << hh;
+          fv[hh][hb] = 1;
+        end
+        MAP_ADD_SHARER: begin
+          if (st[pb] == BLK_OWNED) omh[pb] = 1;
+          st[pb] = BLK_SHARED;
+          hv[pb][hh] = 1;
+          fv[hh][hb] = 1;
+        end
+        default: omh[pb] = 0;
+      endcase
     end
   endfunction
 
@@ -257,16 +359,57 @@ class pd_ref;
       bit [10:0] pb = cmd_q[i][10:0];
       bit [10:0] hb = cmd_q[i][22:12];
       int hh = int'(cmd_q[i][25:24]);
-      if (rev_state[pb] == BLK_DIRTY && sanitize_on_add) sanitize_block(pb);
-      rev_state[pb] = BLK_OWNED;
-      rev_owner[pb] = 2'(hh);
-      rev_hvalid[pb] = 4'h1 << hh;
-      rev_hblk[pb][hh] = hb;
-      fwd_valid[hh][hb] = 1;
-      fwd_blk[hh][hb] = pb;
+      int o = int'(rev_owner[pb]);
+      bit [10:0] ohb = rev_hblk[pb][o];
+      case (cmd_q[i][30:28])
+        MAP_ADD_OWNED: begin
+          if (rev_state[pb] == BLK_DIRTY && sanitize_on_add) sanitize_block(pb);
+          rev_state[pb] = BLK_OWNED;
+          rev_owner[pb] = 2'(hh);
+          rev_hvalid[pb] = 4'h1 << hh;
+          rev_hblk[pb][hh] = hb;
+          fwd_valid[hh][hb] = 1;
+          fwd_blk[hh][hb] = pb;
+          fwd_shared[hh][hb] = 0;
+          fwd_omh[hh][hb] = 0;
+        end
+        MAP_ADD_SHARER: begin
+          if (rev_state[pb] == BLK_OWNED) begin
+            fwd_omh[o][ohb] = 1;
+            omh_ever[pb] = 1;
+          end
+          fwd_shared[o][ohb] = 1;
+          rev_state[pb] = BLK_SHARED;
+          rev_hvalid[pb][hh] = 1;
+          rev_hblk[pb][hh] = hb;
+          share_wait.push_back(cmd_q[i]);
+          share_busy = 1;
+        end
+        default: begin
+          for (int k = 0; k < HOSTS; k++)
+            if (rev_hvalid[pb][k] && fwd_valid[k][rev_hblk[pb][k]] && fwd_blk[k][rev_hblk[pb][k]] == pb)
+              fwd_omh[k][rev_hblk[pb][k]] = 0;
+        end
+      endcase
     end
     cmd_q.delete();
     committed_once = 1;
+  endfunction
+
+  // the drain of a sharing change has ended: the new sharers' entries become valid
+  function void share_done();
+    foreach (share_wait[i]) begin
+      bit [10:0] pb = share_wait[i][10:0];
+      bit [10:0] hb = share_wait[i][22:12];
+      int hh = int'(share_wait[i][25:24]);
+      int o = int'(rev_owner[pb]);
+      fwd_valid[hh][hb] = 1;
+      fwd_blk[hh][hb] = pb;
+      fwd_shared[hh][hb] = 1;
+      fwd_omh[hh][hb] = fwd_omh[o][rev_hblk[pb][o]];
+    end
+    share_wait.delete();
+    share_busy = 0;
   endfunction
 
   function bit [52:0] rev_entry(bit [10:0] b);
@@ -278,10 +421,15 @@ class pd_ref;
     return v;
   endfunction
 
-  function bit [13:0] fwd_entry(int h, bit [10:0] hb);
-    bit [13:0] v = '0;
+  function bit [15:0] fwd_entry(int h, bit [10:0] hb);
+    bit [15:0] v = '0;
     v[13] = fwd_valid[h][hb];
-    if (fwd_valid[h][hb]) v[10:0] = fwd_blk[h][hb];
+    if (fwd_valid[h][hb]) begin
+      v[15:14] = rev_owner[fwd_blk[h][hb]];
+      v[12] = fwd_shared[h][hb];
+      v[11] = fwd_omh[h][hb];
+      v[10:0] = fwd_blk[h][hb];
+    end
     return v;
   endfunction
 

@@ -17,6 +17,7 @@ class pd_tests;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     env = new(vif, seed);
     rng = new(64'(seed) * 31337 + 5);
+    if ($test$plusargs("no_zero_mask")) for (int h = 0; h < HOSTS; h++) env.gen[h].no_zero_mask = 1;
     $display("test %s seed %0d", name, seed);
     pd_log::check(env.ref_model.selftest() == 0, "reference model fails the 3-way decode example");
     // a real falling edge so every asynchronous reset fires before the first clock
@@ -53,6 +54,23 @@ class pd_tests;
       "load_late": t_load_late();
       "port_reset_commit": t_port_reset_commit();
       "rst_commit": t_rst_commit();
+      "sf_same_set_reads": t_sf_same_set_reads();
+      "sf_same_line_grants": t_sf_same_line_grants();
+      "sf_evict_parked_write": t_sf_evict_parked_write();
+      "sf_port_reset_write": t_sf_port_reset_write();
+      "sf_crossing_writes": t_sf_crossing_writes();
+      "sf_evict_own_write": t_sf_evict_own_write();
+      "sf_write_no_copy": t_sf_write_no_copy();
+      "sf_park_quota": t_sf_park_quota();
+      "sf_poison": t_sf_poison();
+      "sf_timeout": t_sf_timeout();
+      "sf_withhold_snp": t_sf_withhold_snp();
+      "sf_omh": t_sf_omh();
+      "sf_bad_srsp": t_sf_bad_srsp();
+      "sf_selfcheck": t_sf_selfcheck();
+      "sf_random": t_sf_random();
+      "perf_shared_mix": t_perf_shared_mix();
+      "stride": t_stride();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -129,7 +147,7 @@ class pd_tests;
     pd_log::check(!d[1], "commit never finished");
   endtask
 
-  task commit();
+  task commit(bit wait_share = 1);
     int codes[$];
     int idx;
     bit e;
@@ -145,6 +163,7 @@ class pd_tests;
       wait_commit_done();
       env.ref_model.commit_apply();
       pd_log::ok();
+      if (env.ref_model.share_busy && wait_share) wait_share_done();
     end else begin
       if (!e) begin
         pd_log::err($sformatf("commit accepted, expected refusal code %0d", codes[0]));
@@ -244,7 +263,7 @@ class pd_tests;
           pd_dec_t c = env.ref_model.active[h][d];
           longint unsigned lo = 64'(hb) << 27;
           if (c.en && lo >= pd_ref::dpa_lo(c) && lo < pd_ref::dpa_hi(c)) begin
-            g.add_region(d, 38'(lo), 64'h1 << 21);
+            g.add_region(d, 38'(lo), 64'h1 << 21, env.ref_model.fwd_shared[h][hb]);
             break;
           end
         end
@@ -340,6 +359,13 @@ class pd_tests;
                                       env.exp_ax[k][i].tag, env.exp_ax[k][i].op));
             end
         while (env.exp_ax.next(k));
+      if (env.sh_rd.first(k))
+        do
+          if (env.sh_rd[k].size() != 0) begin
+            left++;
+            if (left < 5) pd_log::err($sformatf("%0d reads of shared line %h never reached AXI", env.sh_rd[k].size(), k));
+          end
+        while (env.sh_rd.next(k));
     end
     for (int h = 0; h < HOSTS; h++)
       $display("host%0d sent %0d completed %0d dropped %0d", h, env.host[h].n_sent, env.host[h].n_done,
@@ -417,7 +443,145 @@ class pd_tests;
     for (int h = 0; h < HOSTS; h++) if (caps[h] >= 64) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
   endtask
 
+  // sharing
+  task wait_share_done(int limit = 20000);
+    bit [31:0] d;
+    int n = 0;
+    do begin
+      rd(R_STATUS, d);
+      n++;
+    end while (d[ST_RCFG_BUSY] && n < limit);
+    pd_log::check(!d[ST_RCFG_BUSY], "STATUS.RCFG_BUSY never fell after a sharing change");
+    env.ref_model.share_done();
+  endtask
+
+  task add_sharer(int h, bit [10:0] hb, bit [10:0] pb, bit wait_share = 1);
+    map_cmd(map_word(h, hb, pb, MAP_ADD_SHARER));
+    commit(wait_share);
+  endtask
+
+  // the owner has dropped every copy it took while the block was private
+  task clear_omh(bit [10:0] pb);
+    pd_host o = env.host[env.ref_model.rev_owner[pb]];
+    bit [34:0] k;
+    bit [34:0] gone[$];
+    if (o.cache.first(k))
+      do if (env.ref_model.block_of_key(k) == pb) gone.push_back(k); while (o.cache.next(k));
+    foreach (gone[i]) void'(o.cache.delete(gone[i]));
+    void'(o.cache_blocks.delete(pb));
+    map_cmd(map_word(0, 11'd0, pb, MAP_CLEAR_OMH));
+    commit();
+  endtask
+
+  task sf_tick(int ticks);
+    wr(R_SF_CTRL, 32'(ticks));
+  endtask
+
+  task sf_to_cnt(int h, output int n);
+    bit [31:0] d;
+    rd(R_SF_TO_CNT + 16'(4 * h), d);
+    n = int'(d[15:0]);
+  endtask
+
+  // host block indices for shared blocks sit above the ones std_setup uses
+  function bit [10:0] sh_hblk(int h, int j);
+    return 11'(h * 32 + 22 + j);
+  endfunction
+
+  // a block owned by one host and shared with others; owner-may-hold is cleared unless kept
+  task share_block(int owner, int j, bit [3:0] sharers, bit keep_omh, output bit [10:0] pb);
+    pb = alloc_pool();
+    map_cmd(map_word(owner, sh_hblk(owner, j), pb));
+    commit();
+    for (int h = 0; h < HOSTS; h++) if (sharers[h] && h != owner) map_cmd(map_word(h, sh_hblk(h, j), pb, MAP_ADD_SHARER));
+    commit();
+    if (!keep_omh) clear_omh(pb);
+  endtask
+
+  // channel line L of a pool block: set L[9:0]^L[19:10]^L[29:20]^{9'b0,L[30]}
+  static function bit [9:0] sf_set(bit [30:0] l);
+    return l[9:0] ^ l[19:10] ^ l[29:20] ^ {9'b0, l[30]};
+  endfunction
+
+  function bit [34:0] key_of_pool_line(bit [31:0] pline);
+    int c;
+    bit [39:0] axi;
+    env.ref_model.chan_split({pline, 6'h0}, c, axi);
+    return pd_ref::key_of(c, axi);
+  endfunction
+
+  // n distinct lines of pool block pb on channel c that fall in filter set s
+  function void set_lines(bit [10:0] pb, int c, bit [9:0] s, int n, ref bit [34:0] keys[$]);
+    int first = int'(rng.below(1024));
+    keys.delete();
+    for (int i = 0; i < 1024 && keys.size() < n; i++) begin
+      bit [34:0] k0 = key_of_pool_line({pb, 21'h0});
+      bit [30:0] l;
+      bit [34:0] k;
+      bit [37:0] pool;
+      l = k0[30:0];
+      l[19:10] = 10'((first + i) % 1024);
+      l[9:0] = s ^ l[19:10] ^ l[29:20] ^ {9'b0, l[30]};
+      k = {1'(c), 3'b0, l};
+      pool = env.ref_model.chan_join(c, {k[33:0], 6'h0});
+      if (pool[37:27] != pb) continue;
+      keys.push_back(k);
+    end
+    if (keys.size() < n) pd_log::err($sformatf("only %0d lines of block %0d fall in filter set %0d", keys.size(), pb, s));
+  endfunction
+
+  function bit [51:0] haddr(int h, bit [34:0] key);
+    bit ok;
+    bit [51:0] a = env.ref_model.hpa_of_key(h, key, ok);
+    if (!ok) pd_log::err($sformatf("host%0d does not map line %h", h, key));
+    return a;
+  endfunction
+
+  // snoops host h received for a line since entry n of its log
+  function int snoops_of(int h, bit [34:0] key, int from = 0);
+    int n = 0;
+    for (int i = from; i < env.host[h].snp_key_log.size(); i++) if (env.host[h].snp_key_log[i] == key) n++;
+    return n;
+  endfunction
+
+  function longint last_ack(int h, bit [34:0] key);
+    longint c = -1;
+    foreach (env.host[h].ack_key_log[i]) if (env.host[h].ack_key_log[i] == key) c = env.host[h].ack_cycle_log[i];
+    return c;
+  endfunction
+
+  task wait_done(pd_txn t, int limit = 20000);
+    int n = 0;
+    while (t.done_cycle < 0 && n < limit) begin
+      cycles(1);
+      n++;
+    end
+    pd_log::check(t.done_cycle >= 0, $sformatf("host%0d tag %h op %0d never completed", t.host, t.tag, t.op));
+  endtask
+
+  // idle tracker and no time-out at the end of a snoop-filter test
+  task sf_quiet_check(bit [3:0] timed_out = 0);
+    bit [31:0] d;
+    int n;
+
+    // eviction snoops may still wait for their answers after the last completion
+    n = 0;
+    do begin
+      rd(R_SF_STATUS, d);
+      n++;
+    end while (d[6:0] != 0 && n < 3000);
+    pd_log::check(d[6:0] == 0, $sformatf("SF_STATUS reads %0d invalidations with the block idle", d[6:0]));
+    for (int h = 0; h < HOSTS; h++) begin
+      sf_to_cnt(h, n);
+      if (!timed_out[h]) pd_log::check(n == 0, $sformatf("SF_TO_CNT[%0d] is %0d with no time-out expected", h, n));
+    end
+    $display("shared writes checked %0d, shared reads checked %0d, copies installed %0d", env.n_sh_wr_checked,
+             env.n_sh_rd_checked, env.n_installs);
+  endtask
+
   `include "pd_tests_func.svh"
   `include "pd_tests_perf.svh"
   `include "pd_tests_corner.svh"
+  `include "pd_tests_sf.svh"
+  `include "pd_tests_stride.svh"
 endclass

@@ -276,7 +276,7 @@ task t_proto_err();
   expect_perr(3, 0, int'(t.tag));
 
   // snoop response with nothing pending
-  env.host[1].srsp_q.push_back(6'd5);
+  env.host[1].respond(6'd5, env.now);
   cycles(30);
   expect_perr(4, 1, -1);
 
@@ -354,15 +354,18 @@ task t_csr();
 
   // reset values
   rd_check(R_CTRL, 0, 32'h7);
-  rd_check(R_FM_IRQ_STATUS, 0, 32'hF);
-  rd_check(R_FM_IRQ_ENABLE, 0, 32'hF);
-  rd_check(R_FM_IRQ_MASK, 0, 32'hF);
+  rd_check(R_FM_IRQ_STATUS, 0, 32'h3F);
+  rd_check(R_FM_IRQ_ENABLE, 0, 32'h3F);
+  rd_check(R_FM_IRQ_MASK, 0, 32'h3F);
   rd_check(R_PORT_ERR, 0, 32'hF);
   rd_check(R_EPOCH_CNT0, 0, 32'hFFFF);
   rd_check(R_EPOCH_CNT1, 0, 32'hFFFF);
   rd_check(R_RCFG_STATUS, 0, 32'h3F);
   rd_check(R_TBL_ADDR, 0, 32'h13FFF);
   rd_check(R_PERR_LOG, 0, 32'h1);
+  rd_check(R_SF_CTRL, SF_TICK_RESET, 32'hFFFF);
+  rd_check(R_SF_STATUS, 0, 32'h7F);
+  for (int h = 0; h < HOSTS; h++) rd_check(R_SF_TO_CNT + 16'(4 * h), 0, 32'hFFFF);
   for (int h = 0; h < HOSTS; h++) begin
     for (int dd = 0; dd < 4; dd++) begin
       rd_check(hreg(h, 16'(dd * 16) + O_DEC_BASE), 0, 32'hFF_FFFF);
@@ -411,13 +414,23 @@ task t_csr();
   wr(hreg(0, O_DEC_BASE), 0);
 
   // read-only and unmapped addresses
-  ro = '{R_ID, R_INSTANCE, R_STATUS, R_PERR_LOG, R_EPOCH_CNT0, R_EPOCH_CNT1, R_RCFG_STATUS, R_TBL_DATA0, R_TBL_DATA1};
+  ro = '{R_ID, R_INSTANCE, R_STATUS, R_PERR_LOG, R_EPOCH_CNT0, R_EPOCH_CNT1, R_RCFG_STATUS, R_TBL_DATA0, R_TBL_DATA1,
+        R_SF_STATUS};
   foreach (ro[i]) wr(ro[i], 32'hFFFF_FFFF, -1);
   rd_check(R_ID, 32'h5044_0001);
-  unmapped = '{16'h0030, 16'h00FC, 16'h0200, 16'h1040, 16'h10AC, 16'h10D0, 16'h1400, 16'h14C0, 16'h2000, 16'hFFFC};
+  unmapped = '{16'h0030, 16'h00FC, 16'h0208, 16'h020C, 16'h0220, 16'h1040, 16'h10AC, 16'h10D0, 16'h1400, 16'h14C0, 16'h2000, 16'hFFFC};
   foreach (unmapped[i]) begin
     rd(unmapped[i], d, 1);
     wr(unmapped[i], 32'h1234_5678, -1);
+  end
+
+  // snoop filter registers
+  wr(R_SF_CTRL, 32'h0000_0123);
+  rd_check(R_SF_CTRL, 32'h123, 32'hFFFF);
+  wr(R_SF_CTRL, SF_TICK_RESET);
+  for (int h = 0; h < HOSTS; h++) begin
+    wr(R_SF_TO_CNT + 16'(4 * h), 32'hFFFF);
+    rd_check(R_SF_TO_CNT + 16'(4 * h), 0, 32'hFFFF);
   end
 
   // QoS refusals
@@ -448,14 +461,14 @@ task t_csr();
   // interrupts
   wr(R_FM_IRQ_ENABLE, 32'h2);
   commit();
-  rd_check(R_FM_IRQ_STATUS, 32'h2, 32'hF);
+  rd_check(R_FM_IRQ_STATUS, 32'h2, 32'h3F);
   cycles(2);
   pd_log::check(vif.irq_fm == 1, "irq_fm low with COMMIT_DONE pending");
   wr(R_FM_IRQ_MASK, 32'h2);
   cycles(2);
   pd_log::check(vif.irq_fm == 0, "irq_fm high with COMMIT_DONE masked");
   wr(R_FM_IRQ_STATUS, 32'h2);
-  rd_check(R_FM_IRQ_STATUS, 32'h0, 32'hF);
+  rd_check(R_FM_IRQ_STATUS, 32'h0, 32'h3F);
   wr(R_FM_IRQ_MASK, 32'h0);
   wr(R_FM_IRQ_ENABLE, 32'h0);
   wr(hreg(1, O_HOST_IRQ_ENABLE), 1);
@@ -468,7 +481,8 @@ task t_csr();
   rd_check(R_CTRL, 2, 32'h7);
 
   // map command refusals
-  for (int op = 0; op < 8; op++) if (op != 1) wr(R_MAP_CMD, map_word(0, 11'd1, 11'd1, 3'(op)), E_UNSUP);
+  for (int op = 0; op < 8; op++)
+    if (!(3'(op) inside {MAP_ADD_OWNED, MAP_ADD_SHARER, MAP_CLEAR_OMH})) wr(R_MAP_CMD, map_word(0, 11'd1, 11'd1, 3'(op)), E_UNSUP);
   wr(R_MAP_CMD, map_word(0, 11'd1, 11'd1), -1, 4'h7);
   for (int i = 0; i < 8; i++) map_cmd(map_word(1, 11'(i), 11'(100 + i)));
   wr(R_MAP_CMD, map_word(1, 11'd9, 11'd99), E_QFULL);
@@ -496,7 +510,7 @@ task t_csr();
 
   // table reads
   wr(R_TBL_ADDR, {15'h0, 1'b0, 2'b0, 2'd0, 1'b0, 11'd1});
-  rd_check(R_TBL_DATA0, {18'h0, env.ref_model.fwd_entry(0, 11'd1)}, 32'h3FFF);
+  rd_check(R_TBL_DATA0, {16'h0, env.ref_model.fwd_entry(0, 11'd1)}, 32'h3FFF);
   wr(R_TBL_ADDR, {15'h0, 1'b1, 2'b0, 2'd0, 1'b0, pb});
   begin
     bit [52:0] rv = env.ref_model.rev_entry(pb);
@@ -742,9 +756,11 @@ task t_sb_selfcheck();
   drain();
 
   env.ref_model.rev_owner[pb] = 2'd3;
+  env.ref_model.rev_hvalid[pb] = 4'h8;
   void'(req(0, OP_RD, a));
   drain();
   env.ref_model.rev_owner[pb] = 2'd0;
+  env.ref_model.rev_hvalid[pb] = 4'h1;
   pd_log::check_caught(1, "access outside the owned blocks");
 
   begin

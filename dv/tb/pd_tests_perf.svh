@@ -66,28 +66,51 @@ task t_perf_guarantee();
   perf("guarantee_share_host0", share, 0.25, share >= 0.25);
 endtask
 
-task t_perf_latency();
-  int worst;
-  start();
-  std_setup(4);
-  env.rec_dev_lat = 1;
-  env.check_load_idle = 1;
-  for (int i = 0; i < 200; i++) begin
+// one read at a time, each sent on an idle device
+task idle_reads(int h, bit [51:0] addrs[$]);
+  foreach (addrs[i]) begin
     int n = 0;
-    void'(req(0, OP_RD, env.gen[0].pick_addr()));
-    while ((env.host[0].outst.num() != 0 || env.host[0].q.size() != 0 || env.host[0].pending != null) && n < 2000) begin
+    void'(req(h, OP_RD, addrs[i]));
+    while ((env.host[h].outst.num() != 0 || env.host[h].q.size() != 0 || env.host[h].pending != null) && n < 2000) begin
       cycles(1);
       n++;
     end
     cycles(int'(rng.below(8)));
   end
   drain();
+endtask
+
+task t_perf_latency();
+  int worst;
+  bit [51:0] addrs[$];
+  bit [10:0] pb;
+  start();
+  std_setup(4);
+  env.check_load_idle = 1;
+  for (int i = 0; i < 200; i++) addrs.push_back(env.gen[0].pick_addr());
+  env.rec_dev_lat = 1;
+  idle_reads(0, addrs);
   env.rec_dev_lat = 0;
   worst = percentile(env.dev_lat, 100);
   $display("device-added idle read latency: min %0d mean %0.2f max %0d over %0d reads", percentile(env.dev_lat, 1),
            mean(env.dev_lat), worst, env.dev_lat.size());
   pd_log::check(env.dev_lat.size() == 200, "idle latency samples missing");
   perf("idle_read_latency_max", real'(worst), 24.0, worst <= 24);
+
+  // a shared block: the first read of each line allocates a filter way, the second hits
+  share_block(1, 0, 4'h3, 0, pb);
+  addrs.delete();
+  for (int i = 0; i < 100; i++) addrs.push_back(haddr(0, key_of_pool_line({pb, 21'(rng.below(1 << 21))})));
+  for (int i = 0; i < 100; i++) addrs.push_back(addrs[i]);
+  env.dev_lat.delete();
+  env.rec_dev_lat = 1;
+  idle_reads(0, addrs);
+  env.rec_dev_lat = 0;
+  worst = percentile(env.dev_lat, 100);
+  $display("device-added idle read latency of a shared block: min %0d mean %0.2f max %0d over %0d reads",
+           percentile(env.dev_lat, 1), mean(env.dev_lat), worst, env.dev_lat.size());
+  pd_log::check(env.dev_lat.size() == 200 && env.n_sh_rd_checked == 200, "idle shared latency samples missing");
+  perf("idle_shared_read_latency_max", real'(worst), 24.0, worst <= 24);
 endtask
 
 // host 0 reads at 5% of its quarter share, one read every 40 cycles

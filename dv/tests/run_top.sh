@@ -15,7 +15,7 @@ run_one() {
     echo "FAIL $name seed $seed (log $log)"
     grep -m 5 -E '^ERROR|%Error|%Fatal' "$log"
   fi
-  grep '^PERF' "$log"
+  grep -E '^(PERF|FIGURE)' "$log"
 }
 export -f run_one
 export sim logdir
