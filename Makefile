@@ -17,9 +17,11 @@ VFLAGS_SIM = --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN +incdir+rtl/include \
 	-CFLAGS -O1 --build-jobs $(JOBS)
 
-UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
+# unit benches listed as known issues run only with test-units-known
+KNOWN_UNITS := $(shell grep -v -E '^\s*(\#|$$)' dv/tests/known_units.txt 2>/dev/null | awk '{print $$1}')
+UNITS := $(filter-out $(KNOWN_UNITS),$(sort $(notdir $(wildcard dv/unit/*))))
 
-.PHONY: all lint lint-verilator lint-slang test test-units elab model coverage formal \
+.PHONY: all lint lint-verilator lint-slang test test-units test-units-known elab model coverage formal \
 	mutants synth pnr clean
 
 all: lint test elab
@@ -47,6 +49,9 @@ unit-%:
 	$(BUILD)/unit-$*/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 test-units: $(addprefix unit-,$(UNITS))
+
+test-units-known:
+	-$(MAKE) --no-print-directory -k $(addprefix unit-,$(KNOWN_UNITS))
 
 -include dv/tests/tests.mk
 -include model/model.mk

@@ -33,8 +33,10 @@ First review
        assertions ``a_alloc_unique`` and ``a_hit_unique`` in the pd_haz
        checker, top-level ``same_line``. Both halves: the ``lane`` model run,
        with ``lane_no_haz_forward`` and ``lane_no_filter_bypass`` failing as
-       they must. Filter half in RTL: the directed test of back-to-back
-       same-set reads is not written, because the snoop filter is not built.
+       they must. Filter half in RTL: top-level ``sf_same_set_reads`` and
+       ``sf_same_line_grants``, the ``unit-pd_sf`` set-bypass case, and the
+       assertion that no two valid ways of a set hold one line in the pd_sf
+       lane checker.
    * - R2
      - A parked write re-injected below the hazard stage misses a pending
        eviction of its line and completes while a host holds the line.
@@ -42,9 +44,10 @@ First review
      - Every request at the filter stage checks the tracker, including entries
        of the last two cycles, and parks behind a match.
      - The ``message`` and ``lane`` model runs, with
-       ``lane_no_reinject_check`` failing as it must. The directed test of an
-       eviction crossing a parked write is not written, because the snoop
-       filter is not built.
+       ``lane_no_reinject_check`` failing as it must. Top-level
+       ``sf_evict_parked_write`` and ``sf_evict_own_write``, the shared-write
+       checks of ``sf_random`` (a known issue, see the README), and the
+       ``unit-pd_sf`` eviction-crossing case.
    * - R3
      - A host withholding data-completion credits gets its cap back at each R
        beat and takes every read ID of a channel.
@@ -82,8 +85,9 @@ First review
      - The ``message_reset`` model run. Top-level ``port_reset`` and
        ``port_reset_inflight`` (drain, exact counts, an access in the first
        cycle after the port leaves reset) and ``unit-pd_qos`` (restart at
-       exit). The shared-write half is not written, because the snoop filter
-       is not built.
+       exit). Shared-write half: top-level ``sf_port_reset_write`` (a port
+       reset during another host's shared write; the write completes and the
+       port takes a request in the first cycle after it leaves reset).
    * - R7
      - Table commands during the initialization sweep are later cleared by it,
        and a block can be handed to a second host while still mapped.
@@ -144,8 +148,10 @@ Second review
        copy, keep nothing after the write completes. A copy is kept after a
        write only if it was valid when the write was sent.
      - The ``message`` model run; ``message_held_ack``, ``message_kept_write``
-       and ``message_write_miss`` fail as they must. Top-level tests wait for
-       the snoop filter.
+       and ``message_write_miss`` fail as they must. Top-level
+       ``sf_crossing_writes`` (two sharers write one line together, and a
+       snoop meets the host's own outstanding write), ``sf_evict_own_write``
+       and ``sf_write_no_copy``, with the host cache model applying the rule.
    * - S3
      - Removing a sharer or moving a decoder leaves old requests that reach
        memory without permission and cached copies that are never snooped.
@@ -180,3 +186,61 @@ Second review
        backlogged, and each grant adds the interval to that value.
      - ``unit-pd_qos`` 30% case (interval 427/256 cycles, measured share
        0.2997).
+
+Code review
+-----------
+
+Findings from a read of the RTL after the first landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Five requests in flight to lines that differ only above channel line
+       bit 15 (a 4 MB stride) fill one hazard set, and the fifth stalled the
+       whole lane for about one memory latency.
+     - high
+     - Every line bit is folded into the set index, and a request that finds
+       its set full queues on that set in arrival order while other sets go
+       on.
+     - ``unit-pd_haz`` stride and set-queue cases, assertions
+       ``a_recheck_finds_room`` and ``a_queues_consistent`` in the pd_haz
+       checker, top-level ``stride`` (its literal 0.97 target is missed, see
+       the README known issues).
+   * - C2
+     - Synthesis at 1875 ps failed on the APB address decode into the QoS
+       registers and on three lane paths.
+     - high
+     - The APB address is decoded in the setup phase and an accepted write is
+       applied one cycle after its access phase. The lane paths were
+       registered.
+     - ``make synth`` (see the physical design document); ``unit-pd_csr``
+       checks that plain registers still answer with no wait state.
+   * - C3
+     - The ``pd_map`` layout missed hold at the BC corner by 26.4 ps. The flow
+       already repairs hold against both corners; the miss came from routed
+       wire extraction after a repair with no margin, and from leaf clock
+       buffers that ended long unbuffered wires in the channels between RAM
+       macros.
+     - medium
+     - A 30 ps hold margin and clock buffers at most 30 um apart in the flow
+       configuration.
+     - ``make pnr`` of ``pd_map`` and ``pd_dec`` (see the physical design
+       document).
+   * - C4
+     - CI took 29 minutes on 8 cores, 21 of them for planted faults, and would
+       exceed its limit on 2 cores as units are added.
+     - medium
+     - Each planted fault runs against the smallest test that kills it, every
+       module compiles to files of its own so that ccache rebuilds only the
+       faulted module, a fault starts as soon as its test's baseline passes,
+       and the runner scales with the cores.
+     - ``make mutants-ci`` time in the planted-fault document and the step
+       times that ``.ci/run`` prints.
+

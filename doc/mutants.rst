@@ -67,7 +67,9 @@ The patterns are in ``dv/mutants/operators.tsv``. The test of a row is the unit
 test whose testbench instantiates the faulted module, directly or below it. A
 module reached from more than one testbench gets the testbench with the fewest
 modules, and ``pd_map`` and ``pd_rcfg`` are tested by ``unit-pd_csr``, which
-instantiates both.
+instantiates both. A row is given a top-level test only when no unit testbench
+reaches its module, and its test is changed to a unit test only after that unit
+test has been run on the fault and seen to fail.
 
 The table was drawn once, when every unit folder held its modules and every unit
 named in the table had its testbench. The script refuses to draw again.
@@ -87,7 +89,22 @@ as the nearest line with the old text when no other such line is as near. Runs
 of blanks compare as one, because Verible realigns lines when a neighbour
 changes. The row's test is built with the
 ``unit-%`` rule of the Makefile and run on seed 1. ``MUTANT_JOBS`` rows run at
-once (four by default; CI uses one per core).
+once, one per core by default (``nproc``).
+
+Almost all of a unit test's build time is spent compiling the testbench, which
+no fault touches. The runner therefore builds with every module in its own
+generated files (Verilator ``-fno-inline`` and ``--output-groups 0``) and
+compiles them through one ccache in ``build/mutants/ccache``. The data-flow
+optimizer is turned off (``-fno-dfg``) because it numbers its temporaries
+across modules, so a fault in one module would rename members of all the
+others and every file would compile again. The unmutated builds start
+together, each with every job, and fill the cache. A row starts as soon as the
+baseline of its own test has passed, recompiles only the files of the faulted
+module and relinks. The Verilator run itself is repeated for every row, and
+an equivalence proof uses ``MUTANT_JOBS`` jobs.
+Without ccache on the path every build compiles in full. The generated code
+differs from that of ``make test`` only in how it is split and optimized, not
+in what it simulates.
 
 .. list-table:: Row results
    :header-rows: 1
@@ -133,9 +150,13 @@ Results
 The table holds 30 rows, 15 control and 15 data, over six units: ``pd_csr``
 (13 rows, including ``pd_rcfg``), ``pd_hin`` (7), ``pd_dec`` (4), ``pd_qos``
 (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or ``pd_map``
-was drawn. Every named unit test passes on the unmutated tree, so every row
-runs in CI. The figures below are from ``make mutants-ci`` on a clean clone,
-which took 1,291 s on eight jobs.
+was drawn. Every row names a unit test, and every named unit test passes on
+the unmutated tree, so every row runs in CI. The figures below are from
+``make mutants-ci`` on a clean copy of the tree with an empty cache, on eight
+jobs. It took 831 s of wall time and 1,658 s of processor time on a machine
+shared with other builds (load average between 8 and 30 on eight cores).
+The last baseline, ``unit-pd_csr``, passed after 531 s, and its 13 rows ran
+after it.
 
 .. list-table:: Results of ``make mutants-ci``
    :header-rows: 1

@@ -115,7 +115,7 @@ Constraints
    * - output delay, maximum and minimum
      - 375 ps and -40 ps on every output
    * - timing corners
-     - WC (SS libraries) for synthesis and repair, WC and BC (FF) reported
+     - WC (SS libraries) for synthesis, WC and BC (FF) for repair and reports
 
 Port delays are given relative to the clock arrival at one register clock
 pin of the design (``-reference_pin``). A unit's ports face registers of the
@@ -137,9 +137,12 @@ unbuffered at this point, so recovery and removal checks are left to layout
 and only data paths are timed. The target writes ``build/syn/summary.txt``
 (cell count, area, worst setup slack, total negative slack, worst hold slack
 at BC and the worst paths by start and end point) and ``build/syn/timing.rpt``
-(the five worst paths in full). It fails when a step fails or a section of
-the summary is missing. The flow refuses any inferred memory of more than
-4,096 bits that is not a macro.
+(the five worst paths in full). The summary ends with one line per unit,
+named by its instance in ``pd_top`` and summed over the instances of a
+generate loop: cells, area, worst setup slack, failing endpoints and the start
+and end of the worst path ending in the unit. It fails when a step fails or a
+section of the summary is missing. The flow refuses any inferred memory of
+more than 4,096 bits that is not a macro.
 
 Layout
 ------
@@ -156,15 +159,189 @@ router DRC violation, or a negative slack at either corner.
 The core utilization is 40% with a placement density of 0.55 and a macro halo
 of 2 um.
 
+Hold is repaired by the flow's ``repair_timing`` after clock tree synthesis and
+again after global routing. Both corners are loaded as scenes, and the repair
+works on the worse slack of the two at every endpoint, which for hold is BC.
+The repair works from estimated parasitics, and the hold slack on the wires
+extracted after detailed routing comes out up to about 30 ps lower, so hold is
+repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``). With no margin,
+``pd_map`` was clean after clock tree synthesis and missed hold at BC by
+26.4 ps after routing.
+
+Clock buffers are placed at most 30 um apart on the tree
+(``CTS_BUF_DISTANCE``). Without that limit the leaf buffers in the narrow
+channels between the RAM macros of ``pd_map`` sat at the end of unbuffered
+wires of about 110 um, and two neighbouring leaves differed by about 115 ps at
+BC. A 40 ps margin on that tree left 27 ps of hold unrepaired on a ``low_s1``
+to ``low_s2`` register pair, and its hold buffers could not be legally placed
+in the channel.
+
 Results
 -------
 
-Only the runs below were made. No other unit has been laid out yet.
+Synthesis
+~~~~~~~~~
 
-.. list-table:: Unit layout (``make pnr-<unit>``, 2 cores), slack in ps
+The figures below are from ``make synth`` on the design before the snoop
+filter was added, with the flow's default memory limit. Yosys took about 100 minutes on a machine shared with other builds
+(35 minutes of processor time) and used 1.7 GB.
+
+.. list-table:: Synthesis of ``pd_top`` (``make synth``)
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - cells, including RAM macros
+     - 676,298
+   * - RAM macros
+     - 122
+   * - area
+     - 143,993 um2, of which 52,719 um2 macros and 38,901 um2 flops
+   * - worst setup slack (WC)
+     - -358.9 ps
+   * - total negative setup slack
+     - -237,371.2 ps over 919 endpoints
+   * - worst hold slack (BC, ideal clock)
+     - -10.0 ps
+
+.. list-table:: Units (WC setup slack in ps, cells and area over all instances)
    :header-rows: 1
 
    * - Unit
+     - Instances
+     - Cells
+     - Area (um2)
+     - Worst slack
+     - Worst path
+   * - ``pd_csr``
+     - 1
+     - 16,501
+     - 2,162
+     - -311.8
+     - ``apb_paddr[8]`` to ``u_qos/csr_qos_guar_lim[27]``
+   * - ``pd_rsp``
+     - 1
+     - 89,250
+     - 22,375
+     - 112.2
+     - ``u_hin/hin_port_rst`` (host 0) to ``g_buf[1].u_rbuf/idx_s2[6]``
+   * - ``pd_qos``
+     - 1
+     - 110,816
+     - 19,481
+     - 307.1
+     - ``g_req[3].u_buf/rd_q[2]`` to ``g_req[3].u_guar/behind``
+   * - ``pd_haz``
+     - 2
+     - 50,555
+     - 12,450
+     - 318.5
+     - ``set_s2[2]`` to ``u_park/slot_tail_q[50]``
+   * - ``pd_hin``
+     - 4
+     - 269,495
+     - 35,185
+     - 652.7
+     - ``hin_port_rst`` to ``dc_cdt_q[5]``
+   * - ``pd_dec``
+     - 4
+     - 9,425
+     - 1,372
+     - 723.0
+     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 2) to ``off_hi_s1[3]``
+   * - ``pd_mem``
+     - 2
+     - 95,976
+     - 16,052
+     - 881.4
+     - ``u_wpath/u_wq.rd_ptr_q[0]`` to ``u_wpath/u_wq.store_q[0][38]``
+   * - ``pd_wds``
+     - 1
+     - 15,341
+     - 12,101
+     - 897.4
+     - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 0) to
+       ``g_bank[3].u_bank.array_rvld``
+   * - ``pd_rcfg``
+     - 1
+     - 17,664
+     - 2,236
+     - 1,018.6
+     - ``u_dchk/idx_s3[1]`` to ``u_dchk/chk_index[1]``
+   * - ``pd_map``
+     - 1
+     - 536
+     - 20,515
+     - 1,210.0
+     - ``u_rcfg/cmd_q[1]`` to the address of a forward-map macro
+   * - ports and reset synchronizers
+     - 1
+     - 739
+     - 64
+     - -358.9
+     - ``apb_paddr[8]`` to ``apb_pslverr``
+
+``pd_dec_rev`` does not appear because its inputs are tied off until the snoop
+filter is connected, so synthesis removes it.
+
+Every failing endpoint starts at the APB address. The address decode in
+``pd_csr`` selects the register and then drives the write enables of the QoS
+setting registers in ``pd_csr_qos`` and the read-data mux, so the write path
+and the read path to the port both fail. The lane paths from the hazard
+stage into the ``pd_qos`` park counter, the ``pd_haz`` park-list heads and the
+``pd_mem`` write-ID free list meet timing, and the command-failure registers of
+``pd_rcfg`` no longer take the synchronized reset as data.
+
+.. list-table:: Failing endpoints (WC, unplaced and unbuffered), all from ``apb_paddr``
+   :header-rows: 1
+
+   * - End
+     - Endpoints
+     - Worst slack (ps)
+   * - ``apb_pslverr``
+     - 1
+     - -358.9
+   * - ``u_csr/u_qos`` guarantee limit and sustained tolerance
+     - 240
+     - -311.8
+   * - ``u_csr/u_qos`` peak tolerance
+     - 120
+     - -304.7
+   * - ``u_csr/u_qos`` weight
+     - 40
+     - -302.5
+   * - ``u_csr/u_qos`` cap
+     - 90
+     - -292.6
+   * - ``u_csr/u_qos`` load threshold
+     - 108
+     - -290.6
+   * - ``u_csr/u_qos`` peak, sustained and guarantee intervals
+     - 240
+     - -280.9
+   * - ``u_csr/u_qos`` park quota
+     - 70
+     - -273.9
+   * - ``u_csr`` ``last_err_q`` and ``last_index_q``
+     - 8
+     - -53.6
+   * - ``apb_prdata[9]`` and ``apb_prdata[10]``
+     - 2
+     - -31.4
+
+The worst hold slack at BC, -10.0 ps with an ideal clock, is on ``axi_bid``,
+which reaches the read address of the ``pd_mem`` write-ID table macros
+(fakeregfile_128x64) with no register between. Hold repair in layout adds the
+delay.
+
+Layout
+~~~~~~
+
+.. list-table:: Unit layout (``make pnr-<unit>``), slack in ps
+   :header-rows: 1
+
+   * - Unit
+     - Cores
      - Cells
      - Macros
      - Router DRC
@@ -173,95 +350,32 @@ Only the runs below were made. No other unit has been laid out yet.
      - BC setup
      - BC hold
    * - ``pd_dec``
-     - 3,334
+     - 2
+     - 3,002
      - 0
      - 0
-     - 661.3
-     - 10.5
-     - 1,119.0
-     - 17.5
+     - 655.4
+     - 31.6
+     - 1,113.4
+     - 28.0
    * - ``pd_map``
-     - 7,742
+     - 3
+     - 10,186
      - 6
      - 0
-     - 1,095.9
-     - 0.0
-     - 1,125.0
-     - -26.4
+     - 971.0
+     - 14.8
+     - 1,084.8
+     - 1.4
 
-``pd_dec`` was routed with no router DRC violation and no negative slack at
-either corner, with parasitics extracted by OpenRCX. That run used port delays
-referenced to the ideal clock, before the reference pin was added to the SDC,
-and has not been repeated since.
+``pd_dec`` passes with the present SDC, 94 hold buffers and parasitics
+extracted by OpenRCX. It took 37 minutes on two cores of a machine shared with
+other builds.
 
-``pd_map`` (six fakeram7_2048x39 tiles) was routed with the present SDC and
-no router DRC violation, but misses hold at the BC corner by 26.4 ps, so it
-does not pass yet. Hold is repaired at the WC corner only. With port delays
-referenced to the ideal clock it had stopped at clock tree synthesis, where
-hold repair on its inputs (worst -444 ps) ran out of buffers. Its detailed
-router needed about 10 GB on a core of 51,000 um2, most of it macro area.
-
-The run below was made while ``pd_mem`` still kept its read and write ID
-tables (2 x 2 instances of 256 x 22 bits) in plain arrays, which the flow's
-memory check refuses, so the limit was raised to 8,192 bits for that
-measurement and the four tables were flops in it. The tables have since moved
-behind ``pd_ram_1r1w``; ``make synth`` has not been run again since. A
-flat run was stopped after its ABC mapping (about 456,000 generic gates) had
-not finished in 100 minutes on a loaded machine, and synthesis now keeps the
-hierarchy (``SYNTH_HIERARCHICAL``), which finished in about 55 minutes.
-
-.. list-table:: Synthesis of ``pd_top`` (``make synth``, memory limit raised)
-   :header-rows: 1
-
-   * - Result
-     - Value
-   * - cells, including RAM macros
-     - 790,595
-   * - RAM macros
-     - 114
-   * - area
-     - 156,311 um2, of which 46,152 um2 sequential
-   * - worst setup slack (WC)
-     - -69,153.9 ps
-   * - total negative setup slack
-     - -821,280.2 ps over 3,062 endpoints
-   * - worst hold slack (BC, ideal clock)
-     - -1.9 ps
-
-.. list-table:: Failing path groups (WC, unplaced and unbuffered)
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Endpoints
-     - Worst slack (ps)
-   * - synchronized core reset ``u_core_rst_sync.sync_q[1]``
-     - ``u_rcfg`` command failure registers (data pins)
-     - 6
-     - -69,153.9
-   * - ``apb_paddr``
-     - ``u_csr/u_qos`` setting registers
-     - 928
-     - -386.9
-   * - ``apb_paddr``
-     - APB outputs
-     - 8
-     - -365.8
-   * - ``u_haz/req_desc_s2``
-     - ``u_qos`` park counter (``below``)
-     - 8
-     - -160.8
-   * - ``u_haz/req_desc_s2``
-     - ``u_haz/u_park/slot_head_q``
-     - 64
-     - -85.8
-   * - ``u_haz/req_desc_s2``
-     - ``u_mem/u_wr_ids`` free-list storage
-     - 2,850
-     - -56.8
-
-The first group was the synchronized reset used as data in ``pd_rcfg``: two
-command-failure registers in an always block with an asynchronous reset had no
-reset value, so synthesis fed the reset into their data path. They now have
-reset values; synthesis has not been run again since that change. The
-other groups are logic depth or fanout in the RTL and must be fixed there.
+``pd_map`` (six fakeram7_2048x39 tiles), as it was before the snoop filter was
+added, passes with the present SDC, but with only 1.4 ps of hold slack at BC. Repair left every endpoint at least 30 ps
+above zero on the global-route estimate (950 hold buffers after clock tree
+synthesis and 156 after global routing), and the extracted wires took almost
+all of that margin. Its detailed router needed 10.2 GB and 72 minutes on three
+cores of a shared machine. No other unit has been laid out with the present
+SDC.

@@ -7,7 +7,7 @@ PNR_TARGET ?= finish
 FLOW_CORES ?= $(shell nproc)
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PD_ROOT=$(CURDIR) NUM_CORES=$(FLOW_CORES)
-SYN_SECTIONS = design: cells: area: setup hold worst
+SYN_SECTIONS = design: cells: area: setup hold worst units
 
 .PHONY: synth pnr flow-check
 

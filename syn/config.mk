@@ -26,11 +26,18 @@ export ADDITIONAL_LEFS = $(foreach m,$(PD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(PD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# slow corner for synthesis and repair, both corners reported
+# slow corner for synthesis, both corners timed, repaired and reported
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Hold slack on the wires extracted after routing comes out up to about 30 ps
+# below the estimate that repair works from, so hold is repaired with that
+# margin. Clock buffers go at most 30 um apart, or the leaves in the channels
+# between RAM macros end long unbuffered wires and their skew defeats repair.
+export HOLD_SLACK_MARGIN ?= 30
+export CTS_BUF_DISTANCE ?= 30
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

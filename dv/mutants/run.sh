@@ -72,6 +72,22 @@ if [ -e "$waivers" ]; then
   fi
 fi
 
+# Every build keeps its modules in their own generated files (mk/mutants.mk)
+# and compiles them through one shared ccache, so a mutant recompiles only the
+# files of its faulted module. The baselines fill the cache first, each with
+# every job, because the largest testbench takes most of their time.
+cache=""
+if command -v ccache >/dev/null; then
+  cache=ccache
+  export CCACHE_DIR="$work/ccache"
+  export CCACHE_BASEDIR="$work/run"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=4G
+else
+  echo "run.sh: no ccache on PATH, every build compiles in full" >&2
+fi
+
 # one snapshot of the tree, so edits made during the run do not leak in
 rm -rf "$work/run"
 mkdir -p "$work/run/tree"
@@ -82,15 +98,15 @@ rm -rf "$work/run/tree/dv/mutants"
 
 # build and run one test in a tree; prints pass, fail, no build or timeout
 run_test() {
-  local dir=$1 test=$2 log=$3 sim rc
+  local dir=$1 test=$2 log=$3 build_jobs=${4:-1} sim rc
   if [ "$test" = test-top ]; then
     sim=build/top/sim
   else
     sim=build/$test/sim
   fi
   rc=0
-  (cd "$dir" && timeout -k 30 "$limit" make --no-print-directory "$test" BUILD=build JOBS=1) \
-    > "$log" 2>&1 || rc=$?
+  (cd "$dir" && timeout -k 30 "$limit" make --no-print-directory "$test" BUILD=build \
+    JOBS="$build_jobs" MUTANT_BUILD=1 MUTANT_OBJCACHE="$cache") > "$log" 2>&1 || rc=$?
   if [ "$rc" = 0 ]; then
     echo pass
   elif [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
@@ -114,7 +130,7 @@ prove() {
   local id=$1 dir=$2 rc=0
   [ -e "$root/dv/mutants/eqy/$id.eqy" ] || return 1
   ln -s ../tree "$dir/gold"
-  (cd "$dir" && timeout -k 30 "$limit" eqy -j 1 -f "$root/dv/mutants/eqy/$id.eqy" -d eqy) \
+  (cd "$dir" && timeout -k 30 "$limit" eqy -j "$jobs" -f "$root/dv/mutants/eqy/$id.eqy" -d eqy) \
     > "$dir/eqy.log" 2>&1 || rc=$?
   [ "$rc" = 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
 }
@@ -125,8 +141,9 @@ baseline() {
   ln -s ../tree/Makefile ../tree/rtl ../tree/dv "$dir/"
   [ -e "$work/run/tree/mk" ] && ln -s ../tree/mk "$dir/"
   [ -e "$work/run/tree/model" ] && ln -s ../tree/model "$dir/"
-  status=$(run_test "$dir" "$test" "$dir/test.log")
-  printf "%s\n" "$status" > "$dir/status"
+  status=$(run_test "$dir" "$test" "$dir/test.log" "$base_jobs")
+  printf "%s\n" "$status" > "$dir/status.tmp"
+  mv "$dir/status.tmp" "$dir/status"
 }
 
 mutant() {
@@ -190,25 +207,44 @@ mutant() {
   esac > "$dir/status"
 }
 
-# simple job pool
-pool() {
-  local func=$1 item
-  shift
-  for item in "$@"; do
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-      wait -n || true
-    done
-    "$func" "$item" &
-  done
-  wait || true
-}
-
 start=$(date +%s)
 
-# unit tests on the unmutated tree first
+# Every unmutated build starts at once with all jobs. A row starts as soon as
+# its own test's baseline has passed and fewer than $jobs builds are running,
+# so rows of the small units run while the largest testbench still compiles.
 mapfile -t needed < <(for id in "${rows[@]}"; do echo "${r_test[$id]}"; done | sort -u)
-pool baseline "${needed[@]}"
+base_jobs=$jobs
+for test in "${needed[@]}"; do
+  baseline "$test" &
+done
+pending=("${rows[@]}")
+while [ ${#pending[@]} -gt 0 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+  ready=""
+  left=()
+  for id in "${pending[@]}"; do
+    status_file="$work/run/base-${r_test[$id]}/status"
+    if [ -z "$ready" ] && [ -e "$status_file" ]; then
+      ready=$id
+    else
+      left+=("$id")
+    fi
+  done
+  if [ -z "$ready" ]; then
+    [ -n "$(jobs -rp)" ] || break
+    wait -n || true
+    continue
+  fi
+  pending=(${left[@]+"${left[@]}"})
+  [ "$(cat "$work/run/base-${r_test[$ready]}/status")" = pass ] && mutant "$ready" &
+done
+wait || true
+
+# baseline results and the time the last one took
 declare -A base_ok
+base_time=0
 for test in "${needed[@]}"; do
   status=$(cat "$work/run/base-$test/status" 2>/dev/null || echo "no status")
   if [ "$status" = pass ]; then
@@ -216,13 +252,9 @@ for test in "${needed[@]}"; do
   else
     echo "baseline $test: $status (log in $work/run/base-$test/test.log)"
   fi
+  took=$(($(stat -c %Y "$work/run/base-$test/status" 2>/dev/null || echo "$start") - start))
+  [ "$took" -gt "$base_time" ] && base_time=$took
 done
-
-torun=()
-for id in "${rows[@]}"; do
-  [ -n "${base_ok[${r_test[$id]}]:-}" ] && torun+=("$id")
-done
-[ ${#torun[@]} -gt 0 ] && pool mutant "${torun[@]}"
 
 # one line per row, then the totals
 passed=0
@@ -256,7 +288,7 @@ for id in "${rows[@]}"; do
   printf "%-4s %-16s %-32s %-8s %s%s\n" "$id" "$test" "${r_file[$id]}:${r_line[$id]}" \
     "${r_class[$id]}" "$result" "${detail:+ ($detail)}"
 done
-echo "mutant run took $(($(date +%s) - start)) s on $jobs jobs"
+echo "mutant run took $(($(date +%s) - start)) s on $jobs jobs, the last baseline passed after $base_time s"
 echo "$passed passed, $failed failed"
 [ "$bad" = 0 ]
 exit
