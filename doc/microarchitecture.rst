@@ -687,7 +687,8 @@ Latency
 The idle read path, from ``host_req_vld`` to ``host_dc_vld``, excluding the AXI
 round trip, is planned at 19 cycles. The hazard stage takes one cycle more than
 planned because its issue port is registered, and the read return two more
-because the read-ID table is a RAM read from a registered R beat. The figure
+because the read-ID table is a RAM read from a registered R beat. A read of a
+shared block spends two more cycles in ``pd_sf`` for the filter row read. The figure
 measured by ``make test-top`` is in the README.
 
 .. list-table::

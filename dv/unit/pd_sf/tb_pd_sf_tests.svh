@@ -1,0 +1,658 @@
+  // shared blocks: plain, owner-may-hold, lossy translation, host 3 not mapped
+  function automatic void setup_space();
+    space.shared_block[int'(BLK_PLAIN)] = 1;
+    space.shared_block[int'(BLK_OMH)] = 1;
+    space.shared_block[int'(BLK_LOSSY)] = 1;
+    space.shared_block[int'(BLK_PART)] = 1;
+    space.hvalid[int'(BLK_PLAIN)] = 4'b1111;
+    space.hvalid[int'(BLK_OMH)] = 4'b1111;
+    space.hvalid[int'(BLK_LOSSY)] = 4'b1111;
+    space.hvalid[int'(BLK_PART)] = 4'b0111;
+    space.owner[int'(BLK_PLAIN)] = 0;
+    space.owner[int'(BLK_OMH)] = 1;
+    space.owner[int'(BLK_LOSSY)] = 2;
+    space.owner[int'(BLK_PART)] = 0;
+    space.omh[int'(BLK_OMH)] = 1;
+    space.lossy[int'(BLK_LOSSY)] = 1;
+  endfunction
+
+  function automatic int snoops_of(int host, int lane, line_t line);
+    longint k = line_key(lane, line) * 4 + host;
+    return snoop_count.exists(k) ? snoop_count[k] : 0;
+  endfunction
+
+  function automatic longint ack_of(int lane, line_t line);
+    longint lk = line_key(lane, line);
+    return last_ack.exists(lk) ? last_ack[lk] : -1;
+  endfunction
+
+  function automatic logic [2:0] random_op();
+    int pick = $urandom_range(99);
+    if (pick < 55) return PD_LOP_RD;
+    if (pick < 85) return PD_LOP_WR;
+    return PD_LOP_PWR;
+  endfunction
+
+  function automatic logic [2:0] random_bg_op();
+    case ($urandom_range(
+        2
+    ))
+      0: return PD_LOP_SCRUB_RD;
+      1: return PD_LOP_SAN_WR;
+      default: return PD_LOP_SCRUB_WB;
+    endcase
+  endfunction
+
+  // directed: private traffic passes in its arrival cycle, shared traffic two later
+  task automatic test_latency();
+    int seq;
+    line_t line;
+    int start_count;
+    phase = "latency";
+    reset_dut(1, 0, 1);
+    start_count = n_private_fast;
+    for (int i = 0; i < 300; i++) begin
+      for (int c = 0; c < LANES; c++) seq = send(c, $urandom_range(3), random_op(), private_line(c));
+      if (i % 3 == 0) tick();
+    end
+    wait_all(4000);
+    check(n_private_fast - start_count == 600, $sformatf(
+          "latency: %0d of 600 private requests issued in their arrival cycle",
+          n_private_fast - start_count
+          ));
+
+    start_count = n_idle_checks;
+    for (int i = 0; i < 24; i++) begin
+      int c = i % LANES;
+      int h = $urandom_range(3);
+      line = block_line(c, BLK_PLAIN, rand_offset());
+      seq  = send(c, h, PD_LOP_RD, line);
+      wait_done(seq, 400);
+      seq = send(c, (h + 1) % HOSTS, PD_LOP_RD, line);
+      wait_done(seq, 400);
+      seq = send(c, h, PD_LOP_WR, block_line(c, BLK_PLAIN, rand_offset()));
+      wait_done(seq, 400);
+      line = block_line(c, BLK_PLAIN, rand_offset());
+      seq  = send(c, h, PD_LOP_RD, line);
+      wait_done(seq, 400);
+      seq = send(c, h, PD_LOP_PWR, line);
+      wait_done(seq, 400);
+      idle(2);
+    end
+    check(n_idle_checks - start_count == 120, $sformatf(
+          "latency: %0d of 120 shared requests on an idle lane checked", n_idle_checks - start_count
+          ));
+
+    // private requests around shared ones
+    for (int i = 0; i < 400; i++) begin
+      int c = $urandom_range(1);
+      if ($urandom_range(1)) seq = send(c, $urandom_range(3), random_op(), private_line(c));
+      else seq = send(c, $urandom_range(3), random_op(), block_line(c, BLK_PLAIN, rand_offset()));
+      if ($urandom_range(1)) tick();
+    end
+    drain("latency");
+  endtask
+
+  // directed: reads of different lines of one set in consecutive cycles keep
+  // every reader, so a third host's writes snoop each of them
+  task automatic test_set_bypass();
+    int seq;
+    line_t lines[4];
+    int readers[4] = '{0, 1, 3, 0};
+    phase = "set bypass";
+    reset_dut(0, 0, 1);
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int c = 0; c < LANES; c++) begin
+        int set = $urandom_range(PD_SF_SETS - 1);
+        int start_count = model.lines_in_set(c, set);
+        foreach (lines[i]) lines[i] = set_line(c, BLK_PLAIN, set, 16 * gap + i + 1);
+        // the fourth read hits the first line
+        lines[3] = lines[0];
+        for (int i = 0; i < 3; i++) begin
+          seq = send(c, readers[i], PD_LOP_RD, lines[i]);
+          idle(gap);
+        end
+        wait_all(2000);
+        seq = send(c, readers[3], PD_LOP_RD, lines[3]);
+        seq = send(c, 1, PD_LOP_RD, set_line(c, BLK_PLAIN, set, 16 * gap + 9));
+        wait_all(2000);
+        check(model.lines_in_set(c, set) == start_count + 4, $sformatf(
+              "set bypass: reference holds %0d lines in set %0d, %0d before",
+              model.lines_in_set(
+                  c, set
+              ),
+              set,
+              start_count
+              ));
+        for (int i = 0; i < 3; i++) seq = send(c, 2, i == 1 ? PD_LOP_PWR : PD_LOP_WR, lines[i]);
+        wait_all(4000);
+        check(snoops_of(0, c, lines[0]) == 1 && snoops_of(1, c, lines[1]) == 1 && snoops_of(
+              3, c, lines[2]) == 1, $sformatf(
+              "set bypass gap %0d lane %0d: each reader snooped once (%0d %0d %0d)",
+              gap,
+              c,
+              snoops_of(
+                  0, c, lines[0]
+              ),
+              snoops_of(
+                  1, c, lines[1]
+              ),
+              snoops_of(
+                  3, c, lines[2]
+              )
+              ));
+      end
+    end
+    drain("set bypass");
+  endtask
+
+  // directed: 64 writes hold the tracker while host 3 withholds its credits
+  task automatic test_tracker_full();
+    line_t lane1[70];
+    line_t lane0[5];
+    line_t fill[9];
+    int writes[$];
+    int late[$];
+    int reader;
+    int set;
+    int peak;
+    phase = "tracker full";
+    reset_dut(2, 0, 0);
+    host_mode(3, 0, 1, 10, 0, 0);
+    foreach (lane1[i]) lane1[i] = block_line(1, BLK_PLAIN, 21'(i * 4099 + 7));
+    foreach (lane0[i]) lane0[i] = block_line(0, BLK_PLAIN, 21'(i * 8191 + 3));
+    set = 77;
+    foreach (fill[i]) fill[i] = set_line(0, BLK_PLAIN, set, 300 + i);
+    foreach (lane1[i]) void'(send(1, 3, PD_LOP_RD, lane1[i]));
+    foreach (lane0[i]) void'(send(0, 3, PD_LOP_RD, lane0[i]));
+    for (int i = 0; i < 8; i++) void'(send(0, 2, PD_LOP_RD, fill[i]));
+    wait_all(4000);
+
+    foreach (lane1[i]) writes.push_back(send(1, 0, PD_LOP_WR, lane1[i]));
+    idle(300);
+    check(sf_trk_count == 63, $sformatf(
+          "tracker full: lane 1 alone holds %0d entries, expected 63", sf_trk_count));
+    foreach (lane0[i]) late.push_back(send(0, 1, PD_LOP_WR, lane0[i]));
+    idle(300);
+    check(sf_trk_count == 64, $sformatf(
+          "tracker full: %0d entries with lane 0 writing, expected 64", sf_trk_count));
+    reader = send(0, 1, PD_LOP_RD, fill[8]);
+    idle(300);
+    check(sf_trk_count == 64, "tracker full: count stays at 64");
+    peak = 0;
+    foreach (writes[i]) begin
+      check(reqs[writes[i]].state <= ST_SF, $sformatf(
+            "tracker full: write %0d waits for host 3 (state %0d arrived %0d issued %0d)",
+            i,
+            reqs[writes[i]].state,
+            reqs[writes[i]].arr,
+            reqs[writes[i]].iss
+            ));
+      peak += int'(reqs[writes[i]].state == ST_SF);
+    end
+    check(peak == PD_SF_PARK_DEPTH, $sformatf(
+          "tracker full: %0d lane 1 writes held in pd_sf, expected the 64 reserved", peak));
+    foreach (late[i]) check(reqs[late[i]].state == ST_SF, "tracker full: write waits for an entry");
+    check(reqs[reader].state == ST_SF, "tracker full: a read that must evict waits for an entry");
+
+    peak = 0;
+    host_mode(3, 90, 1, 10, 0, 0);
+    while (live() != 0 && peak < 20000) begin
+      tick();
+      peak++;
+    end
+    check(ids_seen[3].size() == PD_TRK_ENTRIES, $sformatf(
+          "tracker full: %0d distinct snoop ids to host 3, expected 64", ids_seen[3].size()));
+    drain("tracker full");
+  endtask
+
+  // directed: victims of a full set in pseudo-LRU order, then a set whose ways
+  // all have pending writes
+  task automatic test_evict_all_held();
+    line_t lines[8];
+    line_t fresh[6];
+    line_t victims[6];
+    int seq;
+    int set;
+    int reader;
+    int writes[8];
+    int first;
+    phase = "eviction";
+    reset_dut(3, 0, 1);
+    for (int c = 0; c < LANES; c++) begin
+      set = $urandom_range(PD_SF_SETS - 1);
+      for (int i = 0; i < 8; i++) begin
+        lines[i] = set_line(c, BLK_PLAIN, set, 40 + i);
+        read_by(c, lines[i], 4'b0001);
+      end
+      read_by(c, lines[2], 4'b0010);
+      read_by(c, lines[5], 4'b0010);
+      for (int h = 0; h < HOSTS; h++) host_mode(h, 60, 100, 150, 0, 0);
+      foreach (fresh[i]) begin
+        fresh[i] = set_line(c, BLK_PLAIN, set, 60 + i);
+        victims[i] = model.victim_line(c, set);
+        seq = send(c, i % HOSTS, PD_LOP_RD, fresh[i]);
+        wait_issued(seq, 400);
+        check(reqs[seq].iss == reqs[seq].arr + 2, $sformatf(
+              "eviction: read causing eviction %0d issued %0d cycles after arrival, expected 2",
+              i,
+              reqs[seq].iss - reqs[seq].arr
+              ));
+      end
+      // a read of a victim waits for its eviction acknowledgments
+      seq = send(c, 3, PD_LOP_RD, victims[0]);
+      wait_issued(seq, 1000);
+      check(ack_of(c, victims[0]) >= 0 && reqs[seq].iss > ack_of(c, victims[0]), $sformatf(
+            "eviction: read of victim line %h issued at %0d, eviction acknowledged at %0d",
+            victims[0],
+            reqs[seq].iss,
+            ack_of(
+                c, victims[0]
+            )
+            ));
+      for (int h = 0; h < HOSTS; h++) host_mode(h, 60, 1, 12, 0, 0);
+      drain("eviction");
+    end
+
+    // every way under a pending write: the read waits for a release
+    phase = "every way held";
+    set   = $urandom_range(PD_SF_SETS - 1);
+    for (int i = 0; i < 8; i++) begin
+      lines[i] = set_line(0, BLK_PLAIN, set, 80 + i);
+      read_by(0, lines[i], 4'b1001);
+    end
+    host_mode(3, 0, 1, 4, 0, 0);
+    for (int i = 0; i < 8; i++) writes[i] = send(0, 0, PD_LOP_WR, lines[i]);
+    idle(60);
+    reader = send(0, 1, PD_LOP_RD, set_line(0, BLK_PLAIN, set, 99));
+    idle(200);
+    check(reqs[reader].state == ST_SF, "every way held: the read waits");
+    foreach (writes[i]) check(reqs[writes[i]].state == ST_SF, "every way held: writes wait");
+    credits[3] = 1;
+    idle(300);
+    first = -1;
+    foreach (writes[i]) if (reqs[writes[i]].state != ST_SF) first = i;
+    check(first >= 0 && reqs[reader].state != ST_SF, "every way held: one release lets the read in");
+    if (first >= 0) begin
+      check(snoops_of(0, 0, lines[first]) == 1, $sformatf(
+            "every way held: the read evicts the released way (line %h, snoops to host 0 %0d)",
+            lines[first],
+            snoops_of(
+                0, 0, lines[first]
+            )
+            ));
+    end
+    drain("every way held");
+  endtask
+
+  // directed: time-out after three to four ticks, late answers are bad
+  task automatic test_timeout();
+    localparam int TICK = 40;
+    line_t line;
+    int seq;
+    longint alloc;
+    sf_entry entry;
+    int id;
+    phase = "time-out";
+    reset_dut(0, TICK, 1);
+    for (int round = 0; round < 3; round++) begin
+      int silent = round == 2 ? 2 : 1;
+      line = block_line(round % LANES, BLK_PLAIN, rand_offset());
+      read_by(round % LANES, line, round == 2 ? 4'b1100 : 4'b0010);
+      if (round == 1) host_mode(silent, 0, 1, 4, 0, 0);
+      else host_mode(silent, 80, 1, 4, 100, 0);
+      to_cycle = -1;
+      seq = send(round % LANES, 0, PD_LOP_WR, line);
+      wait_issued(seq, 8 * TICK);
+      entry = model.entry_of_line(round % LANES, line);
+      alloc = reqs[seq].arr + 1;
+      check(reqs[seq].state == ST_MEM || reqs[seq].state == ST_DONE, "time-out: write issued");
+      check(to_cycle >= alloc + 3 * TICK && to_cycle <= alloc + 4 * TICK + TIMEOUT_SLACK, $sformatf(
+            "time-out: write allocated at %0d timed out at %0d, expected %0d to %0d",
+            alloc,
+            to_cycle,
+            alloc + 3 * TICK,
+            alloc + 4 * TICK + TIMEOUT_SLACK
+            ));
+      check(to_hosts_seen == 4'(1 << silent), $sformatf(
+            "time-out: hosts %b, expected %b", to_hosts_seen, 4'(1 << silent)));
+      check(reqs[seq].iss >= to_cycle - 1, "time-out: write issued after the time-out");
+      // late answer of the timed-out snoop
+      if (round != 1) begin
+        id = -1;
+        foreach (outst[silent][i]) id = i;
+        check(id >= 0, "time-out: snoop to the silent host was sent");
+        if (id >= 0) begin
+          outst[silent][id].late_bad = 1;
+          force_id[silent] = id;
+          idle(3);
+        end
+      end
+      host_mode(silent, 60, 1, 12, 0, 0);
+      idle(100);
+      drain("time-out");
+    end
+
+    // with the tick at zero nothing times out
+    phase = "no time-out";
+    reset_dut(0, 0, 1);
+    line = block_line(1, BLK_PLAIN, rand_offset());
+    read_by(1, line, 4'b0010);
+    host_mode(1, 80, 1, 4, 100, 0);
+    seq = send(1, 3, PD_LOP_WR, line);
+    idle(1500);
+    check(to_cycle < 0 && reqs[seq].state == ST_SF, "no time-out: write still waits");
+    foreach (outst[1][i]) force_id[1] = i;
+    idle(40);
+    check(reqs[seq].state != ST_SF, "no time-out: write issued after the answer");
+    drain("no time-out");
+  endtask
+
+  // directed: a write held in pd_haz behind host 0's read meets the eviction
+  // of its line and issues only after host 0 answers
+  task automatic test_evict_parked_write();
+    line_t target;
+    line_t others[8];
+    int set;
+    int rd;
+    int wr;
+    int evictor;
+    phase = "eviction crossing write";
+    reset_dut(1, 0, 1);
+    for (int round = 0; round < 4; round++) begin
+      int c = round % LANES;
+      set = $urandom_range(PD_SF_SETS - 1);
+      target = set_line(c, BLK_PLAIN, set, 500 + round);
+      mem_min = 400;
+      mem_max = 400;
+      rd = send(c, 0, PD_LOP_RD, target);
+      wait_issued(rd, 100);
+      mem_min = 10;
+      mem_max = 20;
+      for (int i = 1; i < 8; i++) begin
+        others[i] = set_line(c, BLK_PLAIN, set, 600 + i);
+        read_by(c, others[i], 4'b0100);
+      end
+      check(model.victim_line(c, set) == target, "eviction crossing write: target is the victim");
+      wr = send(c, 1, round % 2 ? PD_LOP_PWR : PD_LOP_WR, target);
+      host_mode(0, 80, 250, 250, 0, 0);
+      evictor = send(c, 0, PD_LOP_RD, set_line(c, BLK_PLAIN, set, 700 + round));
+      wait_issued(evictor, 200);
+      check(reqs[rd].state == ST_MEM,
+            "eviction crossing write: the read of the line is still at memory");
+      wait_issued(wr, 1000);
+      check(reqs[wr].arr > reqs[rd].ret && reqs[wr].iss > ack_of(c, target) && ack_of(c, target) > 0,
+            $sformatf(
+            "eviction crossing write: write arrived %0d issued %0d, eviction acknowledged at %0d",
+            reqs[wr].arr,
+            reqs[wr].iss,
+            ack_of(
+                c, target
+            )
+            ));
+      host_mode(0, 60, 1, 12, 0, 0);
+      drain("eviction crossing write");
+    end
+  endtask
+
+  // directed: owner-may-hold adds the owner at allocation and makes a sharer's
+  // write miss snoop the owner once
+  task automatic test_owner_may_hold();
+    line_t line;
+    int seq;
+    int owner = space.owner[int'(BLK_OMH)];
+    phase = "owner may hold";
+    reset_dut(4, 0, 1);
+    for (int c = 0; c < LANES; c++) begin
+      line = block_line(c, BLK_OMH, rand_offset());
+      read_by(c, line, 4'b0100);
+      seq = send(c, 3, PD_LOP_WR, line);
+      wait_done(seq, 1000);
+      check(snoops_of(2, c, line) == 1 && snoops_of(owner, c, line) == 1,
+            "owner may hold: a write after a sharer's read snoops the sharer and the owner");
+
+      line = block_line(c, BLK_OMH, rand_offset());
+      seq  = send(c, 2, PD_LOP_WR, line);
+      wait_done(seq, 1000);
+      check(snoops_of(owner, c, line) == 1,
+            "owner may hold: a sharer's write miss snoops the owner once");
+      seq = send(c, 0, PD_LOP_PWR, line);
+      wait_done(seq, 1000);
+      check(snoops_of(owner, c, line) == 2,
+            "owner may hold: the next sharer's write snoops it again");
+      seq = send(c, owner, PD_LOP_WR, line);
+      wait_done(seq, 1000);
+      check(snoops_of(owner, c, line) == 2, "owner may hold: the owner's own write snoops nobody");
+
+      line = block_line(c, BLK_OMH, rand_offset());
+      read_by(c, line, 4'b0010);
+      seq = send(c, 0, PD_LOP_WR, line);
+      wait_done(seq, 1000);
+      check(snoops_of(owner, c, line) == 1, "owner may hold: the owner's read records it");
+    end
+    drain("owner may hold");
+  endtask
+
+  // directed: a write parked on its own entry is woken by it and passes
+  task automatic test_own_entry_wake();
+    line_t line;
+    int seq;
+    phase = "own entry";
+    reset_dut(0, 0, 1);
+    for (int round = 0; round < 6; round++) begin
+      int c = round % LANES;
+      line = block_line(c, round % 3 == 2 ? BLK_LOSSY : BLK_PLAIN, rand_offset());
+      read_by(c, line, 4'b0101);
+      host_mode(2, 70, 40, 60, 0, 0);
+      seq = send(c, 0, round % 2 ? PD_LOP_PWR : PD_LOP_WR, line);
+      wait_issued(seq, 1000);
+      if (space.snoopable(2, c, line)) begin
+        check(ack_of(c, line) > 0 && reqs[seq].iss > ack_of(c, line), $sformatf(
+              "own entry: write issued at %0d, host 2 answered at %0d", reqs[seq].iss, ack_of(c, line)
+              ));
+      end
+      host_mode(2, 60, 1, 12, 0, 0);
+      wait_all(1000);
+      seq = send(c, 2, PD_LOP_WR, line);
+      wait_done(seq, 1000);
+      check(snoops_of(0, c, line) == int'(space.snoopable(0, c, line)),
+            "own entry: the writer stays recorded");
+      seq = send(c, 3, PD_LOP_WR, line);
+      wait_done(seq, 1000);
+    end
+    drain("own entry");
+  endtask
+
+  // directed: port reset answers the snoops queued and sent to the port
+  task automatic test_port_reset();
+    line_t held[10];
+    line_t during[4];
+    line_t after[4];
+    int writes[$];
+    int quick[$];
+    int inflight;
+    int seq;
+    longint rise;
+    phase = "port reset";
+    reset_dut(2, 0, 1);
+    foreach (held[i]) held[i] = block_line(i % LANES, BLK_PLAIN, rand_offset());
+    foreach (during[i]) during[i] = block_line(i % LANES, BLK_PLAIN, rand_offset());
+    foreach (after[i]) after[i] = block_line(i % LANES, BLK_PLAIN, rand_offset());
+    foreach (held[i]) read_by(i % LANES, held[i], 4'b1000);
+    foreach (during[i]) read_by(i % LANES, during[i], 4'b1000);
+    foreach (after[i]) read_by(i % LANES, after[i], 4'b1000);
+    host_mode(3, 0, 1, 4, 100, 0);
+    credits[3] = 3;
+    foreach (held[i]) writes.push_back(send(i % LANES, 0, PD_LOP_WR, held[i]));
+    idle(150);
+    foreach (writes[i]) check(reqs[writes[i]].state == ST_SF, "port reset: writes wait for host 3");
+    check(outst[3].size() == 3, $sformatf(
+          "port reset: %0d snoops sent to host 3, expected 3", outst[3].size()));
+    mem_min  = 200;
+    mem_max  = 200;
+    inflight = send(0, 3, PD_LOP_RD, block_line(0, BLK_PLAIN, rand_offset()));
+    wait_issued(inflight, 100);
+    mem_min = 10;
+    mem_max = 30;
+    rst_req[3] = 1;
+    tick();
+    rise = cycle;
+    idle(60);
+    foreach (writes[i]) begin
+      check(reqs[writes[i]].state != ST_SF && reqs[writes[i]].iss >= rise, $sformatf(
+            "port reset: write %0d issued at %0d, reset at %0d", i, reqs[writes[i]].iss, rise));
+    end
+    foreach (during[i]) quick.push_back(send(i % LANES, 1, PD_LOP_WR, during[i]));
+    idle(60);
+    foreach (quick[i])
+      check(reqs[quick[i]].state != ST_SF, "port reset: writes during the reset pass");
+    wait_done(inflight, 400);
+    rst_req[3] = 0;
+    host_mode(3, 60, 1, 12, 0, 0);
+    idle(20);
+    foreach (after[i]) begin
+      seq = send(i % LANES, 2, PD_LOP_WR, after[i]);
+      wait_done(seq, 1000);
+      check(snoops_of(3, i % LANES, after[i]) == 1,
+            "port reset: records kept, host 3 snooped after reset");
+    end
+    drain("port reset");
+  endtask
+
+  // directed: responses that match nothing
+  task automatic test_bad_responses();
+    line_t lines[3];
+    int writes[3];
+    int ids[int];
+    int id;
+    int start_count;
+    phase = "bad responses";
+    reset_dut(0, 0, 1);
+    foreach (lines[i]) lines[i] = block_line(0, BLK_PLAIN, rand_offset());
+    read_by(0, lines[0], 4'b0010);
+    read_by(0, lines[1], 4'b0010);
+    read_by(0, lines[2], 4'b0010);
+    start_count = n_bad;
+    host_mode(1, 100, 1000, 1000, 0, 0);
+    foreach (lines[i]) writes[i] = send(0, 0, PD_LOP_WR, lines[i]);
+    idle(60);
+    foreach (outst[1][i]) ids[i] = 1;
+    check(ids.size() == 3, "bad responses: three snoops to host 1");
+    // an id never sent
+    id = 0;
+    while (ids.exists(id)) id++;
+    force_id[1] = id;
+    idle(3);
+    // an id sent to another host
+    foreach (ids[i]) id = i;
+    force_id[2] = id;
+    idle(3);
+    // a good answer, its duplicate, and a good and a bad one together
+    force_id[1] = id;
+    tick();
+    force_id[1] = id;
+    idle(3);
+    foreach (ids[i]) if (outst[1].exists(i)) id = i;
+    force_id[1] = id;
+    force_id[3] = id;
+    idle(3);
+    check(n_bad - start_count == 4, $sformatf(
+          "bad responses: %0d reported, expected 4", n_bad - start_count));
+    host_mode(1, 60, 1, 12, 0, 0);
+    foreach (outst[1][i]) outst[1][i].due = cycle;
+    drain("bad responses");
+  endtask
+
+  // random traffic with the reference exact: one request per filter set at a time
+  task automatic test_random_exact(int seed);
+    line_t hot[LANES][6][12];
+    logic [10:0] blocks[4] = '{BLK_PLAIN, BLK_OMH, BLK_LOSSY, BLK_PART};
+    phase = $sformatf("exact random %0d", seed);
+    process::self().srandom(seed);
+    reset_dut($urandom_range(4), 0, 1);
+    set_serial = 1;
+    for (int h = 0; h < HOSTS; h++)
+      host_mode(h, $urandom_range(90, 30), 1, $urandom_range(40, 2), 0, 0);
+    mem_stop_pct = 5;
+    mem_min = 5;
+    mem_max = 60;
+    nxt_noise_pct = 10;
+    full_slack = 0;
+    for (int c = 0; c < LANES; c++) begin
+      for (int s = 0; s < 6; s++) begin
+        int set = $urandom_range(PD_SF_SETS - 1);
+        for (int i = 0; i < 12; i++)
+        hot[c][s][i] = set_line(c, blocks[$urandom_range(3)], set, $urandom_range(1023));
+      end
+    end
+    for (int i = 0; i < 15000; i++) begin
+      for (int c = 0; c < LANES; c++) begin
+        int pick = $urandom_range(99);
+        int h = $urandom_range(3);
+        line_t line = hot[c][$urandom_range(5)][$urandom_range(11)];
+        if (hq[c].size() > 24 || $urandom_range(99) > 40) continue;
+        if (block_of(line) == BLK_PART && h == 3 && $urandom_range(9) != 0) h = $urandom_range(2);
+        if (pick < 25) void'(send(c, h, random_op(), private_line(c)));
+        else if (pick < 28) void'(new_req(c, HOSTS, random_bg_op(), line, 1));
+        else void'(send(c, h, random_op(), line));
+      end
+      tick();
+    end
+    drain(phase);
+  endtask
+
+  // random traffic with everything mixed and property checks only
+  task automatic test_random_mixed(int seed);
+    line_t hot[LANES][16];
+    logic [10:0] blocks[4] = '{BLK_PLAIN, BLK_OMH, BLK_LOSSY, BLK_PART};
+    longint rst_until[HOSTS];
+    phase = $sformatf("mixed random %0d", seed);
+    process::self().srandom(seed + 7);
+    reset_dut($urandom_range(4), $urandom_range(200, 64), 0);
+    mem_stop_pct = 10;
+    mem_min = 1;
+    mem_max = 80;
+    nxt_noise_pct = 10;
+    for (int c = 0; c < LANES; c++) begin
+      int set = $urandom_range(PD_SF_SETS - 1);
+      for (int i = 0; i < 16; i++) begin
+        if (i < 10) hot[c][i] = set_line(c, blocks[$urandom_range(3)], set, $urandom_range(1023));
+        else hot[c][i] = block_line(c, blocks[$urandom_range(3)], rand_offset());
+      end
+    end
+    foreach (rst_until[h]) rst_until[h] = 0;
+    for (int i = 0; i < 25000; i++) begin
+      if (i % 500 == 0) begin
+        full_slack = $urandom_range(1);
+        for (int h = 0; h < HOSTS; h++) begin
+          int mode = $urandom_range(9);
+          if (mode < 2) host_mode(h, 0, 1, 30, 3, 4);
+          else if (mode < 4) host_mode(h, 15, 20, 150, 3, 3);
+          else host_mode(h, 70, 1, 40, 1, 2);
+        end
+        for (int c = 0; c < LANES; c++) haz_rate[c] = $urandom_range(100, 40);
+      end
+      for (int h = 0; h < HOSTS; h++) begin
+        bit busy = 0;
+        if (!rst_req[h] && $urandom_range(2999) == 0) begin
+          rst_req[h]   = 1;
+          rst_until[h] = cycle + $urandom_range(400, 50);
+        end
+        if (rst_req[h] && cycle >= rst_until[h]) begin
+          foreach (reqs[s]) if (reqs[s].host == h && reqs[s].state != ST_DONE) busy = 1;
+          if (!busy) rst_req[h] = 0;
+        end
+      end
+      for (int c = 0; c < LANES; c++) begin
+        int pick = $urandom_range(99);
+        int h = $urandom_range(3);
+        line_t line = hot[c][$urandom_range(15)];
+        if (rst_req[h] || hq[c].size() > 40 || $urandom_range(99) > 60) continue;
+        if (pick < 25) void'(send(c, h, random_op(), private_line(c)));
+        else if (pick < 28) void'(new_req(c, HOSTS, random_bg_op(), line, 1));
+        else void'(send(c, h, random_op(), line));
+      end
+      tick();
+    end
+    drain(phase);
+  endtask

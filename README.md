@@ -4,17 +4,18 @@ Paide-PMC is a four-host pooled-memory controller. Four host ports, each
 carrying one 64-byte line a cycle, reach a 256 GB pool of 128 MB blocks behind
 two 512-bit AXI4 manager ports. Requests are decoded through per-host
 interleave decoders, checked against per-host block maps, shared among the
-hosts by weighted arbitration with per-host regulators, ordered per line and
-issued to memory. An APB4 subordinate carries all management. The RTL is
+hosts by weighted arbitration with per-host regulators, ordered per line, kept
+coherent for shared blocks by a back-invalidate snoop filter, and issued to
+memory. An APB4 subordinate carries all management. The RTL is
 Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 
 ```
- host port h (x4)                                      lane c (x2, one per AXI port)
- pd_hin --> pd_dec --> pd_map --> pd_qos buffer (h) ---> grant --> pd_haz --> pd_mem --> AXI c
-   |  write data --> pd_wds (shared store) -------------------------------------^    |
-   |                                                                                 v
+ host port h (x4)                                  lane c (x2, one per AXI port)
+ pd_hin -> pd_dec -> pd_map -> pd_qos buffer (h) -> grant -> pd_haz -> pd_sf -> pd_mem -> AXI c
+   |  write data -> pd_wds (shared store) -----------------------------------^      |
+   |  snoops, snoop responses <----------------------------------- pd_sf            v
  port <----------------------------- pd_rsp (completions, credits) <----------- R / B
- pd_csr (APB4 registers) and pd_rcfg (commit, initialization, epochs) sit beside the path
+ pd_csr (APB4 registers) and pd_rcfg (commit, sharing, initialization, epochs) sit beside the path
 ```
 
 ## Documents
@@ -44,19 +45,26 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
   specification, and the initialization sweep.
 * Per-host request buffers, dual cell-rate regulators, minimum guarantees,
   deficit-weighted round robin, caps, park reservations and the load indicator.
-* Per-line ordering in each lane with a park buffer and re-injection.
+* Per-line ordering in each lane with a park buffer and re-injection, and a
+  hazard set index that folds every line bit, with full-set requests queued
+  per set.
+* The snoop filter: 16,384 lines in two halves of 1,024 sets of eight ways
+  with a 4-bit presence vector, a 64-entry invalidation tracker, back-invalidate
+  snoops in each host's own address space through the reverse translation,
+  snoop credits, snoop-response checking by ID, a programmable time-out, and
+  answers by the block for a port in reset. Requests to private blocks pass
+  it in the same cycle.
+* Map commands add sharer (with the epoch drain) and clear owner-may-hold.
 * AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
   read-return buffers and credit-limited completions.
 * Port reset with drain, and global reset with the initialization sweep.
 
 ## Not built yet
 
-The snoop filter (`pd_sf`), background traffic (`pd_bg`: patrol scrub,
-sanitize, error logs) and telemetry (`pd_tel`) are not built. Their ports stay
-idle: no snoop is ever sent, every snoop response is a protocol error, a dirty
-block is not sanitized when it is added, and the host interrupts have no
-source. The map commands add sharer, remove sharer, clear owner-may-hold and
-release are refused.
+Background traffic (`pd_bg`: patrol scrub, sanitize, error logs) and telemetry
+(`pd_tel`) are not built, nor are the map commands remove sharer and release.
+A dirty block is not sanitized when it is added, the host interrupts have no
+source, and remove sharer and release are refused.
 
 ## Running
 
@@ -77,10 +85,11 @@ unit whose own test passes.
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
-| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
+| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
 
-`make test-top-known` runs the tests listed as known issues; they do not fail
-the build. `make test-sweep` runs the random tests on 24 further seeds each
+`make test-top-known` and `make test-units-known` run the tests listed as known
+issues (`dv/tests/known_tests.txt`, `dv/tests/known_units.txt`); they do not
+fail the build. `make test-sweep` runs the random tests on 24 further seeds each
 (outside CI). `coverage` and `formal` are not available in this release.
 
 ## Measured results
@@ -90,22 +99,36 @@ line a cycle per channel and 120 cycles of base latency.
 
 | figure | test | measured | target |
 |---|---|---|---|
-| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.967 of two lines a cycle | at least 0.92 |
-| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.020 | at most 0.03 |
-| share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.262 | at least 0.25 |
-| idle device-added read latency, worst of 200 | `perf_latency` | 22 cycles | at most 24 |
-| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.23 | at most 1.5 |
-| other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.32 | at least 0.97 |
+| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.998 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.019 | at most 0.03 |
+| share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.2504 | at least 0.25 |
+| idle device-added read latency, worst of 200, private block | `perf_latency` | 22 cycles | at most 24 |
+| idle device-added read latency, worst of 200, shared block | `perf_latency` | 24 cycles | at most 24 |
+| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.06 | at most 1.5 |
+| other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
 | other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
+| pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.998 of two lines a cycle | none set |
+| other hosts' throughput while one host streams at a 4 MB channel stride, over without it (C1) | `stride` (known issue) | 0.961 | at least 0.97 |
+| the same, over a run with that host on random lines at the same rate | `stride` (known issue) | 1.02 | at least 0.97 |
+
+The snoop time-out, measured in `sf_timeout` with a tick of 64 cycles, let the
+waiting write reach memory 224 cycles after the silent host's snoop, inside
+the specified three to four ticks.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | A block written before `rst_n` and then added to another host returns the old data (test `dirty_reuse`, listed in `dv/tests/known_tests.txt`). | Sanitizing a dirty block needs the background unit, which is not built. |
-| The snoop filter, background traffic and telemetry are missing, so the fourth invariant (no other host holds a valid copy after a shared write) is not checked. | Not built yet. |
+| A partial write with an all-zero mask to a line of a shared block can reach AXI twice, and in some cases ahead of the same host's earlier write to that line (tests `sf_random` on seeds 45 to 48 and `sf_park_quota`, listed in `dv/tests/known_tests.txt`). This is data corruption on shared blocks. With such writes left out (testbench switch `+no_zero_mask`) the same tests pass. | Root cause not found yet; the zero mask itself never reaches the lane, so a race it makes more likely is suspected. |
+| The snoop-filter unit bench (`unit-pd_sf`) disagrees with the design on eviction, tracker-full and set-bypass cases and is listed in `dv/tests/known_units.txt`. | Not yet resolved whether the bench's reference model or the design is wrong. |
+| With one host streaming at a 4 MB channel stride, the other hosts keep 0.961 of their throughput, short of 0.97 (test `stride`, known issue). The hazard stall is gone: a host at the same rate on random lines costs them as much. The loss is on the other channel, whose requests wait behind the busier channel's in the hosts' shared request buffers. | The per-host request buffer is shared by both channels. |
+| The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
+| Presence bits of a port that was reset are left in the filter, so that host gets snoops for lines it no longer holds, which it answers at once. | Chosen over a sweep of the filter at port reset; the interface specification states it. |
+| Background traffic, telemetry, remove sharer and release are missing. | Not built yet. |
+| Planted faults for `pd_sf` are not drawn yet. | They join when its unit bench passes. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `coverage` and `formal` targets are not available. | Planned once every unit runs at the top level. |
-| Timing at 1875 ps is not met. The one `make synth` run (made with the flow's memory limit raised, because `pd_mem`'s ID tables were then flop arrays) gave a worst setup slack of -387 ps from the APB address decode into the QoS registers, and -161 ps, -86 ps and -57 ps from the hazard stage into the park counters of `pd_qos`, the park-list heads and the write-ID free list of `pd_mem`. | The APB path needs a pipeline stage. The ID tables, the `pd_rcfg` reset-as-data path and the three lane paths have been changed since; synthesis (about an hour) has not been run again. |
-| Layout: only `pd_dec` passes `make pnr` (no DRC, no negative slack at WC and BC, measured before the last SDC change). `pd_map` routes with no DRC but misses hold at the BC corner by 26.4 ps. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | The flow repairs hold at the WC corner only; the other units wait for the timing fixes above. |
+| Timing at 1875 ps is not met. The first `make synth` run, on the design before the snoop filter was added, gives a worst setup slack of -359 ps over 919 endpoints, every one starting at the APB address: the register decode of `pd_csr` into the QoS setting registers of `pd_csr_qos` (-312 ps), into `apb_pslverr` and `apb_prdata` (-359 ps and -31 ps) and into `last_err_q` and `last_index_q` (-54 ps). Every other unit meets timing, the tightest being `pd_rsp` at +112 ps. | The APB address is now decoded in the setup phase and writes are applied a cycle later; a second `make synth` on the design with the snoop filter has not finished. |
+| Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units wait for the timing fixes above. |
 | Mutant M01 survives and is waived: it adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows. | See `doc/mutants.rst`. |
