@@ -147,7 +147,10 @@ CI once its own test passes. At most two waivers are accepted.
 Results
 -------
 
-The table holds 30 rows, 15 control and 15 data, over six units: ``pd_csr``
+Rows M05, M11 and M14 have since left the table for ``dropped.tsv``, because
+their units were rewritten and their lines are gone, so 27 rows remain. The
+figures below were measured before that, when the table held 30 rows, 15
+control and 15 data, over six units: ``pd_csr``
 (13 rows, including ``pd_rcfg``), ``pd_hin`` (7), ``pd_dec`` (4), ``pd_qos``
 (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or ``pd_map``
 was drawn. Every row names a unit test, and every named unit test passes on

@@ -497,6 +497,26 @@ Known issues
      - Host 0 writes a block, ``rst_n`` is applied and the block is added to
        host 1. Host 1 reads host 0's data, because the sanitizer is not built
        and a dirty block is added without being cleared.
+   * - ``sf_random``
+     - 45 to 48
+     - A partial write with an all-zero mask to a line of a shared block
+       reaches AXI twice, in some cases ahead of the same host's earlier write
+       to the line. With such writes left out (``+no_zero_mask``) every seed
+       passes.
+   * - ``sf_park_quota``
+     - 38
+     - The same duplicate write.
+   * - ``stride``
+     - 50
+     - The other hosts keep 0.961 of their throughput against 0.97. A host at
+       the same rate on random lines costs them the same (ratio 1.02 between
+       the two runs), so the loss is the strider's bandwidth and the shared
+       request buffers, not the hazard table.
+   * - ``unit-pd_sf``
+     - 1
+     - The unit bench's reference model and the design disagree on eviction,
+       tracker-full and set-bypass cases; which side is wrong is not yet
+       settled. Listed in ``dv/tests/known_units.txt``.
 
 Cover points
 ------------
