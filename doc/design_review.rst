@@ -46,7 +46,7 @@ First review
      - The ``message`` and ``lane`` model runs, with
        ``lane_no_reinject_check`` failing as it must. Top-level
        ``sf_evict_parked_write`` and ``sf_evict_own_write``, the shared-write
-       checks of ``sf_random`` (a known issue, see the README), and the
+       checks of ``sf_random`` on four seeds, and the
        ``unit-pd_sf`` eviction-crossing case.
    * - R3
      - A host withholding data-completion credits gets its cap back at each R

@@ -287,7 +287,9 @@ Opcodes
 
 A full write replaces the line. A partial write replaces the bytes whose mask bit
 is set and leaves the others as they were. A partial write whose mask is all
-zero leaves the line unchanged and still completes.
+zero leaves the line unchanged and still completes. The data bytes of a
+partial write are sent on AXI as the host gave them, including bytes whose mask
+bit is clear.
 
 Completion status
 -----------------
@@ -499,8 +501,9 @@ Back-invalidate and the host rule
 
 The block keeps a snoop filter of 16,384 lines (8,192 per channel, eight ways
 per set) for blocks in the shared state. Each filter line records which hosts
-may hold a copy. Requests to blocks that are not shared do not use the filter
-and are never delayed by it.
+may hold a copy. Requests to blocks that are not shared do not use the filter.
+In a lane, such a request can wait only behind shared requests that reached the
+lane before it and are still in its eight-entry input queue.
 
 A read from host ``h`` of a shared line records ``h`` as a holder. When the
 block's forward entries carry owner-may-hold and the line is not yet in the

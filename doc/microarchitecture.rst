@@ -484,7 +484,8 @@ Unit boundaries of pd_sf
         - 1
         - per host, combinational: the snoop register loads this cycle, one
           snoop credit is used (``snp_take`` of ``pd_hin``); only while
-          ``hin_snp_cdt_ok`` is 1 and ``hin_port_rst`` is 0
+          ``hin_snp_cdt_ok`` is 1 and ``hin_port_rst`` is 0; a snoop taken in
+          the cycle before ``hin_port_rst`` rises is dropped
       * - ``hin_snp_cdt_ok``
         - in
         - 1

@@ -7,6 +7,16 @@ comes from a transaction-level reference model written from the interface
 specification. Unit testbenches of the hardest units live beside it under
 ``dv/unit`` and are described by their own files.
 
+The snoop-filter bench (``unit-pd_sf``) drives ``pd_sf`` through its unit
+boundary with stand-ins for ``pd_haz``, ``pd_mem``, the reverse table,
+``pd_dec_rev`` and four hosts, and compares it with its own reference model of
+the filter (set hash, pseudo-LRU victims, the decision at ``f2`` and the
+tracker). Directed cases cover set bypass, a full tracker with writes waiting,
+eviction with every way held, time-out, an eviction crossing a parked write,
+owner-may-hold, port reset and bad responses; random runs mix them. Seeds 1 to
+3 pass. Its build takes 35 to 50 minutes, so it runs with
+``make test-units-known`` and not in CI.
+
 Testbench
 ---------
 
@@ -497,26 +507,12 @@ Known issues
      - Host 0 writes a block, ``rst_n`` is applied and the block is added to
        host 1. Host 1 reads host 0's data, because the sanitizer is not built
        and a dirty block is added without being cleared.
-   * - ``sf_random``
-     - 45 to 48
-     - A partial write with an all-zero mask to a line of a shared block
-       reaches AXI twice, in some cases ahead of the same host's earlier write
-       to the line. With such writes left out (``+no_zero_mask``) every seed
-       passes.
-   * - ``sf_park_quota``
-     - 38
-     - The same duplicate write.
    * - ``stride``
      - 50
      - The other hosts keep 0.961 of their throughput against 0.97. A host at
        the same rate on random lines costs them the same (ratio 1.02 between
        the two runs), so the loss is the strider's bandwidth and the shared
        request buffers, not the hazard table.
-   * - ``unit-pd_sf``
-     - 1
-     - The unit bench's reference model and the design disagree on eviction,
-       tracker-full and set-bypass cases; which side is wrong is not yet
-       settled. Listed in ``dv/tests/known_units.txt``.
 
 Cover points
 ------------

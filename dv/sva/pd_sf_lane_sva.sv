@@ -6,9 +6,11 @@ module pd_sf_lane_sva (
     input logic [ 30:0] haz_nxt_line,
     input logic         haz_iss_vld,
     input logic [ 69:0] haz_iss_desc,
+    input logic [  9:0] haz_iss_hidx,
     input logic         sf_stop,
     input logic         sf_iss_vld,
     input logic [ 69:0] sf_iss_desc,
+    input logic [  9:0] sf_iss_hidx,
     input logic         mem_stop,
     input logic         sf_pass_vld,
     input logic [  2:0] sf_pass_src,
@@ -41,6 +43,7 @@ module pd_sf_lane_sva (
   int            lane_count;
   int            park_count;
   logic [2047:0] in_lane;
+  logic [1023:0] entry_in_lane;
   logic [  10:0] arr_rid;
   logic [  10:0] iss_rid;
   logic          dup_ways_s2;
@@ -59,19 +62,22 @@ module pd_sf_lane_sva (
       lane_count <= 0;
       park_count <= 0;
       in_lane <= '0;
+      entry_in_lane <= '0;
     end else begin
       arrivals_since_stop <= !sf_stop ? 0 : arrivals_since_stop + int'(haz_iss_vld);
       lane_count <= lane_count + int'(haz_iss_vld) - int'(sf_iss_vld);
       park_count <= park_count + int'(park_vld) - int'(reinj_vld && !reinj_retry);
       if (haz_iss_vld) in_lane[arr_rid] <= 1'b1;
       if (sf_iss_vld) in_lane[iss_rid] <= 1'b0;
+      if (haz_iss_vld) entry_in_lane[haz_iss_hidx] <= 1'b1;
+      if (sf_iss_vld) entry_in_lane[sf_iss_hidx] <= 1'b0;
     end
   end
 
   a_arrival_slack :
   assert property (@(posedge clk) disable iff (!rst_n)
       sf_stop && haz_iss_vld |-> arrivals_since_stop < PD_STOP_SLACK - 1)
-  else $error("pd_sf_lane: more than three arrivals new_pres sf_stop");
+  else $error("pd_sf_lane: more than three arrivals after sf_stop");
 
   a_candidate_announced :
   assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld |-> $past(
@@ -81,11 +87,22 @@ module pd_sf_lane_sva (
   ) == haz_iss_desc[PD_LD_CLINE_LSB+:PD_CLINE_W] && $past(
       haz_nxt_shared
   ) == haz_iss_desc[PD_LD_SHARED])
-  else $error("pd_sf_lane: arrival not announced on haz_nxt the cycle old_pres");
+  else $error("pd_sf_lane: arrival not announced on haz_nxt the cycle before");
 
   a_accept_once :
   assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld |-> !in_lane[arr_rid])
   else $error("pd_sf_lane: request %0h accepted while still in the lane", arr_rid);
+
+  // pd_haz hands an entry on only after its holder retires from memory, so
+  // two requests of one entry never meet in the lane
+  a_entry_once :
+  assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld |-> !entry_in_lane[haz_iss_hidx])
+  else $error("pd_sf_lane: hazard entry %0d arrived while its holder is in the lane", haz_iss_hidx);
+
+  a_issue_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_iss_vld |-> entry_in_lane[sf_iss_hidx] || (haz_iss_vld && haz_iss_hidx == sf_iss_hidx))
+  else $error("pd_sf_lane: issue of hazard entry %0d that is not in the lane", sf_iss_hidx);
 
   a_issue_accepted :
   assert property (@(posedge clk) disable iff (!rst_n)

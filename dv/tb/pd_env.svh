@@ -529,6 +529,12 @@ class pd_env;
         // a write to a shared line is known by its data, because hosts race for the line
         if (e.shared && (wstrb != e.exp_strb || (wdata & strobe_bits(wstrb)) != (e.exp_wdata & strobe_bits(wstrb))))
           continue;
+
+        // zero-strobe writes of one line differ only in the data lanes, so an exact match is taken first
+        if (e.shared && wstrb == 0 && wdata != e.exp_wdata) begin
+          if (t == null) t = e;
+          continue;
+        end
         t = e;
         break;
       end

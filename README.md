@@ -87,9 +87,11 @@ unit whose own test passes.
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
 | `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
 
-`make test-top-known` and `make test-units-known` run the tests listed as known
-issues (`dv/tests/known_tests.txt`, `dv/tests/known_units.txt`); they do not
-fail the build. `make test-sweep` runs the random tests on 24 further seeds each
+`make test-top-known` runs the tests listed as known issues
+(`dv/tests/known_tests.txt`) and does not fail the build. `make
+test-units-known` runs the unit benches kept out of `make test`
+(`dv/tests/known_units.txt`, each with its reason): the snoop-filter bench
+`unit-pd_sf` passes but takes 35 to 50 minutes to build, so it runs outside CI. `make test-sweep` runs the random tests on 24 further seeds each
 (outside CI). `coverage` and `formal` are not available in this release.
 
 ## Measured results
@@ -120,13 +122,12 @@ the specified three to four ticks.
 | issue | reason |
 |---|---|
 | A block written before `rst_n` and then added to another host returns the old data (test `dirty_reuse`, listed in `dv/tests/known_tests.txt`). | Sanitizing a dirty block needs the background unit, which is not built. |
-| A partial write with an all-zero mask to a line of a shared block can reach AXI twice, and in some cases ahead of the same host's earlier write to that line (tests `sf_random` on seeds 45 to 48 and `sf_park_quota`, listed in `dv/tests/known_tests.txt`). This is data corruption on shared blocks. With such writes left out (testbench switch `+no_zero_mask`) the same tests pass. | Root cause not found yet; the zero mask itself never reaches the lane, so a race it makes more likely is suspected. |
-| The snoop-filter unit bench (`unit-pd_sf`) disagrees with the design on eviction, tracker-full and set-bypass cases and is listed in `dv/tests/known_units.txt`. | Not yet resolved whether the bench's reference model or the design is wrong. |
 | With one host streaming at a 4 MB channel stride, the other hosts keep 0.961 of their throughput, short of 0.97 (test `stride`, known issue). The hazard stall is gone: a host at the same rate on random lines costs them as much. The loss is on the other channel, whose requests wait behind the busier channel's in the hosts' shared request buffers. | The per-host request buffer is shared by both channels. |
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
 | Presence bits of a port that was reset are left in the filter, so that host gets snoops for lines it no longer holds, which it answers at once. | Chosen over a sweep of the filter at port reset; the interface specification states it. |
+| The snoop-filter unit bench (`unit-pd_sf`, seeds 1 to 3 pass) is not run in CI. | Its Verilator build takes 35 to 50 minutes. |
 | Background traffic, telemetry, remove sharer and release are missing. | Not built yet. |
-| Planted faults for `pd_sf` are not drawn yet. | They join when its unit bench passes. |
+| Planted faults for `pd_sf` are not drawn yet, and three rows of the table (M05, M11, M14) left it when their lines were rewritten, so 27 rows run. | The new draw for `pd_sf` has not been made. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `coverage` and `formal` targets are not available. | Planned once every unit runs at the top level. |
 | Timing at 1875 ps is not met. The first `make synth` run, on the design before the snoop filter was added, gives a worst setup slack of -359 ps over 919 endpoints, every one starting at the APB address: the register decode of `pd_csr` into the QoS setting registers of `pd_csr_qos` (-312 ps), into `apb_pslverr` and `apb_prdata` (-359 ps and -31 ps) and into `last_err_q` and `last_index_q` (-54 ps). Every other unit meets timing, the tightest being `pd_rsp` at +112 ps. | The APB address is now decoded in the setup phase and writes are applied a cycle later; a second `make synth` on the design with the snoop filter has not finished. |
