@@ -211,8 +211,13 @@ Findings from a read of the RTL after the first landing.
        on.
      - ``unit-pd_haz`` stride and set-queue cases, assertions
        ``a_recheck_finds_room`` and ``a_queues_consistent`` in the pd_haz
-       checker, top-level ``stride`` (its literal 0.97 target is missed, see
-       the README known issues).
+       checker, top-level ``stride``. The hazard stall is gone, and the other
+       hosts lose no more than with the same host at the same rate on random
+       lines (0.995). Their throughput is 0.943 of a run without that host,
+       short of the literal 0.97. The strider takes 0.056 of its channel,
+       and the other hosts, whose requests are spread evenly over the
+       channels in order, then run at the same rate on both channels, so
+       0.946 is the most they can keep.
    * - C2
      - Synthesis at 1875 ps failed on the APB address decode into the QoS
        registers and on three lane paths.

@@ -746,7 +746,10 @@ Regulators
    virtual-scheduling form. With theoretical arrival time ``TAT``, a requester
    conforms at cycle ``t`` when ``t >= TAT - L``, and a grant sets
    ``TAT = max(t, TAT) + I``. Intervals and tolerances are in cycles with eight
-   fraction bits. An interval of zero turns the regulator off. Both channels may
+   fraction bits. An interval of zero turns the regulator off. A requester whose
+   regulator is turned off conforms to it from the third cycle after ``pd_qos``
+   receives the new setting, whatever its ``TAT`` was, and the ``TAT`` is
+   dropped. Both channels may
    grant one requester in the same cycle, and each grant advances its TATs.
 
 Guarantee

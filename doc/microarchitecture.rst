@@ -260,7 +260,14 @@ pd_qos
    count; ``rsp_rd_retire_vld[c]`` and ``rsp_rd_retire_src[c]`` release a read's.
    ``qos_buf_pop`` (2 bits per host) to ``pd_hin``; ``qos_load`` (2 bits per
    host) to ``pd_rsp``; ``hin_port_rst`` in, whose falling edge resets that
-   host's regulators and deficit. The background requester's inputs
+   host's regulators and deficit. ``qos_reg_held`` (2 bits per host) to
+   ``pd_tel``: bit 0 of host ``h`` is set for a cycle in which the host has a
+   request at the head of one of its lane lists that is held only because its
+   peak regulator does not conform, and bit 1 the same for the sustained
+   regulator. A request held by both sets both. The head counts only when the
+   host's cap and park quota on that lane would allow a grant and
+   ``haz_stop`` of that lane is low. The output is registered and describes
+   the cycle before. The background requester's inputs
    (``bg_req_vld``, ``bg_req_chan``, ``bg_req_desc``) and ``qos_bg_pop`` are
    present and tied off until ``pd_bg`` exists. Configuration arrives from
    ``pd_csr`` as flat vectors (``csr_qos_*``).

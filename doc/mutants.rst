@@ -74,7 +74,9 @@ test has been run on the fault and seen to fail.
 The table was drawn once, when every unit folder held its modules and every unit
 named in the table had its testbench. The script refuses to draw again.
 ``draw.sh --append N`` adds N control and N data rows with new ids, continuing
-the same shuffled order past every line already drawn. A row leaves the table
+the same shuffled order past every line already drawn. ``draw.sh --append N
+--unit U`` draws the rows of a unit that joined later from that unit's own
+lines alone, shuffled with the same random source. A row leaves the table
 only when its faulted copy does not build or its line is gone, and it then moves
 to ``dropped.tsv`` with that reason.
 

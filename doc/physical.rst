@@ -182,9 +182,11 @@ Results
 Synthesis
 ~~~~~~~~~
 
-The figures below are from ``make synth`` on the design before the snoop
-filter was added, with the flow's default memory limit. Yosys took about 100 minutes on a machine shared with other builds
-(35 minutes of processor time) and used 1.7 GB.
+The figures below are from ``make synth`` on the design with the snoop filter
+and before the background unit, the telemetry unit and the release and
+remove-sharer commands were added. Yosys took 45 minutes (44 minutes of
+processor time, ABC most of it) on a machine shared with other builds and
+peaked at 2.0 GB.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
@@ -192,15 +194,15 @@ filter was added, with the flow's default memory limit. Yosys took about 100 min
    * - Result
      - Value
    * - cells, including RAM macros
-     - 676,298
+     - 833,648
    * - RAM macros
-     - 122
+     - 190
    * - area
-     - 143,993 um2, of which 52,719 um2 macros and 38,901 um2 flops
+     - 184,701 um2, of which 70,330 um2 macros and 47,720 um2 flops
    * - worst setup slack (WC)
-     - -358.9 ps
+     - -12.2 ps
    * - total negative setup slack
-     - -237,371.2 ps over 919 endpoints
+     - -90.1 ps over 8 endpoints
    * - worst hold slack (BC, ideal clock)
      - -10.0 ps
 
@@ -213,121 +215,100 @@ filter was added, with the flow's default memory limit. Yosys took about 100 min
      - Area (um2)
      - Worst slack
      - Worst path
-   * - ``pd_csr``
-     - 1
-     - 16,501
-     - 2,162
-     - -311.8
-     - ``apb_paddr[8]`` to ``u_qos/csr_qos_guar_lim[27]``
    * - ``pd_rsp``
      - 1
-     - 89,250
-     - 22,375
-     - 112.2
-     - ``u_hin/hin_port_rst`` (host 0) to ``g_buf[1].u_rbuf/idx_s2[6]``
-   * - ``pd_qos``
-     - 1
-     - 110,816
-     - 19,481
-     - 307.1
-     - ``g_req[3].u_buf/rd_q[2]`` to ``g_req[3].u_guar/behind``
+     - 90,336
+     - 22,455
+     - -12.2
+     - ``u_hin/hin_port_rst`` (host 1) to ``g_buf[1].u_rbuf/idx_s2[6]``
    * - ``pd_haz``
      - 2
-     - 50,555
-     - 12,450
-     - 318.5
-     - ``set_s2[2]`` to ``u_park/slot_tail_q[50]``
+     - 63,017
+     - 13,918
+     - 231.4
+     - ``set_s2[5]`` to ``u_park/slot_go_q[38]``
+   * - ``pd_sf``
+     - 1
+     - 133,680
+     - 37,989
+     - 376.3
+     - ``u_trk/alloc_q[20]`` to ``u_lane/u_park/slot_ready_q[51]`` (lane 1)
+   * - ``pd_csr``
+     - 1
+     - 18,525
+     - 2,388
+     - 403.7
+     - ``req_q[0]`` to ``wr_data_q[3]``
+   * - ``pd_qos``
+     - 1
+     - 112,298
+     - 19,700
+     - 488.9
+     - ``g_req[1].u_buf/rd_q[2]`` to ``g_req[2].u_guar/behind``
    * - ``pd_hin``
      - 4
-     - 269,495
-     - 35,185
-     - 652.7
-     - ``hin_port_rst`` to ``dc_cdt_q[5]``
+     - 267,899
+     - 35,031
+     - 589.4
+     - ``hin_port_rst`` to ``snp_out_cdt_q[5]`` (host 2)
    * - ``pd_dec``
      - 4
-     - 9,425
-     - 1,372
-     - 723.0
-     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 2) to ``off_hi_s1[3]``
+     - 9,630
+     - 1,394
+     - 766.3
+     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 2) to ``off_hi_s1[0]``
    * - ``pd_mem``
      - 2
-     - 95,976
-     - 16,052
-     - 881.4
-     - ``u_wpath/u_wq.rd_ptr_q[0]`` to ``u_wpath/u_wq.store_q[0][38]``
+     - 96,214
+     - 15,970
+     - 869.5
+     - ``u_sf`` input-queue pointer (lane 1) to the read-ID free list
+   * - ``pd_map``
+     - 1
+     - 544
+     - 20,518
+     - 879.5
+     - ``u_rcfg/shr_pend_q[6]`` to the address of a forward-map macro
    * - ``pd_wds``
      - 1
      - 15,341
-     - 12,101
+     - 12,099
      - 897.4
      - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 0) to
        ``g_bank[3].u_bank.array_rvld``
    * - ``pd_rcfg``
      - 1
-     - 17,664
-     - 2,236
-     - 1,018.6
-     - ``u_dchk/idx_s3[1]`` to ``u_dchk/chk_index[1]``
-   * - ``pd_map``
+     - 22,355
+     - 2,824
+     - 899.9
+     - ``rcfg_epoch`` to ``rcfg_hold[0]``
+   * - ``pd_dec_rev``
      - 1
-     - 536
-     - 20,515
-     - 1,210.0
-     - ``u_rcfg/cmd_q[1]`` to the address of a forward-map macro
+     - 3,237
+     - 363
+     - 1,005.1
+     - ``k_s2[0]`` to ``dec_xlt_line[45]``
    * - ports and reset synchronizers
      - 1
-     - 739
-     - 64
-     - -358.9
-     - ``apb_paddr[8]`` to ``apb_pslverr``
+     - 572
+     - 52
+     - 172.3
+     - ``u_csr/req_q[0]`` to ``apb_pslverr``
 
-``pd_dec_rev`` does not appear because its inputs are tied off until the snoop
-filter is connected, so synthesis removes it.
+All eight failing endpoints are the tracker-index register ``idx_s2`` of the
+channel-1 read-return buffer. The path starts at a port's registered reset
+flag, which joins the data-credit check of the host select, runs through the
+two round-robin picks of the buffers, the head of the chosen host's ready list
+and the 256-way read of the tracker-index table. The tracker index is now read
+a cycle later, from the registered read ID, so the host select no longer
+feeds that table read. A new ``make synth`` run with that change is reported
+below if it finished.
 
-Every failing endpoint starts at the APB address. The address decode in
-``pd_csr`` selects the register and then drives the write enables of the QoS
-setting registers in ``pd_csr_qos`` and the read-data mux, so the write path
-and the read path to the port both fail. The lane paths from the hazard
-stage into the ``pd_qos`` park counter, the ``pd_haz`` park-list heads and the
-``pd_mem`` write-ID free list meet timing, and the command-failure registers of
-``pd_rcfg`` no longer take the synchronized reset as data.
-
-.. list-table:: Failing endpoints (WC, unplaced and unbuffered), all from ``apb_paddr``
-   :header-rows: 1
-
-   * - End
-     - Endpoints
-     - Worst slack (ps)
-   * - ``apb_pslverr``
-     - 1
-     - -358.9
-   * - ``u_csr/u_qos`` guarantee limit and sustained tolerance
-     - 240
-     - -311.8
-   * - ``u_csr/u_qos`` peak tolerance
-     - 120
-     - -304.7
-   * - ``u_csr/u_qos`` weight
-     - 40
-     - -302.5
-   * - ``u_csr/u_qos`` cap
-     - 90
-     - -292.6
-   * - ``u_csr/u_qos`` load threshold
-     - 108
-     - -290.6
-   * - ``u_csr/u_qos`` peak, sustained and guarantee intervals
-     - 240
-     - -280.9
-   * - ``u_csr/u_qos`` park quota
-     - 70
-     - -273.9
-   * - ``u_csr`` ``last_err_q`` and ``last_index_q``
-     - 8
-     - -53.6
-   * - ``apb_prdata[9]`` and ``apb_prdata[10]``
-     - 2
-     - -31.4
+The first run, on the design before the snoop filter, missed by 358.9 ps over
+919 endpoints, every one from the APB address through the register decode of
+``pd_csr`` into the QoS setting registers and the read-data mux. The address
+is now decoded in the setup phase and writes are applied a cycle later, and
+``pd_csr`` has 403.7 ps of slack.
 
 The worst hold slack at BC, -10.0 ps with an ideal clock, is on ``axi_bid``,
 which reaches the read address of the ``pd_mem`` write-ID table macros

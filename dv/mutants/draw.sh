@@ -5,9 +5,13 @@ cd "$(dirname "$0")/../.."
 seed="paide-pmc mutants"
 per_class=15
 append=0
+only_unit=""
 if [ "${1:-}" = "--append" ]; then
   append=1
-  per_class=${2:?usage: draw.sh [--append N]}
+  per_class=${2:?usage: draw.sh [--append N [--unit UNIT]]}
+  if [ "${3:-}" = "--unit" ]; then
+    only_unit=${4:?usage: draw.sh [--append N [--unit UNIT]]}
+  fi
 fi
 
 table=dv/mutants/mutants.tsv
@@ -245,7 +249,7 @@ for class in control data; do
     rows+=("$id")
     printf "%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n" "$id" "$file" "$line" "$unit" "$cls" "$op" "$old" "$new" "$test" >> "$table"
     echo "$id $file:$line $cls $op"
-  done < <(awk -F'\t' -v c="$class" '$3 == c' "$work/candidates.tsv" \
+  done < <(awk -F'\t' -v c="$class" -v u="$only_unit" '$3 == c && (u == "" || $4 == u)' "$work/candidates.tsv" \
     | shuf --random-source=<(yes "$seed"))
   if [ "$picked" -lt "$per_class" ]; then
     echo "draw.sh: only $picked $class lines could be drawn" >&2

@@ -10,6 +10,10 @@ module pd_qos_sva #(
     input logic [ REQS*2-1:0] gnt_cnt,
     input logic [   REQS-1:0] conf_one,
     input logic [   REQS-1:0] conf_two,
+    input logic [   REQS-1:0] peak_one,
+    input logic [   REQS-1:0] sust_one,
+    input logic [ 2*REQS-1:0] base,
+    input logic [HOSTS*2-1:0] qos_reg_held,
     input logic [        1:0] haz_stop,
     input logic [        1:0] qos_gnt_vld,
     input logic [HOSTS*2-1:0] qos_buf_pop,
@@ -51,6 +55,37 @@ module pd_qos_sva #(
 
     a_two_conform :
     assert property (@(posedge clk) disable iff (!rst_n) gnt_cnt[r*2+:2] == 2'd2 |-> conf_two[r]);
+  end
+
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
+
+  for (genvar h = 0; h < HOSTS; h++) begin : g_held
+    wire open_head = base[h*2] || base[h*2+1];
+
+    a_held_not_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) qos_reg_held[h*2+:2] != 2'b00 |-> $past(
+        gnt_cnt[h*2+:2]
+    ) == 2'd0);
+
+    a_held_peak_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) started_q && qos_reg_held[h*2] |-> $past(
+        open_head && !peak_one[h]
+    ));
+
+    a_held_sust_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) started_q && qos_reg_held[h*2+1] |-> $past(
+        open_head && !sust_one[h]
+    ));
+
+    a_held_reported :
+    assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
+        open_head && !conf_one[h]
+    ) |-> qos_reg_held[h*2+:2] != 2'b00);
   end
 
   a_bg_single :
@@ -303,20 +338,24 @@ bind pd_qos pd_qos_sva #(
     .REQS (PD_REQS),
     .HOSTS(PD_HOSTS)
 ) u_qos_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .gnt        (gnt),
-    .elig       (elig),
-    .head_rdy   (head_rdy),
-    .gnt_cnt    (gnt_cnt),
-    .conf_one   (conf_one),
-    .conf_two   (conf_two),
-    .haz_stop   (haz_stop),
-    .qos_gnt_vld(qos_gnt_vld),
-    .qos_buf_pop(qos_buf_pop),
-    .qos_bg_pop (qos_bg_pop),
-    .map_req_vld(map_req_vld),
-    .bg_req_vld (bg_req_vld)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .gnt         (gnt),
+    .elig        (elig),
+    .head_rdy    (head_rdy),
+    .gnt_cnt     (gnt_cnt),
+    .conf_one    (conf_one),
+    .conf_two    (conf_two),
+    .peak_one    (peak_one),
+    .sust_one    (sust_one),
+    .base        (base),
+    .qos_reg_held(qos_reg_held),
+    .haz_stop    (haz_stop),
+    .qos_gnt_vld (qos_gnt_vld),
+    .qos_buf_pop (qos_buf_pop),
+    .qos_bg_pop  (qos_bg_pop),
+    .map_req_vld (map_req_vld),
+    .bg_req_vld  (bg_req_vld)
 );
 
 bind pd_qos_buf pd_qos_buf_sva #(

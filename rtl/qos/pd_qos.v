@@ -19,6 +19,7 @@ module pd_qos (
     rsp_rd_retire_src,
     qos_buf_pop,
     qos_load,
+    qos_reg_held,
     hin_port_rst,
     csr_qos_weight,
     csr_qos_peak_int,
@@ -73,6 +74,7 @@ module pd_qos (
   input wire [CHANS*SRC_W-1:0] rsp_rd_retire_src;
   output reg [HOSTS*2-1:0] qos_buf_pop;
   output reg [HOSTS*PD_LOAD_W-1:0] qos_load;
+  output reg [HOSTS*2-1:0] qos_reg_held;
   input wire [HOSTS-1:0] hin_port_rst;
   input wire [REQS*8-1:0] csr_qos_weight;
   input wire [REQS*16-1:0] csr_qos_peak_int;
@@ -316,6 +318,22 @@ module pd_qos (
           load_sum_q[r] <= sum;
           held_q[r] <= (head_rdy[r*CHANS] || head_rdy[r*CHANS+1]) && !conf_one[r];
           qos_load[r*PD_LOAD_W+:PD_LOAD_W] <= (held_q[r] && !level[1]) ? 2'd2 : level;
+        end
+      end
+    end
+  endgenerate
+
+  // regulator holds for telemetry
+  generate
+    for (r = 0; r < HOSTS; r = r + 1) begin : g_held
+      wire open_head = base[r*CHANS] || base[r*CHANS+1];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          qos_reg_held[r*2+:2] <= 2'b00;
+        end else begin
+          qos_reg_held[r*2]   <= open_head && !peak_one[r];
+          qos_reg_held[r*2+1] <= open_head && !sust_one[r];
         end
       end
     end

@@ -22,6 +22,7 @@ module pd_qos_gcra (
   reg [SUM_W-1:0] int3_a;
   reg [SUM_W-1:0] tol_a;
   reg             two_ok_a;
+  reg             off_a;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -30,12 +31,14 @@ module pd_qos_gcra (
       int3_a   <= {SUM_W{1'b0}};
       tol_a    <= TOL_BIAS;
       two_ok_a <= 1'b1;
+      off_a    <= 1'b1;
     end else begin
       int1_a   <= {{(SUM_W - 16) {1'b0}}, cfg_int};
       int2_a   <= {{(SUM_W - 17) {1'b0}}, cfg_int, 1'b0};
       int3_a   <= {{(SUM_W - 16) {1'b0}}, cfg_int} + {{(SUM_W - 17) {1'b0}}, cfg_int, 1'b0};
       tol_a    <= {{(SUM_W - 24) {1'b0}}, cfg_tol} + TOL_BIAS;
       two_ok_a <= {8'd0, cfg_int} <= cfg_tol;
+      off_a    <= cfg_int == 16'd0;
     end
   end
 
@@ -44,6 +47,7 @@ module pd_qos_gcra (
   reg [SUM_W-1:0] step_b   [0:2];
   reg [SUM_W-1:0] lim_b    [0:3];
   reg             two_ok_b;
+  reg             off_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,6 +59,7 @@ module pd_qos_gcra (
       lim_b[2]  <= {SUM_W{1'b0}};
       lim_b[3]  <= {SUM_W{1'b0}};
       two_ok_b  <= 1'b1;
+      off_b     <= 1'b1;
     end else begin
       step_b[0] <= -ONE_CYCLE;
       step_b[1] <= int1_a - ONE_CYCLE;
@@ -64,6 +69,7 @@ module pd_qos_gcra (
       lim_b[2]  <= int2_a - tol_a;
       lim_b[3]  <= int3_a - tol_a;
       two_ok_b  <= two_ok_a;
+      off_b     <= off_a;
     end
   end
 
@@ -95,7 +101,7 @@ module pd_qos_gcra (
       slack_q  <= {SLACK_W{1'b0}};
       conf_one <= 1'b1;
       conf_two <= 1'b1;
-    end else if (restart) begin
+    end else if (restart || off_b) begin
       slack_q  <= {SLACK_W{1'b0}};
       conf_one <= 1'b1;
       conf_two <= two_ok_b;

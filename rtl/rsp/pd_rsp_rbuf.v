@@ -108,9 +108,9 @@ module pd_rsp_rbuf (
   );
 
   // follow the ram read
+  // the tracker index is looked up a cycle after the select, off the host-select path
   reg                vld_s2;
   reg [         1:0] host_s2;
-  reg [PD_TRK_W-1:0] idx_s2;
   reg [    ID_W-1:0] rdid_s2;
   reg                drop_s2;
 
@@ -126,11 +126,10 @@ module pd_rsp_rbuf (
 
   always @(posedge clk) begin
     host_s2  <= sel_host;
-    idx_s2   <= idx_q[sel_id];
     rdid_s2  <= sel_id;
     drop_s2  <= sel_drop;
     out_host <= host_s2;
-    out_idx  <= idx_s2;
+    out_idx  <= idx_q[rdid_s2];
     out_rdid <= rdid_s2;
     out_drop <= drop_s2;
   end

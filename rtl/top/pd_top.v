@@ -199,6 +199,10 @@ module pd_top (
   // arbitration to lanes
   wire [          H*2-1:0] qos_buf_pop;
   wire [          H*2-1:0] qos_load;
+  // regulator-held flags, read by telemetry once it is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          H*2-1:0] qos_reg_held;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            C-1:0] qos_gnt_vld;
   wire [        C*LDW-1:0] qos_gnt_desc;
   wire [            C-1:0] haz_stop;
@@ -458,6 +462,7 @@ module pd_top (
       .rsp_rd_retire_src(rsp_rd_retire_src),
       .qos_buf_pop      (qos_buf_pop),
       .qos_load         (qos_load),
+      .qos_reg_held     (qos_reg_held),
       .hin_port_rst     (hin_port_rst),
       .csr_qos_weight   (csr_qos_weight),
       .csr_qos_peak_int (csr_qos_peak_int),

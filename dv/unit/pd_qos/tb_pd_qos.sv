@@ -38,6 +38,7 @@ module tb_pd_qos;
   logic [5:0] rsp_rd_retire_src;
   logic [HOSTS*2-1:0] qos_buf_pop;
   logic [HOSTS*2-1:0] qos_load;
+  logic [HOSTS*2-1:0] qos_reg_held;
   logic [HOSTS-1:0] hin_port_rst;
   logic [REQS*8-1:0] csr_qos_weight;
   logic [REQS*16-1:0] csr_qos_peak_int;
@@ -63,14 +64,15 @@ module tb_pd_qos;
       .qos_gnt_vld      (qos_gnt_vld),
       .qos_gnt_desc     (qos_gnt_desc),
       .haz_stop         (haz_stop),
-      .sf_pass_vld     (sf_pass_vld),
-      .sf_pass_src     (sf_pass_src),
+      .sf_pass_vld      (sf_pass_vld),
+      .sf_pass_src      (sf_pass_src),
       .mem_b_vld        (mem_b_vld),
       .mem_b_rid        (mem_b_rid),
       .rsp_rd_retire_vld(rsp_rd_retire_vld),
       .rsp_rd_retire_src(rsp_rd_retire_src),
       .qos_buf_pop      (qos_buf_pop),
       .qos_load         (qos_load),
+      .qos_reg_held     (qos_reg_held),
       .hin_port_rst     (hin_port_rst),
       .csr_qos_weight   (csr_qos_weight),
       .csr_qos_peak_int (csr_qos_peak_int),
@@ -249,6 +251,10 @@ module tb_pd_qos;
   int stop_grants[2];
 
   function void clear_stats();
+    foreach (held_seen[h]) begin
+      held_seen[h] = '{0, 0};
+      held_expected[h] = '{0, 0};
+    end
     foreach (grants[r]) begin
       grants[r] = 0;
       double_cycles[r] = 0;
@@ -261,7 +267,10 @@ module tb_pd_qos;
     lane_reserved_max = '{0, 0};
   endfunction
 
+  longint config_cyc = 0;
+
   function void drive_config();
+    config_cyc = cyc;
     for (int r = 0; r < REQS; r++) begin
       csr_qos_weight[r*8+:8] = cfg.weight[r][7:0];
       csr_qos_peak_int[r*16+:16] = cfg.peak_int[r][15:0];
@@ -335,6 +344,48 @@ module tb_pd_qos;
     return real'(n) / cycles;
   endfunction
 
+  // regulator holds, checked against the model before this cycle's grants are applied
+  longint held_seen[HOSTS][2];
+  longint held_expected[HOSTS][2];
+
+  function automatic bit head_open(int r, int c);
+    return expect_seq[r][c].size() > 0 && arrival_cyc[r][c][0] <= cyc - 2 &&
+        outstanding[r][c] < cfg.cap[r][c] && reserved[r][c] < cfg.park[r][c] && !haz_stop[c];
+  endfunction
+
+  // deep enough that the prefetch slots hold the head
+  function automatic bit head_settled(int r, int c);
+    return head_open(r, c) && expect_seq[r][c].size() >= 6 && arrival_cyc[r][c][5] <= cyc - 10;
+  endfunction
+
+  function automatic void check_held(longint now);
+    if (cyc - config_cyc <= 4) return;
+    for (int h = 0; h < HOSTS; h++) begin
+      bit stopped[2];
+      bit open = head_open(h, 0) || head_open(h, 1);
+      bit settled = head_settled(h, 0) || head_settled(h, 1);
+      stopped[0] = !peak.conforms(h, now, cfg.peak_int[h], cfg.peak_tol[h]);
+      stopped[1] = !sust.conforms(h, now, cfg.sust_int[h], cfg.sust_tol[h]);
+      for (int k = 0; k < 2; k++) begin
+        string which = (k == 0) ? "peak" : "sustained";
+        if (qos_reg_held[h*2+k]) held_seen[h][k]++;
+        if (qos_reg_held[h*2+k] && !(open && stopped[k]))
+          error($sformatf(
+                "host %0d reported held by its %s regulator (model: open %0d, conforms %0d)",
+                h,
+                which,
+                open,
+                !stopped[k]
+                ));
+        if (settled && stopped[k]) begin
+          held_expected[h][k]++;
+          if (!qos_reg_held[h*2+k])
+            error($sformatf("host %0d held by its %s regulator is not reported", h, which));
+        end
+      end
+    end
+  endfunction
+
   // grant monitor, run at the falling edge of every cycle
   task automatic monitor_grants();
     longint t = cyc - 1;
@@ -348,6 +399,7 @@ module tb_pd_qos;
         sust.restart(r, now);
       end
     end
+    check_held(now);
 
     // a lone requester backlogged on both lanes takes every grant its regulators allow
     for (int r = 0; r < REQS; r++) begin
@@ -934,6 +986,36 @@ module tb_pd_qos;
     if (int'(qos_load[2*2+:2]) != 2) error($sformatf("regulator hold: load %0d", qos_load[2*2+:2]));
     cfg.peak_int[2] = 0;
     drive_config();
+    end_case();
+
+    // regulator holds reported per host
+    begin_case("regulator holds");
+    cfg.peak_int[1] = 8 * ONE;
+    cfg.sust_int[2] = 6 * ONE;
+    cfg.sust_tol[2] = 12 * ONE;
+    cfg.peak_int[3] = 3 * ONE;
+    cfg.sust_int[3] = 5 * ONE;
+    cfg.sust_tol[3] = 4 * ONE;
+    cfg.peak_int[0] = 4 * ONE;
+    cfg.cap[0] = '{1, 1};
+    drive_config();
+    step(6);
+    lanes.retire_delay = 60;
+    for (int h = 0; h < HOSTS; h++) source(h, 1000, 0, 500);
+    step(6000);
+    for (int h = 1; h < HOSTS; h++)
+    for (int k = 0; k < 2; k++) begin
+      bit used;
+      used = (k == 0) ? cfg.peak_int[h] != 0 : cfg.sust_int[h] != 0;
+      $display("  host %0d %s: reported %0d cycles, model %0d settled cycles", h,
+               (k == 0) ? "peak" : "sustained", held_seen[h][k], held_expected[h][k]);
+      if (used && held_expected[h][k] < 1000)
+        error($sformatf("host %0d: too few held cycles to compare", h));
+      if (!used && held_seen[h][k] != 0)
+        error($sformatf("host %0d: hold reported for a regulator that is off", h));
+    end
+    $display("  host 0 (cap 1): reported %0d cycles, model %0d settled cycles", held_seen[0][0],
+             held_expected[0][0]);
     end_case();
 
     // lane stops

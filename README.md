@@ -110,8 +110,8 @@ line a cycle per channel and 120 cycles of base latency.
 | other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
 | other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
 | pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.998 of two lines a cycle | none set |
-| other hosts' throughput while one host streams at a 4 MB channel stride, over without it (C1) | `stride` (known issue) | 0.961 | at least 0.97 |
-| the same, over a run with that host on random lines at the same rate | `stride` (known issue) | 1.02 | at least 0.97 |
+| other hosts' throughput while one host streams at a 4 MB channel stride, over without it (C1) | `stride` (known issue) | 0.943 | at least 0.97 |
+| the same, over a run with that host on random lines at the same rate | `stride` (known issue) | 0.995 | at least 0.97 |
 
 The snoop time-out, measured in `sf_timeout` with a tick of 64 cycles, let the
 waiting write reach memory 224 cycles after the silent host's snoop, inside
@@ -122,7 +122,7 @@ the specified three to four ticks.
 | issue | reason |
 |---|---|
 | A block written before `rst_n` and then added to another host returns the old data (test `dirty_reuse`, listed in `dv/tests/known_tests.txt`). | Sanitizing a dirty block needs the background unit, which is not built. |
-| With one host streaming at a 4 MB channel stride, the other hosts keep 0.961 of their throughput, short of 0.97 (test `stride`, known issue). The hazard stall is gone: a host at the same rate on random lines costs them as much. The loss is on the other channel, whose requests wait behind the busier channel's in the hosts' shared request buffers. | The per-host request buffer is shared by both channels. |
+| With one host streaming at a 4 MB channel stride, the other hosts keep 0.943 of their throughput, short of 0.97 (test `stride`, known issue, two attempts). A host at the same rate on random lines costs them as much, so the hazard stall is gone. | The strider takes 0.056 of its channel. The other hosts spread their requests evenly over both channels in order, so in steady state they run at the same rate on both and keep at most 0.946, whatever the request buffers hold. |
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
 | Presence bits of a port that was reset are left in the filter, so that host gets snoops for lines it no longer holds, which it answers at once. | Chosen over a sweep of the filter at port reset; the interface specification states it. |
 | The snoop-filter unit bench (`unit-pd_sf`, seeds 1 to 3 pass) is not run in CI. | Its Verilator build takes 35 to 50 minutes. |
