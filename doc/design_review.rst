@@ -74,20 +74,23 @@ First review
      - Top-level ``hammer`` (hosts hammer one line each; the other hosts keep
        their throughput), ``unit-pd_qos`` (reservations against quotas),
        assertion ``a_lane_bound`` in the pd_haz checker. The scrub half is not
-       covered, because scrub is not built.
+       covered, because scrub is not built yet.
    * - R6
      - A port reset during another host's shared write leaves a snoop
        unanswered and three requests waiting on each other; resetting counts
        at entry underflows them.
      - high
      - The block answers snoops to a port in reset; counts stay exact;
-       regulators restart at exit.
+       regulators restart at exit. The reset host's presence bits are cleared
+       by a walk of the filter.
      - The ``message_reset`` model run. Top-level ``port_reset`` and
        ``port_reset_inflight`` (drain, exact counts, an access in the first
        cycle after the port leaves reset) and ``unit-pd_qos`` (restart at
        exit). Shared-write half: top-level ``sf_port_reset_write`` (a port
        reset during another host's shared write; the write completes and the
        port takes a request in the first cycle after it leaves reset).
+       Presence clear: ``unit-pd_sf`` ``reset_clear`` (a port reset with
+       requests in flight) and the walk checker ``pd_sf_walk_sva``.
    * - R7
      - Table commands during the initialization sweep are later cleared by it,
        and a block can be handed to a second host while still mapped.
@@ -135,10 +138,13 @@ Second review
        read back unsanitized.
      - high
      - The sweep marks every block dirty, and adding a dirty block sanitizes
-       it before its forward entry becomes valid. The dirty state is built;
-       the sanitize is not, because it needs the background unit.
-     - Top-level ``dirty_reuse``, listed as a known issue until sanitize is
-       built; ``init_busy`` checks every block dirty after the sweep.
+       it before its forward entry becomes valid.
+     - Top-level ``dirty_reuse`` (a block written before ``rst_n`` and added
+       to another host reads zeros) and ``san_rst`` (``rst_n`` during a
+       sanitize leaves the block dirty); ``init_busy`` checks every block
+       dirty after the sweep; ``unit-pd_bg`` (every line written once at each
+       channel granularity) and ``unit-pd_csr`` (dirty add with a sanitize
+       stand-in).
    * - S2
      - A snoop meeting the host's own outstanding write either deadlocks
        (acknowledgment held until the write ends) or leaves a stale copy
@@ -159,8 +165,17 @@ Second review
      - Block new requests of the host, drain the old epoch and sweep the
        host's filter entries through the old reverse translation before the
        change.
-     - Rule in the specification. Not built: remove sharer is refused in this
-       release. Tests are in the test plan's to-do list.
+     - Remove sharer invalidates the host's entry at commit, drains the old
+       epoch and sweeps that host's filter records (the whole block when the
+       last sharer leaves) before the reverse entry changes. A commit that
+       moves or disables a decoder whose range holds a mapped block of its
+       host is refused (code 4), so the fabric manager releases or removes
+       those blocks first.
+     - Top-level ``unshare_regulated`` (remove sharer while that host's read
+       waits in its request buffer, held by its regulator), ``unshare_last``,
+       ``dec_move`` (a decoder move with a line cached at the old address is
+       refused) and ``rcfg_random``; ``unit-pd_sf`` sweep cases;
+       ``unit-pd_csr`` move checks and remove-sharer work.
    * - S4
      - Park quotas counted only parked requests, so two grants in flight and a
        re-injected waiter that parks again can overfill the park buffer.

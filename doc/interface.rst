@@ -565,8 +565,25 @@ Time-out
 Port reset
    While a port is in reset, every snoop to it is acknowledged by the block and
    never sent, and acknowledgments it still owed count as received, so writes
-   of other hosts finish. Its records in the filter are left in place, because
-   they only cause snoops that the host, after reset, acknowledges at once.
+   of other hosts finish. When the port enters reset the block clears that
+   host's records from the filter, which takes at least 3,072 cycles and stops
+   when the port leaves reset. A write by another host to a line that only the
+   reset host is recorded for completes without waiting. A read of the reset
+   host that was still in flight can record the host again, so after reset the
+   host can receive a snoop for a line it does not hold, and it must
+   acknowledge it like any other.
+
+Sweeps
+   A block release and the removal of a sharer remove the block's records from
+   the filter before the block or the sharer's mapping changes (see Release
+   and Remove sharer). Every host recorded for a line of the block (for a
+   removal, the removed host only) receives one snoop for that line. The snoop
+   is the same message as any other back-invalidate snoop: it carries the
+   host's own line address, made from the mapping that is still in place,
+   uses one snoop credit, and counts toward ``SF_TO_CNT`` when the host does
+   not answer within the time-out. A host answers it by the host rule. The
+   command's completion interrupt is raised only after every snoop of the
+   sweep has been acknowledged, timed out, or answered by a port reset.
 
 Credits
    A host that withholds snoop credits delays the writes of other hosts to
@@ -617,6 +634,16 @@ Credits
      - later write by another host
      - the reader is recorded and snooped as for any read; poison does not
        change the filter
+   * - sweep snoop of the line outstanding
+     - any request to the line
+     - the request waits until every acknowledgment is in
+   * - write waiting for acknowledgments
+     - sweep of its block
+     - the sweep passes the line after the write's acknowledgments are in;
+       each host is snooped once for the line
+   * - port reset of ``h``
+     - write by ``k`` to a line recorded for ``h``
+     - the write does not wait for ``h``
 
 Port reset
 ----------
@@ -668,65 +695,212 @@ are delayed, never refused.
      - Effect
    * - 1
      - add owned block
-     - the pool block is free or dirty; the host's entry at the host block index
-       is invalid; no earlier queued command names the same pool block or the
-       same host and host block index
-     - reverse entry: state owned, owner ``HOST``, that host's valid bit and host
-       block index; forward entry of ``HOST`` at ``HOST_BLOCK``: valid, pool
-       block, shared and owner-may-hold clear
+     - the pool block is free or dirty (5); the host's entry at the host block
+       index is invalid (6); no earlier queued command names the same pool
+       block or the same host and host block index (7)
+     - a free block: reverse entry state owned, owner ``HOST``, that host's
+       valid bit and host block index; forward entry of ``HOST`` at
+       ``HOST_BLOCK`` valid, pool block, shared and owner-may-hold clear. A
+       dirty block: the same reverse entry with state sanitizing, and the
+       forward entry stays invalid until the block has been sanitized (below)
    * - 2
      - add sharer
      - the pool block is owned or shared (15); ``HOST`` is not its owner and
        its reverse valid bit is clear (15); the host's entry at the host block
        index is invalid (6); no earlier queued command names the same host and
-       host block index, or the same pool block and host (7)
+       host block index, or the same pool block and host, and none is a
+       remove sharer or release of the block (7)
      - at commit: reverse entry state shared, that host's valid bit and host
        block index; the owner's forward entry gets shared set, and
-       owner-may-hold set if the block was owned. After the drain below: the
+       owner-may-hold set if the block was owned. After the drain: the
        forward entry of ``HOST`` at ``HOST_BLOCK`` becomes valid with the pool
        block, shared set, the owner and the block's owner-may-hold
    * - 3
      - remove sharer
-     - not supported in this release; refused at ``MAP_CMD``
-     -
+     - the pool block is shared and ``HOST`` is one of its sharers, not its
+       owner (15); no earlier queued command names the same pool block (7)
+     - at commit: the forward entry of ``HOST`` for the block becomes invalid.
+       After the drain and the sweep (below): ``HOST``'s valid bit and host
+       block index are cleared in the reverse entry. When no sharer is left,
+       the state becomes owned and the owner's forward entry loses shared and
+       owner-may-hold
    * - 4
      - clear owner-may-hold
      - the pool block is shared and its owner's forward entry has
-       owner-may-hold set (15)
+       owner-may-hold set (15); no earlier queued command is a remove sharer
+       or release of the block (7)
      - at commit: owner-may-hold is cleared in the forward entries of the owner
        and of every sharer
    * - 5
      - release
-     - not supported in this release; refused at ``MAP_CMD``
-     -
+     - the pool block is owned or shared (15); no earlier queued command names
+       the same pool block (7)
+     - at commit: every valid forward entry of the block (owner and sharers)
+       becomes invalid and the state becomes releasing. After the drain, the
+       sweep and the sanitize (below): the reverse entry is cleared to state
+       free
 
-A commit that holds at least one add sharer flips the epoch when it applies
-its commands and then waits until ``EPOCH_CNT`` of the
-old epoch reads zero, so that no request mapped before the commit (which could
-have passed by the filter) is still in flight. It then writes the new sharers'
-forward entries, one host at a time, holding that host at the decoder input
-for a few cycles. While it waits, ``STATUS.RCFG_BUSY`` reads 1 and
-``MAP_CMD`` and ``COMMIT`` are refused with code 2. The ``SHARE_DONE``
-fabric-manager interrupt source is raised when the last entry is written. A
-sharer's requests before then get an access error. A commit without add sharer
-leaves the epoch unchanged.
+``HOST_BLOCK`` is ignored by remove sharer, and ``HOST`` and ``HOST_BLOCK`` by
+release, because the reverse entry gives both. A remove sharer or release is
+the only command of its commit on its pool block, so a later command naming the
+same pool block is refused with code 7 after its own checks.
+
+A commit that holds at least one add sharer, remove sharer or release flips the
+epoch when it applies its commands. Add sharer, remove sharer, release and add
+owned of a dirty block leave work after the commit. That work runs one command
+at a time in queue order. Add sharer, remove sharer and release first wait
+until ``EPOCH_CNT`` of the old epoch reads zero, so no request mapped before
+the commit is still in flight. While any of this work is left,
+``STATUS.RCFG_BUSY`` reads 1 and ``MAP_CMD`` and ``COMMIT`` are refused with
+code 2. Table reads are served throughout. A commit without these commands
+leaves the epoch unchanged and leaves ``RCFG_BUSY`` clear.
+
+Release
+   The commit invalidates the block's forward entries, so a request to the
+   block that reaches the map from then on gets an access error. After the
+   drain, every line of the block is swept out of the snoop filter, and every
+   host recorded for a line is snooped at its own address, formed through the
+   reverse entry, which still holds each host's host block index. The state
+   then becomes sanitizing and every line of the block is written with zeros at
+   the background requester's share. When the last zero write has its AXI
+   response, the reverse entry is cleared to state free and the
+   ``RELEASE_DONE`` fabric-manager interrupt source is raised. Every write
+   accepted before the commit takes effect before the zero writes, so the next
+   owner reads zeros. The block is swept even when it is owned, because a block
+   that was shared and made private again can keep filter lines recorded for
+   its owner.
+
+Remove sharer
+   The commit invalidates the sharer's forward entry, so its requests to the
+   block get an access error from then on. After the drain, that host's
+   records of the block's lines are cleared and the host is snooped for each
+   line it was recorded on, through the reverse entry as it was before the
+   command. Only then are the host's valid bit and host block index cleared,
+   and the ``UNSHARE_DONE`` source is raised. Other sharers and the owner keep
+   their records.
+
+Last sharer
+   When the removed host is the block's only sharer, the whole block is swept
+   instead (every recorded host is snooped, the owner included) and the state
+   becomes owned. The owner's forward entry is then rewritten with shared and
+   owner-may-hold clear, holding the owner at the decoder input for a few
+   cycles, and ``UNSHARE_DONE`` is raised. The owner's requests are not held
+   during the sweep. Until its entry changes they still pass the filter, so a
+   line the owner reads after the sweep has passed its set is recorded with
+   the owner as a holder, and a later sharer's write to it snoops the owner.
+   Such a line can also be evicted from the filter later, so the owner of a
+   block that is private again can still receive eviction snoops for its
+   lines, which it answers by the host rule.
+   The whole block is swept because a host sweep would leave lines recorded
+   for nobody, and a sharer added later would then write such a line without
+   snooping an owner that read it while the block was private.
+
+Dirty add
+   An add owned of a dirty block sets the state to sanitizing at commit with
+   the new owner in the reverse entry. The block is sanitized as for a
+   release, then the state becomes owned and the owner's forward entry becomes
+   valid (holding the owner for a few cycles). Until then the owner's requests
+   to the block get an access error. No interrupt source marks the end, and the
+   fabric manager polls ``STATUS.RCFG_BUSY``. An add sharer of the block in
+   the same commit is refused with code 15, because the block is not yet
+   owned.
+
+A global reset during any of this work ends it. The initialization sweep marks
+every block dirty, including one that was being sanitized or released, and
+every forward entry invalid.
+
+.. list-table:: Reverse entry state during the work of a command
+   :header-rows: 1
+
+   * - Command
+     - At commit
+     - During the work
+     - At the end
+   * - release
+     - releasing
+     - releasing while draining and sweeping, sanitizing while the zeros are
+       written
+     - free, owner and host fields zero
+   * - remove sharer
+     - unchanged (shared)
+     - unchanged
+     - shared without the host, or owned when no sharer is left
+   * - add owned of a dirty block
+     - sanitizing, with the owner
+     - sanitizing
+     - owned
+
+Decoder changes
+   A commit that moves or disables a decoder whose active DPA range holds a
+   block mapped by its host is refused with code 4, with the decoder number in
+   ``LAST_ERR_INDEX``. A decoder moves when it is enabled in the active
+   settings and any of its shadow fields (``EN``, ``WAYS``, ``GRAN``, ``POS``,
+   ``DEC_BASE``, ``DEC_SIZE``, ``DEC_DPA_BASE``) differs from the active
+   setting. A block is in the range when its host block index ``b`` satisfies
+   ``2 * DPA_BASE <= b < 2 * (DPA_BASE + SIZE)`` with the active values, and
+   mapped when the host's forward entry at ``b`` is valid. The forward maps are
+   taken as they were before the commit, so a release or remove sharer in the
+   same commit does not make the move possible. Enabling a decoder that was
+   disabled, and changing a decoder whose range holds no mapped block of its
+   host, are not refused. To move a range with mapped blocks, the fabric
+   manager releases or removes them first and commits the move after
+   ``RCFG_BUSY`` falls.
+
+An add sharer then writes the new sharers' forward entries, one host at a
+time, holding that host at the decoder input for a few cycles, and the
+``SHARE_DONE`` fabric-manager interrupt source is raised when the last entry is
+written. A sharer's requests before then get an access error.
 
 The fabric manager clears owner-may-hold once the owner has written back and
 dropped every copy it took while the block was owned. Until then, reads of the
 block record the owner as a holder and a sharer's write of a line that is not
 in the filter snoops the owner.
 
-Removing a sharer and changing a decoder must not leave old requests or cached
-copies behind. Both block new requests of the affected host, drain the old
-epoch, and sweep that host's filter entries through the old reverse translation
-before the reverse entry or the decoders change. Remove sharer and release,
-which follow these rules, are not built in this release and are refused with
-code 4.
-
 Each request is stamped at map time with the current epoch bit
 (``STATUS.EPOCH``), and two counters (``EPOCH_CNT0``, ``EPOCH_CNT1``) count the
 requests of each epoch that have been mapped and have not yet received their AXI
 response.
+
+Sanitize
+--------
+
+A sanitize overwrites every line of one pool block with zeros. It runs when a
+dirty block is added and during a release (see Reconfiguration), one block at a
+time. The block writes each of the 2,097,152 lines of the pool block exactly
+once, as a full-line write of zeros with every ``axi_wstrb`` bit set, on the
+channel and at the channel address that the line's pool address maps to under
+``CTRL.CHAN_GRAN``. The order of the writes is free, and the sanitize ends
+when every write has its AXI write response. No host request can reach a block
+while it is sanitized, because the block has no valid forward entry.
+
+The zero writes are the requests of the background requester (requester 4).
+They are arbitrated with host traffic under the background requester's QoS
+registers at 0x1480 to 0x14A0, so its weight, regulators and guarantee set the
+share of memory bandwidth that a sanitize takes. A zero write counts against
+the background requester's cap on its channel from its grant until its AXI
+write response. The background requester gets at most one grant a cycle over
+both channels, so a sanitize takes at least 2,097,152 cycles (about 3.9 ms at
+533 MHz). Half of the writes go to each channel. The background cap and park
+quota reset to zero, and a sanitize makes no progress until the fabric manager
+has given the background requester a nonzero cap and park quota on both
+channels. Note that a dirty block that is added stays invalid until then.
+The host caps and park quotas reset to sums of 256 and 64 per channel, which
+the sum checks allow at most, so a host's cap and park quota must be lowered
+before the background requester's are raised.
+
+A zero write answered with ``axi_bresp`` other than OKAY still counts as done
+for its line. It adds one to ``SAN_ERR.COUNT`` and records its pool block in
+``SAN_ERR.BLOCK``, and the sanitize goes on. Such a block may hold old data
+after the sanitize, so the fabric manager should read ``SAN_ERR`` after a
+sanitize and not hand the block out again if it counted.
+
+``SAN_STATUS.BUSY`` is set while a sanitize runs. ``SAN_SENT`` and
+``SAN_ACKED`` count the writes of the current sanitize, or of the last one when
+none runs, and both start from zero when a sanitize starts. At every read
+``SAN_ACKED`` is at most ``SAN_SENT``, which is at most 2,097,152, and both
+only rise during a sanitize. ``SAN_ACKED`` reads 2,097,152 once the sanitize
+has ended. A ``rst_n`` during a sanitize stops it and clears these registers,
+and the initialization sweep leaves the block dirty.
 
 Arbitration and quality of service
 ----------------------------------
@@ -780,6 +954,313 @@ Load indicator
    completion is sent, and a write in the third cycle after the cycle in
    which its AXI write response is accepted.
 
+Telemetry
+---------
+
+The block keeps a set of counters for every host and a count-min hot-page
+tracker for every channel. Both are read over APB. Apart from the snapshot
+and the clear described below, only ``rst_n`` clears them. A port reset leaves
+every counter as it is, and the reset host's counters go on counting what its
+requests still do inside the block.
+
+Per-host counters
+~~~~~~~~~~~~~~~~~
+
+Each host has the live counters below. Software reads only a snapshot of
+them. Writing ``TEL_CMD.SNAPSHOT`` copies the live counters of every host into
+the snapshot registers in one cycle and clears the live counters in the same
+cycle, so the snapshot is one consistent interval of every host.
+
+.. list-table:: Per-host counters
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``RD_CNT``
+     - reads launched (opcode read)
+   * - ``WR_CNT``
+     - full writes launched
+   * - ``PWR_CNT``
+     - partial writes launched
+   * - ``ERR_CNT``
+     - no-data completions sent with a status other than OK
+   * - ``POISON_CNT``
+     - data completions sent with poison set
+   * - ``RD_LINES``
+     - data completions sent (read lines returned)
+   * - ``PEAK_HELD``
+     - cycles in which the host's oldest request of a buffer was held only
+       because its peak regulator did not conform
+   * - ``SUST_HELD``
+     - the same for the sustained regulator (a request held by both counts in
+       both)
+   * - ``LAT_SUM``
+     - sum of the latencies of the data completions sent, 48 bits
+   * - ``LAT_MAX``
+     - largest of those latencies, 24 bits
+
+A request is launched when it leaves the port's ingress queue for decode. That
+is two cycles after the cycle in which the port accepted it when the ingress
+queue is empty, and later when requests wait there. Every request that takes a
+request-header credit is launched, including one that ends in an error or whose
+completion is dropped by a port reset. A request with the reserved opcode is
+counted in none of the three request counters.
+
+Completions are counted only when they are sent while the port is not in
+reset (``host_ready`` high). The latency of a read is the number of cycles from
+its launch to the cycle in which its data completion is sent at the port. A read that ends in a no-data
+completion, or whose completion is dropped by a port reset, adds no latency.
+Latencies are measured modulo 2^24 cycles. ``LAT_SUM`` wraps at 2^48 and the
+other counters saturate at 0xFFFF_FFFF.
+
+The cycle of an event is the launch cycle for the three request counters,
+the cycle in which the completion is sent for the completion counters and
+``LAT_SUM`` and ``LAT_MAX``, and the held cycle for the two held counters. A
+``SNAPSHOT`` write that completes with ``PREADY`` high in cycle ``D`` takes
+its snapshot at the end of cycle ``D``. The snapshot holds exactly the events
+of the cycles up to ``D - 5``, and the events of cycle ``D - 4`` and later are
+counted in the next interval. The live counters and the snapshot are
+zero after ``rst_n``.
+
+Hot-page tracker
+~~~~~~~~~~~~~~~~
+
+Each channel has a count-min sketch of 4 KB pages of the channel address space.
+The page of a request is its channel line address bits [30:6], a 25-bit page
+number ``p``. Each sketch has four rows of 1,024 counters of 16 bits. Every host
+request that leaves the snoop filter for the memory unit of its channel
+increments one counter in each row of that channel's sketch, the counter at
+index ``h_r(p)`` in row ``r``. A counter saturates at 0xFFFF. Background
+requests (scrub and sanitize) are not counted. The estimate of page ``p`` is
+the smallest of its four counters. Every request is counted, whatever the rate,
+and the tracker never stops the path.
+
+The row index is an H3 hash: ``h_r(p)`` is the XOR of the constants
+``Q[r][j]`` over every bit ``j`` of ``p`` that is set, and 0 for ``p = 0``.
+Both channels use the same constants.
+
+.. list-table:: Hash constants ``Q[r][j]`` (10 bits, hexadecimal)
+   :header-rows: 1
+
+   * - ``j``
+     - row 0
+     - row 1
+     - row 2
+     - row 3
+   * - 0
+     - 2A6
+     - 221
+     - 250
+     - 3C6
+   * - 1
+     - 3B9
+     - 309
+     - 031
+     - 08A
+   * - 2
+     - 1EA
+     - 165
+     - 390
+     - 187
+   * - 3
+     - 3FB
+     - 095
+     - 156
+     - 075
+   * - 4
+     - 0FF
+     - 277
+     - 313
+     - 34B
+   * - 5
+     - 0F9
+     - 2AE
+     - 139
+     - 209
+   * - 6
+     - 21C
+     - 3B7
+     - 104
+     - 139
+   * - 7
+     - 25B
+     - 2D8
+     - 1CA
+     - 066
+   * - 8
+     - 27A
+     - 0AB
+     - 3CD
+     - 03B
+   * - 9
+     - 310
+     - 04E
+     - 323
+     - 3EC
+   * - 10
+     - 3FA
+     - 2F6
+     - 091
+     - 1D8
+   * - 11
+     - 12B
+     - 08F
+     - 26D
+     - 2DF
+   * - 12
+     - 385
+     - 11D
+     - 19A
+     - 243
+   * - 13
+     - 0CB
+     - 118
+     - 296
+     - 10A
+   * - 14
+     - 20E
+     - 0D2
+     - 037
+     - 29A
+   * - 15
+     - 13C
+     - 0B5
+     - 0ED
+     - 2F4
+   * - 16
+     - 369
+     - 233
+     - 2F6
+     - 2C8
+   * - 17
+     - 380
+     - 1D4
+     - 361
+     - 1EA
+   * - 18
+     - 375
+     - 2AF
+     - 371
+     - 2BB
+   * - 19
+     - 018
+     - 116
+     - 1CE
+     - 32B
+   * - 20
+     - 146
+     - 29D
+     - 151
+     - 3A1
+   * - 21
+     - 2C7
+     - 069
+     - 112
+     - 0B8
+   * - 22
+     - 3EB
+     - 081
+     - 146
+     - 225
+   * - 23
+     - 0A0
+     - 0D8
+     - 12A
+     - 019
+   * - 24
+     - 271
+     - 1E8
+     - 0F5
+     - 149
+
+In every row the constants of bits 0 to 9 are linearly independent, so 1,024
+consecutive pages aligned to 1,024 fall on 1,024 different counters of each
+row.
+
+Hot-page list
+~~~~~~~~~~~~~
+
+Each channel keeps a list of four pages. After every counted request, the new
+estimate of its page is compared with ``CM_THRESH``. When ``CM_THRESH`` is not
+zero and the estimate is at least ``CM_THRESH``, the list is updated in this
+order:
+
+#. If the page is in the list, its recorded estimate becomes the new estimate.
+#. Otherwise, if an entry is free, the page is written into the free entry
+   with the lowest number.
+#. Otherwise, the entry with the smallest recorded estimate (the lowest
+   numbered one among equals) is replaced when the new estimate is larger than
+   that recorded estimate.
+
+A request whose estimate is below the threshold leaves the list unchanged,
+even when its page is listed. A change of ``CM_THRESH`` does not remove
+entries. A ``CM_THRESH`` write that completes in cycle ``D`` applies to the
+requests that left the snoop filter in cycle ``D - 4`` or later. The list is
+empty after ``rst_n``.
+
+Clear and halving
+~~~~~~~~~~~~~~~~~
+
+``TEL_CMD.CM_CLEAR`` sets every counter of both sketches to zero and empties
+both lists. ``TEL_CMD.CM_HALVE`` halves every counter of both sketches and the
+recorded estimate of every list entry, rounding down. With ``CM_DECAY_INT``
+not zero, the block starts a halving by itself whenever ``CM_DECAY_INT`` cycles
+have passed with no clear or halving running. The decay timer restarts from
+zero when any clear or halving starts and when ``CM_DECAY_INT`` is written. A
+write with both bits set clears. A ``CM_DECAY_INT`` write that completes in
+cycle ``D`` restarts the timer at the end of cycle ``D - 1``.
+
+A clear or halving takes effect at once: it applies to exactly the requests
+counted before it starts, and a request counted after its start is added to
+the cleared or halved value. Queries and the list follow the same rule, so a
+query made while a clear or halving runs returns the estimate as if the
+operation had already finished. ``TEL_STATUS.CM_BUSY`` is set while the
+hardware writes every counter back, and a ``TEL_CMD`` write that sets
+``CM_CLEAR`` or ``CM_HALVE`` while ``CM_BUSY`` is set completes with
+``PSLVERR`` and has no effect, including its ``SNAPSHOT`` bit. The check is
+made on ``CM_BUSY`` of cycle ``D - 1``, where ``D`` is the cycle in which the
+write completes. A halving of the decay timer due in cycle ``D - 1`` or ``D``
+of an accepted ``TEL_CMD`` operation is not done.
+
+The write-back walks the 1,024 counter addresses of each channel, one address
+of all four rows in each free cycle of that channel. A cycle is free when no
+counted request and no query takes it: a counted request that leaves the snoop
+filter in cycle ``t`` takes cycle ``t + 1``, and a waiting query takes the
+first free cycle before the walk does. The walk of an operation that starts at
+the end of cycle ``S`` can use cycles from ``S + 1`` on. ``CM_BUSY`` reads 0
+from the fourth cycle after the later channel's last walk cycle. On an idle
+block a walk therefore takes 1,024 cycles, and under traffic it takes longer,
+without changing any count.
+
+A ``TEL_CMD`` write that completes with ``PREADY`` high in cycle ``D`` starts
+its operation at the end of cycle ``D``. It applies to every request that left
+the snoop filter in cycle ``D - 3`` or earlier, so a request that was on AXI by
+cycle ``D - 2`` was counted before it, and a request accepted at a host port
+after cycle ``D`` is counted after it. A halving of the decay timer
+starts at the end of the ``CM_DECAY_INT``-th cycle without a clear or halving
+running after the timer restarted, and applies to the requests that left the
+snoop filter three or more cycles before that cycle.
+
+After ``rst_n``, the block clears both sketches with ``CM_BUSY`` set. The
+walk starts in the first cycle after the reset ends, takes 1,024 cycles and
+ends before the initialization sweep, so before any host port is ready.
+``TEL_CMD`` operations are refused until it has finished.
+
+Queries
+~~~~~~~
+
+Software writes a page number and a channel into ``CM_QUERY`` and reads
+``CM_EST``, which returns the current estimate of that page in that channel's
+sketch. The read inserts wait states until the query has read the four
+counters. A query takes a free cycle of its channel (see Clear and halving),
+so under back-to-back traffic on that channel the read waits until the channel
+has a free cycle. A
+``CM_EST`` read that completes in cycle ``D`` took cycle ``D - 5``. It returns
+the estimate after every request that left the snoop filter by cycle ``D - 7``
+and after every clear or halving that started by the end of cycle ``D - 4``. A
+query made during the clear after ``rst_n`` returns zero without waiting for
+the clear to finish.
+
 Registers
 ---------
 
@@ -809,8 +1290,8 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
    * - 0x0008
      - ``STATUS``
      - RO
-     - [0] INIT_DONE, [1] COMMIT_BUSY, [2] RCFG_BUSY (a sharing change waits
-       for its drain),
+     - [0] INIT_DONE, [1] COMMIT_BUSY, [2] RCFG_BUSY (work of the last commit
+       is left: drain, sweep, sanitize or a deferred forward entry),
        [3] EPOCH, [7:4] PORT_READY, [11:8] PORT_IN_RESET
    * - 0x000C
      - ``CTRL``
@@ -822,7 +1303,8 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
      - ``FM_IRQ_STATUS``
      - W1C
      - [0] PROTO_ERR, [1] COMMIT_DONE, [2] INIT_DONE, [3] PORT_READY,
-       [4] SNP_TIMEOUT, [5] SHARE_DONE (0 each)
+       [4] SNP_TIMEOUT, [5] SHARE_DONE, [6] RELEASE_DONE, [7] UNSHARE_DONE,
+       [8] ERRLOG (0 each)
    * - 0x0014
      - ``FM_IRQ_ENABLE``
      - RW
@@ -891,22 +1373,49 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
      - RW
      - [15:0] ticks at which snoops to host ``h`` were completed by the
        time-out, saturating at 0xFFFF (0); any write clears it
+   * - 0x0300 to 0x03FC
+     - background unit
+     - forwarded
+     - sanitize registers at 0x0300 to 0x030C; the rest of the region answers
+       ``PSLVERR`` in this release
+   * - 0x0400 to 0x07FC
+     - telemetry
+     - forwarded
+     - the telemetry registers
+
+``RELEASE_DONE`` is raised when a release has freed its block, once per
+release. ``UNSHARE_DONE`` is raised when a remove sharer has changed the reverse
+entry (and, for the last sharer, the owner's entry), once per remove sharer.
+``SHARE_DONE`` is raised when the last new sharer entry of a commit is written.
+``ERRLOG`` is raised by the fabric manager's error log, which has no source in
+this release.
+
+Accesses in the two forwarded regions are answered by the unit that owns them
+and may insert wait states, as ``MAP_CMD`` does. Their ``PSLVERR`` comes from
+that unit and does not change ``LAST_ERR``. An address in either region whose
+bits [1:0] are not zero is unmapped and is refused without reaching the unit.
 
 The reverse entry holds the state in bits [2:0], the owner in [4:3], the
 per-host valid bits in [8:5] and the host block index of host ``h`` in
 ``[9 + 11*h +: 11]``.
 
-Refusals are checked in a fixed order. A ``MAP_CMD`` write checks codes 1, 2,
-3 and 4 in that order. A commit checks the decoders first, in the order host
-times four plus decoder, each for field range (8), then extent (10), then
-overlap (9), an overlap being reported on the higher-numbered decoder. It then
+Refusals are checked in a fixed order. A ``MAP_CMD`` write checks codes 1, 2, 3 and 4 in that order. A commit
+checks the decoders first, in the order host times four plus decoder, each
+for field range (8), then extent (10), then overlap (9), an overlap being
+reported on the higher-numbered decoder. It then checks every decoder again
+in the same order for a move of a range with mapped blocks (4). It then
 checks the queued commands in queue order. An add owned block is checked
-against the tables as they were before the commit (5, then 6). An add sharer is
-checked against the state and owner of its pool block as left by the earlier
-commands, and against its host's valid bit and forward entry as they were
-before the commit (15, then 6). A clear owner-may-hold is checked against its
-pool block as left by the earlier commands (15). Code 7 comes last, against the
-earlier queued commands. A clear owner-may-hold names only its pool block.
+against the tables as they were before the commit (5, then 6). An add
+sharer is checked against the state and owner of its pool block as left by
+the earlier commands, and against its host's valid bit and forward entry as
+they were before the commit (15, then 6). A remove sharer is checked
+against its pool block as left by the earlier commands (15). A release is
+checked against the state of its pool block as left by the earlier commands
+(15). A clear owner-may-hold is checked against its pool block as left by
+the earlier commands (15). Code 7 comes last, against the earlier queued
+commands. As left by a remove sharer the block is unchanged, as left by a
+release it is releasing, and as left by an add owned of a dirty block it is
+sanitizing. A clear owner-may-hold names only its pool block.
 ``LAST_ERR_INDEX`` gives the decoder number (host times four plus decoder), the
 queue position or the QoS requester of the refusal, and is 0 otherwise. Writes
 refused for an unmapped or read-only address, or for missing strobes, do not
@@ -921,7 +1430,9 @@ because the checks read the forward maps, and ``PREADY`` rises when the checks
 end. The tables are then written while ``STATUS.COMMIT_BUSY`` is set, for at
 most about ten cycles; in that window ``MAP_CMD`` and ``COMMIT`` are refused
 with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
-``2^52``.
+``2^52``. The move check reads 64 units a cycle, so a commit holds the hosts for up to
+about 16 cycles more per moved decoder, and 16 cycles more when no decoder
+moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
 
 .. list-table:: ``RCFG_STATUS.LAST_ERR`` codes
    :header-rows: 1
@@ -933,11 +1444,13 @@ with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
    * - 1
      - initialization sweep running
    * - 2
-     - commit or sharing change in progress
+     - commit in progress, or work of an earlier commit left (``RCFG_BUSY``)
    * - 3
      - map command queue full
    * - 4
-     - unsupported command
+     - unsupported command (OP 0, 6 or 7) at ``MAP_CMD``, or at ``COMMIT`` a
+       decoder move of a range with mapped blocks (``LAST_ERR_INDEX`` gives
+       the decoder)
    * - 5
      - pool block not free or dirty
    * - 6
@@ -959,7 +1472,9 @@ with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
    * - 14
      - weight of zero
    * - 15
-     - pool block not owned or shared, host is its owner or already maps it, or
+     - pool block not owned or shared (add sharer, release) or not shared
+       (remove sharer, clear owner-may-hold), host is the owner or already
+       maps the block (add sharer), host is not a sharer (remove sharer), or
        owner-may-hold already clear
 
 .. list-table:: Per-host registers, host ``h`` at 0x1000 + 0x100 * h
@@ -1029,7 +1544,7 @@ with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
    * - 0xC0
      - ``HOST_IRQ_STATUS``
      - W1C
-     - [0] ERRLOG (0; no source in this release)
+     - [0] ERRLOG (0; no source in this release, see Units not built)
    * - 0xC4
      - ``HOST_IRQ_ENABLE``
      - RW
@@ -1047,10 +1562,137 @@ only at commit. QoS registers take effect within three cycles of the write.
 
 ``irq_host[h]`` is the OR of ``HOST_IRQ_STATUS`` bits of host ``h`` not masked.
 
+.. list-table:: Sanitize registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x0300
+     - ``SAN_STATUS``
+     - RO
+     - [0] BUSY (0), [26:16] BLOCK, the pool block of the running or last
+       sanitize (0)
+   * - 0x0304
+     - ``SAN_SENT``
+     - RO
+     - [21:0] zero writes of that sanitize sent to arbitration (0)
+   * - 0x0308
+     - ``SAN_ACKED``
+     - RO
+     - [21:0] zero writes of that sanitize that have their AXI write response
+       (0)
+   * - 0x030C
+     - ``SAN_ERR``
+     - RW
+     - [15:0] COUNT, zero writes answered with an error since the last clear,
+       saturating at 0xFFFF (0), [26:16] BLOCK, the pool block of the latest
+       such write (0); any write clears COUNT and leaves BLOCK
+
+Addresses 0x0310 to 0x03FF are unmapped in this release. The sanitize
+registers may insert wait states.
+
+The telemetry registers lie at 0x0400 to 0x07FF. Reads of unmapped addresses
+and of ``TEL_CMD``, and writes to unmapped or read-only addresses, complete
+with ``PSLVERR`` and have no effect. ``PSTRB`` selects the bytes written in
+read-write registers, and ``TEL_CMD`` acts only when ``PSTRB[0]`` is set.
+Every access inserts at least one wait state. Refusals in this region do not
+change ``RCFG_STATUS.LAST_ERR``.
+
+.. list-table:: Telemetry registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x0400
+     - ``TEL_CMD``
+     - WO
+     - [0] SNAPSHOT, [1] CM_CLEAR, [2] CM_HALVE; writing 1 starts the action,
+       refused while ``CM_BUSY`` for bits 1 and 2
+   * - 0x0404
+     - ``TEL_STATUS``
+     - RO
+     - [0] CM_BUSY (1 during the clear after ``rst_n``)
+   * - 0x0408
+     - ``CM_THRESH``
+     - RW
+     - [15:0] hot-page threshold, 0 for no list updates (0)
+   * - 0x040C
+     - ``CM_DECAY_INT``
+     - RW
+     - [31:0] cycles between halvings, 0 for no decay (0)
+   * - 0x0410
+     - ``CM_QUERY``
+     - RW
+     - [24:0] PAGE (0), [28] CHAN (0)
+   * - 0x0414
+     - ``CM_EST``
+     - RO
+     - reading performs the query: [15:0] estimate
+   * - 0x0500 + 0x40 * h
+     - ``RD_CNT[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x0504 + 0x40 * h
+     - ``WR_CNT[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x0508 + 0x40 * h
+     - ``PWR_CNT[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x050C + 0x40 * h
+     - ``ERR_CNT[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x0510 + 0x40 * h
+     - ``POISON_CNT[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x0514 + 0x40 * h
+     - ``RD_LINES[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x0518 + 0x40 * h
+     - ``PEAK_HELD[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x051C + 0x40 * h
+     - ``SUST_HELD[h]``
+     - RO
+     - [31:0] snapshot (0)
+   * - 0x0520 + 0x40 * h
+     - ``LAT_SUM_LO[h]``
+     - RO
+     - [31:0] snapshot of ``LAT_SUM`` bits [31:0] (0)
+   * - 0x0524 + 0x40 * h
+     - ``LAT_SUM_HI[h]``
+     - RO
+     - [15:0] snapshot of ``LAT_SUM`` bits [47:32] (0)
+   * - 0x0528 + 0x40 * h
+     - ``LAT_MAX[h]``
+     - RO
+     - [23:0] snapshot (0)
+   * - 0x0600 + 0x20 * c + 8 * i
+     - ``HOT_PAGE[c][i]``
+     - RO
+     - [24:0] page, [31] VALID; entry ``i`` of channel ``c``'s list, zero
+       while not valid (0)
+   * - 0x0604 + 0x20 * c + 8 * i
+     - ``HOT_EST[c][i]``
+     - RO
+     - [15:0] recorded estimate, zero while not valid (0)
+
+The list registers are live, so under traffic ``HOT_PAGE`` and ``HOT_EST`` of
+one entry may be read from different updates.
+
 Units not built in this release
 -------------------------------
 
-Background traffic (patrol scrub, sanitize, error logs) and telemetry are not
-built, nor are the map commands remove sharer and release. Their consequences
-at the ports: a dirty block added as owned is not sanitized, ``HOST_IRQ_STATUS``
-has no source, and map command codes 3 and 5 are refused with code 4.
+Patrol scrub and the error logs of the background unit are not built. Their
+consequences at the ports: no line is scrubbed, ``HOST_IRQ_STATUS`` and
+``FM_IRQ_STATUS.ERRLOG`` have no source, and the scrub and error-log part of
+the background region (0x0310 to 0x03FC) answers ``PSLVERR``.

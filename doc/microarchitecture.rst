@@ -56,9 +56,18 @@ Units and data flow
    * - ``pd_rsp``
      - 1
      - read-return buffers, no-data pending sets, credit-limited completion send
+   * - ``pd_bg``
+     - 1
+     - sanitize engine (requester 4), background registers
+   * - ``pd_tel``
+     - 1
+     - per-host counters with snapshot, read-latency timestamps, count-min
+       sketches and hot-page lists of both channels, telemetry registers
    * - ``pd_rcfg``
      - 1
-     - initialization sweep, map command queue, commit, epoch counters
+     - initialization sweep, map command queue, commit with decoder and move
+       checks, epoch counters, and the work left by a commit (drain, filter
+       sweep, sanitize, deferred table writes)
    * - ``pd_csr``
      - 1
      - APB4 register file, interrupts, protocol error log
@@ -86,8 +95,12 @@ Request ID and lane descriptor
 
 Every accepted request is named by an 11-bit request ID: a 3-bit source (hosts
 0 to 3, background 4) in bits [10:8] and an 8-bit index in bits [7:0]. For a
-host the index is its tag-tracker entry. Only the ID travels downstream; the
-host tag is read back from the tracker when the completion is sent.
+host the index is its tag-tracker entry, so a host request ID is unique while
+the request is in flight. Background request IDs are not unique: index bit 7
+tells a sanitize write (0) from scrub traffic (1), and many sanitize writes
+share index 0, because ``pd_bg`` only counts their responses. Only the ID
+travels downstream; the host tag is read back from the tracker when the
+completion is sent.
 
 .. list-table:: Lane descriptor (``PD_LD_W`` = 70 bits)
    :header-rows: 1
@@ -298,12 +311,243 @@ pd_rsp
    ``rsp_dc_take``, ``rsp_ndc_take`` per host, ``rsp_rdid_free`` and
    ``rsp_rd_retire`` per channel.
 
+pd_bg
+   ``pd_bg`` holds the sanitize engine ``pd_bg_san`` and decodes the background
+   register region. It runs on ``clk`` and the core reset.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``rcfg_san_vld``, ``rcfg_san_block``
+        - in
+        - 1, 11
+        - one-cycle pulse that starts a sanitize of that pool block; ignored
+          while ``bg_san_busy`` is 1
+      * - ``rcfg_epoch``
+        - in
+        - 1
+        - stamped into each zero write, which the epoch counters do not count
+      * - ``bg_san_busy``
+        - out
+        - 1
+        - registered, from the cycle after the start pulse until the done pulse
+      * - ``bg_san_done``
+        - out
+        - 1
+        - registered one-cycle pulse, three cycles after the ``mem_b_vld`` of
+          the last zero write; ``bg_san_busy`` is 0 in that cycle
+      * - ``bg_req_vld``, ``bg_req_chan``, ``bg_req_desc``
+        - out
+        - 1, 1, ``PD_LD_W``
+        - registered zero write into the background buffer of ``pd_qos``
+      * - ``qos_bg_pop``
+        - in
+        - 1
+        - one entry left the background buffer
+      * - ``mem_b_vld``, ``mem_b_rid``, ``mem_b_err``
+        - in
+        - 2, 2 x 11, 2
+        - write responses of both channels; only source 4 with index bit 7
+          clear is counted
+      * - ``csr_bg_req``, ``csr_bg_we``, ``csr_bg_addr``, ``csr_bg_wdata``,
+          ``csr_bg_strb``
+        - in
+        - 1, 1, 8, 32, 4
+        - register access in 0x0300 to 0x03FF, ``csr_bg_req`` a one-cycle
+          pulse, address a byte offset in the region
+      * - ``bg_csr_done``, ``bg_csr_rdata``, ``bg_csr_err``
+        - out
+        - 1, 32, 1
+        - registered answer in the cycle after ``csr_bg_req``; ``bg_csr_err``
+          gives ``PSLVERR``
+
+   A zero write carries source 4, index 0, lane opcode ``PD_LOP_SAN_WR``, its
+   channel line and the epoch, and every other descriptor field is zero. Index
+   bit 7 is kept clear for sanitize, so scrub can use the indexes with bit 7
+   set.
+
+pd_tel
+   Reads taps of the path and serves the telemetry region of the register
+   file. It drives nothing else.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``hin_req_vld``, ``hin_req_idx``, ``hin_req_op``
+        - in
+        - 4, 4 x 8, 4 x 2
+        - request launched by each ``pd_hin``, its tracker index and opcode
+      * - ``rsp_dc_idx``
+        - in
+        - 4 x 8
+        - tracker index at the data completion select, one cycle before
+          ``host_dc_vld``
+      * - ``host_dc_vld``, ``host_dc_poison``
+        - in
+        - 4, 4
+        - data completion sent at each port
+      * - ``host_ndc_vld``, ``host_ndc_status``
+        - in
+        - 4, 4 x 2
+        - no-data completion sent at each port
+      * - ``qos_reg_held``
+        - in
+        - 4 x 2
+        - host held only by its peak (bit 0) or sustained (bit 1) regulator
+      * - ``hin_port_rst``
+        - in
+        - 4
+        - the port is in reset; completions of that cycle are not counted
+      * - ``sf_iss_vld``, ``sf_iss_desc``
+        - in
+        - 2, 2 x 70
+        - request leaving ``pd_sf`` for ``pd_mem`` on each channel
+      * - ``csr_tel_req``, ``csr_tel_we``, ``csr_tel_addr``, ``csr_tel_wdata``,
+          ``csr_tel_strb``
+        - in
+        - 1, 1, 10, 32, 4
+        - register access in 0x0400 to 0x07FF, one pulse per access
+      * - ``tel_csr_done``, ``tel_csr_rdata``, ``tel_csr_err``
+        - out
+        - 1, 32, 1
+        - end of the access (``PREADY``), read data, ``PSLVERR``
+
+   ``tel_csr_done`` comes two cycles after ``csr_tel_req`` for every access
+   except a ``CM_EST`` read, which ends five cycles after its query enters s1.
+   ``pd_csr`` uses ``tel_csr_done`` as ``PREADY`` in the same cycle.
+   ``pd_tel`` writes its registers and checks a command in the cycle before
+   ``tel_csr_done``, and takes the snapshot or starts the operation at the end
+   of the ``tel_csr_done`` cycle.
+
 pd_rcfg and pd_csr
    ``pd_csr`` holds every register and drives ``csr_qos_*``, ``csr_chan_gran``
    and the shadow decoder settings. ``pd_rcfg`` receives the map command and
    commit strobes, runs the initialization sweep, owns the active decoder
    settings (``rcfg_dcfg``, with limits computed at commit), the per-host hold
    (``rcfg_hold``), the epoch and its two counters.
+
+   The queue entries of a commit stay in ``pd_rcfg_cmd`` after the commit, and a
+   pending bit per queue position marks the commands with work left. The oldest
+   pending command runs through up to five steps in a fixed order, skipping those
+   it has none of: filter sweep, reverse write (sanitizing), sanitize, reverse
+   write (end state), forward write. The reverse and forward values are the
+   command's results from the commit checks, so no table is read again. A
+   reverse write takes the table port for one cycle with no hold, because the map
+   path reads only the forward maps. A forward write holds only the host whose
+   entry changes and waits until its decode and map stages are empty. Sweep and
+   sanitize waits leave the main state machine idle, so table reads are served
+   during a sanitize.
+
+   ``pd_rcfg_dmov`` keeps a copy of every forward entry's valid bit (2,048 bits
+   per host), written on every forward-map write of ``pd_rcfg``. After the
+   decoder checks it walks each moved decoder's range in chunks of 64 DPA units
+   (128 blocks), one chunk a cycle, with the chunk registered before the range
+   mask is applied.
+
+   .. list-table:: New signals of pd_rcfg
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``rcfg_sw_vld``
+        - out
+        - 1
+        - start a filter sweep; high for one cycle, only while ``sf_sw_busy`` is
+          low
+      * - ``rcfg_sw_block``
+        - out
+        - 11
+        - pool block of the sweep
+      * - ``rcfg_sw_host_only``
+        - out
+        - 1
+        - 0 for a block sweep, 1 for a host sweep of ``rcfg_sw_host``
+      * - ``rcfg_sw_host``
+        - out
+        - 2
+        - host of a host sweep
+      * - ``sf_sw_busy``, ``sf_sw_done``
+        - in
+        - 1, 1
+        - the filter walker holds a sweep of ``pd_rcfg``, and a one-cycle
+          pulse ends it
+      * - ``rcfg_san_vld``
+        - out
+        - 1
+        - start a sanitize; high for one cycle, only while ``bg_san_busy`` is low
+      * - ``rcfg_san_block``
+        - out
+        - 11
+        - pool block to sanitize
+      * - ``bg_san_busy``, ``bg_san_done``
+        - in
+        - 1, 1
+        - a sanitize runs, and a one-cycle pulse ends it once every zero write
+          has its AXI response
+      * - ``rcfg_release_done``, ``rcfg_unshare_done``
+        - out
+        - 1, 1
+        - one-cycle pulses to ``pd_csr`` at the end of a release and of a remove
+          sharer
+
+   ``rcfg_sw_vld`` and ``rcfg_san_vld`` are formed in the same cycle from the
+   target's busy flag, so a walk that the filter starts on its own (a port-reset
+   presence clear) is never overlapped. ``sf_sw_done`` must pulse only for a sweep
+   that ``pd_rcfg`` started. ``rcfg_share_busy`` (``STATUS.RCFG_BUSY``) is set
+   while any command of the last commit has work left. ``pd_rcfg`` counts only
+   host requests in the epoch counters, because ``pd_top`` passes ``mem_r_vld`` and
+   ``mem_b_vld`` of host sources only.
+
+   .. list-table:: Forwarding bus of pd_csr, one per target (bg, tel)
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``csr_bg_req``
+        - out
+        - 1
+        - one-cycle pulse in the first cycle of the access phase
+      * - ``csr_bg_we``
+        - out
+        - 1
+        - write
+      * - ``csr_bg_addr``
+        - out
+        - 8
+        - byte offset in 0x0300 to 0x03FF, bits [1:0] zero
+      * - ``csr_bg_wdata``, ``csr_bg_strb``
+        - out
+        - 32, 4
+        - ``PWDATA`` and ``PSTRB`` of the access
+      * - ``bg_csr_done``
+        - in
+        - 1
+        - one-cycle pulse ending the access, in the cycle of ``csr_bg_req`` or
+          later; ``PREADY`` follows it
+      * - ``bg_csr_rdata``, ``bg_csr_err``
+        - in
+        - 32, 1
+        - ``PRDATA`` and ``PSLVERR``, valid with ``bg_csr_done``
+      * - ``csr_tel_*``, ``tel_csr_*``
+        -
+        -
+        - the same for 0x0400 to 0x07FF, with a 10-bit ``csr_tel_addr``
+      * - ``bg_fm_event``
+        - in
+        - 1
+        - sets ``FM_IRQ_STATUS.ERRLOG`` when enabled
 
 Snoop filter
 ------------
@@ -443,6 +687,99 @@ Snoop path
    sends the second when ``hin_snp_cdt_ok`` is 1. A staged snoop that is no
    longer queued is dropped.
 
+Walks
+   A walk visits every set of both lane halves once, in set order, and changes
+   the presence of the ways it selects. There are three kinds:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Kind
+        - Started by
+        - Ways selected
+        - Change
+        - Snoops
+      * - block sweep
+        - ``rcfg_sw_vld`` with ``rcfg_sw_host_only`` 0
+        - valid ways whose tag bits ``[20:10]`` (channel line bits ``[30:20]``)
+          equal ``rcfg_sw_block``
+        - presence cleared, the way becomes free
+        - every host present
+      * - host sweep
+        - ``rcfg_sw_vld`` with ``rcfg_sw_host_only`` 1
+        - ways of the block with host ``rcfg_sw_host`` present
+        - that host's bit cleared, the other bits kept
+        - that host
+      * - presence clear
+        - rising edge of ``hin_port_rst[h]``
+        - ways of any block with a pending host present
+        - the pending hosts' bits cleared
+        - none
+
+   ``pd_sf_walk`` holds the pending work and starts one walk at a time. A
+   sweep waits while another walk runs, and a pending sweep goes before a
+   pending presence clear. Port resets that begin while a walk runs are
+   merged into one later clear walk for all those hosts. A clear step clears
+   only the hosts whose port is still in reset (``hin_port_rst``), because a
+   host that has left reset may already have read the line again. If the
+   port leaves reset before the walk reaches a set, the host's bits in that
+   set stay and only cause snoops that the host acknowledges.
+
+   Each lane half walks its 1,024 sets on its own. A walk step reads the
+   set's row on the filter RAM read port, passes ``f1`` and ``f2`` like a
+   request and decides at ``f2``, so it sees the newest row through the same
+   forwarding as requests (R1), and the requests after it see its row write
+   and its tracker allocation the same way. One step per lane is in flight,
+   so a lane takes at least three cycles per set and a walk takes at least
+   3,072 cycles.
+
+   The step uses the read port only in a cycle in which no re-injection, no
+   shared queue head and no shared ``pd_haz`` candidate needs it. After 15
+   cycles of waiting (``WALK_WAIT``) it takes the port ahead of the queue
+   head and the candidate, and it holds the park buffer's pick so that the
+   re-injections already picked drain within two cycles. A step therefore
+   reads at most 18 cycles after it asks. A ``pd_haz`` candidate that loses
+   the port to a step goes into the input queue, as after a re-injection.
+
+Sweep step
+   At ``f2`` a sweep step takes the lowest selected way that has no pending
+   write invalidation (``trk_way_pend``, including this lane's allocation of
+   the previous cycle). If a tracker entry is free for the lane, the step
+   allocates it with the way's line (rebuilt from tag and set), the way, and
+   the snoop mask of the table above, and writes the row. A block-sweep entry
+   is of kind eviction. A host-sweep entry whose way keeps other hosts is of
+   kind write, so the way counts as pending while the entry lives, no
+   eviction can take it, and no second entry is made for the line. A request
+   that meets the line at ``f1`` or ``f2`` parks behind the entry (R2), as
+   behind an eviction. The set is read again until no selected way is left.
+   A selected way with a pending write invalidation, or a step that finds no
+   free tracker entry, makes the step read the same set again later. The
+   pseudo-LRU bits are not changed.
+
+   A presence clear makes no tracker entry and sends no snoop. It clears the
+   bits of all ways of the set in one step, pending writes or not, so every
+   set takes exactly one step.
+
+Sweep completion
+   Tracker entries made by a sweep carry a sweep mark. ``sf_sw_busy`` is 1
+   from the cycle after ``rcfg_sw_vld`` and falls in the cycle of
+   ``sf_sw_done``. A presence clear does not raise it. ``sf_sw_done``
+   is a one-cycle pulse once both lane halves have walked every set and no
+   marked entry is held, so every snoop of the sweep has been acknowledged,
+   answered by port reset or completed by the time-out. Snoop addresses come
+   from the reverse table and the host's decoders when each snoop is
+   translated, so ``pd_rcfg`` changes the reverse entry and the decoders only
+   after ``sf_sw_done``.
+
+Port reset in the filter
+   Besides the presence clear, a write that hits a way where a host in port
+   reset is present does not count that host in ``others``, so it neither
+   waits for it nor takes a tracker entry for it alone. A read of the reset
+   host that reaches ``f2`` after the clear walk has passed its set sets the
+   host's bit again, because its data is still returned inside the block.
+   This costs one snoop after the port leaves reset, which the host
+   acknowledges.
+
 Unit boundaries of pd_sf
    Lane signals are per channel ``c`` and host signals per host ``h``,
    flattened as elsewhere.
@@ -500,7 +837,29 @@ Unit boundaries of pd_sf
       * - ``hin_port_rst``
         - in
         - 1
-        - per host, the port is in reset
+        - per host, the port is in reset; a rising edge also starts a
+          presence clear of the host
+      * - ``rcfg_sw_vld``
+        - in
+        - 1
+        - one-cycle pulse from ``pd_rcfg``, start a sweep; never while
+          ``sf_sw_busy`` is 1
+      * - ``rcfg_sw_block``
+        - in
+        - 11
+        - pool block of the sweep, valid with ``rcfg_sw_vld``
+      * - ``rcfg_sw_host_only``, ``rcfg_sw_host``
+        - in
+        - 1, 2
+        - 0 for a block sweep, 1 for a host sweep of host ``rcfg_sw_host``
+      * - ``sf_sw_busy``
+        - out
+        - 1
+        - registered; a sweep is pending, walking or waiting for its snoops
+      * - ``sf_sw_done``
+        - out
+        - 1
+        - registered one-cycle pulse, the sweep has ended
       * - ``hin_srsp_vld``, ``hin_srsp_id``
         - in
         - 1, 6
@@ -587,6 +946,74 @@ Unit boundaries of pd_sf
    The lane keeps its own allocation of the previous cycle and compares it
    in ``f2`` for both the line and the set and way, because the tracker
    compare in ``f1`` did not see it.
+
+Telemetry
+---------
+
+``pd_tel`` holds the per-host counters (``pd_tel_host``, one per host), the
+sketch of each channel (``pd_tel_cm``, one per channel), which contains its
+hot-page list (``pd_tel_hot``), and the register access logic.
+
+Per-host counters
+   Every tap is registered, and the request and completion events travel
+   through a four-stage pipeline so that every counter takes in the events of
+   a cycle at the same edge. A read launch writes the 24-bit cycle count into
+   a 256-entry ``pd_ram_1r1w`` at its tracker index. A data completion reads
+   that entry with the index that ``pd_rsp`` gave one cycle earlier, and the
+   difference is added to ``LAT_SUM`` and compared with ``LAT_MAX``.
+   ``LAT_SUM`` is kept as a 32-bit low part whose carry is registered and
+   added to the 16-bit high part one cycle later. A snapshot adds the pending
+   carry while it copies, so the two adds never share a stage. A tracker entry
+   freed by a completion is launched again at the earliest so that its
+   timestamp write comes one cycle after the completion's timestamp read, so
+   the two never meet on one address.
+
+Sketch pipeline
+   Each row of a channel's sketch is a ``pd_ram_1r1w`` of 1,024 words of 17
+   bits: the 16-bit counter and a phase bit. One operation a cycle enters the
+   pipeline of each channel, in this priority: the request from ``sf_iss``, a
+   pending query, the next address of a running walk.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Stage
+        - Work
+      * - s1
+        - registered ``sf_iss`` page; hash of the four row indexes (an XOR tree
+          over the constants), or the walk address in every row; RAM reads
+      * - s2
+        - index compare with the write in s3 and with the write of the cycle
+          before
+      * - s3
+        - RAM data, or the newer of the two writes it missed; pending operation
+          applied to a stale word; increment with saturation; RAM write
+      * - s4
+        - minimum of the four new counters, threshold compare; query result
+      * - s5
+        - hot-page list update
+
+   The RAM read of s1 misses the writes of the two operations ahead of it, so
+   s2 compares its four indexes with theirs and s3 takes the newest matching
+   write instead of the RAM data, row by row.
+
+Clear and halving
+   A global phase bit toggles when a clear or halving starts, and the
+   operation is recorded. A word whose phase bit differs from the global bit
+   is stale. A request or the walk that reaches it first applies the recorded
+   operation and writes the word back with the current phase, and a query
+   applies the operation to the value it returns. The
+   walk writes every address of every row once, one address of all four rows
+   in each cycle in which its channel has no request or query, so it takes
+   1,024 cycles on an idle channel and longer under traffic. ``CM_BUSY`` falls
+   when both channels' walks have written their last address. Because the
+   next operation is refused or deferred until then, a word is never more than
+   one operation behind. The clear after ``rst_n`` takes every word as stale
+   and writes zero whatever it reads, because the phase bits in the RAM are
+   unknown then, so a query during that clear reads zero. The list
+   applies the operation two cycles after the sketch, the delay from s3 to s5,
+   so the list entries of requests counted before the start are halved or
+   removed with the rest.
 
 Units as built
 --------------
@@ -688,6 +1115,24 @@ pd_rcfg and pd_csr
    held. ``pd_csr`` decodes the APB address in the setup phase and applies an
    accepted write one cycle after its access phase. The error log takes up
    to four events a cycle.
+
+pd_bg_san
+   The engine walks a 22-bit count of writes sent. Bit 0 of the count is the
+   channel and bits [20:1] are the low 20 bits of the channel line, above which
+   sits the pool block. Every channel granularity moves the channel bit inside
+   the block, so each channel holds the same 1,048,576 channel lines of a block
+   and the walk needs no channel-bit insertion. A write is sent in a cycle when
+   fewer than 32 are counted in the background buffer. That count rises when a
+   write is sent and falls with ``qos_bg_pop``, which comes one cycle after the
+   grant, so it never reads below the true occupancy. One write a cycle can be
+   sent, which matches the one background grant a cycle of ``pd_qos``.
+
+   Write responses are matched in a registered stage and added to a 22-bit
+   count of responses in the next. Bit 21 of that count ends the sanitize.
+   ``SAN_SENT`` shows every write sent up to the cycle of the register
+   request, and ``SAN_ACKED`` the responses on ``mem_b_vld`` up to two cycles
+   before it. A clear of ``SAN_ERR`` and an error counted in the same cycle
+   leave ``COUNT`` at the new errors.
 
 Latency
 -------

@@ -203,3 +203,12 @@ Waived
    ``COMMIT`` and ``TBL_DATA0`` may insert wait states, so no behaviour at the
    ports changes, and no test can kill it without fixing a latency that the
    interface specification leaves free.
+
+   M33 changes ``if (qry_wait_q && qry_back)`` to ``||`` in the read-data
+   register of ``pd_tel``, so the register loads the query result in every
+   cycle a query waits, not only in the cycle it returns. ``pd_csr`` takes
+   the read data only with ``tel_csr_done``, which is set only in the return
+   cycle, and both versions load the same value there. A query return
+   without a waiting query cannot happen, because a query waits from the
+   cycle it is issued. The change is visible only on a bus value that no one
+   reads, and no equivalence proof was attempted.

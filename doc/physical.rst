@@ -148,8 +148,8 @@ Layout
 ------
 
 ``make pnr`` runs the flow to the end for each of ``pd_dec``, ``pd_qos``,
-``pd_haz``, ``pd_hin``, ``pd_rsp``, ``pd_mem``, ``pd_map``, ``pd_csr`` and
-``pd_rcfg``, each as its own design (``DESIGN_NAME``) in
+``pd_haz``, ``pd_sf``, ``pd_hin``, ``pd_rsp``, ``pd_mem``, ``pd_map``,
+``pd_csr``, ``pd_rcfg``, ``pd_bg`` and ``pd_tel``, each as its own design (``DESIGN_NAME``) in
 ``build/pnr/<unit>``. ``PNR_UNITS`` selects a subset and ``FLOW_CORES`` the
 number of cores. After the final report the flow records the worst slack of
 each path group at both corners in ``6_corners.rpt``. ``syn/pnr_summary.sh``
@@ -184,9 +184,9 @@ Synthesis
 
 The figures below are from ``make synth`` on the design with the snoop filter
 and before the background unit, the telemetry unit and the release and
-remove-sharer commands were added. Yosys took 45 minutes (44 minutes of
+remove-sharer commands were added. Yosys took 48 minutes (42 minutes of
 processor time, ABC most of it) on a machine shared with other builds and
-peaked at 2.0 GB.
+peaked at 2.0 GB. Timing is met at WC with 172.3 ps to spare.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
@@ -194,15 +194,15 @@ peaked at 2.0 GB.
    * - Result
      - Value
    * - cells, including RAM macros
-     - 833,648
+     - 834,146
    * - RAM macros
      - 190
    * - area
      - 184,701 um2, of which 70,330 um2 macros and 47,720 um2 flops
    * - worst setup slack (WC)
-     - -12.2 ps
+     - 172.3 ps
    * - total negative setup slack
-     - -90.1 ps over 8 endpoints
+     - 0
    * - worst hold slack (BC, ideal clock)
      - -10.0 ps
 
@@ -217,10 +217,10 @@ peaked at 2.0 GB.
      - Worst path
    * - ``pd_rsp``
      - 1
-     - 90,336
+     - 90,834
      - 22,455
-     - -12.2
-     - ``u_hin/hin_port_rst`` (host 1) to ``g_buf[1].u_rbuf/idx_s2[6]``
+     - 185.7
+     - ``u_hin/hin_port_rst`` (host 1) to ``g_buf[1].u_rbuf/head_q[25]``
    * - ``pd_haz``
      - 2
      - 63,017
@@ -295,20 +295,24 @@ peaked at 2.0 GB.
      - 172.3
      - ``u_csr/req_q[0]`` to ``apb_pslverr``
 
-All eight failing endpoints are the tracker-index register ``idx_s2`` of the
-channel-1 read-return buffer. The path starts at a port's registered reset
-flag, which joins the data-credit check of the host select, runs through the
-two round-robin picks of the buffers, the head of the chosen host's ready list
-and the 256-way read of the tracker-index table. The tracker index is now read
-a cycle later, from the registered read ID, so the host select no longer
-feeds that table read. A new ``make synth`` run with that change is reported
-below if it finished.
+Three runs led here. The first, on the design before the snoop filter, missed
+by 358.9 ps over 919 endpoints, every one from the APB address through the
+register decode of ``pd_csr`` into the QoS setting registers and the
+read-data mux. The address is now decoded in the setup phase and writes are
+applied a cycle later. The second, with the snoop filter, missed by 12.2 ps on
+eight endpoints, the tracker-index register of the channel-1 read-return
+buffer. That path ran from a port's registered reset flag through the
+data-credit check of the host select, the two round-robin picks of the
+buffers, the head of the chosen host's ready list and the 256-way read of the
+tracker-index table. The index is now read a cycle later, from the registered
+read ID, which gives the figures above.
 
-The first run, on the design before the snoop filter, missed by 358.9 ps over
-919 endpoints, every one from the APB address through the register decode of
-``pd_csr`` into the QoS setting registers and the read-data mux. The address
-is now decoded in the setup phase and writes are applied a cycle later, and
-``pd_csr`` has 403.7 ps of slack.
+The background unit, the telemetry unit and the new reconfiguration commands
+have not been through ``make synth``. ``pd_bg`` alone was read by Yosys without
+the flow (631 generic cells, no latch), and ``pd_tel`` has not been
+synthesized at all. Its four sketch rows per channel are ``pd_ram_1r1w`` arrays
+of 1,024 x 17 bits, past the 4,096-bit limit, so they will be tiled onto
+macros, and that tiling has not been checked.
 
 The worst hold slack at BC, -10.0 ps with an ideal clock, is on ``axi_bid``,
 which reaches the read address of the ``pd_mem`` write-ID table macros

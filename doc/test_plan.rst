@@ -10,12 +10,42 @@ specification. Unit testbenches of the hardest units live beside it under
 The snoop-filter bench (``unit-pd_sf``) drives ``pd_sf`` through its unit
 boundary with stand-ins for ``pd_haz``, ``pd_mem``, the reverse table,
 ``pd_dec_rev`` and four hosts, and compares it with its own reference model of
-the filter (set hash, pseudo-LRU victims, the decision at ``f2`` and the
-tracker). Directed cases cover set bypass, a full tracker with writes waiting,
-eviction with every way held, time-out, an eviction crossing a parked write,
-owner-may-hold, port reset and bad responses; random runs mix them. Seeds 1 to
-3 pass. Its build takes 35 to 50 minutes, so it runs with
-``make test-units-known`` and not in CI.
+the filter (set hash, pseudo-LRU victims, the decision at ``f2``, the tracker
+and the walks). Directed cases cover set bypass, a full tracker with writes
+waiting, eviction with every way held, time-out, an eviction crossing a parked
+write, owner-may-hold, port reset and bad responses, and the walks: a block
+sweep over sets holding three blocks (``sweep_block``), host sweeps
+(``sweep_host``), a port reset with requests in flight (``reset_clear``), a
+sweep meeting parked writes and evictions (``sweep_parked_write``) and a
+sweep on a full tracker (``sweep_full_tracker``); random runs mix them, with
+sweeps (``random_sweep``). Bench functions are kept out of line, so the bench
+builds in about a minute.
+
+The background bench (``unit-pd_bg``) drives ``pd_bg`` with a ``pd_qos``
+stand-in that grants with random pauses and a memory stand-in that answers
+out of order with random latency and errors. It checks that a sanitize writes
+every pool line of the block exactly once at every channel granularity, the
+whole descriptor, at most 32 entries in the background buffer, the busy and
+done timing, the sanitize registers, and ``rst_n`` in the middle of a
+sanitize.
+
+The telemetry bench (``unit-pd_tel``) drives the taps and the register bus of ``pd_tel`` directly
+and holds its own model: the hash from the constant table, the four rows of
+both sketches, the hot-page lists, the decay timer, the walk slots, and the
+per-host counters with the snapshot boundary, all written from the
+specification. Every register read, query and snapshot is compared with the
+model, and at each quiet point every counter of every row is compared with the
+model through the RAM contents. It runs random traffic with snapshots and
+queries, both channels at full rate with a query waiting for a gap,
+back-to-back updates of one counter and of two pages that share a row-0
+counter (both write bypasses), clears and halvings during traffic with
+refusals while a walk runs, periodic decay under traffic, the decay timer
+expiring at each cycle around a command's check, one page saturated on both
+channels and then halved twice, port resets in random windows (completions in
+them are not counted), and register refusals and strobes. The bound checkers
+cover the register handshake, walk overlap, the clear after reset, query
+answers, unique list pages and timestamp collisions. It builds in about 40
+seconds and runs in a few seconds (``make unit-pd_tel``).
 
 Testbench
 ---------
@@ -79,7 +109,10 @@ Verilator.
        ``axi_bresp`` SLVERR or DECERR and return a share of reads with
        ``axi_rresp`` SLVERR or DECERR. Both are chosen when the request is sent,
        and a write answered with an error leaves the line unchanged. A line never
-       written reads as a hash of its channel and address. Contents persist across ``rst_n``. It checks burst
+       written reads as a hash of its channel and address. A zero write of a
+       sanitize is kept as the line's bit in the model rather than as a stored
+       line, because a block has 2,097,152 lines. Contents persist across
+       ``rst_n``. It checks burst
        attributes, stable handshakes, ``axi_rready`` and ``axi_bready`` held
        high, and that no read and write of one line are open at once.
    * - APB agent
@@ -94,9 +127,15 @@ Verilator.
        their refusals), the deferred sharer entries of a sharing change, the
        channel bit and channel address, and memory contents by channel line.
        Each line of a shared block keeps the list of its versions in the order
-       the writes reached AXI. A dirty block keeps its contents when it is
-       added, as the specification states for this release. A test can ask
-       for the sanitizing behaviour instead.
+       the writes reached AXI. Release, remove sharer and the add of a dirty
+       block wait in the model until ``RCFG_BUSY`` falls: a release invalidates
+       every forward entry of its block at the commit and frees the block at
+       the end, a remove sharer invalidates the host's entry at the commit and
+       clears its reverse valid bit at the end (the block returns to owned,
+       with shared and owner-may-hold clear, when the last sharer leaves), and
+       a dirty block's forward entry becomes valid only at the end. Each
+       sanitize keeps a bit per line of its block. A line whose zero write was
+       seen reads zero until a host writes it.
    * - Scoreboard
      - Computes the outcome of every request when it is sent. It checks the tag,
        kind, status, data and poison of every completion, that every accepted
@@ -111,10 +150,32 @@ Verilator.
        writes, and no newer than the one current at its completion or than
        the host's later writes. A read that was not snooped must return the
        current version, because a write that took effect after it would have
-       had to snoop the reader.
+       had to snoop the reader. A full-line write of zeros to a block that
+       is being sanitized is a zero write of the background requester. Each
+       line of the block must get exactly one, no host access of the block may
+       still wait for its AXI response at the first one, no host access of the
+       block may reach AXI after it, and at the end of the sanitize every line
+       must have been written and acknowledged. A request sent while a commit
+       of a release or remove sharer is open, or still short of AXI when it
+       starts, may end either way: mapped as before, or refused with an access
+       error and never at AXI. Either outcome must still be exactly one
+       completion.
    * - Watchdog
      - Fails a test when work is outstanding and nothing moves for 20,000
        cycles.
+   * - Telemetry model
+     - Has its own monitor, sampled once per cycle after the environment
+       has driven the inputs. It counts reads, full writes and partial writes
+       accepted at each host port, no-data completions with a status other
+       than OK, poisoned data completions and data completions, and the
+       latency of each read from the port to its data completion, less the
+       two cycles the specification gives from the port to the launch. Every
+       AR and AW handshake updates a count-min of each channel written from
+       the specification (the H3 constants, 16-bit saturation, the minimum of
+       four rows) and the exact count of its page. APB writes to ``TEL_CMD``,
+       ``CM_THRESH`` and ``CM_DECAY_INT`` are taken from the bus with the
+       cycle of their ``PREADY``. The model also holds the hot-page list of
+       each channel with the specified update and replacement rules.
 
 The load indicator is checked against bounds of the host's outstanding count.
 A request enters the upper bound when it is sent to a mapped address and the
@@ -127,7 +188,63 @@ depend on it, and ``load_late`` checks the exact lateness.
 
 Lines of private blocks are reached by one host only, whose requests to one
 line take effect in the order sent, so the expected data of such a read is
-exact. Lines of shared blocks are checked through the version window above.
+exact. Lines of shared blocks are checked through the version window above. A
+write of a private line that may have been refused by a release leaves the
+line unknown until the line is zeroed.
+
+After ``rst_n`` every block is dirty, and adding a dirty block sanitizes it,
+which takes over two million cycles. Tests that are not about sanitizing
+therefore start from a clean pool. Once ``STATUS.INIT_DONE`` reads 1, the
+testbench writes state free into the reverse table entries of every dirty
+block through a hierarchical reference into the table's storage (``tb_top``),
+and the model marks the same blocks free. The RTL has no such switch. The
+sanitize tests keep the blocks they use dirty.
+
+Zero writes come only after the background requester has a cap and park
+quota. The sanitize tests give it a cap of 96 and a park quota of 16 on each
+channel and the hosts 40 and 12 each.
+
+Telemetry model
+~~~~~~~~~~~~~~~
+
+Every counter of the sketch model is held as a range. A clear or halving
+applies at once to the requests counted before it, but the model sees a
+request only at its AXI handshake, a few cycles after it was counted. A
+request whose handshake falls from two cycles before the operation's
+``PREADY`` cycle up to 61 cycles after it may lie on either side, so the
+counter ends between the two orders: ``(c + w) / 2`` and ``c / 2 + w`` for a
+halving met by ``w`` such requests, and ``0`` and ``w`` for a clear. Where no
+request met the operation, the range is one value and the estimate must equal
+it. AXI requests wait 40 cycles in the model before they are applied, so a
+halving that the decay timer started, found from ``TEL_STATUS.CM_BUSY``
+rising, can still claim them.
+
+An estimate read under traffic must lie between the model's lower bound when
+the query starts and its upper bound 68 cycles after the read. An estimate
+read at rest must equal the model wherever the model holds one value, and is
+never below the page's true count since the last clear, unless a halving has
+run since. The checks at rest take every page counted since the last clear,
+or 200 to 400 of them at random, and 10 to 40 pages never counted.
+
+A snapshot written with ``PREADY`` in cycle ``D`` must hold the completions
+seen at the port up to cycle ``D - 5`` exactly, and the requests accepted at
+the port up to cycle ``D - 7``. Under light traffic the ingress queues stay
+empty, so the request counters, ``LAT_SUM`` and ``LAT_MAX`` must be exact as
+well. Under heavier traffic a launch can come later than two cycles after the
+port, so the request counters must lie between the port counts 2,000 cycles
+earlier and those of cycle ``D - 7``, ``LAT_SUM`` between 120 cycles per
+completion and the model's sum, and ``LAT_MAX`` between 120 and the model's
+largest. ``PEAK_HELD`` and ``SUST_HELD`` must be zero over a snapshot in which
+the host's regulator was off, and at most one per cycle otherwise. Each
+snapshot is compared through the running sum of all snapshots, so a count
+lost or counted twice between two snapshots fails the next one.
+
+The hot-page list is compared entry by entry when every counter of its
+channel is known and the channel carried reads only since the last clear that
+met no traffic, because reads reach AXI in the order they were counted.
+Otherwise the list must hold distinct pages, each with a recorded estimate at
+or above the threshold and not above the page's estimate, and at least as
+many entries as pages (up to four) whose true count reached the threshold.
 
 Checked invariants
 ------------------
@@ -146,11 +263,15 @@ Checked invariants
        the model
    * - No host reads another host's old data after a block is reassigned
      - Host monitor: a read that returns the data of another host which no
-       longer owns the block fails
+       longer owns the block fails. Reads of a block after its release or
+       after a dirty add must return zeros, and the zero writes are counted
+       line by line at AXI
    * - After a shared write completes no other host holds a valid copy
      - Host cache models, when the write reaches AXI and again at its
        completion. When it reaches AXI, no other host that is up and not
-       failed may still owe an answer to a snoop for the line either.
+       failed may still owe an answer to a snoop for the line either. After a
+       release no host, and after a remove sharer the removed host, may hold a
+       line of the block
 
 Running
 -------
@@ -165,6 +286,13 @@ target. ``make test-top-known`` runs the tests of
 ``+debug`` prints the port activity, ``+windows=N`` sets the number of
 share windows, and ``+no_zero_mask`` keeps the generated partial-write masks
 nonzero, which only serves to tell failures apart. The log of each run is ``$(BUILD)/top/NAME-SEED.log``.
+
+Two tests run a whole sanitize of 2,097,152 lines: ``dirty_reuse`` and
+``release_inflight``. In ``dirty_reuse`` the sanitize took about 2.1 million
+cycles, close to its floor of one zero write a cycle, and the run of 2.1
+million cycles took 618 seconds on a loaded host, which is most of the run
+time of the list. The other release tests stop some 20,000 cycles into the sanitize,
+after every check that precedes it.
 
 ``make test-sweep`` runs the random tests on further seeds, outside CI. The
 tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
@@ -201,14 +329,16 @@ Tests
      - 4
      - The 3-way example of the specification, every ways setting at a random
        granularity and position, 3-way and 12-way at 16 KB, addresses on both
-       sides of chunk and decoder edges, two decoders of one host, shadow
-       decoder writes that act only at commit, and one refused commit per
-       decoder fault (codes 8, 9 and 10).
+       sides of chunk and decoder edges, up to three decoders of one host (each
+       case takes a free decoder, because a decoder with mapped blocks cannot
+       move), shadow decoder writes that act only at commit, and one refused
+       commit per decoder fault (codes 8, 9 and 10).
    * - ``access_err``
      - 5
      - Decode misses, unmapped blocks and a wrong interleave position end in
-       access errors and never reach AXI. Lines revoked by a decoder change and
-       by ``rst_n`` do the same.
+       access errors and never reach AXI. Disabling and moving a decoder with
+       mapped blocks are refused with code 4 and the decoder's number, and its
+       lines stay reachable. Lines revoked by ``rst_n`` end in access errors.
    * - ``proto_err``
      - 6
      - Reserved opcode, snoop response with nothing pending, write without a
@@ -222,8 +352,10 @@ Tests
        refused writes to read-only and unmapped addresses, weight, cap and park
        refusals, ``CTRL`` before and after the first commit, ``COMMIT_DONE``
        interrupt, map command refusals (codes 3 to 7, kept queue, discard),
-       table reads of both tables, and the reset values, writes and clearing
-       of ``SF_CTRL``, ``SF_STATUS`` and ``SF_TO_CNT``.
+       table reads of both tables, the reset values, writes and clearing
+       of ``SF_CTRL``, ``SF_STATUS`` and ``SF_TO_CNT``, and the reset values of
+       the sanitize registers, ``SAN_ERR`` cleared by a write, and refused
+       accesses to the unbuilt part of the background region.
    * - ``rst_global``
      - 8
      - ``rst_n`` in mid-traffic, ports quiet during reset, then on every port a
@@ -414,6 +546,149 @@ Tests
        withholding completion credits, or new snoop answer delays of up to
        350 cycles. At least 500 shared writes and 1,000 shared reads must be
        checked.
+   * - ``dirty_reuse``
+     - 20
+     - Host 0 writes 32 lines of a block, ``rst_n`` is applied and the dirty
+       block is added to host 1. The reverse entry reads sanitizing, host 1's
+       reads during the sanitize end in access errors, ``SAN_SENT`` and
+       ``SAN_ACKED`` are checked against the zero writes seen, and after the
+       sanitize host 1 reads zeros at host 0's lines and at 32 random lines.
+   * - ``san_rst``
+     - 51
+     - ``rst_n`` 20,000 to 40,000 cycles into the sanitize of a dirty block
+       that was added. The block reads dirty after the sweep, the sanitize
+       registers read zero, no zero write follows, and adding the block again
+       starts a new sanitize that writes every line from the start.
+   * - ``release_inflight``
+     - 52
+     - Host 0 releases a private block with 32 writes and partial writes at
+       memory (write responses delayed 1,500 cycles) and sends a request of
+       the block every 25 cycles through the release. Every write ends in
+       exactly one completion, requests after the commit end in access errors,
+       ``RELEASE_DONE`` rises, the tables read free, and a new owner reads
+       zeros at host 0's lines.
+   * - ``release_snoop``
+     - 53
+     - Every host reads 12 lines of a shared block, two hosts answer snoops
+       400 to 1,200 cycles late, writes of half the lines wait for them, and
+       the block is released while those snoops are open. The writes complete
+       and no host keeps a line of the block once the sanitize has started.
+       The test then watches 30,000 cycles of the sanitize and ends before
+       it does.
+   * - ``release_port_reset``
+     - 54
+     - A shared block is released under traffic that hammers eight of its
+       lines, and a sharer that answers snoops late is reset 0 to 399 cycles
+       into the release. The sweep ends and the sanitize starts, with no host
+       holding a line of the block, the port leaves reset, and its requests
+       to the block end in access errors. The test ends 20,000 cycles into
+       the sanitize.
+   * - ``unshare_regulated``
+     - 55
+     - Host 1's sustained regulator allows one grant every 128 cycles, and
+       host 1 is removed as a sharer while eight of its reads of the block
+       wait behind it. ``RCFG_BUSY`` stays set, a second remove is refused
+       with code 2, the held reads complete with data, host 1 is snooped for
+       every line it read and keeps none, later requests end in access
+       errors, ``UNSHARE_DONE`` rises, and a write of the line no longer
+       snoops host 1.
+   * - ``unshare_last``
+     - 56
+     - The three sharers of a block leave one by one under traffic, and the
+       tables read as the model predicts after each removal, down to the
+       owner alone.
+   * - ``rcfg_random``
+     - 57 to 59
+     - Twelve phases under random traffic on private and shared blocks with
+       backpressure and errors, each an add owned, add sharer, remove sharer
+       or clear owner-may-hold, then the release of a random block under
+       traffic, watched until 20,000 cycles into its sanitize.
+   * - ``dec_move``
+     - 61
+     - Host 1 shares a block through its second decoder and holds eight of
+       its lines. Moving that decoder is refused with code 4 and index 5, and
+       host 1 still reads the lines. Host 1 is then removed as the last
+       sharer, which snoops it at the old addresses and leaves the block
+       owned. The move then commits, the old addresses miss, and after host 1
+       is added again it reads the lines at the new addresses and a write of
+       the owner snoops it there.
+   * - ``rcfg_selfcheck``
+     - 60
+     - The environment itself: a zero write outside a sanitize, a line zeroed
+       twice, a sanitize that ends short, a zero write while a host read of
+       the block is at memory, a host access after the sanitize started and
+       a line kept after a release must each be reported.
+   * - ``tel_regs``
+     - 71
+     - The first APB access after ``rst_n`` finds ``CM_BUSY`` set by the clear
+       of the sketches, a halving written then is refused, and a query returns
+       0 at once, within 200 cycles of ``rst_n`` rising and with ``CM_BUSY``
+       still set. Then the reset
+       values of every telemetry register, ``PSLVERR`` for a read of
+       ``TEL_CMD``, writes to read-only registers and accesses to seven
+       unmapped addresses of the region, with ``RCFG_STATUS.LAST_ERR``
+       unchanged. ``CM_THRESH``, ``CM_DECAY_INT`` and ``CM_QUERY`` read back
+       their fields with ``PSTRB``. A halving on an idle device keeps
+       ``CM_BUSY`` for 1,024 to 1,100 cycles, and ``TEL_CMD`` writes of a
+       clear or halving meanwhile are refused. A ``TEL_CMD`` write without
+       ``PSTRB[0]`` does nothing. After light traffic every estimate and
+       counter is exact, and a second snapshot reads zero.
+   * - ``tel_random``
+     - 72
+     - All hosts at 2:1 reads to writes with partial writes, error
+       addresses, poisoned lines, 1% of reads returned poisoned and 1% of
+       writes answered with an error, AXI response jitter and a hot-page
+       threshold of 24. Six phases, each with 12 estimates and a snapshot read
+       under traffic, then every estimate, every counter and the lists at
+       rest.
+   * - ``tel_snapshot``
+     - 73
+     - Ten snapshots under light traffic, each exact in every counter, with
+       host 2 under a peak regulator of 6 cycles and host 3 under a sustained
+       regulator of 8 cycles, whose held counts must be nonzero while the
+       others stay zero. Four more under heavy traffic, then one at rest.
+   * - ``tel_hammer``
+     - 74
+     - Four hosts read the 64 lines of one page of a shared block on both
+       channels, with a memory latency of 24 cycles so each channel counts a
+       request nearly every cycle, together with a second page that shares
+       only its row-0 counter with the first. Estimates are read under
+       traffic at a lower rate, then both pages and the others at rest.
+   * - ``tel_saturate``
+     - 75
+     - One host reads one page with a memory latency of 16 cycles until the
+       page has been counted 67,535 times. Its estimate must read 0xFFFF,
+       0x7FFF after a halving, and count on from there.
+   * - ``tel_decay_clear``
+     - 76
+     - A halving and a clear (both command bits set) under traffic, each
+       queried while it runs, with a refused ``TEL_CMD`` write that also sets
+       ``SNAPSHOT``. A halving and a clear at rest must leave exact values and
+       lists. The decay timer at an interval of 3,000 must start exactly one
+       halving 2,996 to 3,020 cycles after ``CM_DECAY_INT`` is written, and
+       under traffic at an interval of 4,000 at least two in 15,000 cycles,
+       each placed from ``CM_BUSY`` rising.
+   * - ``tel_hot``
+     - 77
+     - Reads only, over three pages a host and random lines, with thresholds
+       of 40, then 150, then 0. The lists must match the model entry by entry
+       after each phase, after a halving and after a clear.
+   * - ``tel_port_reset``
+     - 78
+     - Host 1 is reset under light traffic and leaves reset. Snapshots before,
+       during and after the reset are exact for every host, including host 1,
+       whose launched requests are still counted and whose dropped
+       completions are not.
+   * - ``tel_selfcheck``
+     - 79
+     - The model alone: the H3 hash is linear and maps pages 0 to 1,023 to
+       distinct counters of each row, the sketch equals a second computation
+       from the exact counts, a saturated counter halves to 0x7FFF, every
+       order of requests that meet a clear or halving lies in the model's
+       range, the list rules give the result worked by hand for a sequence of
+       nine updates, and the monitor's totals equal the scoreboard's under
+       traffic with errors. A snapshot of zeros after traffic must be
+       reported for every host.
 
 Performance measurements
 ------------------------
@@ -472,6 +747,13 @@ round trip from the AR handshake to ``axi_rvalid``.
        over their throughput alone
      - at least 0.97
 
+``san_share`` (seed 62) gives the background requester a sustained regulator
+and a guarantee of one grant every 4.0 cycles (tolerance and lateness limit of
+128 cycles), adds a dirty block while every host floods at 2:1 reads to
+writes, and counts the zero writes over 20,000 cycles after 5,000 cycles of
+warmup. Their rate must be within 3% of one every 4.0 cycles. ``rst_n`` then
+cuts the sanitize short.
+
 ``perf_shared_mix`` (seed 49) reports, without a target, the pool throughput
 with every host backlogged at 2:1 reads to writes and half of each host's
 traffic on four shared blocks, over 10,000 cycles after 3,000 of warmup.
@@ -502,17 +784,16 @@ Known issues
    * - Test
      - Seed
      - Reason
-   * - ``dirty_reuse``
-     - 20
-     - Host 0 writes a block, ``rst_n`` is applied and the block is added to
-       host 1. Host 1 reads host 0's data, because the sanitizer is not built
-       and a dirty block is added without being cleared.
    * - ``stride``
      - 50
-     - The other hosts keep 0.961 of their throughput against 0.97. A host at
-       the same rate on random lines costs them the same (ratio 1.02 between
-       the two runs), so the loss is the strider's bandwidth and the shared
-       request buffers, not the hazard table.
+     - The other hosts keep 0.943 of their throughput against 0.97, measured
+       over 30,000 cycles once their request buffers have settled. A host at
+       the same rate on random lines costs them the same (ratio 0.995 between
+       the two runs). The loss is the strider's bandwidth on its channel,
+       doubled because the other hosts' requests are spread evenly over both
+       channels, so their rate on the quieter channel falls to their rate on
+       the busier one. The test prints the throughput of each channel and
+       this bound (0.946).
 
 Cover points
 ------------
@@ -556,6 +837,18 @@ Each cover point is reached by the test named, which fails when it is not.
    * - A snoop answered twice, and an answer from a port that was not
        snooped
      - ``sf_bad_srsp``: ``PERR_LOG`` kind 4 for each
+   * - A release committed while host writes of the block wait for their
+       write responses
+     - ``release_inflight``: at least 8 writes at memory at the commit
+   * - A release committed while snoops of the block are unanswered
+     - ``release_snoop``: snoops pending at hosts 2 and 3 at the commit
+   * - A remove sharer whose drain waits for reads held by the host's
+       regulator
+     - ``unshare_regulated``: ``RCFG_BUSY`` read as 1 and a code 2 refusal
+   * - A decoder move refused for mapped blocks
+     - ``dec_move`` and ``access_err``: code 4 with the decoder's number
+   * - A sanitize cut short by ``rst_n``
+     - ``san_rst``: more than 1,000 zero writes acknowledged before it
 
 Tests not yet written
 ---------------------
@@ -569,5 +862,12 @@ Tests not yet written
    * - Scrub colliding with a partial write, and all hosts hammering one line
        while scrub corrects it
      - Patrol scrub is not built. The hammer test covers the lane without it.
-   * - Block release with writes in flight, removal of a sharer
-     - Release and remove sharer are not built.
+   * - Error routing of an injected poison to the block's owner and sharers
+       and to the fabric manager, and log overflow
+     - The error log is not built.
+   * - The host targets with scrub running at its default share
+     - Patrol scrub is not built.
+   * - A telemetry query and a decay walk under traffic that counts a request
+       on one channel in every cycle
+     - The query waits for a free cycle by design (see the README known
+       issues), so a test could only show the wait.

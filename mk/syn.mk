@@ -2,7 +2,7 @@
 
 SYN_BUILD = $(abspath $(BUILD)/syn)
 PNR_BUILD = $(abspath $(BUILD)/pnr)
-PNR_UNITS ?= pd_dec pd_qos pd_haz pd_sf pd_hin pd_rsp pd_mem pd_map pd_csr pd_rcfg
+PNR_UNITS ?= pd_dec pd_qos pd_haz pd_sf pd_hin pd_rsp pd_mem pd_map pd_csr pd_rcfg pd_bg pd_tel
 PNR_TARGET ?= finish
 FLOW_CORES ?= $(shell nproc)
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

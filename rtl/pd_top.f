@@ -9,4 +9,6 @@
 -f rtl/sf/sf.f
 -f rtl/mem/mem.f
 -f rtl/rsp/rsp.f
+-f rtl/bg/bg.f
+-f rtl/tel/tel.f
 rtl/top/pd_top.v

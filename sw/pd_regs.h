@@ -29,6 +29,40 @@
 #define PD_SF_STATUS     0x0204u
 #define PD_SF_TO_CNT(h)  (0x0210u + 0x4u * (h))
 
+/* regions answered by the background unit and by telemetry (wait states allowed) */
+#define PD_BG_REGION_BASE  0x0300u
+#define PD_BG_REGION_SIZE  0x0100u
+#define PD_TEL_REGION_BASE 0x0400u
+#define PD_TEL_REGION_SIZE 0x0400u
+
+/* sanitize registers */
+#define PD_SAN_STATUS 0x0300u
+#define PD_SAN_SENT   0x0304u
+#define PD_SAN_ACKED  0x0308u
+#define PD_SAN_ERR    0x030Cu
+
+/* telemetry registers, host h in 0..3, channel c in 0..1, entry i in 0..3 */
+#define PD_TEL_CMD           0x0400u
+#define PD_TEL_STATUS        0x0404u
+#define PD_CM_THRESH         0x0408u
+#define PD_CM_DECAY_INT      0x040Cu
+#define PD_CM_QUERY          0x0410u
+#define PD_CM_EST            0x0414u
+#define PD_TEL_HOST_BASE(h)  (0x0500u + 0x40u * (h))
+#define PD_TEL_RD_CNT(h)     (PD_TEL_HOST_BASE(h) + 0x00u)
+#define PD_TEL_WR_CNT(h)     (PD_TEL_HOST_BASE(h) + 0x04u)
+#define PD_TEL_PWR_CNT(h)    (PD_TEL_HOST_BASE(h) + 0x08u)
+#define PD_TEL_ERR_CNT(h)    (PD_TEL_HOST_BASE(h) + 0x0Cu)
+#define PD_TEL_POISON_CNT(h) (PD_TEL_HOST_BASE(h) + 0x10u)
+#define PD_TEL_RD_LINES(h)   (PD_TEL_HOST_BASE(h) + 0x14u)
+#define PD_TEL_PEAK_HELD(h)  (PD_TEL_HOST_BASE(h) + 0x18u)
+#define PD_TEL_SUST_HELD(h)  (PD_TEL_HOST_BASE(h) + 0x1Cu)
+#define PD_TEL_LAT_SUM_LO(h) (PD_TEL_HOST_BASE(h) + 0x20u)
+#define PD_TEL_LAT_SUM_HI(h) (PD_TEL_HOST_BASE(h) + 0x24u)
+#define PD_TEL_LAT_MAX(h)    (PD_TEL_HOST_BASE(h) + 0x28u)
+#define PD_HOT_PAGE(c, i)    (0x0600u + 0x20u * (c) + 0x8u * (i))
+#define PD_HOT_EST(c, i)     (0x0604u + 0x20u * (c) + 0x8u * (i))
+
 /* per-host registers, host h in 0..3 */
 #define PD_HOST_BASE(h)        (0x1000u + 0x100u * (h))
 #define PD_DEC_BASE(h, d)      (PD_HOST_BASE(h) + 0x00u + 0x10u * (d))
@@ -83,6 +117,9 @@
 #define PD_FM_IRQ_PORT_READY  (1u << 3)
 #define PD_FM_IRQ_SNP_TIMEOUT (1u << 4)
 #define PD_FM_IRQ_SHARE_DONE  (1u << 5)
+#define PD_FM_IRQ_RELEASE_DONE (1u << 6)
+#define PD_FM_IRQ_UNSHARE_DONE (1u << 7)
+#define PD_FM_IRQ_ERRLOG       (1u << 8)
 
 /* PERR_LOG */
 #define PD_PERR_LOG_VALID_SHIFT 0
@@ -164,6 +201,28 @@
 #define PD_REV_HBLK_MASK        0x7FFu
 #define PD_TBL_DATA1_MASK       0x1FFFFFu
 
+/* SAN_STATUS, SAN_SENT, SAN_ACKED and SAN_ERR */
+#define PD_SAN_STATUS_BUSY_SHIFT  0
+#define PD_SAN_STATUS_BUSY_MASK   0x1u
+#define PD_SAN_STATUS_BLOCK_SHIFT 16
+#define PD_SAN_STATUS_BLOCK_MASK  0x7FFu
+#define PD_SAN_COUNT_MASK         0x3FFFFFu
+#define PD_SAN_LINES              2097152u
+#define PD_SAN_ERR_COUNT_SHIFT    0
+#define PD_SAN_ERR_COUNT_MASK     0xFFFFu
+#define PD_SAN_ERR_BLOCK_SHIFT    16
+#define PD_SAN_ERR_BLOCK_MASK     0x7FFu
+
+/* TEL_CMD, TEL_STATUS, CM_QUERY and HOT_PAGE */
+#define PD_TEL_CMD_SNAPSHOT   (1u << 0)
+#define PD_TEL_CMD_CM_CLEAR   (1u << 1)
+#define PD_TEL_CMD_CM_HALVE   (1u << 2)
+#define PD_TEL_STATUS_CM_BUSY (1u << 0)
+#define PD_CM_QUERY_PAGE_MASK 0x01FFFFFFu
+#define PD_CM_QUERY_CHAN      (1u << 28)
+#define PD_HOT_PAGE_VALID     (1u << 31)
+#define PD_HOT_ENTRIES        4u
+
 /* SF_CTRL, SF_STATUS and SF_TO_CNT */
 #define PD_SF_CTRL_TICK_SHIFT      0
 #define PD_SF_CTRL_TICK_MASK       0xFFFFu
@@ -238,6 +297,7 @@
 #define PD_ERR_INIT          1u
 #define PD_ERR_COMMIT        2u
 #define PD_ERR_QUEUE_FULL    3u
+/* an unsupported map command, or a commit that moves a decoder range holding mapped blocks */
 #define PD_ERR_UNSUPPORTED   4u
 #define PD_ERR_NOT_FREE      5u
 #define PD_ERR_MAPPED        6u

@@ -8,13 +8,17 @@ module pd_csr_sva (
     input logic       csr_rc_req,
     input logic       rcfg_rc_done,
     input logic       pend_q,
-    input logic [5:0] fm_status_q,
-    input logic [5:0] fm_mask_q,
+    input logic [8:0] fm_status_q,
+    input logic [8:0] fm_mask_q,
     input logic       irq_fm,
     input logic       wr_q,
     input logic [3:0] perr_count,
     input logic [3:0] perr_room,
-    input logic [3:0] perr_taken
+    input logic [3:0] perr_taken,
+    input logic       csr_bg_req,
+    input logic       bg_csr_done,
+    input logic       csr_tel_req,
+    input logic       tel_csr_done
 );
 
   localparam int MaxWait = 512;
@@ -58,6 +62,28 @@ module pd_csr_sva (
       apb_psel && apb_penable && apb_pready && !apb_pslverr
   ));
 
+  // forwarded accesses: one request in the first access cycle, answered within the access
+  a_bg_req_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_bg_req |-> apb_psel && apb_penable && $past(
+      apb_psel && !apb_penable
+  ));
+
+  a_tel_req_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_tel_req |-> apb_psel && apb_penable && $past(
+      apb_psel && !apb_penable
+  ));
+
+  a_one_target :
+  assert property (@(posedge clk) disable iff (!rst_n) !(csr_bg_req && csr_tel_req));
+
+  a_bg_done_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) bg_csr_done |-> apb_psel && apb_penable);
+
+  a_tel_done_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) tel_csr_done |-> apb_psel && apb_penable);
+
   // interrupt output
   a_irq_fm :
   assert property (@(posedge clk) disable iff (!rst_n) irq_fm == |(fm_status_q & ~fm_mask_q));
@@ -88,6 +114,15 @@ module pd_rcfg_sva (
     input logic          rcfg_share_done,
     input logic          rcfg_epoch,
     input logic          share_step,
+    input logic          job_rev,
+    input logic          job_end,
+    input logic          drain_q,
+    input logic          rcfg_sw_vld,
+    input logic          sf_sw_busy,
+    input logic          rcfg_san_vld,
+    input logic          bg_san_busy,
+    input logic          rcfg_release_done,
+    input logic          rcfg_unshare_done,
     input logic          rcfg_rc_done,
     input logic          rcfg_rc_err,
     input logic [   3:0] rcfg_rc_code,
@@ -117,9 +152,15 @@ module pd_rcfg_sva (
       rcfg_fwd_en
   ) && rcfg_share_busy);
 
+  // a job writes the reverse entry with no hold, because the map path reads only the
+  // forward maps
   a_rev_write_all_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_rev_en && rcfg_rev_we |-> rcfg_hold == 4'hf);
+    rcfg_rev_en && rcfg_rev_we && !job_rev |-> rcfg_hold == 4'hf);
+
+  a_rev_write_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcfg_rev_en && rcfg_rev_we && job_rev |-> rcfg_share_busy && !rcfg_commit_busy);
 
   // active decoders change only under a full hold
   a_dcfg_held :
@@ -161,12 +202,35 @@ module pd_rcfg_sva (
   a_share_done :
   assert property (@(posedge clk) disable iff (!rst_n) rcfg_share_done |-> $past(
       rcfg_share_busy
-  ) && !rcfg_share_busy);
+  ) && $past(
+      job_end
+  ));
+
+  a_release_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_release_done |-> $past(job_end));
+
+  a_unshare_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_unshare_done |-> $past(job_end));
 
   a_share_busy_ends :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rcfg_share_busy
-  ) && !rcfg_share_busy |-> rcfg_share_done);
+  ) && !rcfg_share_busy |-> $past(
+      job_end
+  ));
+
+  // sweeps and sanitizes start one at a time, and only after the drain
+  a_sweep_single :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_sw_vld |-> !sf_sw_busy && !drain_q);
+
+  a_sanitize_single :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_san_vld |-> !bg_san_busy && !drain_q);
+
+  a_sweep_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_sw_vld |=> !rcfg_sw_vld);
+
+  a_sanitize_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_san_vld |=> !rcfg_san_vld);
 
   a_busy_refusal :
   assert property (@(posedge clk) disable iff (!rst_n) rcfg_rc_done && $past(
@@ -198,33 +262,46 @@ bind pd_csr pd_csr_sva u_pd_csr_sva (
     .wr_q        (wr_q),
     .perr_count  (u_perr.count_q),
     .perr_room   (u_perr.room),
-    .perr_taken  (u_perr.taken)
+    .perr_taken  (u_perr.taken),
+    .csr_bg_req  (csr_bg_req),
+    .bg_csr_done (bg_csr_done),
+    .csr_tel_req (csr_tel_req),
+    .tel_csr_done(tel_csr_done)
 );
 
 bind pd_rcfg pd_rcfg_sva u_pd_rcfg_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .rcfg_hold       (rcfg_hold),
-    .dec_busy        (dec_busy),
-    .map_busy        (map_busy),
-    .rcfg_fwd_en     (rcfg_fwd_en),
-    .rcfg_fwd_we     (rcfg_fwd_we),
-    .rcfg_rev_en     (rcfg_rev_en),
-    .rcfg_rev_we     (rcfg_rev_we),
-    .rcfg_init_done  (rcfg_init_done),
-    .rcfg_commit_busy(rcfg_commit_busy),
-    .rcfg_commit_done(rcfg_commit_done),
-    .rcfg_share_busy (rcfg_share_busy),
-    .rcfg_share_done (rcfg_share_done),
-    .rcfg_epoch      (rcfg_epoch),
-    .share_step      ((state_q == 4'd8) || (state_q == 4'd9)),
-    .rcfg_rc_done    (rcfg_rc_done),
-    .rcfg_rc_err     (rcfg_rc_err),
-    .rcfg_rc_code    (rcfg_rc_code),
-    .req_kind_q      (req_kind_q),
-    .req_pend_q      (req_pend_q),
-    .q_count         (q_count),
-    .rcfg_dcfg       (rcfg_dcfg),
-    .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
-    .rcfg_epoch_cnt1 (rcfg_epoch_cnt1)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rcfg_hold        (rcfg_hold),
+    .dec_busy         (dec_busy),
+    .map_busy         (map_busy),
+    .rcfg_fwd_en      (rcfg_fwd_en),
+    .rcfg_fwd_we      (rcfg_fwd_we),
+    .rcfg_rev_en      (rcfg_rev_en),
+    .rcfg_rev_we      (rcfg_rev_we),
+    .rcfg_init_done   (rcfg_init_done),
+    .rcfg_commit_busy (rcfg_commit_busy),
+    .rcfg_commit_done (rcfg_commit_done),
+    .rcfg_share_busy  (rcfg_share_busy),
+    .rcfg_share_done  (rcfg_share_done),
+    .rcfg_epoch       (rcfg_epoch),
+    .share_step       ((state_q == 4'd8) || (state_q == 4'd9)),
+    .job_rev          (state_q == 4'd11),
+    .job_end          (job_end),
+    .drain_q          (drain_q),
+    .rcfg_sw_vld      (rcfg_sw_vld),
+    .sf_sw_busy       (sf_sw_busy),
+    .rcfg_san_vld     (rcfg_san_vld),
+    .bg_san_busy      (bg_san_busy),
+    .rcfg_release_done(rcfg_release_done),
+    .rcfg_unshare_done(rcfg_unshare_done),
+    .rcfg_rc_done     (rcfg_rc_done),
+    .rcfg_rc_err      (rcfg_rc_err),
+    .rcfg_rc_code     (rcfg_rc_code),
+    .req_kind_q       (req_kind_q),
+    .req_pend_q       (req_pend_q),
+    .q_count          (q_count),
+    .rcfg_dcfg        (rcfg_dcfg),
+    .rcfg_epoch_cnt0  (rcfg_epoch_cnt0),
+    .rcfg_epoch_cnt1  (rcfg_epoch_cnt1)
 );

@@ -20,12 +20,10 @@ module pd_rsp_sva (
     input logic [ 3:0] host_ndc_vld
 );
 
-  // requests of the background source have no host port yet
+  // reads of the background source do not exist yet; its writes do
   for (genvar c = 0; c < 2; c++) begin : g_chan
     a_r_host :
     assert property (@(posedge clk) disable iff (!rst_n) mem_r_vld[c] |-> !mem_r_rid[c*11+10]);
-    a_b_host :
-    assert property (@(posedge clk) disable iff (!rst_n) mem_b_vld[c] |-> !mem_b_rid[c*11+10]);
   end
 
   // one data completion per port and cycle

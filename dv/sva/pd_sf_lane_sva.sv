@@ -55,6 +55,11 @@ module pd_sf_lane_sva (
   assign arr_rid = haz_iss_desc[PD_LD_RID_LSB+:PD_RID_W];
   assign iss_rid = sf_iss_desc[PD_LD_RID_LSB+:PD_RID_W];
 
+  logic arr_host;
+  logic iss_host;
+  assign arr_host = haz_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W] != PD_SRC_BG;
+  assign iss_host = sf_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W] != PD_SRC_BG;
+
   // occupancy and request identity
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,8 +72,8 @@ module pd_sf_lane_sva (
       arrivals_since_stop <= !sf_stop ? 0 : arrivals_since_stop + int'(haz_iss_vld);
       lane_count <= lane_count + int'(haz_iss_vld) - int'(sf_iss_vld);
       park_count <= park_count + int'(park_vld) - int'(reinj_vld && !reinj_retry);
-      if (haz_iss_vld) in_lane[arr_rid] <= 1'b1;
-      if (sf_iss_vld) in_lane[iss_rid] <= 1'b0;
+      if (haz_iss_vld && arr_host) in_lane[arr_rid] <= 1'b1;
+      if (sf_iss_vld && iss_host) in_lane[iss_rid] <= 1'b0;
       if (haz_iss_vld) entry_in_lane[haz_iss_hidx] <= 1'b1;
       if (sf_iss_vld) entry_in_lane[sf_iss_hidx] <= 1'b0;
     end
@@ -89,8 +94,9 @@ module pd_sf_lane_sva (
   ) == haz_iss_desc[PD_LD_SHARED])
   else $error("pd_sf_lane: arrival not announced on haz_nxt the cycle before");
 
+  // background request IDs are not unique, so only host requests are followed by ID
   a_accept_once :
-  assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld |-> !in_lane[arr_rid])
+  assert property (@(posedge clk) disable iff (!rst_n) haz_iss_vld && arr_host |-> !in_lane[arr_rid])
   else $error("pd_sf_lane: request %0h accepted while still in the lane", arr_rid);
 
   // pd_haz hands an entry on only after its holder retires from memory, so
@@ -106,7 +112,7 @@ module pd_sf_lane_sva (
 
   a_issue_accepted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sf_iss_vld |-> in_lane[iss_rid] || (haz_iss_vld && arr_rid == iss_rid))
+      sf_iss_vld && iss_host |-> in_lane[iss_rid] || (haz_iss_vld && arr_rid == iss_rid))
   else $error("pd_sf_lane: request %0h issued without being accepted", iss_rid);
 
   // every request in the lane is in exactly one place

@@ -24,7 +24,11 @@ module pd_sf_trk_sva (
     input logic [ 63:0] fire,
     input logic [ 63:0] match0,
     input logic [ 63:0] match1,
-    input logic [255:0] trk_queued
+    input logic [255:0] trk_queued,
+    input logic         snp_xlt_done,
+    input logic [  5:0] snp_xlt_done_id,
+    input logic [  1:0] snp_xlt_done_host,
+    input logic [255:0] xlt_q
 );
 
   localparam int E = 64;
@@ -183,6 +187,11 @@ module pd_sf_trk_sva (
   a_to_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) !sf_to_vld |-> sf_to_hosts == 4'd0);
 
+  // every translation result answers a translation in flight
+  a_xlt_done_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_xlt_done |-> xlt_q[snp_xlt_done_host*E+snp_xlt_done_id]);
+
 endmodule
 
 module pd_sf_snp_sva (
@@ -256,7 +265,11 @@ bind pd_sf_trk pd_sf_trk_sva u_pd_sf_trk_sva (
     .fire          (fire),
     .match0        (g_lane[0].match),
     .match1        (g_lane[1].match),
-    .trk_queued    (trk_queued)
+    .trk_queued    (trk_queued),
+    .snp_xlt_done     (snp_xlt_done),
+    .snp_xlt_done_id  (snp_xlt_done_id),
+    .snp_xlt_done_host(snp_xlt_done_host),
+    .xlt_q            (xlt_q)
 );
 
 bind pd_sf_snp pd_sf_snp_sva u_pd_sf_snp_sva (

@@ -8,6 +8,7 @@ class pd_axi_ent;
   bit [63:0] strb;
   bit [1:0] resp;
   bit user;
+  bit san;
   pd_txn txn;
 endclass
 
@@ -44,9 +45,11 @@ class pd_axi_mem;
   bit fail_write[bit [33:0]];
   bit poison_line[bit [33:0]];
 
-  // transaction state
+  // transaction state, with zero writes of sanitize counted apart so that a drain of host
+  // traffic need not wait for them
   int rd_out;
   int wr_out;
+  int san_out;
   pd_axi_ent aw_q[$];
   pd_axi_ent w_q[$];
   pd_axi_ent r_q[$];
@@ -84,6 +87,7 @@ class pd_axi_mem;
 
   function bit [511:0] peek(bit [39:0] addr);
     if (mem.exists(addr[39:6])) return mem[addr[39:6]];
+    if (env.ref_model.is_zero({c[0], addr[39:6]})) return '0;
     return line_hash({c[0], addr[39:6]});
   endfunction
 
@@ -107,6 +111,7 @@ class pd_axi_mem;
     line_wr_id.delete();
     rd_out = 0;
     wr_out = 0;
+    san_out = 0;
     ar_wait = 0;
     aw_wait = 0;
     w_wait = 0;
@@ -129,6 +134,7 @@ class pd_axi_mem;
   endfunction
 
   function bit idle();
+    if (env.ref_model.pass_bits.num() != 0) return rd_out == 0 && wr_out == san_out;
     return rd_out == 0 && wr_out == 0 && w_q.size() == 0 && aw_q.size() == 0;
   endfunction
 
@@ -274,9 +280,13 @@ class pd_axi_mem;
     a.data = w.data;
     a.strb = w.strb;
     a.txn = env.on_w(c, a.id, a.addr, w.data, w.strb, now);
+    a.san = env.last_w_san;
 
-    // a write answered with an error leaves the line as it was
-    if (a.txn != null && a.txn.inj_bresp != 2'b00) begin
+    // a write answered with an error leaves the line as it was, and a zero write is kept as a bit
+    if (a.san) begin
+      void'(mem.delete(a.addr[39:6]));
+      san_out++;
+    end else if (a.txn != null && a.txn.inj_bresp != 2'b00) begin
       a.resp = a.txn.inj_bresp;
       n_bresp_err++;
     end else if (corrupt_b_next) begin
@@ -338,7 +348,10 @@ class pd_axi_mem;
       wr_out--;
       line_wr[e.addr[39:6]]--;
       n_b++;
-      env.on_b(c, e.txn, now);
+      if (e.san) begin
+        san_out--;
+        env.on_san_b(c, e.addr, e.resp);
+      end else env.on_b(c, e.txn, now);
     end
   endfunction
 endclass

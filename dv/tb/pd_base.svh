@@ -37,6 +37,10 @@ localparam bit [15:0] R_TBL_DATA1 = 16'h0118;
 localparam bit [15:0] R_SF_CTRL = 16'h0200;
 localparam bit [15:0] R_SF_STATUS = 16'h0204;
 localparam bit [15:0] R_SF_TO_CNT = 16'h0210;
+localparam bit [15:0] R_SAN_STATUS = 16'h0300;
+localparam bit [15:0] R_SAN_SENT = 16'h0304;
+localparam bit [15:0] R_SAN_ACKED = 16'h0308;
+localparam bit [15:0] R_SAN_ERR = 16'h030C;
 localparam bit [15:0] R_HOST_BASE = 16'h1000;
 localparam bit [15:0] R_BG_BASE = 16'h1400;
 
@@ -65,6 +69,9 @@ localparam int FM_INIT_DONE = 2;
 localparam int FM_PORT_READY = 3;
 localparam int FM_SNP_TIMEOUT = 4;
 localparam int FM_SHARE_DONE = 5;
+localparam int FM_RELEASE_DONE = 6;
+localparam int FM_UNSHARE_DONE = 7;
+localparam int FM_ERRLOG = 8;
 
 // STATUS fields
 localparam int ST_COMMIT_BUSY = 1;
@@ -76,6 +83,10 @@ localparam bit [2:0] MAP_ADD_SHARER = 3'd2;
 localparam bit [2:0] MAP_REMOVE_SHARER = 3'd3;
 localparam bit [2:0] MAP_CLEAR_OMH = 3'd4;
 localparam bit [2:0] MAP_RELEASE = 3'd5;
+
+// sanitize
+localparam int BLOCK_LINES = 1 << 21;
+localparam int ZERO_WORDS = BLOCK_LINES / 64;
 
 // snoop filter organization, used to aim tests at one set
 localparam int SF_WAYS = 8;
@@ -98,11 +109,15 @@ localparam int E_CAP_SUM = 12;
 localparam int E_PARK_SUM = 13;
 localparam int E_WEIGHT = 14;
 localparam int E_SHARE = 15;
+localparam int E_REMOVE = 15;
+localparam int E_RELEASE = 15;
 
 // block states
 localparam bit [2:0] BLK_FREE = 3'd0;
 localparam bit [2:0] BLK_OWNED = 3'd1;
 localparam bit [2:0] BLK_SHARED = 3'd2;
+localparam bit [2:0] BLK_RELEASING = 3'd3;
+localparam bit [2:0] BLK_SANITIZING = 3'd4;
 localparam bit [2:0] BLK_DIRTY = 3'd5;
 
 class pd_log;
@@ -245,6 +260,10 @@ class pd_txn;
   bit axi_optional;
   bit axi_seen;
   bit resp_seen;
+
+  // sent while a release or remove sharer of its block took effect, so it may be refused
+  bit either;
+  bit refused;
   int chan;
   bit [39:0] axi_addr;
   bit [34:0] key;

@@ -130,6 +130,17 @@ class pd_env;
   longint n_werr_done;
   longint n_poison_done;
 
+  // blocks and hosts a commit in progress may cut off, and private lines whose last write may
+  // have been refused by it
+  bit [3:0] touched[bit [10:0]];
+  bit uncertain[bit [34:0]];
+  longint n_either_refused;
+  longint n_either_done;
+
+  // zero writes of sanitize
+  bit last_w_san;
+  longint n_san_w;
+
   function new(virtual pd_top_if vif, int seed);
     this.vif = vif;
     ref_model = new();
@@ -144,6 +155,8 @@ class pd_env;
     vif.rst_n = 1;
     vif.host_rst_n = 4'hF;
     vif.instance_id = 2'(seed);
+    vif.backdoor_free = '0;
+    vif.backdoor_go = 0;
     vif.host_req_data = '0;
     for (int h = 0; h < HOSTS; h++) host[h].drive_idle();
     for (int c = 0; c < CHANS; c++) mem[c].drive_idle();
@@ -184,6 +197,7 @@ class pd_env;
     end
     for (int c = 0; c < CHANS; c++) mem[c].reset();
     ref_model.global_reset();
+    touched.delete();
     qos_reset();
     b_leave.delete();
     b_leave_late.delete();
@@ -383,7 +397,8 @@ class pd_env;
     t.key = pd_ref::key_of(t.chan, t.axi_addr);
     t.axi_exp = 1;
     t.seq = ++seq;
-    t.shared = ref_model.is_shared(t.pool_block);
+    t.shared = ref_model.is_shared(t.pool_block) || ref_model.ever_shared[t.pool_block];
+    if (touched.exists(t.pool_block) && touched[t.pool_block][t.host]) mark_either(t);
     count_enter(t, 0);
     if (t.shared) begin
       send_shared(t);
@@ -420,6 +435,71 @@ class pd_env;
       end
     end
     exp_ax[t.key].push_back(t);
+  endfunction
+
+  function void mark_either(pd_txn t);
+    t.either = 1;
+    if (t.op != OP_RD && !t.shared) uncertain[t.key] = 1;
+  endfunction
+
+  // a commit is about to cut these hosts off these blocks, so requests not yet at AXI may be refused
+  function void cut_off(bit [3:0] blocks[bit [10:0]]);
+    touched = blocks;
+    for (int h = 0; h < HOSTS; h++) begin
+      int tag;
+      if (host[h].outst.first(tag))
+        do begin
+          pd_txn t = host[h].outst[tag];
+          if (t.axi_exp && !t.axi_seen && touched.exists(t.pool_block) && touched[t.pool_block][h]) mark_either(t);
+        end while (host[h].outst.next(tag));
+    end
+  endfunction
+
+  // at the first zero write of a block, every host access to it that reached AXI must be answered
+  function void check_drained(bit [10:0] pb);
+    int n = 0;
+    for (int h = 0; h < HOSTS; h++) begin
+      int tag;
+      if (host[h].outst.first(tag))
+        do begin
+          pd_txn t = host[h].outst[tag];
+          if (t.axi_exp && t.pool_block == pb && t.axi_seen && !t.resp_seen) n++;
+        end while (host[h].outst.next(tag));
+      foreach (host[h].dropped[i])
+        if (host[h].dropped[i].axi_exp && host[h].dropped[i].pool_block == pb && host[h].dropped[i].axi_seen &&
+            !host[h].dropped[i].resp_seen)
+          n++;
+    end
+    if (n != 0) pd_log::err($sformatf("sanitize of pool block %0d started with %0d host accesses to it still at memory", pb, n));
+    else pd_log::ok();
+  endfunction
+
+  // a zero write of sanitize, known by its block, data and strobes
+  function bit san_w(int c, bit [39:0] addr, bit [511:0] data, bit [63:0] strb);
+    bit [34:0] k = pd_ref::key_of(c, addr);
+    bit [37:0] pool = ref_model.chan_join(c, addr);
+    bit [10:0] blk = pool[37:27];
+    string e;
+    if (!ref_model.sanitizing(blk) || data != 0 || strb != '1) return 0;
+    if (!ref_model.san_started[blk]) check_drained(blk);
+    e = ref_model.san_write(k);
+    if (e != "") pd_log::err($sformatf("axi%0d: %s", c, e));
+    else pd_log::ok();
+    if (exp_ax.exists(k))
+      foreach (exp_ax[k][i])
+        if (!exp_ax[k][i].refused)
+          pd_log::err($sformatf("axi%0d: zero write to %h while host%0d tag %h to the line is still expected", c, addr,
+                                exp_ax[k][i].host, exp_ax[k][i].tag));
+    void'(uncertain.delete(k));
+    lines_by_host[4]++;
+    n_san_w++;
+    return 1;
+  endfunction
+
+  function void on_san_b(int c, bit [39:0] addr, bit [1:0] resp);
+    last_progress = now;
+    if (resp != 2'b00) pd_log::err($sformatf("axi%0d: zero write to %h answered %0d", c, addr, resp));
+    ref_model.san_ack(pd_ref::key_of(c, addr));
   endfunction
 
   function bit [36:0] own_key(pd_txn t);
@@ -488,12 +568,14 @@ class pd_env;
     bit [39:0] axi;
     bit [10:0] pb;
     key = 0;
-    if (ref_model.route(h, addr, chan, axi, pb) != ST_OK) begin
+    if (ref_model.route(h, addr, chan, axi, pb) != ST_OK && !ref_model.sweep_route(h, addr, chan, axi, pb)) begin
       pd_log::err($sformatf("host%0d: snoop to %h, an address the host does not map", h, addr));
       return 0;
     end
     key = pd_ref::key_of(chan, axi);
-    if (!ref_model.is_shared(pb) || !ref_model.rev_hvalid[pb][h]) begin
+    // a block made private again keeps filter lines of its owner, which an eviction still snoops
+    if (!(ref_model.is_shared(pb) || ref_model.was_shared.exists(pb) || ref_model.ever_shared[pb]) ||
+        !ref_model.rev_hvalid[pb][h]) begin
       pd_log::err($sformatf("host%0d: snoop to %h in pool block %0d, which it does not share", h, addr, pb));
       return 0;
     end
@@ -557,8 +639,11 @@ class pd_env;
       end
       return null;
     end
-    if (!ref_model.may_access(t.host, blk))
+    if (!(ref_model.may_access(t.host, blk) || (ref_model.rev_state[blk] == BLK_RELEASING && ref_model.rev_hvalid[blk][t.host])))
       pd_log::err($sformatf("axi%0d: %s at %h for host %0d outside its owned and shared blocks", c, what, addr, t.host));
+    else if (ref_model.san_started.exists(blk) && ref_model.san_started[blk])
+      pd_log::err($sformatf("axi%0d: %s at %h for host %0d after the sanitize of pool block %0d started", c, what, addr,
+                            t.host, blk));
     else pd_log::ok();
     t.axi_seen = 1;
     return t;
@@ -616,9 +701,12 @@ class pd_env;
   endfunction
 
   function pd_txn on_w(int c, bit [7:0] id, bit [39:0] addr, bit [511:0] data, bit [63:0] strb, longint now);
-    pd_txn t = match_axi(c, addr, 0, "write", data, strb);
+    pd_txn t;
     last_progress = now;
     lines_by_chan[c]++;
+    last_w_san = san_w(c, addr, data, strb);
+    if (last_w_san) return null;
+    t = match_axi(c, addr, 0, "write", data, strb);
     if (t == null) return null;
     count_enter(t, 1);
     if (t.shared) shared_write_effect(t, now);
@@ -671,6 +759,12 @@ class pd_env;
     void'(hp.outst.delete(int'(tag)));
     hp.n_done++;
     if (t.op == OP_RD || !t.axi_seen) count_leave(t);
+    if (t.either) n_either_done++;
+    if (t.either && status == ST_ACC_ERR && (!t.axi_seen || (t.shared && t.op == OP_RD))) begin
+      refuse(t);
+      pd_log::ok();
+      return;
+    end
     if (t.exp_dc) begin
       pd_log::err($sformatf("host%0d: tag %h read of %h ended in a no-data completion (status %0d), expected data",
                             hp.h, tag, t.addr, status));
@@ -690,6 +784,31 @@ class pd_env;
     t.done_cycle = now;
     if (t.shared) shared_write_done(hp, t, status);
     pd_log::ok();
+  endfunction
+
+  // a request cut off by a commit in flight ended in an access error and never reached AXI
+  function void refuse(pd_txn t);
+    pd_host hp = host[t.host];
+    t.refused = 1;
+    t.done_cycle = now;
+    n_either_refused++;
+    remove_exp(t);
+    if (!t.shared) return;
+    own_remove(t);
+    if (t.op != OP_RD) begin
+      void'(hp.cache.delete(t.key));
+      return;
+    end
+
+    // a shared read is matched at AXI by line only, so one open read of the line is taken back
+    if (sh_rd.exists(t.key)) begin
+      foreach (sh_rd[t.key][i])
+        if (sh_rd[t.key][i] == t) begin
+          sh_rd[t.key].delete(i);
+          return;
+        end
+      if (sh_rd[t.key].size() != 0) void'(sh_rd[t.key].pop_front());
+    end
   endfunction
 
   // fourth invariant at the completion, then the host keeps the line only by the host rule
@@ -721,6 +840,7 @@ class pd_env;
     own_remove(t);
     n_sh_rd_checked++;
     foreach (t.prior_w[i]) begin
+      if (t.prior_w[i].refused) continue;
       if (t.prior_w[i].ver < 0 && !t.prior_w[i].axi_optional)
         pd_log::err($sformatf("host%0d: read tag %h of line %h returned before the host's earlier write tag %h reached memory",
                               hp.h, t.tag, t.key, t.prior_w[i].tag));
@@ -790,7 +910,7 @@ class pd_env;
                             hp.h, tag, t.addr, t.stale_writer));
     t.done_cycle = now;
     if (t.shared) shared_read_done(hp, t, data, poison);
-    else if (!poison && data != t.exp_data) begin
+    else if (!poison && data != t.exp_data && !uncertain.exists(t.key)) begin
       pd_log::err($sformatf("host%0d: tag %h addr %h read data mismatch (got %h.., expected %h..)", hp.h, tag, t.addr,
                             data[63:0], t.exp_data[63:0]));
       return;

@@ -249,8 +249,12 @@ class pd_host;
   function void port_up(longint now);
     int late = 0;
 
-    // a shared read is not tied to one AXI read, so only private requests are counted here
-    foreach (dropped[i]) if (dropped[i].axi_exp && !dropped[i].resp_seen && !(dropped[i].shared && dropped[i].op == OP_RD)) late++;
+    // a shared read is not tied to one AXI read, and a request cut off by a commit may have been
+    // refused at the map, so neither is counted here
+    foreach (dropped[i])
+      if (dropped[i].axi_exp && !dropped[i].resp_seen && !(dropped[i].shared && dropped[i].op == OP_RD) &&
+          !(dropped[i].either && !dropped[i].axi_seen))
+        late++;
     if (late != 0)
       pd_log::err($sformatf("host%0d: port left reset with %0d accepted requests still at memory", h, late));
     else if (dropped.size() != 0) pd_log::ok();

@@ -30,13 +30,27 @@ class pd_ref;
   bit share_busy;
   bit omh_ever[2048];
 
+  // a block that was shared keeps its lines' version lists until it is released, because
+  // requests of the shared time may still be in flight when it becomes private again
+  bit ever_shared[2048];
+
   // versions of each shared line in the order the writes reached AXI
   bit [511:0] hist[bit [34:0]][$];
   int hist_host[bit [34:0]][$];
 
-  // a dirty block added as owned is zeroed only when the sanitizer exists
-  bit sanitize_on_add;
-  bit zeroed_blk[2048];
+  // lines zeroed by a sanitize and not written since, per pool block
+  bit [63:0] zero_bits[bit [10:0]][];
+
+  // lines written and acknowledged in the running sanitize of a block
+  bit [63:0] pass_bits[bit [10:0]][];
+  int pass_sent[bit [10:0]];
+  int pass_acked[bit [10:0]];
+  bit san_started[bit [10:0]];
+
+  // commands waiting for their drain, sweep or sanitize, in the order they were committed
+  bit [31:0] rcfg_wait[$];
+  bit rcfg_busy;
+  bit was_shared[bit [10:0]];
 
   bit [511:0] content[bit [34:0]];
   int writer_of[bit [34:0]];
@@ -59,6 +73,7 @@ class pd_ref;
     end
     for (int b = 0; b < 2048; b++) begin
       omh_ever[b] = 0;
+      ever_shared[b] = 0;
       rev_state[b] = BLK_DIRTY;
       rev_owner[b] = 0;
       rev_hvalid[b] = 0;
@@ -72,6 +87,13 @@ class pd_ref;
     share_busy = 0;
     hist.delete();
     hist_host.delete();
+    pass_bits.delete();
+    pass_sent.delete();
+    pass_acked.delete();
+    san_started.delete();
+    rcfg_wait.delete();
+    rcfg_busy = 0;
+    was_shared.delete();
   endfunction
 
   static function longint unsigned ways_n(bit [2:0] code);
@@ -176,6 +198,25 @@ class pd_ref;
     return ST_OK;
   endfunction
 
+  // a snoop of a sweep, through the host's decoders and the reverse entry of a block it is cut off
+  function bit sweep_route(int h, bit [51:0] addr, output int chan, output bit [39:0] axi, output bit [10:0] pblk);
+    bit [37:0] dpa;
+    chan = 0;
+    axi = 0;
+    pblk = 0;
+    if (!decode(h, addr, dpa)) return 0;
+    foreach (rcfg_wait[i]) begin
+      bit [10:0] pb = rcfg_wait[i][10:0];
+      bit [2:0] op = rcfg_wait[i][30:28];
+      if (!(op == MAP_RELEASE || (op == MAP_REMOVE_SHARER && int'(rcfg_wait[i][25:24]) == h))) continue;
+      if (!rev_hvalid[pb][h] || rev_hblk[pb][h] != dpa[37:27]) continue;
+      pblk = pb;
+      chan_split({pb, dpa[26:0]}, chan, axi);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   // memory contents
   function bit [10:0] block_of_key(bit [34:0] key);
     bit [37:0] pool = chan_join(int'(key[34]), {key[33:0], 6'h0});
@@ -187,9 +228,22 @@ class pd_ref;
     return line_hash(key);
   endfunction
 
+  // line index inside its pool block
+  function int line_of_key(bit [34:0] key);
+    bit [37:0] pool = chan_join(int'(key[34]), {key[33:0], 6'h0});
+    return int'(pool[26:6]);
+  endfunction
+
+  function bit is_zero(bit [34:0] key);
+    bit [10:0] pb = block_of_key(key);
+    int i = line_of_key(key);
+    if (!zero_bits.exists(pb)) return 0;
+    return zero_bits[pb][i/64][i%64];
+  endfunction
+
   function bit [511:0] read_line(bit [34:0] key);
     if (content.exists(key)) return content[key];
-    if (zeroed_blk[block_of_key(key)]) return '0;
+    if (is_zero(key)) return '0;
     return line_hash(key);
   endfunction
 
@@ -239,21 +293,61 @@ class pd_ref;
     return 0;
   endfunction
 
-  function void sanitize_block(bit [10:0] blk);
-    bit [34:0] k;
-    zeroed_blk[blk] = 1;
-    if (content.first(k))
-      do begin
-        if (block_of_key(k) == blk) void'(content.delete(k));
-      end while (content.next(k));
+  // a sanitize pass starts, after which every line must be written once
+  function void san_begin(bit [10:0] pb);
+    pass_bits[pb] = new[ZERO_WORDS];
+    pass_sent[pb] = 0;
+    pass_acked[pb] = 0;
+    san_started[pb] = 0;
+    if (!zero_bits.exists(pb)) zero_bits[pb] = new[ZERO_WORDS];
+  endfunction
+
+  // a zero write of a line at AXI, after which the line reads zero until a host writes it
+  function string san_write(bit [34:0] key);
+    bit [10:0] pb = block_of_key(key);
+    int i = line_of_key(key);
+    if (!pass_bits.exists(pb)) return $sformatf("zero write to pool block %0d, which is not being sanitized", pb);
+    if (pass_bits[pb][i/64][i%64]) return $sformatf("line %0d of pool block %0d zeroed twice in one sanitize", i, pb);
+    pass_bits[pb][i/64][i%64] = 1;
+    zero_bits[pb][i/64][i%64] = 1;
+    pass_sent[pb]++;
+    san_started[pb] = 1;
+    void'(content.delete(key));
+    void'(writer_of.delete(key));
+    void'(hist.delete(key));
+    void'(hist_host.delete(key));
+    return "";
+  endfunction
+
+  function void san_ack(bit [34:0] key);
+    bit [10:0] pb = block_of_key(key);
+    if (pass_acked.exists(pb)) pass_acked[pb]++;
+  endfunction
+
+  // the sanitize has ended: every line written and acknowledged
+  function string san_end(bit [10:0] pb);
+    string r = "";
+    if (!pass_bits.exists(pb)) return $sformatf("pool block %0d was never sanitized", pb);
+    if (pass_sent[pb] != BLOCK_LINES || pass_acked[pb] != BLOCK_LINES)
+      r = $sformatf("sanitize of pool block %0d ended with %0d of %0d lines written and %0d acknowledged", pb,
+                    pass_sent[pb], BLOCK_LINES, pass_acked[pb]);
+    void'(pass_bits.delete(pb));
+    void'(pass_sent.delete(pb));
+    void'(pass_acked.delete(pb));
+    void'(san_started.delete(pb));
+    return r;
+  endfunction
+
+  function bit sanitizing(bit [10:0] pb);
+    return pass_bits.exists(pb);
   endfunction
 
   // register side
   function int map_cmd_refusal(bit [31:0] v);
     if (!init_done) return E_INIT;
-    if (share_busy) return E_COMMIT;
+    if (busy()) return E_COMMIT;
     if (cmd_q.size() >= 8) return E_QFULL;
-    if (!(v[30:28] inside {MAP_ADD_OWNED, MAP_ADD_SHARER, MAP_CLEAR_OMH})) return E_UNSUP;
+    if (!(v[30:28] inside {MAP_ADD_OWNED, MAP_ADD_SHARER, MAP_REMOVE_SHARER, MAP_CLEAR_OMH, MAP_RELEASE})) return E_UNSUP;
     return 0;
   endfunction
 
@@ -270,7 +364,7 @@ class pd_ref;
       codes.push_back(E_INIT);
       return;
     end
-    if (share_busy) begin
+    if (busy()) begin
       codes.push_back(E_COMMIT);
       return;
     end
@@ -298,6 +392,19 @@ class pd_ref;
     end
     if (codes.size() != 0) return;
 
+    // an active decoder that changes while its DPA range holds a mapped block of its host
+    for (int h = 0; h < HOSTS; h++)
+    for (int d = 0; d < 4; d++) begin
+      pd_dec_t a = active[h][d];
+      if (!a.en || shadow[h][d] == a) continue;
+      for (int b = 2 * int'(a.dbase); b < 2 * (int'(a.dbase) + int'(a.size)) && b < 2048; b++)
+        if (fwd_valid[h][b]) begin
+          codes.push_back(E_UNSUP);
+          index = h * 4 + d;
+          return;
+        end
+    end
+
     // queued commands in order, each against the tables as the earlier ones leave them
     st = rev_state;
     fv = fwd_valid;
@@ -312,9 +419,13 @@ class pd_ref;
       bit earlier = 0;
       for (int j = 0; j < i; j++) begin
         bit same_host_blk = cmd_q[j][25:24] == cmd_q[i][25:24] && cmd_q[j][22:12] == hb;
-        if (op == MAP_ADD_OWNED && (cmd_q[j][10:0] == pb || same_host_blk)) earlier = 1;
-        if (op == MAP_ADD_SHARER && (same_host_blk || (cmd_q[j][10:0] == pb && cmd_q[j][25:24] == cmd_q[i][25:24])))
+        bit same_pb = cmd_q[j][10:0] == pb;
+        bit cut = same_pb && cmd_q[j][30:28] inside {MAP_REMOVE_SHARER, MAP_RELEASE};
+        if (op == MAP_ADD_OWNED && (same_pb || same_host_blk)) earlier = 1;
+        if (op == MAP_ADD_SHARER && (same_host_blk || (same_pb && cmd_q[j][25:24] == cmd_q[i][25:24]) || cut))
           earlier = 1;
+        if (op inside {MAP_REMOVE_SHARER, MAP_RELEASE} && same_pb) earlier = 1;
+        if (op == MAP_CLEAR_OMH && cut) earlier = 1;
       end
       if (earlier) codes.push_back(E_QCONFLICT);
       case (op)
@@ -327,6 +438,12 @@ class pd_ref;
           else if (int'(own[pb]) == hh || hv[pb][hh]) codes.push_back(E_SHARE);
           if (fv[hh][hb]) codes.push_back(E_HBLK_MAPPED);
         end
+        MAP_REMOVE_SHARER: begin
+          if (st[pb] != BLK_SHARED || int'(own[pb]) == hh || !hv[pb][hh]) codes.push_back(E_REMOVE);
+        end
+        MAP_RELEASE: begin
+          if (st[pb] != BLK_OWNED && st[pb] != BLK_SHARED) codes.push_back(E_RELEASE);
+        end
         default: begin
           if (st[pb] != BLK_SHARED || !omh[pb]) codes.push_back(E_SHARE);
         end
@@ -337,7 +454,7 @@ class pd_ref;
       end
       case (op)
         MAP_ADD_OWNED: begin
-          st[pb] = BLK_OWNED;
+          st[pb] = st[pb] == BLK_DIRTY ? BLK_SANITIZING : BLK_OWNED;
           own[pb] = 2'(hh);
           hv[pb] = 4'h1 << hh;
           fv[hh][hb] = 1;
@@ -348,6 +465,8 @@ class pd_ref;
           hv[pb][hh] = 1;
           fv[hh][hb] = 1;
         end
+        MAP_REMOVE_SHARER: ;
+        MAP_RELEASE: st[pb] = BLK_RELEASING;
         default: omh[pb] = 0;
       endcase
     end
@@ -363,15 +482,26 @@ class pd_ref;
       bit [10:0] ohb = rev_hblk[pb][o];
       case (cmd_q[i][30:28])
         MAP_ADD_OWNED: begin
-          if (rev_state[pb] == BLK_DIRTY && sanitize_on_add) sanitize_block(pb);
-          rev_state[pb] = BLK_OWNED;
+          bit dirty = rev_state[pb] == BLK_DIRTY;
+          rev_state[pb] = dirty ? BLK_SANITIZING : BLK_OWNED;
           rev_owner[pb] = 2'(hh);
           rev_hvalid[pb] = 4'h1 << hh;
           rev_hblk[pb][hh] = hb;
-          fwd_valid[hh][hb] = 1;
           fwd_blk[hh][hb] = pb;
           fwd_shared[hh][hb] = 0;
           fwd_omh[hh][hb] = 0;
+          if (dirty) rcfg_wait.push_back(cmd_q[i]);
+          else fwd_valid[hh][hb] = 1;
+        end
+        MAP_REMOVE_SHARER: begin
+          fwd_valid[hh][rev_hblk[pb][hh]] = 0;
+          rcfg_wait.push_back(cmd_q[i]);
+        end
+        MAP_RELEASE: begin
+          was_shared[pb] = rev_state[pb] == BLK_SHARED || ever_shared[pb];
+          for (int k = 0; k < HOSTS; k++) if (rev_hvalid[pb][k]) fwd_valid[k][rev_hblk[pb][k]] = 0;
+          rev_state[pb] = BLK_RELEASING;
+          rcfg_wait.push_back(cmd_q[i]);
         end
         MAP_ADD_SHARER: begin
           if (rev_state[pb] == BLK_OWNED) begin
@@ -380,6 +510,7 @@ class pd_ref;
           end
           fwd_shared[o][ohb] = 1;
           rev_state[pb] = BLK_SHARED;
+          ever_shared[pb] = 1;
           rev_hvalid[pb][hh] = 1;
           rev_hblk[pb][hh] = hb;
           share_wait.push_back(cmd_q[i]);
@@ -394,6 +525,71 @@ class pd_ref;
     end
     cmd_q.delete();
     committed_once = 1;
+    rcfg_busy = rcfg_wait.size() != 0;
+  endfunction
+
+  function bit busy();
+    return share_busy || rcfg_busy;
+  endfunction
+
+  // pool blocks a commit of the queued commands will sanitize, and the blocks and hosts whose
+  // requests may meet the change (host mask per block)
+  function void pending_effects(ref bit [10:0] san[$], ref bit [3:0] touched[bit [10:0]]);
+    san.delete();
+    touched.delete();
+    foreach (cmd_q[i]) begin
+      bit [10:0] pb = cmd_q[i][10:0];
+      int hh = int'(cmd_q[i][25:24]);
+      case (cmd_q[i][30:28])
+        MAP_ADD_OWNED: if (rev_state[pb] == BLK_DIRTY) san.push_back(pb);
+        MAP_REMOVE_SHARER: touched[pb] = 4'h1 << hh;
+        MAP_RELEASE: begin
+          san.push_back(pb);
+          touched[pb] = rev_hvalid[pb];
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // the drain, sweep or sanitize of every waiting command has ended, and problems are returned
+  function void rcfg_finish(ref string errs[$]);
+    foreach (rcfg_wait[i]) begin
+      bit [10:0] pb = rcfg_wait[i][10:0];
+      int hh = int'(rcfg_wait[i][25:24]);
+      string e;
+      case (rcfg_wait[i][30:28])
+        MAP_ADD_OWNED: begin
+          e = san_end(pb);
+          if (e != "") errs.push_back(e);
+          rev_state[pb] = BLK_OWNED;
+          fwd_valid[hh][rev_hblk[pb][hh]] = 1;
+        end
+        MAP_REMOVE_SHARER: begin
+          int o = int'(rev_owner[pb]);
+          rev_hvalid[pb][hh] = 0;
+          rev_hblk[pb][hh] = 0;
+          if (rev_hvalid[pb] == 4'h1 << o) begin
+            rev_state[pb] = BLK_OWNED;
+            fwd_shared[o][rev_hblk[pb][o]] = 0;
+            fwd_omh[o][rev_hblk[pb][o]] = 0;
+          end
+        end
+        default: begin
+          e = san_end(pb);
+          if (e != "") errs.push_back(e);
+          rev_state[pb] = BLK_FREE;
+          rev_owner[pb] = 0;
+          rev_hvalid[pb] = 0;
+          for (int k = 0; k < HOSTS; k++) rev_hblk[pb][k] = 0;
+          omh_ever[pb] = 0;
+          ever_shared[pb] = 0;
+          void'(was_shared.delete(pb));
+        end
+      endcase
+    end
+    rcfg_wait.delete();
+    rcfg_busy = 0;
   endfunction
 
   // the drain of a sharing change has ended: the new sharers' entries become valid

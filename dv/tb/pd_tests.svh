@@ -1,3 +1,4 @@
+`include "pd_tel_model.svh"
 class pd_tests;
   virtual pd_top_if vif;
   pd_env env;
@@ -7,6 +8,7 @@ class pd_tests;
   bit pool_used[2048];
   bit [31:0] layout[$];
   int perf_fail;
+  bit keep_clean = 1;
 
   function new(virtual pd_top_if vif);
     this.vif = vif;
@@ -70,7 +72,26 @@ class pd_tests;
       "sf_selfcheck": t_sf_selfcheck();
       "sf_random": t_sf_random();
       "perf_shared_mix": t_perf_shared_mix();
+      "san_rst": t_san_rst();
+      "release_inflight": t_release_inflight();
+      "release_snoop": t_release_snoop();
+      "release_port_reset": t_release_port_reset();
+      "unshare_regulated": t_unshare_regulated();
+      "unshare_last": t_unshare_last();
+      "rcfg_random": t_rcfg_random();
+      "rcfg_selfcheck": t_rcfg_selfcheck();
+      "dec_move": t_dec_move();
+      "san_share": t_san_share();
       "stride": t_stride();
+      "tel_regs": t_tel_regs();
+      "tel_random": t_tel_random();
+      "tel_snapshot": t_tel_snapshot();
+      "tel_hammer": t_tel_hammer();
+      "tel_saturate": t_tel_saturate();
+      "tel_decay_clear": t_tel_decay_clear();
+      "tel_hot": t_tel_hot();
+      "tel_port_reset": t_tel_port_reset();
+      "tel_selfcheck": t_tel_selfcheck();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -152,7 +173,16 @@ class pd_tests;
     int idx;
     bit e;
     bit [31:0] d;
+    bit [10:0] san[$];
+    bit [3:0] touched[bit [10:0]];
     env.ref_model.commit_check(codes, idx);
+
+    // zero writes and refusals may start before the commit is seen to end
+    if (codes.size() == 0) begin
+      env.ref_model.pending_effects(san, touched);
+      foreach (san[i]) env.ref_model.san_begin(san[i]);
+      env.cut_off(touched);
+    end
     env.apb.write(R_COMMIT, 32'h1, e);
     if (codes.size() == 0) begin
       if (e) begin
@@ -162,8 +192,9 @@ class pd_tests;
       end
       wait_commit_done();
       env.ref_model.commit_apply();
+      env.touched.delete();
       pd_log::ok();
-      if (env.ref_model.share_busy && wait_share) wait_share_done();
+      if (env.ref_model.busy() && wait_share) wait_rcfg_done();
     end else begin
       if (!e) begin
         pd_log::err($sformatf("commit accepted, expected refusal code %0d", codes[0]));
@@ -183,8 +214,22 @@ class pd_tests;
     env.ref_model.cmd_q.delete();
   endtask
 
-  // resets
-  task wait_init();
+  // every dirty block named becomes free at once, through the testbench backdoor
+  function void backdoor_free(bit [2047:0] blocks);
+    for (int b = 0; b < 2048; b++) begin
+      if (env.ref_model.rev_state[b] != BLK_DIRTY) blocks[b] = 0;
+      if (blocks[b]) env.ref_model.rev_state[b] = BLK_FREE;
+    end
+    vif.backdoor_free = blocks;
+    vif.backdoor_go = !vif.backdoor_go;
+  endfunction
+
+  function void clean_pool();
+    backdoor_free('1);
+  endfunction
+
+  // resets, after which tests start from a clean pool unless they clear keep_clean or pass clean = 0
+  task wait_init(bit clean = 1);
     bit [31:0] d;
     int n = 0;
     do begin
@@ -193,6 +238,7 @@ class pd_tests;
     end while (!d[0] && n < 3000);
     pd_log::check(d[0], "STATUS.INIT_DONE never set");
     env.ref_model.init_done = 1;
+    if (clean && keep_clean) clean_pool();
     n = 0;
     while (n < 200) begin
       bit all_up = 1;
@@ -352,7 +398,8 @@ class pd_tests;
       if (env.exp_ax.first(k))
         do
           foreach (env.exp_ax[k][i])
-            if (!env.exp_ax[k][i].axi_optional) begin
+            // a request cut off by a commit and dropped by a port reset may have been refused unseen
+            if (!env.exp_ax[k][i].axi_optional && !env.exp_ax[k][i].either) begin
               left++;
               if (left < 5)
                 pd_log::err($sformatf("host%0d: tag %h op %0d never reached AXI", env.exp_ax[k][i].host,
@@ -361,7 +408,7 @@ class pd_tests;
         while (env.exp_ax.next(k));
       if (env.sh_rd.first(k))
         do
-          if (env.sh_rd[k].size() != 0) begin
+          if (env.sh_rd[k].size() != 0 && !env.sh_rd[k][0].either) begin
             left++;
             if (left < 5) pd_log::err($sformatf("%0d reads of shared line %h never reached AXI", env.sh_rd[k].size(), k));
           end
@@ -443,16 +490,106 @@ class pd_tests;
     for (int h = 0; h < HOSTS; h++) if (caps[h] >= 64) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
   endtask
 
-  // sharing
-  task wait_share_done(int limit = 20000);
+  // sharing, release, remove sharer and the sanitize of a dirty block end when RCFG_BUSY falls,
+  // and polls slow down once a sanitize is known to run
+  task wait_rcfg_done(longint limit = 6_000_000);
     bit [31:0] d;
+    longint t0 = env.now;
+    bit [10:0] released[$];
+    bit [10:0] unshared[$];
+    int unshared_host[$];
+    string errs[$];
     int n = 0;
-    do begin
+    longint last_san_w = -1;
+    longint last_san_cycle = env.now;
+    foreach (env.ref_model.rcfg_wait[i]) begin
+      bit [31:0] v = env.ref_model.rcfg_wait[i];
+      if (v[30:28] == MAP_RELEASE) released.push_back(v[10:0]);
+      if (v[30:28] == MAP_REMOVE_SHARER) begin
+        unshared.push_back(v[10:0]);
+        unshared_host.push_back(int'(v[25:24]));
+      end
+    end
+    forever begin
       rd(R_STATUS, d);
       n++;
-    end while (d[ST_RCFG_BUSY] && n < limit);
-    pd_log::check(!d[ST_RCFG_BUSY], "STATUS.RCFG_BUSY never fell after a sharing change");
+      if (!d[ST_RCFG_BUSY] || env.hung) break;
+      if (env.now - t0 > (env.ref_model.pass_bits.num() != 0 ? limit : 200000)) break;
+      if (n > 200) begin
+        if (env.ref_model.pass_bits.num() != 0) begin
+          san_progress();
+
+          // a sanitize with no zero write for 100,000 cycles has stalled
+          if (env.n_san_w != last_san_w) begin
+            last_san_w = env.n_san_w;
+            last_san_cycle = env.now;
+          end else if (env.now - last_san_cycle > 100000) begin
+            pd_log::err($sformatf("no zero write for 100,000 cycles, %0d written", env.n_san_w));
+            break;
+          end
+        end
+        cycles(2000);
+      end
+    end
+    pd_log::check(!d[ST_RCFG_BUSY], $sformatf("STATUS.RCFG_BUSY still set %0d cycles after the commit", env.now - t0));
+    if (d[ST_RCFG_BUSY]) return;
+    if (env.ref_model.pass_bits.num() != 0) san_final();
+    $display("[%0d] reconfiguration done after %0d cycles", env.now, env.now - t0);
     env.ref_model.share_done();
+    env.ref_model.rcfg_finish(errs);
+    foreach (errs[i]) pd_log::err(errs[i]);
+
+    // no host keeps a copy of a line of a block it was cut off
+    foreach (released[i]) for (int h = 0; h < HOSTS; h++) check_no_lines(h, released[i], "release");
+    foreach (unshared[i]) check_no_lines(unshared_host[i], unshared[i], "remove sharer");
+  endtask
+
+  function void check_no_lines(int h, bit [10:0] pb, string what);
+    bit [34:0] k;
+    int n = 0;
+    if (!env.host[h].up || env.host[h].failed) return;
+    if (env.host[h].cache.first(k))
+      do if (env.ref_model.block_of_key(k) == pb) n++; while (env.host[h].cache.next(k));
+    pd_log::check(n == 0, $sformatf("host%0d still holds %0d lines of pool block %0d after its %s", h, n, pb, what));
+  endfunction
+
+  // sanitize registers against the zero writes seen at AXI
+  task san_progress();
+    bit [31:0] st, sent, acked;
+    int model_sent;
+    bit [10:0] pb;
+    void'(env.ref_model.pass_bits.first(pb));
+    model_sent = env.ref_model.pass_sent[pb];
+    rd(R_SAN_STATUS, st);
+    rd(R_SAN_SENT, sent);
+    rd(R_SAN_ACKED, acked);
+    if (!st[0]) return;
+    pd_log::check(st[26:16] == pb, $sformatf("SAN_STATUS.BLOCK %0d, expected %0d", st[26:16], pb));
+    pd_log::check(int'(acked) <= int'(sent) && int'(sent) <= BLOCK_LINES,
+                  $sformatf("SAN_ACKED %0d, SAN_SENT %0d out of order", acked, sent));
+    pd_log::check(int'(sent) >= model_sent, $sformatf("SAN_SENT %0d below the %0d zero writes seen at AXI", sent, model_sent));
+    pd_log::check(env.ref_model.pass_acked.exists(pb) && int'(acked) <= env.ref_model.pass_acked[pb],
+                  $sformatf("SAN_ACKED %0d above the write responses seen", acked));
+  endtask
+
+  task san_final();
+    bit [10:0] pb;
+    void'(env.ref_model.pass_bits.first(pb));
+    rd_check(R_SAN_STATUS, {5'h0, pb, 16'h0}, 32'h07FF_0001);
+    rd_check(R_SAN_SENT, BLOCK_LINES, 32'h3F_FFFF);
+    rd_check(R_SAN_ACKED, BLOCK_LINES, 32'h3F_FFFF);
+  endtask
+
+  // the background requester gets a cap and park quota taken from the hosts
+  task bg_enable(int cap = 96, int park = 16);
+    int host_cap = (256 - cap) / HOSTS;
+    int host_park = (64 - park) / HOSTS;
+    for (int h = 0; h < HOSTS; h++) begin
+      wr(hreg(h, O_QOS_CAP), {7'h0, 9'(host_cap), 7'h0, 9'(host_cap)});
+      wr(hreg(h, O_QOS_PARK), {9'h0, 7'(host_park), 9'h0, 7'(host_park)});
+    end
+    wr(R_BG_BASE + O_QOS_CAP, {7'h0, 9'(cap), 7'h0, 9'(cap)});
+    wr(R_BG_BASE + O_QOS_PARK, {9'h0, 7'(park), 9'h0, 7'(park)});
   endtask
 
   task add_sharer(int h, bit [10:0] hb, bit [10:0] pb, bit wait_share = 1);
@@ -583,5 +720,7 @@ class pd_tests;
   `include "pd_tests_perf.svh"
   `include "pd_tests_corner.svh"
   `include "pd_tests_sf.svh"
+  `include "pd_tests_rcfg.svh"
   `include "pd_tests_stride.svh"
+  `include "pd_tests_tel.svh"
 endclass

@@ -302,7 +302,7 @@ task t_rst_commit();
   void'(first_request(1, OP_WR, old[1][0]));
   void'(first_request(2, OP_PWR, old[2][0]));
   void'(first_request(3, OP_RD, unmapped));
-  wait_init();
+  wait_init(0);
   cycles(20);
   for (int h = 0; h < HOSTS; h++) check_first_access(h, "rst_n in a commit");
 
@@ -314,6 +314,7 @@ task t_rst_commit();
     rd_check(R_TBL_DATA0, 0, 32'h3FFF);
   end
   rd_check(hreg(1, O_DEC_CTRL), 0, 32'hF_0771);
+  clean_pool();
 
   // old layout and the interrupted commands again; old data still there
   std_setup(4, 0, 1);

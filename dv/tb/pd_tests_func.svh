@@ -67,6 +67,12 @@ task t_random_bp();
   drain();
 endtask
 
+function int free_dec(int h);
+  for (int d = 0; d < 4; d++) if (!env.ref_model.shadow[h][d].en) return d;
+  pd_log::err($sformatf("host%0d has no free decoder", h));
+  return 3;
+endfunction
+
 // decode of one decoder configuration with addresses at chunk edges
 task decode_case(int h, bit [23:0] base, bit [10:0] size, bit [2:0] ways, bit [2:0] gran, bit [3:0] pos,
                  int slot);
@@ -81,8 +87,9 @@ task decode_case(int h, bit [23:0] base, bit [10:0] size, bit [2:0] ways, bit [2
   c.gran = gran;
   c.pos = pos;
   c.dbase = 10'(slot * 8);
-  for (int d = 1; d < 4; d++) if (env.ref_model.shadow[h][d].en) set_dec(h, d, '0);
-  set_dec(h, 0, c);
+
+  // a decoder that holds mapped blocks cannot move, so each case takes a free decoder of its host
+  set_dec(h, free_dec(h), c);
   for (int i = 0; i < 2 * int'(size); i++) begin
     bit [10:0] hb = 11'(slot * 16 + i);
     if (!env.ref_model.fwd_valid[h][hb]) map_cmd(map_word(h, hb, alloc_pool()));
@@ -136,7 +143,8 @@ task t_decode();
     c2.pos = 4'd4;
     c2.size = 1;
     c2.dbase = 10'(11 * 8);
-    set_dec(3, 1, c2);
+    c2.en = 1;
+    set_dec(3, free_dec(3), c2);
     for (int i = 0; i < 2; i++) map_cmd(map_word(3, 11'(11 * 16 + i), alloc_pool()));
     commit();
     for (int i = 0; i < 40; i++) begin
@@ -222,12 +230,18 @@ task t_access_err();
     drain();
   end
 
-  // revoked by a decoder change
+  // a decoder with mapped blocks cannot be disabled or moved, and its lines stay reachable
   for (int i = 0; i < 32; i++) ok_lines.push_back(env.gen[2].lines[i]);
-  foreach (ok_lines[i]) void'(req(2, OP_RD, ok_lines[i]));
-  drain();
-  set_dec(2, 0, '0);
-  commit();
+  begin
+    pd_dec_t keep = env.ref_model.shadow[2][0];
+    pd_dec_t moved = keep;
+    moved.base = keep.base + 24'h4;
+    set_dec(2, 0, '0);
+    commit();
+    set_dec(2, 0, moved);
+    commit();
+    set_dec(2, 0, keep);
+  end
   foreach (ok_lines[i]) begin
     void'(req(2, OP_RD, ok_lines[i]));
     void'(req(2, OP_WR, ok_lines[i], rng.line()));
@@ -354,9 +368,13 @@ task t_csr();
 
   // reset values
   rd_check(R_CTRL, 0, 32'h7);
-  rd_check(R_FM_IRQ_STATUS, 0, 32'h3F);
-  rd_check(R_FM_IRQ_ENABLE, 0, 32'h3F);
-  rd_check(R_FM_IRQ_MASK, 0, 32'h3F);
+  rd_check(R_FM_IRQ_STATUS, 0, 32'h1FF);
+  rd_check(R_FM_IRQ_ENABLE, 0, 32'h1FF);
+  rd_check(R_FM_IRQ_MASK, 0, 32'h1FF);
+  rd_check(R_SAN_STATUS, 0, 32'h07FF_0001);
+  rd_check(R_SAN_SENT, 0, 32'h3F_FFFF);
+  rd_check(R_SAN_ACKED, 0, 32'h3F_FFFF);
+  rd_check(R_SAN_ERR, 0, 32'h07FF_FFFF);
   rd_check(R_PORT_ERR, 0, 32'hF);
   rd_check(R_EPOCH_CNT0, 0, 32'hFFFF);
   rd_check(R_EPOCH_CNT1, 0, 32'hFFFF);
@@ -415,14 +433,19 @@ task t_csr();
 
   // read-only and unmapped addresses
   ro = '{R_ID, R_INSTANCE, R_STATUS, R_PERR_LOG, R_EPOCH_CNT0, R_EPOCH_CNT1, R_RCFG_STATUS, R_TBL_DATA0, R_TBL_DATA1,
-        R_SF_STATUS};
+        R_SF_STATUS, R_SAN_STATUS, R_SAN_SENT, R_SAN_ACKED};
   foreach (ro[i]) wr(ro[i], 32'hFFFF_FFFF, -1);
   rd_check(R_ID, 32'h5044_0001);
-  unmapped = '{16'h0030, 16'h00FC, 16'h0208, 16'h020C, 16'h0220, 16'h1040, 16'h10AC, 16'h10D0, 16'h1400, 16'h14C0, 16'h2000, 16'hFFFC};
+  unmapped = '{16'h0030, 16'h00FC, 16'h0208, 16'h020C, 16'h0220, 16'h0310, 16'h0320, 16'h0340, 16'h03FC, 16'h1040,
+              16'h10AC, 16'h10D0, 16'h1400, 16'h14C0, 16'h2000, 16'hFFFC};
   foreach (unmapped[i]) begin
     rd(unmapped[i], d, 1);
     wr(unmapped[i], 32'h1234_5678, -1);
   end
+
+  // sanitize error count clears on any write
+  wr(R_SAN_ERR, 32'hFFFF_FFFF);
+  rd_check(R_SAN_ERR, 0, 32'h07FF_FFFF);
 
   // snoop filter registers
   wr(R_SF_CTRL, 32'h0000_0123);
@@ -461,14 +484,14 @@ task t_csr();
   // interrupts
   wr(R_FM_IRQ_ENABLE, 32'h2);
   commit();
-  rd_check(R_FM_IRQ_STATUS, 32'h2, 32'h3F);
+  rd_check(R_FM_IRQ_STATUS, 32'h2, 32'h1FF);
   cycles(2);
   pd_log::check(vif.irq_fm == 1, "irq_fm low with COMMIT_DONE pending");
   wr(R_FM_IRQ_MASK, 32'h2);
   cycles(2);
   pd_log::check(vif.irq_fm == 0, "irq_fm high with COMMIT_DONE masked");
   wr(R_FM_IRQ_STATUS, 32'h2);
-  rd_check(R_FM_IRQ_STATUS, 32'h0, 32'h3F);
+  rd_check(R_FM_IRQ_STATUS, 32'h0, 32'h1FF);
   wr(R_FM_IRQ_MASK, 32'h0);
   wr(R_FM_IRQ_ENABLE, 32'h0);
   wr(hreg(1, O_HOST_IRQ_ENABLE), 1);
@@ -482,7 +505,8 @@ task t_csr();
 
   // map command refusals
   for (int op = 0; op < 8; op++)
-    if (!(3'(op) inside {MAP_ADD_OWNED, MAP_ADD_SHARER, MAP_CLEAR_OMH})) wr(R_MAP_CMD, map_word(0, 11'd1, 11'd1, 3'(op)), E_UNSUP);
+    if (!(3'(op) inside {MAP_ADD_OWNED, MAP_ADD_SHARER, MAP_REMOVE_SHARER, MAP_CLEAR_OMH, MAP_RELEASE}))
+      wr(R_MAP_CMD, map_word(0, 11'd1, 11'd1, 3'(op)), E_UNSUP);
   wr(R_MAP_CMD, map_word(0, 11'd1, 11'd1), -1, 4'h7);
   for (int i = 0; i < 8; i++) map_cmd(map_word(1, 11'(i), 11'(100 + i)));
   wr(R_MAP_CMD, map_word(1, 11'd9, 11'd99), E_QFULL);
@@ -653,6 +677,7 @@ task t_init_busy();
   end while (!d[0] && n < 3000);
   done_cycle = env.now;
   env.ref_model.init_done = 1;
+  backdoor_free(2048'(1) << 10);
   map_cmd(map_word(0, 11'd0, 11'd10));
   set_dec(0, 0, std_dec(0));
   commit();
@@ -678,32 +703,6 @@ task t_init_busy();
     void'(req(0, OP_WR, env.gen[0].lines[i], rng.line()));
     void'(req(0, OP_RD, env.gen[0].lines[i]));
   end
-  drain();
-endtask
-
-task t_dirty_reuse();
-  bit [51:0] a[$];
-  bit [37:0] dpa[$];
-  bit [10:0] pb;
-  start();
-  std_setup(1);
-  for (int i = 0; i < 32; i++) begin
-    bit [37:0] x;
-    a.push_back(env.gen[0].lines[i] & ~52'h3F);
-    void'(env.ref_model.decode(0, a[i], x));
-    dpa.push_back(x);
-    void'(req(0, OP_WR, a[i], rng.line()));
-  end
-  drain();
-  pb = layout[0][10:0];
-
-  global_reset();
-  wait_init();
-  env.ref_model.sanitize_on_add = 1;
-  set_dec(1, 0, std_dec(1));
-  map_cmd(map_word(1, std_hblk(1, 0), pb));
-  commit();
-  foreach (dpa[i]) void'(req(1, OP_RD, env.ref_model.hpa_of(1, 0, {std_hblk(1, 0), dpa[i][26:0]})));
   drain();
 endtask
 

@@ -584,7 +584,7 @@ task t_sf_omh();
   pd_log::check(w.done_cycle >= 0, "a sharer's request before SHARE_DONE did not complete");
   env.mem[0].hold_ar = 0;
   env.mem[1].hold_ar = 0;
-  wait_share_done();
+  wait_rcfg_done();
   rd_check(R_FM_IRQ_STATUS, 32'h1 << FM_SHARE_DONE, 32'h1 << FM_SHARE_DONE);
   wr(R_FM_IRQ_STATUS, 32'h1 << FM_SHARE_DONE);
   for (int h = 0; h < HOSTS; h++) std_traffic(h);

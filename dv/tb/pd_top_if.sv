@@ -95,4 +95,8 @@ interface pd_top_if (
   logic         apb_pready;
   logic         apb_pslverr;
 
+  // testbench backdoor into the reverse table
+  logic [2047:0] backdoor_free;
+  logic         backdoor_go;
+
 endinterface

@@ -87,6 +87,12 @@ module tb_top;
       .apb_pslverr     (vif.apb_pslverr)
   );
 
+  // test-only backdoor that marks pool blocks free in the reverse table, because sanitizing a
+  // dirty block takes over two million cycles
+  always @(vif.backdoor_go)
+    for (int b = 0; b < 2048; b++)
+      if (vif.backdoor_free[b] === 1'b1) dut.u_map.u_rev_ram.g_flop.mem_q[b][2:0] = 3'd0;
+
   initial begin
     pd_tb_pkg::pd_tests tests;
     tests = new(vif);

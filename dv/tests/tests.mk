@@ -8,6 +8,7 @@ TOP_RUN = dv/tests/run_top.sh
 
 # seed sweep of the random tests, outside CI
 SWEEP_TESTS ?= all_hosts random_bp port_reset port_reset_inflight rst_global write_flood hammer access_err \
+	rcfg_random release_port_reset unshare_regulated tel_random tel_hammer \
 	proto_err write_err load_thr port_reset_commit rst_commit
 SWEEP_SEEDS ?= $(shell seq 101 124)
 SWEEP_DIR := $(TOP_DIR)/sweep

@@ -59,6 +59,25 @@ module pd_csr (
     rcfg_commit_busy,
     rcfg_share_busy,
     rcfg_share_done,
+    rcfg_release_done,
+    rcfg_unshare_done,
+    bg_fm_event,
+    csr_bg_req,
+    csr_bg_we,
+    csr_bg_addr,
+    csr_bg_wdata,
+    csr_bg_strb,
+    bg_csr_done,
+    bg_csr_rdata,
+    bg_csr_err,
+    csr_tel_req,
+    csr_tel_we,
+    csr_tel_addr,
+    csr_tel_wdata,
+    csr_tel_strb,
+    tel_csr_done,
+    tel_csr_rdata,
+    tel_csr_err,
     rcfg_queued,
     rcfg_chan_lock,
     rcfg_commit_done,
@@ -75,6 +94,8 @@ module pd_csr (
   localparam PARK_W = PD_PARK_W + 1;
   localparam TRK_CNT_W = PD_TRK_ID_W + 1;
   localparam QOS_DATA_W = 29;
+  localparam BG_ADDR_W = 8;
+  localparam TEL_ADDR_W = 10;
   localparam [31:0] ID_VALUE = 32'h5044_0001;
 
   input wire clk;
@@ -154,12 +175,33 @@ module pd_csr (
   input wire rcfg_commit_busy;
   input wire rcfg_share_busy;
   input wire rcfg_share_done;
+  input wire rcfg_release_done;
+  input wire rcfg_unshare_done;
+  input wire bg_fm_event;
   input wire [3:0] rcfg_queued;
   input wire rcfg_chan_lock;
   input wire rcfg_commit_done;
   input wire rcfg_epoch;
   input wire [15:0] rcfg_epoch_cnt0;
   input wire [15:0] rcfg_epoch_cnt1;
+
+  // forwarded regions
+  output reg csr_bg_req;
+  output reg csr_bg_we;
+  output reg [BG_ADDR_W-1:0] csr_bg_addr;
+  output reg [31:0] csr_bg_wdata;
+  output reg [3:0] csr_bg_strb;
+  input wire bg_csr_done;
+  input wire [31:0] bg_csr_rdata;
+  input wire bg_csr_err;
+  output reg csr_tel_req;
+  output reg csr_tel_we;
+  output reg [TEL_ADDR_W-1:0] csr_tel_addr;
+  output reg [31:0] csr_tel_wdata;
+  output reg [3:0] csr_tel_strb;
+  input wire tel_csr_done;
+  input wire [31:0] tel_csr_rdata;
+  input wire tel_csr_err;
 
   // registers
   localparam [4:0] R_NONE = 5'd0;
@@ -188,6 +230,8 @@ module pd_csr (
   localparam [4:0] R_SF_CTRL = 5'd23;
   localparam [4:0] R_SF_STATUS = 5'd24;
   localparam [4:0] R_SF_TO_CNT = 5'd25;
+  localparam [4:0] R_BG = 5'd26;
+  localparam [4:0] R_TEL = 5'd27;
 
   // decoder register within a decoder
   localparam [1:0] DEC_BASE = 2'd0;
@@ -210,7 +254,10 @@ module pd_csr (
   localparam FM_PORT_READY = 3;
   localparam FM_SNP_TIMEOUT = 4;
   localparam FM_SHARE_DONE = 5;
-  localparam FM_W = 6;
+  localparam FM_RELEASE_DONE = 6;
+  localparam FM_UNSHARE_DONE = 7;
+  localparam FM_ERRLOG = 8;
+  localparam FM_W = 9;
 
   localparam [PD_SF_TICK_W-1:0] SF_TICK_RESET = 16'h1000;
   localparam CNT_W = 16;
@@ -268,6 +315,10 @@ module pd_csr (
           reg_sel = R_SF_TO_CNT;
         end
         read_only = (reg_sel == R_SF_STATUS);
+      end else if (apb_paddr[15:8] == 8'h03) begin
+        reg_sel = R_BG;
+      end else if (apb_paddr[15:10] == 6'b000001) begin
+        reg_sel = R_TEL;
       end else if (apb_paddr[15:10] == 6'b000100) begin
         if (offset[7:6] == 2'b00) begin
           reg_sel = R_DEC;
@@ -336,7 +387,10 @@ module pd_csr (
   wire access = apb_psel & apb_penable;
   wire full_strobe = (apb_pstrb == 4'hf);
   wire cmd_reg = (sel_q == R_MAP_CMD) || (sel_q == R_COMMIT);
-  wire slow = (apb_pwrite && cmd_reg && full_strobe) || (!apb_pwrite && (sel_q == R_TBL_DATA0));
+  wire rc_slow = (apb_pwrite && cmd_reg && full_strobe) || (!apb_pwrite && (sel_q == R_TBL_DATA0));
+  wire fwd_bg = (sel_q == R_BG);
+  wire fwd_tel = (sel_q == R_TEL);
+  wire slow = rc_slow | fwd_bg | fwd_tel;
   wire bad = (sel_q == R_NONE) || (apb_pwrite && ro_q) || (!apb_pwrite && wo_q) ||
       (apb_pwrite && cmd_reg && !full_strobe);
 
@@ -368,8 +422,24 @@ module pd_csr (
   wire write_ok = live_q & access & apb_pwrite & ~slow & ~bad & ~refused;
   wire read_pop = live_q & access & ~apb_pwrite & (sel_q == R_PERR_LOG);
 
-  assign apb_pready  = live_q & (slow ? rcfg_rc_done : 1'b1);
-  assign apb_pslverr = apb_pready & (slow ? rcfg_rc_err : (bad | refused));
+  reg  slow_done;
+  reg  slow_err;
+
+  always @(*) begin
+    if (fwd_bg) begin
+      slow_done = bg_csr_done;
+      slow_err  = bg_csr_err;
+    end else if (fwd_tel) begin
+      slow_done = tel_csr_done;
+      slow_err  = tel_csr_err;
+    end else begin
+      slow_done = rcfg_rc_done;
+      slow_err  = rcfg_rc_err;
+    end
+  end
+
+  assign apb_pready  = live_q & (slow ? slow_done : 1'b1);
+  assign apb_pslverr = apb_pready & (slow ? slow_err : (bad | refused));
 
   // accepted writes take effect in the next cycle, which takes the register update off the
   // decode and refusal path; the next access phase is two cycles later, so reads see them
@@ -416,8 +486,8 @@ module pd_csr (
       pend_q     <= 1'b0;
       csr_rc_req <= 1'b0;
     end else begin
-      csr_rc_req <= access & slow & ~pend_q;
-      if (access && slow && !pend_q) begin
+      csr_rc_req <= access & rc_slow & ~pend_q;
+      if (access && rc_slow && !pend_q) begin
         pend_q <= 1'b1;
       end else if (rcfg_rc_done) begin
         pend_q <= 1'b0;
@@ -426,10 +496,36 @@ module pd_csr (
   end
 
   always @(posedge clk) begin
-    if (access && slow && !pend_q) begin
+    if (access && rc_slow && !pend_q) begin
       csr_rc_kind  <= (sel_q == R_MAP_CMD) ? KIND_MAP_CMD :
           ((sel_q == R_COMMIT) ? KIND_COMMIT : KIND_TBL_READ);
       csr_rc_wdata <= apb_pwdata;
+    end
+  end
+
+  // forwarded accesses start with the access phase, from the setup-phase decode
+  wire setup = apb_psel & ~apb_penable;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_bg_req  <= 1'b0;
+      csr_tel_req <= 1'b0;
+    end else begin
+      csr_bg_req  <= setup & (reg_sel == R_BG);
+      csr_tel_req <= setup & (reg_sel == R_TEL);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup) begin
+      csr_bg_we     <= apb_pwrite;
+      csr_bg_addr   <= apb_paddr[BG_ADDR_W-1:0];
+      csr_bg_wdata  <= apb_pwdata;
+      csr_bg_strb   <= apb_pstrb;
+      csr_tel_we    <= apb_pwrite;
+      csr_tel_addr  <= apb_paddr[TEL_ADDR_W-1:0];
+      csr_tel_wdata <= apb_pwdata;
+      csr_tel_strb  <= apb_pstrb;
     end
   end
 
@@ -441,7 +537,7 @@ module pd_csr (
     if (!rst_n) begin
       last_err_q   <= 4'd0;
       last_index_q <= 4'd0;
-    end else if (access && slow && rcfg_rc_done && rcfg_rc_err) begin
+    end else if (access && rc_slow && rcfg_rc_done && rcfg_rc_err) begin
       last_err_q   <= rcfg_rc_code;
       last_index_q <= rcfg_rc_index;
     end else if (access && !slow && !bad && refused) begin
@@ -462,12 +558,15 @@ module pd_csr (
   reg [H-1:0] host_ready_q;
 
   wire [FM_W-1:0] fm_event;
-  assign fm_event[FM_PROTO_ERR]   = |(hin_perr_vld | hin_perr_lost);
+  assign fm_event[FM_PROTO_ERR] = |(hin_perr_vld | hin_perr_lost);
   assign fm_event[FM_COMMIT_DONE] = rcfg_commit_done;
-  assign fm_event[FM_INIT_DONE]   = rcfg_init_done & ~init_done_q;
-  assign fm_event[FM_PORT_READY]  = |(host_ready & ~host_ready_q);
+  assign fm_event[FM_INIT_DONE] = rcfg_init_done & ~init_done_q;
+  assign fm_event[FM_PORT_READY] = |(host_ready & ~host_ready_q);
   assign fm_event[FM_SNP_TIMEOUT] = sf_to_vld;
-  assign fm_event[FM_SHARE_DONE]  = rcfg_share_done;
+  assign fm_event[FM_SHARE_DONE] = rcfg_share_done;
+  assign fm_event[FM_RELEASE_DONE] = rcfg_release_done;
+  assign fm_event[FM_UNSHARE_DONE] = rcfg_unshare_done;
+  assign fm_event[FM_ERRLOG] = bg_fm_event;
 
   wire wr_apply_fm_status = wr_q && (wr_sel_q == R_FM_STATUS);
   wire wr_apply_port_err = wr_q && (wr_sel_q == R_PORT_ERR);
@@ -675,6 +774,8 @@ module pd_csr (
       R_SF_CTRL:     value[PD_SF_TICK_W-1:0] = csr_sf_tick;
       R_SF_STATUS:   value[TRK_CNT_W-1:0] = sf_trk_count;
       R_SF_TO_CNT:   value[CNT_W-1:0] = to_cnt_q[cnt_host];
+      R_BG:          value = bg_csr_rdata;
+      R_TEL:         value = tel_csr_rdata;
       default:       value = 32'd0;
     endcase
   end

@@ -25,6 +25,8 @@ module pd_rcfg (
     rcfg_commit_busy,
     rcfg_share_busy,
     rcfg_share_done,
+    rcfg_release_done,
+    rcfg_unshare_done,
     rcfg_queued,
     rcfg_chan_lock,
     rcfg_commit_done,
@@ -51,7 +53,17 @@ module pd_rcfg (
     rcfg_rev_we,
     rcfg_rev_addr,
     rcfg_rev_wdata,
-    map_rev_rdata
+    map_rev_rdata,
+    rcfg_sw_vld,
+    rcfg_sw_block,
+    rcfg_sw_host_only,
+    rcfg_sw_host,
+    sf_sw_busy,
+    sf_sw_done,
+    rcfg_san_vld,
+    rcfg_san_block,
+    bg_san_busy,
+    bg_san_done
 );
 
   `include "pd_params.vh"
@@ -103,8 +115,19 @@ module pd_rcfg (
   localparam [3:0] ST_TBL_WAIT = 4'd7;
   localparam [3:0] ST_SHR_DRAIN = 4'd8;
   localparam [3:0] ST_SHR_WRITE = 4'd9;
+  localparam [3:0] ST_CHK_MOV = 4'd10;
+  localparam [3:0] ST_JOB_REV = 4'd11;
+
+  // job steps, in the order taken
+  localparam JOB_STEPS = 5;
+  localparam [2:0] STEP_SWEEP = 3'd0;
+  localparam [2:0] STEP_REV_MID = 3'd1;
+  localparam [2:0] STEP_SANITIZE = 3'd2;
+  localparam [2:0] STEP_REV_END = 3'd3;
+  localparam [2:0] STEP_FWD = 3'd4;
 
   localparam [PD_BLK_W-1:0] SWEEP_LAST = {PD_BLK_W{1'b1}};
+  localparam [PD_MAP_CMDS-1:0] BIT_ONE = {{(PD_MAP_CMDS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -138,6 +161,8 @@ module pd_rcfg (
   output wire rcfg_commit_busy;
   output wire rcfg_share_busy;
   output reg rcfg_share_done;
+  output reg rcfg_release_done;
+  output reg rcfg_unshare_done;
   output wire [QW-1:0] rcfg_queued;
   output reg rcfg_chan_lock;
   output reg rcfg_commit_done;
@@ -173,6 +198,20 @@ module pd_rcfg (
   output reg [PD_REV_W-1:0] rcfg_rev_wdata;
   input wire [PD_REV_W-1:0] map_rev_rdata;
 
+  // snoop filter sweeps
+  output wire rcfg_sw_vld;
+  output wire [PD_BLK_W-1:0] rcfg_sw_block;
+  output wire rcfg_sw_host_only;
+  output wire [PD_HOST_W-1:0] rcfg_sw_host;
+  input wire sf_sw_busy;
+  input wire sf_sw_done;
+
+  // block sanitize
+  output wire rcfg_san_vld;
+  output wire [PD_BLK_W-1:0] rcfg_san_block;
+  input wire bg_san_busy;
+  input wire bg_san_done;
+
   reg [3:0] state_q;
   reg [PD_BLK_W-1:0] sweep_q;
 
@@ -206,11 +245,12 @@ module pd_rcfg (
 
   wire [2:0] req_op = req_wdata_q[CMD_OP_LSB+:3];
   wire req_supported = (req_op == PD_CMD_ADD_OWNED) || (req_op == PD_CMD_ADD_SHARER) ||
-      (req_op == PD_CMD_CLEAR_OMH);
+      (req_op == PD_CMD_REMOVE_SHARER) || (req_op == PD_CMD_CLEAR_OMH) ||
+      (req_op == PD_CMD_RELEASE);
 
-  // new sharers waiting for the drain
-  reg [PD_MAP_CMDS-1:0] shr_pend_q;
-  assign rcfg_share_busy = |shr_pend_q;
+  // commands of the last commit with work left after it, done one at a time in queue order
+  reg [PD_MAP_CMDS-1:0] job_pend_q;
+  assign rcfg_share_busy = |job_pend_q;
 
   // a request not yet answered, and one refused at once because a change is in progress
   wire req_new = req_pend_q && !rcfg_rc_done;
@@ -243,10 +283,19 @@ module pd_rcfg (
   wire apply_rev_we;
   wire [PD_REV_W-1:0] apply_rev_wdata;
   wire [PD_MAP_CMDS-1:0] sharers;
-  reg [IW-1:0] shr_idx;
-  wire [PD_HOST_W-1:0] shr_host;
-  wire [PD_BLK_W-1:0] shr_hblk;
-  wire [PD_FWD_W-1:0] shr_wdata;
+  wire [PD_MAP_CMDS-1:0] jobs;
+  wire drain_need;
+  reg [IW-1:0] job_idx;
+  wire [2:0] job_op;
+  wire [PD_BLK_W-1:0] job_pool;
+  wire [PD_HOST_W-1:0] job_host;
+  wire [JOB_STEPS-1:0] job_steps;
+  wire job_host_only;
+  wire [PD_REV_W-1:0] job_rev_mid;
+  wire [PD_REV_W-1:0] job_rev_end;
+  wire [PD_HOST_W-1:0] job_fwd_host;
+  wire [PD_BLK_W-1:0] job_fwd_addr;
+  wire [PD_FWD_W-1:0] job_fwd_wdata;
 
   wire checking = (state_q == ST_CHK_CMD);
 
@@ -277,19 +326,28 @@ module pd_rcfg (
       .apply_rev_we   (apply_rev_we),
       .apply_rev_wdata(apply_rev_wdata),
       .sharers        (sharers),
-      .shr_idx        (shr_idx),
-      .shr_host       (shr_host),
-      .shr_hblk       (shr_hblk),
-      .shr_wdata      (shr_wdata)
+      .jobs           (jobs),
+      .drain_need     (drain_need),
+      .job_idx        (job_idx),
+      .job_op         (job_op),
+      .job_pool       (job_pool),
+      .job_host       (job_host),
+      .job_steps      (job_steps),
+      .job_host_only  (job_host_only),
+      .job_rev_mid    (job_rev_mid),
+      .job_rev_end    (job_rev_end),
+      .job_fwd_host   (job_fwd_host),
+      .job_fwd_addr   (job_fwd_addr),
+      .job_fwd_wdata  (job_fwd_wdata)
   );
 
-  // oldest sharer still to be written
-  always @(*) begin : first_sharer
+  // oldest command with work left
+  always @(*) begin : first_job
     integer k;
-    shr_idx = {IW{1'b0}};
+    job_idx = {IW{1'b0}};
     for (k = PD_MAP_CMDS - 1; k >= 0; k = k - 1) begin
-      if (shr_pend_q[k]) begin
-        shr_idx = k[IW-1:0];
+      if (job_pend_q[k]) begin
+        job_idx = k[IW-1:0];
       end
     end
   end
@@ -301,6 +359,7 @@ module pd_rcfg (
   wire [3:0] dchk_code;
   wire [3:0] dchk_index;
   wire dcfg_load;
+  wire [NDEC*PD_DCFG_W-1:0] dcfg_next;
 
   pd_rcfg_dchk u_dchk (
       .clk          (clk),
@@ -318,14 +377,36 @@ module pd_rcfg (
       .chk_code     (dchk_code),
       .chk_index    (dchk_index),
       .dcfg_load    (dcfg_load),
+      .dcfg_next    (dcfg_next),
       .rcfg_dcfg    (rcfg_dcfg)
+  );
+
+  // moves of decoders whose range holds mapped blocks
+  wire mov_start;
+  wire mov_done;
+  wire mov_fail;
+  wire [3:0] mov_index;
+
+  pd_rcfg_dmov u_dmov (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rcfg_fwd_en   (rcfg_fwd_en),
+      .rcfg_fwd_we   (rcfg_fwd_we),
+      .rcfg_fwd_addr (rcfg_fwd_addr),
+      .rcfg_fwd_wdata(rcfg_fwd_wdata),
+      .rcfg_dcfg     (rcfg_dcfg),
+      .dcfg_next     (dcfg_next),
+      .chk_start     (mov_start),
+      .chk_done      (mov_done),
+      .chk_fail      (mov_fail),
+      .chk_index     (mov_index)
   );
 
   // hold settle and drain
   reg [1:0] settle_q;
   wire settled = (settle_q == SETTLE);
   wire all_idle = ~|(dec_busy | map_busy);
-  wire [PD_HOST_W-1:0] held_host = (state_q == ST_TBL_DRAIN) ? tbl_host_q : shr_host;
+  wire [PD_HOST_W-1:0] held_host = (state_q == ST_TBL_DRAIN) ? tbl_host_q : job_fwd_host;
   wire host_idle = ~dec_busy[held_host] & ~map_busy[held_host];
 
   always @(posedge clk or negedge rst_n) begin
@@ -338,46 +419,87 @@ module pd_rcfg (
     end
   end
 
-  // requests mapped before the last sharing commit are all answered
+  // requests mapped before the last commit that flipped the epoch are all answered
   wire old_drained = rcfg_epoch ? (rcfg_epoch_cnt0 == 16'd0) : (rcfg_epoch_cnt1 == 16'd0);
+  reg drain_q;
+
+  // job sequencing: the steps of the oldest pending command, skipping those it has none of
+  reg job_run_q;
+  reg job_wait_q;
+  reg [2:0] job_step_q;
+  reg [2:0] step_next;
+  reg step_more;
+
+  always @(*) begin : next_step
+    integer k;
+    step_next = job_step_q;
+    step_more = 1'b0;
+    for (k = JOB_STEPS - 1; k >= 0; k = k - 1) begin
+      if (job_steps[k] && ((k > job_step_q) || !job_run_q)) begin
+        step_next = k[2:0];
+        step_more = 1'b1;
+      end
+    end
+  end
+
+  wire job_start = !job_run_q && rcfg_share_busy && !drain_q && (state_q == ST_IDLE);
+  wire at_sweep = job_run_q && (job_step_q == STEP_SWEEP);
+  wire at_sanitize = job_run_q && (job_step_q == STEP_SANITIZE);
+  wire at_rev = job_run_q && ((job_step_q == STEP_REV_MID) || (job_step_q == STEP_REV_END));
+  wire at_fwd = job_run_q && (job_step_q == STEP_FWD);
+  wire step_end = (at_sweep && job_wait_q && sf_sw_done) ||
+      (at_sanitize && job_wait_q && bg_san_done) || (state_q == ST_JOB_REV) ||
+      (state_q == ST_SHR_WRITE);
+  wire job_end = step_end && !step_more;
 
   // sequencing
   wire start_commit = serve && (req_kind_q == KIND_COMMIT) && req_wdata_q[COMMIT_GO] &&
       !req_wdata_q[COMMIT_DISCARD];
   wire dec_phase_end = (state_q == ST_CHK_DEC) && dchk_done && settled && all_idle;
+  wire mov_phase_end = (state_q == ST_CHK_MOV) && mov_done && !mov_start;
   wire cmd_decide = checking && (step_q == STEP_DECIDE);
-  wire commit_pass = (dec_phase_end && !dchk_fail && (q_count == 0)) ||
+  wire commit_pass = (mov_phase_end && !mov_fail && (q_count == 0)) ||
       (cmd_decide && (code_q == 4'd0) && last_cmd);
 
   assign dchk_start = start_commit;
+  assign mov_start = dec_phase_end && !dchk_fail;
   assign dcfg_load = commit_pass;
-  assign rcfg_commit_busy = (state_q == ST_CHK_DEC) || checking || (state_q == ST_APPLY);
+  assign rcfg_commit_busy = (state_q == ST_CHK_DEC) || (state_q == ST_CHK_MOV) || checking ||
+      (state_q == ST_APPLY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q          <= ST_INIT;
-      sweep_q          <= {PD_BLK_W{1'b0}};
-      rcfg_init_done   <= 1'b0;
-      rcfg_hold        <= {H{1'b1}};
-      rcfg_chan_lock   <= 1'b0;
-      rcfg_chan_gran   <= 3'd0;
-      rcfg_epoch       <= 1'b0;
-      rcfg_commit_done <= 1'b0;
-      rcfg_share_done  <= 1'b0;
-      rcfg_rc_done     <= 1'b0;
-      rcfg_rc_err      <= 1'b0;
-      rcfg_rc_code     <= 4'd0;
-      rcfg_rc_index    <= 4'd0;
-      q_count          <= {QW{1'b0}};
-      cmd_q            <= {IW{1'b0}};
-      step_q           <= STEP_READ;
-      code_q           <= 4'd0;
-      wait_q           <= 1'b0;
-      shr_pend_q       <= {PD_MAP_CMDS{1'b0}};
+      state_q           <= ST_INIT;
+      sweep_q           <= {PD_BLK_W{1'b0}};
+      rcfg_init_done    <= 1'b0;
+      rcfg_hold         <= {H{1'b1}};
+      rcfg_chan_lock    <= 1'b0;
+      rcfg_chan_gran    <= 3'd0;
+      rcfg_epoch        <= 1'b0;
+      rcfg_commit_done  <= 1'b0;
+      rcfg_share_done   <= 1'b0;
+      rcfg_rc_done      <= 1'b0;
+      rcfg_rc_err       <= 1'b0;
+      rcfg_rc_code      <= 4'd0;
+      rcfg_rc_index     <= 4'd0;
+      q_count           <= {QW{1'b0}};
+      cmd_q             <= {IW{1'b0}};
+      step_q            <= STEP_READ;
+      code_q            <= 4'd0;
+      wait_q            <= 1'b0;
+      job_pend_q        <= {PD_MAP_CMDS{1'b0}};
+      drain_q           <= 1'b0;
+      job_run_q         <= 1'b0;
+      job_wait_q        <= 1'b0;
+      job_step_q        <= STEP_SWEEP;
+      rcfg_release_done <= 1'b0;
+      rcfg_unshare_done <= 1'b0;
     end else begin
-      rcfg_rc_done     <= 1'b0;
-      rcfg_commit_done <= 1'b0;
-      rcfg_share_done  <= 1'b0;
+      rcfg_rc_done      <= 1'b0;
+      rcfg_commit_done  <= 1'b0;
+      rcfg_share_done   <= 1'b0;
+      rcfg_release_done <= 1'b0;
+      rcfg_unshare_done <= 1'b0;
 
       // refusals that need no table access
       if (req_new && (state_q == ST_INIT)) begin
@@ -444,9 +566,11 @@ module pd_rcfg (
                 end
               end
             endcase
-          end else if (rcfg_share_busy && old_drained) begin
-            state_q             <= ST_SHR_DRAIN;
-            rcfg_hold[shr_host] <= 1'b1;
+          end else if (at_rev) begin
+            state_q <= ST_JOB_REV;
+          end else if (at_fwd) begin
+            state_q                 <= ST_SHR_DRAIN;
+            rcfg_hold[job_fwd_host] <= 1'b1;
           end
         end
 
@@ -461,6 +585,21 @@ module pd_rcfg (
               rcfg_rc_err   <= 1'b1;
               rcfg_rc_code  <= dchk_code;
               rcfg_rc_index <= dchk_index;
+            end else begin
+              state_q <= ST_CHK_MOV;
+            end
+          end
+        end
+
+        ST_CHK_MOV: begin
+          if (mov_phase_end) begin
+            if (mov_fail) begin
+              state_q       <= ST_IDLE;
+              rcfg_hold     <= {H{1'b0}};
+              rcfg_rc_done  <= 1'b1;
+              rcfg_rc_err   <= 1'b1;
+              rcfg_rc_code  <= ERR_UNSUPPORTED;
+              rcfg_rc_index <= mov_index;
             end else if (q_count == 0) begin
               state_q <= ST_APPLY;
             end else begin
@@ -501,9 +640,11 @@ module pd_rcfg (
             q_count          <= {QW{1'b0}};
             rcfg_hold        <= {H{1'b0}};
             rcfg_commit_done <= 1'b1;
-            // a commit that adds a sharer starts a new epoch while every host is held
-            if (rcfg_share_busy) begin
+            // a commit that adds or removes a sharer or releases a block starts a new epoch
+            // while every host is held
+            if (drain_need) begin
               rcfg_epoch <= ~rcfg_epoch;
+              drain_q    <= 1'b1;
             end
           end
         end
@@ -538,10 +679,12 @@ module pd_rcfg (
         end
 
         ST_SHR_WRITE: begin
-          state_q             <= ST_IDLE;
-          rcfg_hold           <= {H{1'b0}};
-          shr_pend_q[shr_idx] <= 1'b0;
-          rcfg_share_done     <= (shr_pend_q == ({{(PD_MAP_CMDS - 1) {1'b0}}, 1'b1} << shr_idx));
+          state_q   <= ST_IDLE;
+          rcfg_hold <= {H{1'b0}};
+        end
+
+        ST_JOB_REV: begin
+          state_q <= ST_IDLE;
         end
 
         default: begin
@@ -557,10 +700,43 @@ module pd_rcfg (
         rcfg_rc_index  <= 4'd0;
         rcfg_chan_lock <= 1'b1;
         rcfg_chan_gran <= csr_chan_gran;
-        shr_pend_q     <= sharers;
+        job_pend_q     <= jobs;
+      end
+
+      if (drain_q && old_drained && (state_q != ST_APPLY)) begin
+        drain_q <= 1'b0;
+      end
+
+      // job steps
+      if (job_start) begin
+        job_run_q  <= 1'b1;
+        job_wait_q <= 1'b0;
+        job_step_q <= step_next;
+      end else if (step_end) begin
+        job_wait_q <= 1'b0;
+        job_step_q <= step_next;
+        if (job_end) begin
+          job_run_q <= 1'b0;
+          job_pend_q[job_idx] <= 1'b0;
+          rcfg_share_done     <= (job_op == PD_CMD_ADD_SHARER) &&
+              ((job_pend_q & ~(BIT_ONE << job_idx) & sharers) == {PD_MAP_CMDS{1'b0}});
+          rcfg_release_done <= (job_op == PD_CMD_RELEASE);
+          rcfg_unshare_done <= (job_op == PD_CMD_REMOVE_SHARER);
+        end
+      end else if (rcfg_sw_vld || rcfg_san_vld) begin
+        job_wait_q <= 1'b1;
       end
     end
   end
+
+  // sweep and sanitize starts, one at a time; the start waits in the same cycle for the
+  // target's busy flag, so a walk the target begins on its own is never overlapped
+  assign rcfg_sw_vld = at_sweep && !job_wait_q && !sf_sw_busy;
+  assign rcfg_sw_block = job_pool;
+  assign rcfg_sw_host_only = job_host_only;
+  assign rcfg_sw_host = job_host;
+  assign rcfg_san_vld = at_sanitize && !job_wait_q && !bg_san_busy;
+  assign rcfg_san_block = job_pool;
 
   // table read result
   always @(posedge clk or negedge rst_n) begin
@@ -637,10 +813,16 @@ module pd_rcfg (
         end
       end
       ST_SHR_WRITE: begin
-        rcfg_fwd_en[shr_host] = 1'b1;
+        rcfg_fwd_en[job_fwd_host] = 1'b1;
         rcfg_fwd_we = 1'b1;
-        rcfg_fwd_addr[shr_host*PD_BLK_W+:PD_BLK_W] = shr_hblk;
-        rcfg_fwd_wdata[shr_host*PD_FWD_W+:PD_FWD_W] = shr_wdata;
+        rcfg_fwd_addr[job_fwd_host*PD_BLK_W+:PD_BLK_W] = job_fwd_addr;
+        rcfg_fwd_wdata[job_fwd_host*PD_FWD_W+:PD_FWD_W] = job_fwd_wdata;
+      end
+      ST_JOB_REV: begin
+        rcfg_rev_en    = 1'b1;
+        rcfg_rev_we    = 1'b1;
+        rcfg_rev_addr  = job_pool;
+        rcfg_rev_wdata = (job_step_q == STEP_REV_MID) ? job_rev_mid : job_rev_end;
       end
       default: begin
       end

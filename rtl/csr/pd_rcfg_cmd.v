@@ -25,10 +25,19 @@ module pd_rcfg_cmd (
     apply_rev_we,
     apply_rev_wdata,
     sharers,
-    shr_idx,
-    shr_host,
-    shr_hblk,
-    shr_wdata
+    jobs,
+    drain_need,
+    job_idx,
+    job_op,
+    job_pool,
+    job_host,
+    job_steps,
+    job_host_only,
+    job_rev_mid,
+    job_rev_end,
+    job_fwd_host,
+    job_fwd_addr,
+    job_fwd_wdata
 );
 
   `include "pd_params.vh"
@@ -42,6 +51,14 @@ module pd_rcfg_cmd (
   localparam [3:0] ERR_MAPPED = 4'd6;
   localparam [3:0] ERR_CONFLICT = 4'd7;
   localparam [3:0] ERR_SHARE = 4'd15;
+
+  // job steps, taken in this order and skipped where the command has none
+  localparam JOB_STEPS = 5;
+  localparam STEP_SWEEP = 0;
+  localparam STEP_REV_MID = 1;
+  localparam STEP_SANITIZE = 2;
+  localparam STEP_REV_END = 3;
+  localparam STEP_FWD = 4;
 
   input wire clk;
 
@@ -77,12 +94,21 @@ module pd_rcfg_cmd (
   output wire apply_rev_we;
   output wire [PD_REV_W-1:0] apply_rev_wdata;
 
-  // new sharers' forward entries, written after the drain
+  // background work left by the commit, one command at a time in queue order
   output reg [N-1:0] sharers;
-  input wire [IW-1:0] shr_idx;
-  output wire [PD_HOST_W-1:0] shr_host;
-  output wire [PD_BLK_W-1:0] shr_hblk;
-  output reg [PD_FWD_W-1:0] shr_wdata;
+  output reg [N-1:0] jobs;
+  output wire drain_need;
+  input wire [IW-1:0] job_idx;
+  output wire [2:0] job_op;
+  output wire [PD_BLK_W-1:0] job_pool;
+  output wire [PD_HOST_W-1:0] job_host;
+  output reg [JOB_STEPS-1:0] job_steps;
+  output wire job_host_only;
+  output reg [PD_REV_W-1:0] job_rev_mid;
+  output reg [PD_REV_W-1:0] job_rev_end;
+  output reg [PD_HOST_W-1:0] job_fwd_host;
+  output reg [PD_BLK_W-1:0] job_fwd_addr;
+  output reg [PD_FWD_W-1:0] job_fwd_wdata;
 
   reg [2:0] q_op[0:N-1];
   reg [PD_BLK_W-1:0] q_pool[0:N-1];
@@ -104,12 +130,22 @@ module pd_rcfg_cmd (
   assign cmd_hblk = q_hblk[cmd];
   assign cmd_host = q_host[cmd];
 
-  always @(*) begin : sharer_list
+  // a dirty block added as owned is sanitized before its entry turns valid
+  reg res_dirty[0:N-1];
+  reg res_last[0:N-1];
+  reg [N-1:0] drainers;
+
+  always @(*) begin : job_list
     integer k;
     for (k = 0; k < N; k = k + 1) begin
-      sharers[k] = (k < count) && (q_op[k] == PD_CMD_ADD_SHARER);
+      sharers[k] = (q_op[k] == PD_CMD_ADD_SHARER);
+      drainers[k] = (k < count) && (sharers[k] ||
+          (q_op[k] == PD_CMD_REMOVE_SHARER) || (q_op[k] == PD_CMD_RELEASE));
+      jobs[k] = drainers[k] || ((k < count) && (q_op[k] == PD_CMD_ADD_OWNED) && res_dirty[k]);
     end
   end
+
+  assign drain_need = |drainers;
 
   // earlier commands on the same pool block, and conflicts (code 7); registered because the
   // queue is still for many cycles before a check reads them
@@ -125,6 +161,8 @@ module pd_rcfg_cmd (
     reg same_host;
     reg same_hblk;
     reg maps;
+    reg unmaps_j;
+    reg unmaps_k;
     for (k = 0; k < N; k = k + 1) begin
       conflict[k] = 1'b0;
       for (j = 0; j < N; j = j + 1) begin
@@ -132,8 +170,12 @@ module pd_rcfg_cmd (
         same_host = (q_host[j] == q_host[k]);
         same_hblk = same_host && (q_hblk[j] == q_hblk[k]);
         maps = (q_op[j] == PD_CMD_ADD_OWNED) || (q_op[j] == PD_CMD_ADD_SHARER);
+        unmaps_j = (q_op[j] == PD_CMD_REMOVE_SHARER) || (q_op[j] == PD_CMD_RELEASE);
+        unmaps_k = (q_op[k] == PD_CMD_REMOVE_SHARER) || (q_op[k] == PD_CMD_RELEASE);
         pool_eq[k][j] = (j < k) && same_pool;
         if (j < k) begin
+          // a remove sharer or release is the only command of the commit on its block
+          conflict[k] = conflict[k] | (same_pool & (unmaps_j | unmaps_k));
           if (q_op[k] == PD_CMD_ADD_OWNED) begin
             conflict[k] = conflict[k] | same_pool | (maps & same_hblk);
           end else if (q_op[k] == PD_CMD_ADD_SHARER) begin
@@ -239,15 +281,23 @@ module pd_rcfg_cmd (
   wire host_holds = (prev_owner == cmd_host) || |(prev_hvalid & ~prev_new & host_bit);
   wire prev_usable = (prev_state == PD_BLK_OWNED) || (prev_state == PD_BLK_SHARED);
 
+  wire [H-1:0] owner_bit = {{(H - 1) {1'b0}}, 1'b1} << prev_owner;
+  wire is_sharer = (prev_state == PD_BLK_SHARED) && (prev_owner != cmd_host) &&
+      |(prev_hvalid & host_bit);
+
   reg [PD_REV_W-1:0] new_rev;
   reg new_omh;
   reg [H-1:0] new_new;
+  reg new_dirty;
+  reg new_last;
 
   always @(*) begin
-    chk_code = 4'd0;
-    new_rev  = prev_rev;
-    new_omh  = prev_omh;
-    new_new  = prev_new;
+    chk_code  = 4'd0;
+    new_rev   = prev_rev;
+    new_omh   = prev_omh;
+    new_new   = prev_new;
+    new_dirty = 1'b0;
+    new_last  = 1'b0;
     case (cmd_op)
       PD_CMD_ADD_OWNED: begin
         if ((commit_state != PD_BLK_FREE) && (commit_state != PD_BLK_DIRTY)) begin
@@ -257,8 +307,9 @@ module pd_rcfg_cmd (
         end else if (conflict_q[cmd]) begin
           chk_code = ERR_CONFLICT;
         end
+        new_dirty = (commit_state == PD_BLK_DIRTY);
         new_rev = {PD_REV_W{1'b0}};
-        new_rev[PD_REV_STATE_LSB+:3] = PD_BLK_OWNED;
+        new_rev[PD_REV_STATE_LSB+:3] = new_dirty ? PD_BLK_SANITIZING : PD_BLK_OWNED;
         new_rev[PD_REV_OWNER_LSB+:PD_HOST_W] = cmd_host;
         new_rev[PD_REV_HVALID_LSB+:H] = host_bit;
         new_rev[PD_REV_HBLK_LSB+cmd_host*PD_BLK_W+:PD_BLK_W] = cmd_hblk;
@@ -279,9 +330,29 @@ module pd_rcfg_cmd (
         new_omh = prev_omh | (prev_state == PD_BLK_OWNED);
         new_new = prev_new | host_bit;
       end
+      PD_CMD_REMOVE_SHARER: begin
+        if (!is_sharer) begin
+          chk_code = ERR_SHARE;
+        end else if (conflict_q[cmd]) begin
+          chk_code = ERR_CONFLICT;
+        end
+        new_last = ((prev_hvalid & ~host_bit & ~owner_bit) == {H{1'b0}});
+      end
+      PD_CMD_RELEASE: begin
+        if (!prev_usable) begin
+          chk_code = ERR_SHARE;
+        end else if (conflict_q[cmd]) begin
+          chk_code = ERR_CONFLICT;
+        end
+        new_rev[PD_REV_STATE_LSB+:3] = PD_BLK_RELEASING;
+        new_omh = 1'b0;
+        new_new = {H{1'b0}};
+      end
       default: begin
         if ((prev_state != PD_BLK_SHARED) || !prev_omh) begin
           chk_code = ERR_SHARE;
+        end else if (conflict_q[cmd]) begin
+          chk_code = ERR_CONFLICT;
         end
         new_omh = 1'b0;
       end
@@ -291,9 +362,11 @@ module pd_rcfg_cmd (
   always @(posedge clk) begin : results
     integer j;
     if (result_load) begin
-      res_rev[cmd] <= new_rev;
-      res_omh[cmd] <= new_omh;
-      res_new[cmd] <= new_new;
+      res_rev[cmd]   <= new_rev;
+      res_omh[cmd]   <= new_omh;
+      res_new[cmd]   <= new_new;
+      res_dirty[cmd] <= new_dirty;
+      res_last[cmd]  <= new_last;
       for (j = 0; j < N; j = j + 1) begin
         if ((cmd == j[IW-1:0]) || earlier_same[j]) begin
           drain_omh[j] <= new_omh;
@@ -322,7 +395,8 @@ module pd_rcfg_cmd (
     end
   endfunction
 
-  assign apply_rev_we = (cmd_op != PD_CMD_CLEAR_OMH);
+  // a remove sharer changes the reverse entry only after its sweep
+  assign apply_rev_we = (cmd_op != PD_CMD_CLEAR_OMH) && (cmd_op != PD_CMD_REMOVE_SHARER);
   assign apply_rev_wdata = cur_rev;
 
   always @(*) begin : apply_writes
@@ -332,8 +406,16 @@ module pd_rcfg_cmd (
       apply_fwd_wdata[h*PD_FWD_W+:PD_FWD_W] = fwd_entry(cur_owner, 1'b1, 1'b0, cmd_pool);
       case (cmd_op)
         PD_CMD_ADD_OWNED: begin
-          apply_fwd_en[h] = (cmd_host == h[PD_HOST_W-1:0]);
+          apply_fwd_en[h] = (cmd_host == h[PD_HOST_W-1:0]) && !res_dirty[cmd];
           apply_fwd_wdata[h*PD_FWD_W+:PD_FWD_W] = fwd_entry(cur_owner, 1'b0, 1'b0, cmd_pool);
+        end
+        PD_CMD_REMOVE_SHARER: begin
+          apply_fwd_en[h] = (cmd_host == h[PD_HOST_W-1:0]);
+          apply_fwd_wdata[h*PD_FWD_W+:PD_FWD_W] = {PD_FWD_W{1'b0}};
+        end
+        PD_CMD_RELEASE: begin
+          apply_fwd_en[h] = cur_hvalid[h];
+          apply_fwd_wdata[h*PD_FWD_W+:PD_FWD_W] = {PD_FWD_W{1'b0}};
         end
         PD_CMD_ADD_SHARER: begin
           apply_fwd_en[h] = (cur_owner == h[PD_HOST_W-1:0]);
@@ -348,14 +430,62 @@ module pd_rcfg_cmd (
     end
   end
 
-  // drain writes
-  wire [PD_HOST_W-1:0] shr_owner = res_rev[shr_idx][PD_REV_OWNER_LSB+:PD_HOST_W];
+  // background job of the oldest command still pending
+  wire [PD_REV_W-1:0] job_rev = res_rev[job_idx];
+  wire [PD_HOST_W-1:0] job_owner = job_rev[PD_REV_OWNER_LSB+:PD_HOST_W];
+  wire job_last = res_last[job_idx];
+  wire [H-1:0] job_host_bit = {{(H - 1) {1'b0}}, 1'b1} << job_host;
 
-  assign shr_host = q_host[shr_idx];
-  assign shr_hblk = q_hblk[shr_idx];
+  assign job_op = q_op[job_idx];
+  assign job_pool = q_pool[job_idx];
+  assign job_host = q_host[job_idx];
 
-  always @(*) begin
-    shr_wdata = fwd_entry(shr_owner, 1'b1, drain_omh[shr_idx], q_pool[shr_idx]);
+  // the last sharer to leave takes the whole block out of the filter, because a line
+  // recorded only for that sharer would otherwise stay with no holder
+  assign job_host_only = (job_op == PD_CMD_REMOVE_SHARER) && !job_last;
+
+  always @(*) begin : job_values
+    job_steps = {JOB_STEPS{1'b0}};
+    job_rev_mid = job_rev;
+    job_rev_mid[PD_REV_STATE_LSB+:3] = PD_BLK_SANITIZING;
+    job_rev_end = job_rev;
+    job_fwd_host = job_host;
+    job_fwd_addr = q_hblk[job_idx];
+    job_fwd_wdata = fwd_entry(job_host, 1'b0, 1'b0, job_pool);
+    case (job_op)
+      PD_CMD_ADD_OWNED: begin
+        job_steps[STEP_SANITIZE] = 1'b1;
+        job_steps[STEP_REV_END] = 1'b1;
+        job_steps[STEP_FWD] = 1'b1;
+        job_rev_end[PD_REV_STATE_LSB+:3] = PD_BLK_OWNED;
+      end
+      PD_CMD_ADD_SHARER: begin
+        job_steps[STEP_FWD] = 1'b1;
+        job_fwd_wdata = fwd_entry(job_owner, 1'b1, drain_omh[job_idx], job_pool);
+      end
+      PD_CMD_REMOVE_SHARER: begin
+        job_steps[STEP_SWEEP] = 1'b1;
+        job_steps[STEP_REV_END] = 1'b1;
+        job_steps[STEP_FWD] = job_last;
+        job_rev_end[PD_REV_STATE_LSB+:3] = job_last ? PD_BLK_OWNED : PD_BLK_SHARED;
+        job_rev_end[PD_REV_HVALID_LSB+:H] = job_rev[PD_REV_HVALID_LSB+:H] & ~job_host_bit;
+        job_rev_end[PD_REV_HBLK_LSB+job_host*PD_BLK_W+:PD_BLK_W] = {PD_BLK_W{1'b0}};
+        // the owner's entry turns private once no sharer is left
+        job_fwd_host = job_owner;
+        job_fwd_addr = job_rev[PD_REV_HBLK_LSB+job_owner*PD_BLK_W+:PD_BLK_W];
+        job_fwd_wdata = fwd_entry(job_owner, 1'b0, 1'b0, job_pool);
+      end
+      PD_CMD_RELEASE: begin
+        job_steps[STEP_SWEEP] = 1'b1;
+        job_steps[STEP_REV_MID] = 1'b1;
+        job_steps[STEP_SANITIZE] = 1'b1;
+        job_steps[STEP_REV_END] = 1'b1;
+        job_rev_end = {PD_REV_W{1'b0}};
+        job_rev_end[PD_REV_STATE_LSB+:3] = PD_BLK_FREE;
+      end
+      default: begin
+      end
+    endcase
   end
 
 endmodule

@@ -14,6 +14,7 @@ module pd_rcfg_dchk (
     chk_code,
     chk_index,
     dcfg_load,
+    dcfg_next,
     rcfg_dcfg
 );
 
@@ -46,6 +47,7 @@ module pd_rcfg_dchk (
   output reg [3:0] chk_index;
   input wire dcfg_load;
 
+  output reg [NDEC*PD_DCFG_W-1:0] dcfg_next;
   output reg [NDEC*PD_DCFG_W-1:0] rcfg_dcfg;
 
   localparam [3:0] ERR_FIELD = 4'd8;
@@ -267,25 +269,29 @@ module pd_rcfg_dchk (
     end
   end
 
-  // active settings
+  // settings the commit would load, and the active settings
   integer i;
+
+  always @(*) begin
+    for (i = 0; i < NDEC; i = i + 1) begin
+      dcfg_next[i*PD_DCFG_W+:PD_DCFG_W] = {
+        dlim_q[i][PD_DPA_UNIT_W:0],
+        csr_dec_dbase[i*PD_DPA_UNIT_W+:PD_DPA_UNIT_W],
+        lim_q[i][PD_HPA_UNIT_W-1:0],
+        csr_dec_base[i*PD_HPA_UNIT_W+:PD_HPA_UNIT_W],
+        csr_dec_pos[i*PD_POS_W+:PD_POS_W],
+        csr_dec_gran[i*PD_GRAN_W+:PD_GRAN_W],
+        csr_dec_ways[i*PD_WAYS_CODE_W+:PD_WAYS_CODE_W],
+        csr_dec_en[i]
+      };
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcfg_dcfg <= {(NDEC * PD_DCFG_W) {1'b0}};
     end else if (dcfg_load) begin
-      for (i = 0; i < NDEC; i = i + 1) begin
-        rcfg_dcfg[i*PD_DCFG_W+:PD_DCFG_W] <= {
-          dlim_q[i][PD_DPA_UNIT_W:0],
-          csr_dec_dbase[i*PD_DPA_UNIT_W+:PD_DPA_UNIT_W],
-          lim_q[i][PD_HPA_UNIT_W-1:0],
-          csr_dec_base[i*PD_HPA_UNIT_W+:PD_HPA_UNIT_W],
-          csr_dec_pos[i*PD_POS_W+:PD_POS_W],
-          csr_dec_gran[i*PD_GRAN_W+:PD_GRAN_W],
-          csr_dec_ways[i*PD_WAYS_CODE_W+:PD_WAYS_CODE_W],
-          csr_dec_en[i]
-        };
-      end
+      rcfg_dcfg <= dcfg_next;
     end
   end
 

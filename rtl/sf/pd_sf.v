@@ -38,7 +38,13 @@ module pd_sf (
     csr_sf_tick,
     sf_to_vld,
     sf_to_hosts,
-    sf_trk_count
+    sf_trk_count,
+    rcfg_sw_vld,
+    rcfg_sw_block,
+    rcfg_sw_host_only,
+    rcfg_sw_host,
+    sf_sw_busy,
+    sf_sw_done
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
@@ -52,6 +58,7 @@ module pd_sf (
   localparam PAIRS = H * PD_TRK_ENTRIES;
   localparam CHAN_GRAN_W = 3;
   localparam COUNT_W = ID_W + 1;
+  localparam KIND_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -98,6 +105,13 @@ module pd_sf (
   output wire [H-1:0] sf_to_hosts;
   output wire [COUNT_W-1:0] sf_trk_count;
 
+  input wire rcfg_sw_vld;
+  input wire [PD_BLK_W-1:0] rcfg_sw_block;
+  input wire rcfg_sw_host_only;
+  input wire [PD_HOST_W-1:0] rcfg_sw_host;
+  output wire sf_sw_busy;
+  output wire sf_sw_done;
+
   // lane halves and the tracker
   wire [C-1:0] lane_q_vld;
   wire [C*PD_CLINE_W-1:0] lane_q_line;
@@ -115,6 +129,15 @@ module pd_sf (
   wire [C*H-1:0] lane_alloc_mask;
   wire [C-1:0] trk_rel_vld;
   wire [C*ID_W-1:0] trk_rel_id;
+  wire [C-1:0] lane_alloc_sweep;
+  wire trk_sweep_live;
+
+  // walks
+  wire walk_go;
+  wire [KIND_W-1:0] walk_kind;
+  wire [PD_BLK_W-1:0] walk_block;
+  wire [H-1:0] walk_hosts;
+  wire [C-1:0] walk_done;
 
   // tracker and snoop path
   wire [PAIRS-1:0] trk_need;
@@ -137,37 +160,44 @@ module pd_sf (
   generate
     for (c = 0; c < C; c = c + 1) begin : g_lane
       pd_sf_lane u_lane (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .haz_nxt_vld    (haz_nxt_vld[c]),
-          .haz_nxt_shared (haz_nxt_shared[c]),
-          .haz_nxt_line   (haz_nxt_line[c*PD_CLINE_W+:PD_CLINE_W]),
-          .haz_iss_vld    (haz_iss_vld[c]),
-          .haz_iss_desc   (haz_iss_desc[c*PD_LD_W+:PD_LD_W]),
-          .haz_iss_hidx   (haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
-          .sf_stop        (sf_stop[c]),
-          .sf_iss_vld     (sf_iss_vld[c]),
-          .sf_iss_desc    (sf_iss_desc[c*PD_LD_W+:PD_LD_W]),
-          .sf_iss_hidx    (sf_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
-          .mem_stop       (mem_stop[c]),
-          .sf_pass_vld    (sf_pass_vld[c]),
-          .sf_pass_src    (sf_pass_src[c*PD_SRC_W+:PD_SRC_W]),
-          .lane_q_vld     (lane_q_vld[c]),
-          .lane_q_line    (lane_q_line[c*PD_CLINE_W+:PD_CLINE_W]),
-          .lane_q_set     (lane_q_set[c*PD_SF_SET_W+:PD_SF_SET_W]),
-          .trk_hit        (trk_hit[c]),
-          .trk_hit_id     (trk_hit_id[c*ID_W+:ID_W]),
-          .trk_way_pend   (trk_way_pend[c*PD_SF_WAYS+:PD_SF_WAYS]),
-          .trk_free_ok    (trk_free_ok[c]),
-          .trk_free_id    (trk_free_id[c*ID_W+:ID_W]),
-          .lane_alloc_vld (lane_alloc_vld[c]),
-          .lane_alloc_line(lane_alloc_line[c*PD_CLINE_W+:PD_CLINE_W]),
-          .lane_alloc_set (lane_alloc_set[c*PD_SF_SET_W+:PD_SF_SET_W]),
-          .lane_alloc_way (lane_alloc_way[c*PD_SF_WAY_W+:PD_SF_WAY_W]),
-          .lane_alloc_wr  (lane_alloc_wr[c]),
-          .lane_alloc_mask(lane_alloc_mask[c*H+:H]),
-          .trk_rel_vld    (trk_rel_vld[c]),
-          .trk_rel_id     (trk_rel_id[c*ID_W+:ID_W])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .haz_nxt_vld     (haz_nxt_vld[c]),
+          .haz_nxt_shared  (haz_nxt_shared[c]),
+          .haz_nxt_line    (haz_nxt_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .haz_iss_vld     (haz_iss_vld[c]),
+          .haz_iss_desc    (haz_iss_desc[c*PD_LD_W+:PD_LD_W]),
+          .haz_iss_hidx    (haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .sf_stop         (sf_stop[c]),
+          .sf_iss_vld      (sf_iss_vld[c]),
+          .sf_iss_desc     (sf_iss_desc[c*PD_LD_W+:PD_LD_W]),
+          .sf_iss_hidx     (sf_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .mem_stop        (mem_stop[c]),
+          .sf_pass_vld     (sf_pass_vld[c]),
+          .sf_pass_src     (sf_pass_src[c*PD_SRC_W+:PD_SRC_W]),
+          .lane_q_vld      (lane_q_vld[c]),
+          .lane_q_line     (lane_q_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .lane_q_set      (lane_q_set[c*PD_SF_SET_W+:PD_SF_SET_W]),
+          .trk_hit         (trk_hit[c]),
+          .trk_hit_id      (trk_hit_id[c*ID_W+:ID_W]),
+          .trk_way_pend    (trk_way_pend[c*PD_SF_WAYS+:PD_SF_WAYS]),
+          .trk_free_ok     (trk_free_ok[c]),
+          .trk_free_id     (trk_free_id[c*ID_W+:ID_W]),
+          .lane_alloc_vld  (lane_alloc_vld[c]),
+          .lane_alloc_line (lane_alloc_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .lane_alloc_set  (lane_alloc_set[c*PD_SF_SET_W+:PD_SF_SET_W]),
+          .lane_alloc_way  (lane_alloc_way[c*PD_SF_WAY_W+:PD_SF_WAY_W]),
+          .lane_alloc_wr   (lane_alloc_wr[c]),
+          .lane_alloc_mask (lane_alloc_mask[c*H+:H]),
+          .trk_rel_vld     (trk_rel_vld[c]),
+          .trk_rel_id      (trk_rel_id[c*ID_W+:ID_W]),
+          .lane_alloc_sweep(lane_alloc_sweep[c]),
+          .hin_port_rst    (hin_port_rst),
+          .walk_go         (walk_go),
+          .walk_kind       (walk_kind),
+          .walk_block      (walk_block),
+          .walk_hosts      (walk_hosts),
+          .walk_done       (walk_done[c])
       );
     end
   endgenerate
@@ -191,6 +221,8 @@ module pd_sf (
       .lane_alloc_mask   (lane_alloc_mask),
       .trk_rel_vld       (trk_rel_vld),
       .trk_rel_id        (trk_rel_id),
+      .lane_alloc_sweep  (lane_alloc_sweep),
+      .trk_sweep_live    (trk_sweep_live),
       .hin_port_rst      (hin_port_rst),
       .hin_srsp_vld      (hin_srsp_vld),
       .hin_srsp_id       (hin_srsp_id),
@@ -215,6 +247,24 @@ module pd_sf (
       .snp_rd_id         (snp_rd_id),
       .trk_rd_line       (trk_rd_line),
       .trk_rd_lane       (trk_rd_lane)
+  );
+
+  pd_sf_walk u_walk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rcfg_sw_vld      (rcfg_sw_vld),
+      .rcfg_sw_block    (rcfg_sw_block),
+      .rcfg_sw_host_only(rcfg_sw_host_only),
+      .rcfg_sw_host     (rcfg_sw_host),
+      .hin_port_rst     (hin_port_rst),
+      .walk_done        (walk_done),
+      .trk_sweep_live   (trk_sweep_live),
+      .walk_go          (walk_go),
+      .walk_kind        (walk_kind),
+      .walk_block       (walk_block),
+      .walk_hosts       (walk_hosts),
+      .sf_sw_busy       (sf_sw_busy),
+      .sf_sw_done       (sf_sw_done)
   );
 
   pd_sf_snp u_snp (

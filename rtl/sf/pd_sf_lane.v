@@ -29,7 +29,14 @@ module pd_sf_lane (
     lane_alloc_wr,
     lane_alloc_mask,
     trk_rel_vld,
-    trk_rel_id
+    trk_rel_id,
+    lane_alloc_sweep,
+    hin_port_rst,
+    walk_go,
+    walk_kind,
+    walk_block,
+    walk_hosts,
+    walk_done
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
@@ -46,6 +53,11 @@ module pd_sf_lane (
   localparam INQ_CNT_W = 4;
   localparam INQ_W = PD_LD_W + PD_HAZ_W;
   localparam [31:0] LAST_SET = PD_SF_SETS - 1;
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_CLEAR = 2'd2;
+  // a walk step waiting this many cycles for the read port takes it by force
+  localparam WAIT_W = 4;
+  localparam [WAIT_W-1:0] WALK_WAIT = 4'd15;
   // pd_haz issues up to three requests after sf_stop rises
   localparam [INQ_CNT_W-1:0] INQ_STOP_LEVEL = INQ_DEPTH - 3;
 
@@ -80,9 +92,41 @@ module pd_sf_lane (
   output wire [PD_HOSTS-1:0] lane_alloc_mask;
   input wire trk_rel_vld;
   input wire [PD_TRK_ID_W-1:0] trk_rel_id;
+  output wire lane_alloc_sweep;
+  input wire [PD_HOSTS-1:0] hin_port_rst;
+  input wire walk_go;
+  input wire [KIND_W-1:0] walk_kind;
+  input wire [PD_BLK_W-1:0] walk_block;
+  input wire [PD_HOSTS-1:0] walk_hosts;
+  output reg walk_done;
 
   reg                    sweep_q;
   reg  [      SET_W-1:0] sweep_set_q;
+
+  reg                    walk_act_q;
+  reg  [      SET_W-1:0] walk_set_q;
+  reg                    walk_fly_q;
+  reg  [     WAIT_W-1:0] walk_wait_q;
+  reg                    walk_f1_q;
+  reg                    walk_s2;
+  wire                   walk_want;
+  wire                   walk_force;
+  wire                   walk_read;
+  wire                   walk_next;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire                   walk_blocked;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   walk_we;
+  wire [      ROW_W-1:0] walk_wdata;
+  wire                   walk_alloc_vld;
+  wire [ PD_CLINE_W-1:0] walk_alloc_line;
+  wire [      WAY_W-1:0] walk_alloc_way;
+  wire                   walk_alloc_wr;
+  wire [   PD_HOSTS-1:0] walk_alloc_mask;
+  wire                   next_shared;
+  wire [   PD_HOSTS-1:0] walk_hosts_now;
+  wire                   filter_we;
+  wire [      ROW_W-1:0] filter_wdata;
 
   wire                   inq_push;
   wire                   inq_pop;
@@ -177,6 +221,11 @@ module pd_sf_lane (
   wire [PD_TRK_ID_W-1:0] park_id;
   wire                   row_we;
   wire [      ROW_W-1:0] row_wdata;
+  wire                   req_alloc_vld;
+  wire [ PD_CLINE_W-1:0] req_alloc_line;
+  wire [      WAY_W-1:0] req_alloc_way;
+  wire                   req_alloc_wr;
+  wire [   PD_HOSTS-1:0] req_alloc_mask;
   wire                   out_open;
   wire                   to_out;
   wire                   park_decided;
@@ -233,17 +282,60 @@ module pd_sf_lane (
   assign arr_shared = haz_iss_vld && haz_iss_desc[PD_LD_SHARED];
   assign arr_private = haz_iss_vld && !haz_iss_desc[PD_LD_SHARED];
 
-  // filter read port: re-injected waiter, shared queue head, pd_haz candidate
+  // walk steps
+  // A step reads the set, decides at f2 and only then lets the next read
+  // go, so one step per lane is in flight.
+  assign walk_want = walk_act_q && !walk_fly_q && !sweep_q;
+  assign walk_force = walk_want && (walk_wait_q == WALK_WAIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_act_q  <= 1'b0;
+      walk_set_q  <= {SET_W{1'b0}};
+      walk_fly_q  <= 1'b0;
+      walk_wait_q <= {WAIT_W{1'b0}};
+      walk_f1_q   <= 1'b0;
+      walk_s2     <= 1'b0;
+      walk_done   <= 1'b0;
+    end else begin
+      walk_f1_q  <= walk_read;
+      walk_s2    <= walk_f1_q;
+      walk_fly_q <= walk_read || walk_f1_q;
+      walk_done  <= 1'b0;
+      if (walk_go) begin
+        walk_act_q <= 1'b1;
+        walk_set_q <= {SET_W{1'b0}};
+      end else if (walk_s2 && walk_next) begin
+        walk_set_q <= walk_set_q + 1'b1;
+        if (walk_set_q == LAST_SET[SET_W-1:0]) begin
+          walk_act_q <= 1'b0;
+          walk_done  <= 1'b1;
+        end
+      end
+      if (walk_read || !walk_want) begin
+        walk_wait_q <= {WAIT_W{1'b0}};
+      end else if (!walk_force) begin
+        walk_wait_q <= walk_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // filter read port: re-injected waiter, shared queue head, pd_haz candidate,
+  // walk step
+  // A forced walk step holds the park picks, so re-injections stop within two
+  // cycles and the step reads at most WALK_WAIT + 3 cycles after it asked.
   assign reinj_filter = reinj_vld && !reinj_decided;
   assign reinj_issue = reinj_vld && reinj_decided;
+  assign next_shared = haz_nxt_vld && haz_nxt_shared;
+  assign walk_read = walk_want && !reinj_filter && (walk_force || !(head_shared || next_shared));
   assign read_reinj = reinj_filter;
-  assign read_head = !sweep_q && !reinj_filter && head_shared;
-  assign read_next = !sweep_q && !reinj_filter && !head_shared && haz_nxt_vld && haz_nxt_shared;
+  assign read_head = !sweep_q && !reinj_filter && !walk_read && head_shared;
+  assign read_next = !sweep_q && !reinj_filter && !walk_read && !head_shared && next_shared;
   assign read_line = reinj_filter ? reinj_desc[PD_LD_CLINE_LSB+:PD_CLINE_W] :
       head_shared ? head_desc[PD_LD_CLINE_LSB+:PD_CLINE_W] : haz_nxt_line;
-  assign read_set = set_of(read_line);
+  assign read_set = walk_read ? walk_set_q : set_of(read_line);
 
-  assign ram_we = sweep_q || row_we;
+  assign ram_we = sweep_q || filter_we;
 
   pd_ram_1r1w #(
       .DEPTH(PD_SF_SETS),
@@ -252,8 +344,8 @@ module pd_sf_lane (
       .clk  (clk),
       .we   (ram_we),
       .waddr(sweep_q ? sweep_set_q : set_s2),
-      .wdata(row_wdata & {ROW_W{!sweep_q}}),
-      .re   (read_reinj || read_head || read_next),
+      .wdata(filter_wdata & {ROW_W{!sweep_q}}),
+      .re   (read_reinj || read_head || read_next || walk_read),
       .raddr(read_set),
       .rdata(ram_rdata)
   );
@@ -281,7 +373,7 @@ module pd_sf_lane (
   assign f1_hidx = f1r_vld_q ? f1r_hidx_q : haz_iss_hidx;
   assign f1_acked = f1r_vld_q && f1r_acked_q;
   assign f1_line = f1_desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
-  assign f1_set = set_of(f1_line);
+  assign f1_set = walk_f1_q ? walk_set_q : set_of(f1_line);
 
   assign lane_q_vld = f1_vld;
   assign lane_q_line = f1_line;
@@ -320,7 +412,7 @@ module pd_sf_lane (
     install_s2 <= f1_host | (f1_desc[PD_LD_OMH] ? f1_owner : {PD_HOSTS{1'b0}});
     owner_snoop_s2 <= f1_wr && f1_desc[PD_LD_OMH] && (f1_owner_id != f1_src[PD_HOST_W-1:0]) &&
         !f1_acked;
-    same_set_s2 <= req_vld_s2 && (f1_set == set_s2);
+    same_set_s2 <= (req_vld_s2 || walk_s2) && (f1_set == set_s2);
     bypass_s2 <= wr1_vld_q && (f1_set == wr1_set_q);
     bypass_row_s2 <= wr1_row_q;
   end
@@ -347,6 +439,7 @@ module pd_sf_lane (
       .req_owner      (owner_s2),
       .req_install    (install_s2),
       .req_owner_snoop(owner_snoop_s2),
+      .req_skip       (hin_port_rst),
       .row            (row_s2),
       .way_pend       (way_pend),
       .match          (match),
@@ -360,13 +453,46 @@ module pd_sf_lane (
       .park_id        (park_id),
       .row_we         (row_we),
       .row_wdata      (row_wdata),
-      .alloc_vld      (lane_alloc_vld),
-      .alloc_line     (lane_alloc_line),
-      .alloc_way      (lane_alloc_way),
-      .alloc_wr       (lane_alloc_wr),
-      .alloc_mask     (lane_alloc_mask)
+      .alloc_vld      (req_alloc_vld),
+      .alloc_line     (req_alloc_line),
+      .alloc_way      (req_alloc_way),
+      .alloc_wr       (req_alloc_wr),
+      .alloc_mask     (req_alloc_mask)
   );
 
+  // A host that has left reset keeps its bits, because a read after the reset
+  // may have set them again.
+  assign walk_hosts_now = (walk_kind == KIND_CLEAR) ? (walk_hosts & hin_port_rst) : walk_hosts;
+
+  pd_sf_lane_walk u_walk (
+      .walk_vld    (walk_s2),
+      .walk_kind   (walk_kind),
+      .walk_block  (walk_block),
+      .walk_hosts  (walk_hosts_now),
+      .walk_set    (set_s2),
+      .row         (row_s2),
+      .way_pend    (way_pend),
+      .free_ok     (trk_free_ok),
+      .walk_next   (walk_next),
+      .walk_blocked(walk_blocked),
+      .walk_we     (walk_we),
+      .walk_wdata  (walk_wdata),
+      .alloc_vld   (walk_alloc_vld),
+      .alloc_line  (walk_alloc_line),
+      .alloc_way   (walk_alloc_way),
+      .alloc_wr    (walk_alloc_wr),
+      .alloc_mask  (walk_alloc_mask)
+  );
+
+  // f2 result, a request or a walk step
+  assign filter_we = row_we || walk_we;
+  assign filter_wdata = walk_s2 ? walk_wdata : row_wdata;
+  assign lane_alloc_vld = req_alloc_vld || walk_alloc_vld;
+  assign lane_alloc_line = walk_s2 ? walk_alloc_line : req_alloc_line;
+  assign lane_alloc_way = walk_s2 ? walk_alloc_way : req_alloc_way;
+  assign lane_alloc_wr = walk_s2 ? walk_alloc_wr : req_alloc_wr;
+  assign lane_alloc_mask = walk_s2 ? walk_alloc_mask : req_alloc_mask;
+  assign lane_alloc_sweep = walk_alloc_vld;
   assign lane_alloc_set = set_s2;
 
   // last cycle's row write, allocation and release
@@ -376,7 +502,7 @@ module pd_sf_lane (
       alloc_vld_q <= 1'b0;
       rel_vld_q   <= 1'b0;
     end else begin
-      wr1_vld_q   <= row_we;
+      wr1_vld_q   <= filter_we;
       alloc_vld_q <= lane_alloc_vld;
       rel_vld_q   <= trk_rel_vld;
     end
@@ -384,7 +510,7 @@ module pd_sf_lane (
 
   always @(posedge clk) begin
     wr1_set_q    <= set_s2;
-    wr1_row_q    <= row_wdata;
+    wr1_row_q    <= filter_wdata;
     alloc_id_q   <= trk_free_id;
     alloc_line_q <= lane_alloc_line;
     alloc_way_q  <= lane_alloc_way;
@@ -408,6 +534,7 @@ module pd_sf_lane (
       .rst_n        (rst_n),
       .park_vld     (park_vld),
       .park_ready   (park_ready),
+      .pick_hold    (walk_force),
       .park_full    (park_full),
       .park_id      (park_id),
       .park_decided (park_decided),

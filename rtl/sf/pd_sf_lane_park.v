@@ -3,6 +3,7 @@ module pd_sf_lane_park (
     rst_n,
     park_vld,
     park_ready,
+    pick_hold,
     park_full,
     park_id,
     park_decided,
@@ -32,6 +33,7 @@ module pd_sf_lane_park (
   input wire rst_n;
   input wire park_vld;
   input wire park_ready;
+  input wire pick_hold;
   input wire park_full;
   input wire [PD_TRK_ID_W-1:0] park_id;
   input wire park_decided;
@@ -113,7 +115,7 @@ module pd_sf_lane_park (
   // pick, lowest ready slot first
   assign pick_onehot = lowest_onehot(slot_ready_q);
   assign pick_slot = onehot_index(pick_onehot);
-  assign pick_vld = |slot_ready_q;
+  assign pick_vld = (|slot_ready_q) && !pick_hold;
   assign pick_decided = |(pick_onehot & slot_decided_q);
 
   // slot state

@@ -8,6 +8,7 @@ module pd_sf_lane_row (
     req_owner,
     req_install,
     req_owner_snoop,
+    req_skip,
     row,
     way_pend,
     match,
@@ -49,6 +50,7 @@ module pd_sf_lane_row (
   input wire [PD_HOSTS-1:0] req_owner;
   input wire [PD_HOSTS-1:0] req_install;
   input wire req_owner_snoop;
+  input wire [PD_HOSTS-1:0] req_skip;
   input wire [PD_SF_ROW_W-1:0] row;
   input wire [WAYS-1:0] way_pend;
   input wire match;
@@ -134,7 +136,7 @@ module pd_sf_lane_row (
   end
 
   assign hit = |way_hit;
-  assign others = hit_pres & ~req_host;
+  assign others = hit_pres & ~req_host & ~req_skip;
 
   // victim: first free way, else the pseudo-LRU way, else the lowest way
   // without a pending write invalidation

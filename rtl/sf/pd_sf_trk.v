@@ -17,6 +17,8 @@ module pd_sf_trk (
     lane_alloc_mask,
     trk_rel_vld,
     trk_rel_id,
+    lane_alloc_sweep,
+    trk_sweep_live,
     hin_port_rst,
     hin_srsp_vld,
     hin_srsp_id,
@@ -87,6 +89,8 @@ module pd_sf_trk (
   input wire [C*H-1:0] lane_alloc_mask;
   output wire [C-1:0] trk_rel_vld;
   output wire [C*ID_W-1:0] trk_rel_id;
+  input wire [C-1:0] lane_alloc_sweep;
+  output wire trk_sweep_live;
 
   input wire [H-1:0] hin_port_rst;
   input wire [H-1:0] hin_srsp_vld;
@@ -120,6 +124,7 @@ module pd_sf_trk (
   reg [E-1:0] alloc_q;
   reg [E-1:0] lane_q;
   reg [E-1:0] wr_q;
+  reg [E-1:0] sweep_q;
   reg [PD_CLINE_W-1:0] line_q[0:E-1];
   reg [PD_SF_SET_W-1:0] set_q[0:E-1];
   reg [PD_SF_WAY_W-1:0] way_q[0:E-1];
@@ -200,19 +205,24 @@ module pd_sf_trk (
     for (e = 0; e < E; e = e + 1) begin
       if (alloc_low[e]) begin
         lane_q[e] <= 1'b0;
-        wr_q[e]   <= lane_alloc_wr[0];
+        wr_q[e] <= lane_alloc_wr[0];
+        sweep_q[e] <= lane_alloc_sweep[0];
         line_q[e] <= lane_alloc_line[0+:PD_CLINE_W];
-        set_q[e]  <= lane_alloc_set[0+:PD_SF_SET_W];
-        way_q[e]  <= lane_alloc_way[0+:PD_SF_WAY_W];
+        set_q[e] <= lane_alloc_set[0+:PD_SF_SET_W];
+        way_q[e] <= lane_alloc_way[0+:PD_SF_WAY_W];
       end else if (alloc_high[e]) begin
         lane_q[e] <= 1'b1;
-        wr_q[e]   <= lane_alloc_wr[1];
+        wr_q[e] <= lane_alloc_wr[1];
+        sweep_q[e] <= lane_alloc_sweep[1];
         line_q[e] <= lane_alloc_line[PD_CLINE_W+:PD_CLINE_W];
-        set_q[e]  <= lane_alloc_set[PD_SF_SET_W+:PD_SF_SET_W];
-        way_q[e]  <= lane_alloc_way[PD_SF_WAY_W+:PD_SF_WAY_W];
+        set_q[e] <= lane_alloc_set[PD_SF_SET_W+:PD_SF_SET_W];
+        way_q[e] <= lane_alloc_way[PD_SF_WAY_W+:PD_SF_WAY_W];
       end
     end
   end
+
+  // entries of a filter sweep still held
+  assign trk_sweep_live = |(alloc_q & sweep_q);
 
   assign trk_rd_line = line_q[snp_rd_id];
   assign trk_rd_lane = lane_q[snp_rd_id];

@@ -199,19 +199,29 @@ module pd_top (
   // arbitration to lanes
   wire [          H*2-1:0] qos_buf_pop;
   wire [          H*2-1:0] qos_load;
-  // regulator-held flags, read by telemetry once it is connected
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [          H*2-1:0] qos_reg_held;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [            C-1:0] qos_gnt_vld;
   wire [        C*LDW-1:0] qos_gnt_desc;
   wire [            C-1:0] haz_stop;
   wire [            C-1:0] sf_pass_vld;
   wire [          C*3-1:0] sf_pass_src;
-  // background requester, tied off until pd_bg exists
-  /* verilator lint_off UNUSEDSIGNAL */
+  // background requester
   wire                     qos_bg_pop;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     bg_req_vld;
+  wire                     bg_req_chan;
+  wire [          LDW-1:0] bg_req_desc;
+  wire                     rcfg_san_vld;
+  wire [             10:0] rcfg_san_block;
+  wire                     bg_san_busy;
+  wire                     bg_san_done;
+  wire                     csr_bg_req;
+  wire                     csr_bg_we;
+  wire [              7:0] csr_bg_addr;
+  wire [             31:0] csr_bg_wdata;
+  wire [              3:0] csr_bg_strb;
+  wire                     bg_csr_done;
+  wire [             31:0] bg_csr_rdata;
+  wire                     bg_csr_err;
 
   // hazard stage to snoop filter
   wire [            C-1:0] haz_nxt_vld;
@@ -268,6 +278,26 @@ module pd_top (
   wire                     dec_xlt_vld;
   wire                     dec_xlt_hit;
   wire [             45:0] dec_xlt_line;
+
+  // filter sweeps and reconfiguration events
+  wire                     rcfg_sw_vld;
+  wire [             10:0] rcfg_sw_block;
+  wire                     rcfg_sw_host_only;
+  wire [              1:0] rcfg_sw_host;
+  wire                     sf_sw_busy;
+  wire                     sf_sw_done;
+  wire                     rcfg_release_done;
+  wire                     rcfg_unshare_done;
+
+  // telemetry registers
+  wire                     csr_tel_req;
+  wire                     csr_tel_we;
+  wire [              9:0] csr_tel_addr;
+  wire [             31:0] csr_tel_wdata;
+  wire [              3:0] csr_tel_strb;
+  wire                     tel_csr_done;
+  wire [             31:0] tel_csr_rdata;
+  wire                     tel_csr_err;
 
   // reset synchronizers
   pd_rst_sync u_core_rst_sync (
@@ -447,9 +477,9 @@ module pd_top (
       .map_req_vld      (map_req_vld),
       .map_req_chan     (map_req_chan),
       .map_req_desc     (map_req_desc),
-      .bg_req_vld       (1'b0),
-      .bg_req_chan      (1'b0),
-      .bg_req_desc      ({LDW{1'b0}}),
+      .bg_req_vld       (bg_req_vld),
+      .bg_req_chan      (bg_req_chan),
+      .bg_req_desc      (bg_req_desc),
       .qos_bg_pop       (qos_bg_pop),
       .qos_gnt_vld      (qos_gnt_vld),
       .qos_gnt_desc     (qos_gnt_desc),
@@ -570,6 +600,12 @@ module pd_top (
 
   pd_sf u_sf (
       .clk            (clk),
+      .rcfg_sw_vld      (rcfg_sw_vld),
+      .rcfg_sw_block    (rcfg_sw_block),
+      .rcfg_sw_host_only(rcfg_sw_host_only),
+      .rcfg_sw_host     (rcfg_sw_host),
+      .sf_sw_busy       (sf_sw_busy),
+      .sf_sw_done       (sf_sw_done),
       .rst_n          (core_rst_n),
       .haz_nxt_vld    (haz_nxt_vld),
       .haz_nxt_shared (haz_nxt_shared),
@@ -707,6 +743,25 @@ module pd_top (
       .hin_perr_tag    (hin_perr_tag),
       .hin_perr_lost   (hin_perr_lost),
       .bg_err_event    (4'd0),
+      .bg_fm_event     (1'b0),
+      .rcfg_release_done(rcfg_release_done),
+      .rcfg_unshare_done(rcfg_unshare_done),
+      .csr_tel_req     (csr_tel_req),
+      .csr_tel_we      (csr_tel_we),
+      .csr_tel_addr    (csr_tel_addr),
+      .csr_tel_wdata   (csr_tel_wdata),
+      .csr_tel_strb    (csr_tel_strb),
+      .tel_csr_done    (tel_csr_done),
+      .tel_csr_rdata   (tel_csr_rdata),
+      .tel_csr_err     (tel_csr_err),
+      .csr_bg_req      (csr_bg_req),
+      .csr_bg_we       (csr_bg_we),
+      .csr_bg_addr     (csr_bg_addr),
+      .csr_bg_wdata    (csr_bg_wdata),
+      .csr_bg_strb     (csr_bg_strb),
+      .bg_csr_done     (bg_csr_done),
+      .bg_csr_rdata    (bg_csr_rdata),
+      .bg_csr_err      (bg_csr_err),
       .irq_host        (irq_host),
       .irq_fm          (irq_fm),
       .csr_qos_weight  (csr_qos_weight),
@@ -755,8 +810,85 @@ module pd_top (
       .csr_sf_tick     (csr_sf_tick)
   );
 
+  // telemetry
+  pd_tel u_tel (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .hin_req_vld    (hin_req_vld),
+      .hin_req_idx    (hin_req_idx),
+      .hin_req_op     (hin_req_op),
+      .rsp_dc_idx     (rsp_dc_idx),
+      .host_dc_vld    (host_dc_vld),
+      .host_dc_poison (host_dc_poison),
+      .host_ndc_vld   (host_ndc_vld),
+      .host_ndc_status(host_ndc_status),
+      .qos_reg_held   (qos_reg_held),
+      .hin_port_rst   (hin_port_rst),
+      .sf_iss_vld     (sf_iss_vld),
+      .sf_iss_desc    (sf_iss_desc),
+      .csr_tel_req    (csr_tel_req),
+      .csr_tel_we     (csr_tel_we),
+      .csr_tel_addr   (csr_tel_addr),
+      .csr_tel_wdata  (csr_tel_wdata),
+      .csr_tel_strb   (csr_tel_strb),
+      .tel_csr_done   (tel_csr_done),
+      .tel_csr_rdata  (tel_csr_rdata),
+      .tel_csr_err    (tel_csr_err)
+  );
+
+  // background unit
+  pd_bg u_bg (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .rcfg_san_vld  (rcfg_san_vld),
+      .rcfg_san_block(rcfg_san_block),
+      .rcfg_epoch    (rcfg_epoch),
+      .bg_san_busy   (bg_san_busy),
+      .bg_san_done   (bg_san_done),
+      .bg_req_vld    (bg_req_vld),
+      .bg_req_chan   (bg_req_chan),
+      .bg_req_desc   (bg_req_desc),
+      .qos_bg_pop    (qos_bg_pop),
+      .mem_b_vld     (mem_b_vld),
+      .mem_b_rid     (mem_b_rid),
+      .mem_b_err     (mem_b_err),
+      .csr_bg_req    (csr_bg_req),
+      .csr_bg_we     (csr_bg_we),
+      .csr_bg_addr   (csr_bg_addr),
+      .csr_bg_wdata  (csr_bg_wdata),
+      .csr_bg_strb   (csr_bg_strb),
+      .bg_csr_done   (bg_csr_done),
+      .bg_csr_rdata  (bg_csr_rdata),
+      .bg_csr_err    (bg_csr_err)
+  );
+
+  // the epoch counters see host requests only
+  wire [C-1:0] mem_r_host;
+  wire [C-1:0] mem_b_host;
+
+  generate
+    for (c = 0; c < C; c = c + 1) begin : g_epoch_src
+      assign mem_r_host[c] = mem_r_vld[c] &&
+          (mem_r_rid[c*PD_RID_W+PD_LD_SRC_LSB+:PD_SRC_W] != PD_SRC_BG);
+      assign mem_b_host[c] = mem_b_vld[c] &&
+          (mem_b_rid[c*PD_RID_W+PD_LD_SRC_LSB+:PD_SRC_W] != PD_SRC_BG);
+    end
+  endgenerate
+
   pd_rcfg u_rcfg (
       .clk             (clk),
+      .rcfg_sw_vld      (rcfg_sw_vld),
+      .rcfg_sw_block    (rcfg_sw_block),
+      .rcfg_sw_host_only(rcfg_sw_host_only),
+      .rcfg_sw_host     (rcfg_sw_host),
+      .sf_sw_busy       (sf_sw_busy),
+      .sf_sw_done       (sf_sw_done),
+      .rcfg_release_done(rcfg_release_done),
+      .rcfg_unshare_done(rcfg_unshare_done),
+      .rcfg_san_vld    (rcfg_san_vld),
+      .rcfg_san_block  (rcfg_san_block),
+      .bg_san_busy     (bg_san_busy),
+      .bg_san_done     (bg_san_done),
       .rst_n           (core_rst_n),
       .csr_rc_req      (csr_rc_req),
       .csr_rc_kind     (csr_rc_kind),
@@ -795,9 +927,9 @@ module pd_top (
       .map_busy        (map_busy),
       .map_req_vld     (map_req_vld),
       .map_req_desc    (map_req_desc),
-      .mem_r_vld       (mem_r_vld),
+      .mem_r_vld       (mem_r_host),
       .mem_r_epoch     (mem_r_epoch),
-      .mem_b_vld       (mem_b_vld),
+      .mem_b_vld       (mem_b_host),
       .mem_b_epoch     (mem_b_epoch),
       .rcfg_fwd_en     (rcfg_fwd_en),
       .rcfg_fwd_we     (rcfg_fwd_we),

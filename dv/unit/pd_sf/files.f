@@ -2,5 +2,6 @@
 -f rtl/sf/sf.f
 dv/sva/pd_sf_sva.sv
 dv/sva/pd_sf_lane_sva.sv
+dv/sva/pd_sf_walk_sva.sv
 +incdir+dv/unit/pd_sf
 dv/unit/pd_sf/pd_sf_ref.sv

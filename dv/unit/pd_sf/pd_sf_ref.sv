@@ -8,6 +8,12 @@ package pd_sf_ref_pkg;
   typedef logic [PD_SF_TAG_W-1:0] tag_t;
 
   typedef enum int {
+    WALK_BLOCK,
+    WALK_HOST,
+    WALK_CLEAR
+  } walk_e;
+
+  typedef enum int {
     DEC_PASS,
     DEC_PARK_ENTRY,
     DEC_PARK_FULL
@@ -145,6 +151,7 @@ package pd_sf_ref_pkg;
     int id;
     longint alloc;
     longint resolved;
+    bit sweep;
     int waiters[$];
   endclass
 
@@ -237,6 +244,7 @@ package pd_sf_ref_pkg;
       entry.id = -1;
       entry.alloc = now;
       entry.resolved = entry.open == 0 ? now : -1;
+      entry.sweep = 0;
       active.push_back(entry);
       return entry;
     endfunction
@@ -293,7 +301,7 @@ package pd_sf_ref_pkg;
 
       // writes and partial writes
       if (hit >= 0) begin
-        bit [PD_HOSTS-1:0] others = pres[key][hit] & ~(4'd1 << host);
+        bit [PD_HOSTS-1:0] others = pres[key][hit] & ~(4'd1 << host) & ~in_reset;
         if (others == 0) begin
           plru_update(key, hit);
           return DEC_PASS;
@@ -349,6 +357,31 @@ package pd_sf_ref_pkg;
         if (pres[key][w] != 0 && tags[key][w] == tag_of(line)) return pres[key][w][host];
       end
       return 0;
+    endfunction
+
+    // a walk over every row of a lane, all at once: only for a quiet lane
+    function automatic void walk(int lane, walk_e kind, logic [10:0] block,
+                                 bit [PD_HOSTS-1:0] hosts, longint now);
+      foreach (tags[key]) begin
+        if (key / PD_SF_SETS != lane) continue;
+        for (int w = 0; w < PD_SF_WAYS; w++) begin
+          bit [PD_HOSTS-1:0] held = pres[key][w];
+          bit in_block = held != 0 && tags[key][w][PD_SF_TAG_W-1-:11] == block;
+          line_t line = line_of(tags[key][w], key % PD_SF_SETS);
+          sf_entry entry;
+          if (kind == WALK_CLEAR) begin
+            pres[key][w] = held & ~hosts;
+          end else if (kind == WALK_BLOCK && in_block) begin
+            entry = allocate(lane, line, 0, w, held, now);
+            entry.sweep = 1;
+            pres[key][w] = '0;
+          end else if (kind == WALK_HOST && in_block && (held & hosts) != 0) begin
+            entry = allocate(lane, line, (held & ~hosts) != 0, w, held & hosts, now);
+            entry.sweep = 1;
+            pres[key][w] = held & ~hosts;
+          end
+        end
+      end
     endfunction
 
     function automatic int lines_in_set(int lane, int set);

@@ -1,3 +1,8 @@
+// Bench functions and tasks are kept out of line, because inlining each call
+// site multiplied the generated code and made the build take most of an hour.
+// Functions that drive the DUT ports stay inline so the scheduler sees their
+// writes, and the rest read and write the bench state directly.
+/* verilator lint_off IMPURE */
 module tb_pd_sf;
 
   import pd_sf_ref_pkg::*;
@@ -127,49 +132,71 @@ module tb_pd_sf;
   logic                         sf_to_vld;
   logic [            HOSTS-1:0] sf_to_hosts;
   logic [        PD_TRK_ID_W:0] sf_trk_count;
+  logic                         rcfg_sw_vld;
+  logic [         PD_BLK_W-1:0] rcfg_sw_block;
+  logic                         rcfg_sw_host_only;
+  logic [        PD_HOST_W-1:0] rcfg_sw_host;
+  logic                         sf_sw_busy;
+  logic                         sf_sw_done;
 
   pd_sf u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .haz_nxt_vld    (haz_nxt_vld),
-      .haz_nxt_shared (haz_nxt_shared),
-      .haz_nxt_line   (haz_nxt_line),
-      .haz_iss_vld    (haz_iss_vld),
-      .haz_iss_desc   (haz_iss_desc),
-      .haz_iss_hidx   (haz_iss_hidx),
-      .sf_stop        (sf_stop),
-      .sf_iss_vld     (sf_iss_vld),
-      .sf_iss_desc    (sf_iss_desc),
-      .sf_iss_hidx    (sf_iss_hidx),
-      .mem_stop       (mem_stop),
-      .sf_pass_vld    (sf_pass_vld),
-      .sf_pass_src    (sf_pass_src),
-      .sf_snp_vld     (sf_snp_vld),
-      .sf_snp_id      (sf_snp_id),
-      .sf_snp_line    (sf_snp_line),
-      .sf_snp_take    (sf_snp_take),
-      .hin_snp_cdt_ok (hin_snp_cdt_ok),
-      .hin_port_rst   (hin_port_rst),
-      .hin_srsp_vld   (hin_srsp_vld),
-      .hin_srsp_id    (hin_srsp_id),
-      .sf_srsp_bad    (sf_srsp_bad),
-      .sf_srsp_bad_id (sf_srsp_bad_id),
-      .sf_rev_req     (sf_rev_req),
-      .sf_rev_addr    (sf_rev_addr),
-      .map_rev_gnt    (map_rev_gnt),
-      .map_rev_rdata  (map_rev_rdata),
-      .sf_xlt_vld     (sf_xlt_vld),
-      .sf_xlt_host    (sf_xlt_host),
-      .sf_xlt_dpa_line(sf_xlt_dpa_line),
-      .dec_xlt_vld    (dec_xlt_vld),
-      .dec_xlt_hit    (dec_xlt_hit),
-      .dec_xlt_line   (dec_xlt_line),
-      .csr_chan_gran  (csr_chan_gran),
-      .csr_sf_tick    (csr_sf_tick),
-      .sf_to_vld      (sf_to_vld),
-      .sf_to_hosts    (sf_to_hosts),
-      .sf_trk_count   (sf_trk_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .haz_nxt_vld      (haz_nxt_vld),
+      .haz_nxt_shared   (haz_nxt_shared),
+      .haz_nxt_line     (haz_nxt_line),
+      .haz_iss_vld      (haz_iss_vld),
+      .haz_iss_desc     (haz_iss_desc),
+      .haz_iss_hidx     (haz_iss_hidx),
+      .sf_stop          (sf_stop),
+      .sf_iss_vld       (sf_iss_vld),
+      .sf_iss_desc      (sf_iss_desc),
+      .sf_iss_hidx      (sf_iss_hidx),
+      .mem_stop         (mem_stop),
+      .sf_pass_vld      (sf_pass_vld),
+      .sf_pass_src      (sf_pass_src),
+      .sf_snp_vld       (sf_snp_vld),
+      .sf_snp_id        (sf_snp_id),
+      .sf_snp_line      (sf_snp_line),
+      .sf_snp_take      (sf_snp_take),
+      .hin_snp_cdt_ok   (hin_snp_cdt_ok),
+      .hin_port_rst     (hin_port_rst),
+      .hin_srsp_vld     (hin_srsp_vld),
+      .hin_srsp_id      (hin_srsp_id),
+      .sf_srsp_bad      (sf_srsp_bad),
+      .sf_srsp_bad_id   (sf_srsp_bad_id),
+      .sf_rev_req       (sf_rev_req),
+      .sf_rev_addr      (sf_rev_addr),
+      .map_rev_gnt      (map_rev_gnt),
+      .map_rev_rdata    (map_rev_rdata),
+      .sf_xlt_vld       (sf_xlt_vld),
+      .sf_xlt_host      (sf_xlt_host),
+      .sf_xlt_dpa_line  (sf_xlt_dpa_line),
+      .dec_xlt_vld      (dec_xlt_vld),
+      .dec_xlt_hit      (dec_xlt_hit),
+      .dec_xlt_line     (dec_xlt_line),
+      .csr_chan_gran    (csr_chan_gran),
+      .csr_sf_tick      (csr_sf_tick),
+      .sf_to_vld        (sf_to_vld),
+      .sf_to_hosts      (sf_to_hosts),
+      .sf_trk_count     (sf_trk_count),
+      .rcfg_sw_vld      (rcfg_sw_vld),
+      .rcfg_sw_block    (rcfg_sw_block),
+      .rcfg_sw_host_only(rcfg_sw_host_only),
+      .rcfg_sw_host     (rcfg_sw_host),
+      .sf_sw_busy       (sf_sw_busy),
+      .sf_sw_done       (sf_sw_done)
   );
+
+  // filter rows as written, for comparison with the reference at quiet times
+  logic [PD_SF_ROW_W-1:0] dut_rows[LANES][PD_SF_SETS];
+
+  always @(posedge clk) begin
+    if (u_dut.g_lane[0].u_lane.u_filter.we)
+      dut_rows[0][u_dut.g_lane[0].u_lane.u_filter.waddr] <= u_dut.g_lane[0].u_lane.u_filter.wdata;
+    if (u_dut.g_lane[1].u_lane.u_filter.we)
+      dut_rows[1][u_dut.g_lane[1].u_lane.u_filter.waddr] <= u_dut.g_lane[1].u_lane.u_filter.wdata;
+  end
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -264,8 +291,18 @@ module tb_pd_sf;
   int n_full64;
   int n_parked_write;
   int n_idle_checks;
+  int n_sweeps;
+  int n_walk_blocked;
+
+  // sweep in progress, as the bench started it
+  bit sweep_on;
+  bit sweep_done_seen;
+  logic [10:0] sweep_block;
+  bit [HOSTS-1:0] sweep_hosts;
+  longint sweep_start;
 
   function automatic void check(bit ok, string what);
+    // verilator no_inline_task
     if (ok) begin
       passed++;
     end else begin
@@ -276,12 +313,14 @@ module tb_pd_sf;
 
   // address and descriptor helpers
   function automatic line_t block_line(int lane, logic [10:0] block, logic [20:0] offset);
+    // verilator no_inline_task
     logic [31:0] pool = {block, offset};
     pool[2+space.gran] = lane[0];
     return cline_of_pool(pool, space.gran);
   endfunction
 
   function automatic line_t set_line(int lane, logic [10:0] block, int set, int index);
+    // verilator no_inline_task
     line_t line;
     line[30:20] = block;
     line[19:10] = index[9:0];
@@ -290,15 +329,18 @@ module tb_pd_sf;
   endfunction
 
   function automatic logic [10:0] block_of(line_t line);
+    // verilator no_inline_task
     return line[30:20];
   endfunction
 
   // the request id names a live request, as the tag tracker index does
   function automatic int seq_key(desc_t desc);
+    // verilator no_inline_task
     return int'(desc[PD_LD_RID_LSB+:PD_RID_W]);
   endfunction
 
   function automatic int new_req(int lane, int host, logic [2:0] op, line_t line, bit shared);
+    // verilator no_inline_task
     req_t r;
     desc_t desc;
     int seq;
@@ -355,16 +397,19 @@ module tb_pd_sf;
   endfunction
 
   function automatic int send(int lane, int host, logic [2:0] op, line_t line);
+    // verilator no_inline_task
     int b = int'(block_of(line));
     return new_req(lane, host, op, line, space.shared_block.exists(b));
   endfunction
 
   function automatic bit is_write(logic [2:0] op);
+    // verilator no_inline_task
     return !(op inside {PD_LOP_RD, PD_LOP_SCRUB_RD});
   endfunction
 
   // reference model: a filter step and the wake-up of waiters
   function automatic void model_decide(int seq);
+    // verilator no_inline_task
     sf_entry entry;
     decision_e result;
     req_t r = reqs[seq];
@@ -399,6 +444,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void model_settle();
+    // verilator no_inline_task
     bit again = 1;
     while (again) begin
       int woken[$];
@@ -427,7 +473,11 @@ module tb_pd_sf;
 
   // an entry leaves the reference list once the block must have released it
   function automatic void prune_done(bit all);
-    while (model.done.size() != 0 && (all || model.done[0].resolved < cycle - RELEASE_WINDOW)) begin
+    // verilator no_inline_task
+    // entries of a sweep stay until it ends, because its walk may translate
+    // their lines long after the reference resolved them
+    while (model.done.size() != 0 && (all || (model.done[0].resolved < cycle - RELEASE_WINDOW &&
+                                              !(model.done[0].sweep && sweep_on)))) begin
       sf_entry entry = model.done.pop_front();
       bit [HOSTS-1:0] missing = entry.sendset & ~entry.sent;
       for (int h = 0; h < HOSTS; h++) begin
@@ -445,16 +495,19 @@ module tb_pd_sf;
   endfunction
 
   function automatic bit recently_released(int lane, line_t line);
+    // verilator no_inline_task
     foreach (model.done[i]) if (model.done[i].lane == lane && model.done[i].line == line) return 1;
     return 0;
   endfunction
 
   function automatic sf_entry model_entry_of(int lane, line_t line);
+    // verilator no_inline_task
     return model.entry_of_line(lane, line);
   endfunction
 
   // a host stops owing one snoop (answer, block acknowledgment, reset, time-out)
   function automatic void model_resolve(int lane, line_t line, int host);
+    // verilator no_inline_task
     sf_entry entry;
     if (!exact) return;
     entry = model_entry_of(lane, line);
@@ -465,6 +518,7 @@ module tb_pd_sf;
 
   // monitor, in the order the block would see the events of one cycle
   function automatic void monitor();
+    // verilator no_inline_task
     monitor_arrivals();
     monitor_timeouts();
     monitor_issues();
@@ -472,6 +526,7 @@ module tb_pd_sf;
     monitor_responses();
     monitor_tables();
     monitor_tracker();
+    monitor_sweep();
     prune_done(0);
     settle_suspects();
   endfunction
@@ -484,10 +539,12 @@ module tb_pd_sf;
   end
 
   function automatic bit lane_empty(int lane);
+    // verilator no_inline_task
     return in_sf[lane] == 0;
   endfunction
 
   function automatic void monitor_arrivals();
+    // verilator no_inline_task
     for (int c = 0; c < LANES; c++) begin
       desc_t desc;
       int seq;
@@ -530,6 +587,7 @@ module tb_pd_sf;
 
   // a snoop of this line to another host that is sent and unanswered
   function automatic int open_snoop(int lane, line_t line, int except_host, longint sent_before);
+    // verilator no_inline_task
     for (int h = 0; h < HOSTS; h++) begin
       if (h == except_host) continue;
       foreach (outst[h][id]) begin
@@ -542,6 +600,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void check_write_rule(int seq);
+    // verilator no_inline_task
     req_t r = reqs[seq];
     longint lk = line_key(r.lane, r.line);
     int k;
@@ -575,6 +634,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void monitor_issues();
+    // verilator no_inline_task
     for (int c = 0; c < LANES; c++) begin
       desc_t desc;
       int seq;
@@ -628,6 +688,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void issue(int seq, int c, desc_t desc, int hidx);
+    // verilator no_inline_task
     req_t r = reqs[seq];
     mem_t m;
     check(r.lane == c, $sformatf("request %0d issued on lane %0d, arrived on %0d", seq, c, r.lane));
@@ -686,6 +747,7 @@ module tb_pd_sf;
 
   // snoop channel
   function automatic void monitor_snoops();
+    // verilator no_inline_task
     for (int h = 0; h < HOSTS; h++) begin
       bit take = sf_snp_take[h];
       if (take) begin
@@ -708,6 +770,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void receive_snoop(int h);
+    // verilator no_inline_task
     int id = int'(sf_snp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]);
     logic [45:0] hline = sf_snp_line[h*PD_HLINE_W+:PD_HLINE_W];
     logic [31:0] pool;
@@ -810,6 +873,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void monitor_responses();
+    // verilator no_inline_task
     for (int h = 0; h < HOSTS; h++) begin
       bit bad = sf_srsp_bad[h];
       int bad_id = int'(sf_srsp_bad_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]);
@@ -839,6 +903,7 @@ module tb_pd_sf;
 
   // reverse table, translation and time-out
   function automatic void monitor_tables();
+    // verilator no_inline_task
     if (sf_rev_req && map_rev_gnt) begin
       rev_t item;
       check(space.shared_block.exists(int'(sf_rev_addr)), $sformatf(
@@ -865,7 +930,7 @@ module tb_pd_sf;
                     pool, space.gran
                 ) && model.done[i].line == cline_of_pool(
                     pool, space.gran
-                ) && model.done[i].resolved > cycle - RELEASE_WINDOW)
+                ) && (model.done[i].resolved > cycle - RELEASE_WINDOW || model.done[i].sweep))
               entry = model.done[i];
           end
         end
@@ -881,6 +946,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void monitor_timeouts();
+    // verilator no_inline_task
     if (sf_to_vld) begin
       n_timeouts++;
       to_cycle = cycle;
@@ -905,6 +971,7 @@ module tb_pd_sf;
 
   // a good answer that crossed a time-out of its snoop is a late answer
   function automatic void settle_suspects();
+    // verilator no_inline_task
     for (int i = 0; i < suspect.size(); i++) begin
       bit crossed = to_cycle >= suspect[i].seen - 3 && to_hosts_seen[suspect[i].host];
       if (crossed || cycle > suspect[i].seen + 3) begin
@@ -920,7 +987,158 @@ module tb_pd_sf;
     end
   endfunction
 
+  // a sweep is done only once every copy it had to remove is invalidated
+  function automatic void monitor_sweep();
+    // verilator no_inline_task
+    for (int c = 0; c < LANES; c++) begin
+      if (c == 0 && u_dut.g_lane[0].u_lane.walk_s2 && u_dut.g_lane[0].u_lane.walk_blocked)
+        n_walk_blocked++;
+      if (c == 1 && u_dut.g_lane[1].u_lane.walk_s2 && u_dut.g_lane[1].u_lane.walk_blocked)
+        n_walk_blocked++;
+    end
+    if (sweep_on && cycle > sweep_start) check(sf_sw_busy || sf_sw_done, "sweep: busy dropped");
+    if (!sf_sw_done) return;
+    check(sweep_on && !sweep_done_seen, "sweep: done with no sweep started");
+    if (!sweep_on) return;
+    sweep_done_seen = 1;
+    sweep_on = 0;
+    n_sweeps++;
+    for (int h = 0; h < HOSTS; h++) begin
+      if (!sweep_hosts[h]) continue;
+      foreach (holds[h][lk]) begin
+        int lane = int'(lk >> 32);
+        line_t line = line_t'(lk);
+        if (block_of(line) != sweep_block || !space.snoopable(h, lane, line)) continue;
+        if (last_to[h] >= sweep_start || rst_rise[h] >= sweep_start) continue;
+        check(0, $sformatf(
+              "sweep of block %h done while host %0d holds lane %0d line %h",
+              sweep_block,
+              h,
+              lane,
+              line
+              ));
+      end
+      foreach (outst[h][id]) begin
+        if (block_of(outst[h][id].line) == sweep_block && !outst[h][id].to_maybe)
+          check(0, $sformatf(
+                "sweep of block %h done with the snoop of line %h to host %0d unanswered",
+                sweep_block,
+                outst[h][id].line,
+                h
+                ));
+      end
+    end
+    if (exact) begin
+      foreach (model.active[i]) begin
+        if (model.active[i].sweep && model.active[i].open != 0)
+          check(0, $sformatf(
+                "sweep done while the reference waits on line %h for hosts %b",
+                model.active[i].line,
+                model.active[i].open
+                ));
+      end
+    end
+  endfunction
+
+  // start a sweep, wait for its end
+  task automatic sweep_begin(logic [10:0] block, bit host_only, int host);
+    // verilator no_inline_task
+    check(!sf_sw_busy, "sweep: busy before the start");
+    sweep_block = block;
+    sweep_hosts = host_only ? HOSTS'(1 << host) : '1;
+    sweep_start = cycle;
+    sweep_on = 1;
+    sweep_done_seen = 0;
+    rcfg_sw_vld = 1'b1;
+    rcfg_sw_block = block;
+    rcfg_sw_host_only = host_only;
+    rcfg_sw_host = PD_HOST_W'(host);
+    if (exact) begin
+      for (int c = 0; c < LANES; c++)
+      model.walk(c, host_only ? WALK_HOST : WALK_BLOCK, block, sweep_hosts, cycle + 1);
+      model_settle();
+    end
+    tick();
+    rcfg_sw_vld = 1'b0;
+  endtask
+
+  task automatic sweep_wait(int limit);
+    // verilator no_inline_task
+    int waited = 0;
+    while (!sweep_done_seen && waited < limit) begin
+      tick();
+      waited++;
+    end
+    check(sweep_done_seen, $sformatf(
+          "sweep of block %h not done after %0d cycles", sweep_block, limit));
+  endtask
+
+  task automatic sweep(logic [10:0] block, bit host_only, int host, int limit);
+    // verilator no_inline_task
+    sweep_begin(block, host_only, host);
+    sweep_wait(limit);
+  endtask
+
+  // every filter row against the reference
+  function automatic void compare_rows(string what);
+    // verilator no_inline_task
+    int bad = 0;
+    for (int c = 0; c < LANES; c++) begin
+      for (int s = 0; s < PD_SF_SETS; s++) begin
+        int key = set_key(c, s);
+        logic [PD_SF_ROW_W-1:0] row = dut_rows[c][s];
+        bit known = model.tags.exists(key);
+        for (int w = 0; w < PD_SF_WAYS; w++) begin
+          logic [HOSTS-1:0] pres = row[w*PD_SF_WAY_BITS+PD_SF_TAG_W+:HOSTS];
+          logic [PD_SF_TAG_W-1:0] tag = row[w*PD_SF_WAY_BITS+:PD_SF_TAG_W];
+          logic [HOSTS-1:0] ref_pres = known ? model.pres[key][w] : '0;
+          logic [PD_SF_TAG_W-1:0] ref_tag = known ? model.tags[key][w] : '0;
+          if (pres != ref_pres || (pres != 0 && tag != ref_tag)) begin
+            bad++;
+            if (bad <= 8)
+              $display(
+                  "  lane %0d set %0d way %0d: tag %h presence %b, reference %h %b",
+                  c,
+                  s,
+                  w,
+                  tag,
+                  pres,
+                  ref_tag,
+                  ref_pres
+              );
+          end
+        end
+        if (known && row[PD_SF_WAYS*PD_SF_WAY_BITS+:PD_SF_PLRU_W] != model.plru[key]) bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d filter ways differ from the reference", what, bad));
+  endfunction
+
+  // no way of the block with a bit of these hosts, as the rows were written
+  function automatic void check_rows_clear(string what, logic [10:0] block, bit any_block,
+                                           bit [HOSTS-1:0] hosts, bit allowed[longint]);
+    // verilator no_inline_task
+    int bad = 0;
+    for (int c = 0; c < LANES; c++) begin
+      for (int s = 0; s < PD_SF_SETS; s++) begin
+        logic [PD_SF_ROW_W-1:0] row = dut_rows[c][s];
+        for (int w = 0; w < PD_SF_WAYS; w++) begin
+          logic [HOSTS-1:0] pres = row[w*PD_SF_WAY_BITS+PD_SF_TAG_W+:HOSTS];
+          logic [PD_SF_TAG_W-1:0] tag = row[w*PD_SF_WAY_BITS+:PD_SF_TAG_W];
+          line_t line = line_of(tag, s);
+          if ((pres & hosts) == 0) continue;
+          if (!any_block && block_of(line) != block) continue;
+          if (allowed.exists(line_key(c, line))) continue;
+          bad++;
+          if (bad <= 8) $display("  lane %0d line %h presence %b", c, line, pres);
+        end
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d lines keep presence that was to be cleared", what, bad));
+  endfunction
+
   function automatic void monitor_tracker();
+    // verilator no_inline_task
     int open_ids[int];
     int lower;
     int upper;
@@ -981,6 +1199,7 @@ module tb_pd_sf;
 
   // drivers, applied on the falling edge
   task automatic tick();
+    // verilator no_inline_task
     @(posedge clk);
     if (rst_n) begin
       monitor();
@@ -992,6 +1211,7 @@ module tb_pd_sf;
   endtask
 
   task automatic idle(int cycles);
+    // verilator no_inline_task
     repeat (cycles) tick();
   endtask
 
@@ -1018,6 +1238,7 @@ module tb_pd_sf;
   endfunction
 
   function automatic void retire(int seq);
+    // verilator no_inline_task
     req_t   r = reqs[seq];
     longint lk = line_key(r.lane, r.line);
     reqs[seq].state = ST_DONE;
@@ -1052,6 +1273,7 @@ module tb_pd_sf;
             if (model.active[i].open[h]) void'(model.resolve(model.active[i], h, cycle));
           end
           model_settle();
+          for (int c = 0; c < LANES; c++) model.walk(c, WALK_CLEAR, '0, HOSTS'(1 << h), cycle);
         end
       end
       hin_port_rst[h] = rst_req[h];
@@ -1253,6 +1475,7 @@ module tb_pd_sf;
   endfunction
 
   task automatic reset_dut(int gran, int tick_cycles, bit exact_mode);
+    // verilator no_inline_task
     @(negedge clk);
     rst_n = 1'b0;
     cycle = 0;
@@ -1297,6 +1520,9 @@ module tb_pd_sf;
       last_to[h] = -1;
       rst_rise[h] = -1;
     end
+    rcfg_sw_vld = 1'b0;
+    sweep_on = 0;
+    sweep_done_seen = 0;
     haz_nxt_vld = '0;
     haz_iss_vld = '0;
     mem_stop = '0;
@@ -1318,18 +1544,21 @@ module tb_pd_sf;
   endtask
 
   function automatic int live();
+    // verilator no_inline_task
     int n = 0;
     foreach (reqs[s]) if (reqs[s].state != ST_DONE) n++;
     return n;
   endfunction
 
   function automatic int open_snoops();
+    // verilator no_inline_task
     int n = 0;
     for (int h = 0; h < HOSTS; h++) n += outst[h].size();
     return n;
   endfunction
 
   task automatic wait_done(int seq, int limit);
+    // verilator no_inline_task
     int waited = 0;
     while (reqs[seq].state != ST_DONE && waited < limit) begin
       tick();
@@ -1338,6 +1567,7 @@ module tb_pd_sf;
   endtask
 
   task automatic wait_issued(int seq, int limit);
+    // verilator no_inline_task
     int waited = 0;
     while (reqs[seq].state < ST_MEM && waited < limit) begin
       tick();
@@ -1347,6 +1577,7 @@ module tb_pd_sf;
 
   // every request retired, every snoop answered, the tracker empty
   task automatic drain(string what);
+    // verilator no_inline_task
     int waited = 0;
     for (int h = 0; h < HOSTS; h++) begin
       rst_req[h] = 0;
@@ -1390,10 +1621,12 @@ module tb_pd_sf;
 
   // lines
   function automatic logic [20:0] rand_offset();
+    // verilator no_inline_task
     return 21'($urandom);
   endfunction
 
   function automatic line_t private_line(int lane);
+    // verilator no_inline_task
     logic [10:0] block;
     do block = 11'($urandom); while (space.shared_block.exists(int'(block)));
     return block_line(lane, block, rand_offset());
@@ -1401,12 +1634,14 @@ module tb_pd_sf;
 
   // read a line by each host of a mask and wait for the reads to retire
   task automatic read_by(int lane, line_t line, bit [HOSTS-1:0] hosts);
+    // verilator no_inline_task
     int last = -1;
     for (int h = 0; h < HOSTS; h++) if (hosts[h]) last = send(lane, h, PD_LOP_RD, line);
     if (last >= 0) wait_done(last, 4000);
   endtask
 
   task automatic wait_all(int limit);
+    // verilator no_inline_task
     int waited = 0;
     while (live() != 0 && waited < limit) begin
       tick();
@@ -1417,6 +1652,7 @@ module tb_pd_sf;
   string only;
 
   function automatic bit run(string name);
+    // verilator no_inline_task
     return only == "" || only == name;
   endfunction
 
@@ -1450,6 +1686,10 @@ module tb_pd_sf;
     hin_port_rst = '0;
     hin_srsp_vld = '0;
     hin_srsp_id = '0;
+    rcfg_sw_vld = 1'b0;
+    rcfg_sw_block = '0;
+    rcfg_sw_host_only = 1'b0;
+    rcfg_sw_host = '0;
     rev_busy = 1'b0;
     map_rev_rdata = '0;
     dec_xlt_vld = 1'b0;
@@ -1470,10 +1710,16 @@ module tb_pd_sf;
     if (run("own_entry_wake")) test_own_entry_wake();
     if (run("port_reset")) test_port_reset();
     if (run("bad_responses")) test_bad_responses();
+    if (run("sweep_block")) test_sweep_block();
+    if (run("sweep_host")) test_sweep_host();
+    if (run("reset_clear")) test_reset_clear();
+    if (run("sweep_parked_write")) test_sweep_parked_write();
+    if (run("sweep_full_tracker")) test_sweep_full_tracker();
     foreach (seeds[i]) begin
       base_fail = failed;
       if (run("random_exact")) test_random_exact(seeds[i] + seed - 1);
       if (run("random_mixed")) test_random_mixed(seeds[i] + seed - 1);
+      if (run("random_sweep")) test_random_sweep(seeds[i] + seed - 1);
       $display("seed %0d: %0d failed", seeds[i] + seed - 1, failed - base_fail);
     end
 
@@ -1481,11 +1727,13 @@ module tb_pd_sf;
         "events: private same cycle %0d, private delayed behind the input queue %0d, shared read at two cycles %0d, idle checks %0d, eviction snoops %0d, snoops %0d, bad responses %0d, time-outs %0d, translation misses %0d, tracker full cycles %0d, writes parked on their entry %0d",
         n_private_fast, n_private_late, n_shared_fast, n_idle_checks, n_evict, n_snoops, n_bad,
         n_timeouts, n_block_ack_xlt, n_full64, n_parked_write);
+    $display("sweeps %0d, walk steps behind a pending write %0d", n_sweeps, n_walk_blocked);
     if (only == "")
       check(n_private_fast > 0 && n_shared_fast > 0 && n_evict > 0 && n_bad > 0 && n_timeouts > 0,
             "every event class reached");
     if (only == "")
       check(n_block_ack_xlt > 0 && n_full64 > 0 && n_parked_write > 0, "every event class reached");
+    if (only == "") check(n_sweeps >= 9 && n_walk_blocked > 0, "every sweep case reached");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_sf unit test failed");
     $finish;

@@ -1,5 +1,6 @@
   // shared blocks: plain, owner-may-hold, lossy translation, host 3 not mapped
   function automatic void setup_space();
+    // verilator no_inline_task
     space.shared_block[int'(BLK_PLAIN)] = 1;
     space.shared_block[int'(BLK_OMH)] = 1;
     space.shared_block[int'(BLK_LOSSY)] = 1;
@@ -17,16 +18,19 @@
   endfunction
 
   function automatic int snoops_of(int host, int lane, line_t line);
+    // verilator no_inline_task
     longint k = line_key(lane, line) * 4 + host;
     return snoop_count.exists(k) ? snoop_count[k] : 0;
   endfunction
 
   function automatic longint ack_of(int lane, line_t line);
+    // verilator no_inline_task
     longint lk = line_key(lane, line);
     return last_ack.exists(lk) ? last_ack[lk] : -1;
   endfunction
 
   function automatic logic [2:0] random_op();
+    // verilator no_inline_task
     int pick = $urandom_range(99);
     if (pick < 55) return PD_LOP_RD;
     if (pick < 85) return PD_LOP_WR;
@@ -34,6 +38,7 @@
   endfunction
 
   function automatic logic [2:0] random_bg_op();
+    // verilator no_inline_task
     case ($urandom_range(
         2
     ))
@@ -45,6 +50,7 @@
 
   // directed: private traffic passes in its arrival cycle, shared traffic two later
   task automatic test_latency();
+    // verilator no_inline_task
     int seq;
     line_t line;
     int start_count;
@@ -96,6 +102,7 @@
   // directed: reads of different lines of one set in consecutive cycles keep
   // every reader, so a third host's writes snoop each of them
   task automatic test_set_bypass();
+    // verilator no_inline_task
     int seq;
     line_t lines[4];
     int readers[4] = '{0, 1, 3, 0};
@@ -148,6 +155,7 @@
 
   // directed: 64 writes hold the tracker while host 3 withholds its credits
   task automatic test_tracker_full();
+    // verilator no_inline_task
     line_t lane1[70];
     line_t lane0[5];
     line_t fill[9];
@@ -209,6 +217,7 @@
   // directed: victims of a full set in pseudo-LRU order, then a set whose ways
   // all have pending writes
   task automatic test_evict_all_held();
+    // verilator no_inline_task
     line_t lines[8];
     line_t fresh[6];
     line_t victims[6];
@@ -287,6 +296,7 @@
 
   // directed: time-out after three to four ticks, late answers are bad
   task automatic test_timeout();
+    // verilator no_inline_task
     localparam int TICK = 40;
     line_t line;
     int seq;
@@ -351,6 +361,7 @@
   // directed: a write held in pd_haz behind host 0's read meets the eviction
   // of its line and issues only after host 0 answers
   task automatic test_evict_parked_write();
+    // verilator no_inline_task
     line_t target;
     line_t others[8];
     int set;
@@ -398,6 +409,7 @@
   // directed: owner-may-hold adds the owner at allocation and makes a sharer's
   // write miss snoop the owner once
   task automatic test_owner_may_hold();
+    // verilator no_inline_task
     line_t line;
     int seq;
     int owner = space.owner[int'(BLK_OMH)];
@@ -435,6 +447,7 @@
 
   // directed: a write parked on its own entry is woken by it and passes
   task automatic test_own_entry_wake();
+    // verilator no_inline_task
     line_t line;
     int seq;
     phase = "own entry";
@@ -463,8 +476,10 @@
     drain("own entry");
   endtask
 
-  // directed: port reset answers the snoops queued and sent to the port
+  // directed: port reset answers the snoops queued and sent to the port and
+  // clears its presence
   task automatic test_port_reset();
+    // verilator no_inline_task
     line_t held[10];
     line_t during[4];
     line_t after[4];
@@ -507,20 +522,24 @@
     foreach (quick[i])
       check(reqs[quick[i]].state != ST_SF, "port reset: writes during the reset pass");
     wait_done(inflight, 400);
+    // the presence clear walks every set of both halves
+    idle(4 * PD_SF_SETS);
+    compare_rows("port reset");
     rst_req[3] = 0;
     host_mode(3, 60, 1, 12, 0, 0);
     idle(20);
     foreach (after[i]) begin
       seq = send(i % LANES, 2, PD_LOP_WR, after[i]);
       wait_done(seq, 1000);
-      check(snoops_of(3, i % LANES, after[i]) == 1,
-            "port reset: records kept, host 3 snooped after reset");
+      check(snoops_of(3, i % LANES, after[i]) == 0,
+            "port reset: presence cleared, host 3 not snooped after reset");
     end
     drain("port reset");
   endtask
 
   // directed: responses that match nothing
   task automatic test_bad_responses();
+    // verilator no_inline_task
     line_t lines[3];
     int writes[3];
     int ids[int];
@@ -565,6 +584,7 @@
 
   // random traffic with the reference exact: one request per filter set at a time
   task automatic test_random_exact(int seed);
+    // verilator no_inline_task
     line_t hot[LANES][6][12];
     logic [10:0] blocks[4] = '{BLK_PLAIN, BLK_OMH, BLK_LOSSY, BLK_PART};
     phase = $sformatf("exact random %0d", seed);
@@ -603,6 +623,7 @@
 
   // random traffic with everything mixed and property checks only
   task automatic test_random_mixed(int seed);
+    // verilator no_inline_task
     line_t hot[LANES][16];
     logic [10:0] blocks[4] = '{BLK_PLAIN, BLK_OMH, BLK_LOSSY, BLK_PART};
     longint rst_until[HOSTS];
@@ -654,5 +675,288 @@
       end
       tick();
     end
+    drain(phase);
+  endtask
+
+  // sets holding lines of several blocks, some of them full, read by random hosts
+  task automatic fill_blocks(int sets, int per_set);
+    // verilator no_inline_task
+    logic [10:0] blocks[3] = '{BLK_PLAIN, BLK_OMH, BLK_LOSSY};
+    for (int c = 0; c < LANES; c++) begin
+      for (int k = 0; k < sets; k++) begin
+        int set = $urandom_range(PD_SF_SETS - 1);
+        for (int i = 0; i < per_set; i++) begin
+          read_by(c, set_line(c, blocks[i%3], set, 32 * k + i + 1), 4'($urandom_range(15, 1)));
+        end
+      end
+    end
+    for (int i = 0; i < 60; i++) begin
+      int c = $urandom_range(1);
+      line_t line = block_line(c, blocks[$urandom_range(2)], rand_offset());
+      read_by(c, line, 4'($urandom_range(15, 1)));
+    end
+    wait_all(4000);
+    idle(20);
+  endtask
+
+  // directed: a block sweep removes every line of the block and snoops every holder
+  task automatic test_sweep_block();
+    // verilator no_inline_task
+    phase = "sweep block";
+    reset_dut(1, 0, 1);
+    fill_blocks(6, 11);
+    compare_rows("sweep block, before");
+    sweep(BLK_PLAIN, 0, 0, 20000);
+    idle(20);
+    compare_rows("sweep block, after");
+    check_rows_clear("sweep block", BLK_PLAIN, 0, '1, '{default: 0});
+    // the swept lines miss: writes snoop nobody
+    for (int i = 0; i < 40; i++) begin
+      int c = $urandom_range(1);
+      void'(send(c, $urandom_range(3), random_op(), block_line(c, BLK_PLAIN, rand_offset())));
+      void'(send(c, $urandom_range(3), random_op(), block_line(c, BLK_OMH, rand_offset())));
+      idle(3);
+    end
+    drain("sweep block");
+    compare_rows("sweep block, traffic after");
+  endtask
+
+  // directed: a host sweep clears one host and keeps the others
+  task automatic test_sweep_host();
+    // verilator no_inline_task
+    phase = "sweep host";
+    reset_dut(2, 0, 1);
+    fill_blocks(5, 12);
+    sweep(BLK_OMH, 1, 1, 20000);
+    idle(20);
+    compare_rows("sweep host");
+    check_rows_clear("sweep host", BLK_OMH, 0, 4'b0010, '{default: 0});
+    sweep(BLK_LOSSY, 1, 3, 20000);
+    idle(20);
+    compare_rows("sweep host, second");
+    for (int i = 0; i < 60; i++) begin
+      int c = $urandom_range(1);
+      void'(send(c, $urandom_range(3), random_op(), block_line(c, BLK_OMH, rand_offset())));
+      idle(2);
+    end
+    drain("sweep host");
+    compare_rows("sweep host, traffic after");
+  endtask
+
+  // random: a port reset clears the host's presence while requests run
+  task automatic test_reset_clear();
+    // verilator no_inline_task
+    line_t hot[LANES][24];
+    logic [10:0] blocks[3] = '{BLK_PLAIN, BLK_OMH, BLK_LOSSY};
+    bit allowed[longint];
+    longint rise;
+    phase = "reset clear";
+    reset_dut(0, 0, 0);
+    for (int c = 0; c < LANES; c++) begin
+      int set = $urandom_range(PD_SF_SETS - 1);
+      for (int i = 0; i < 24; i++) begin
+        if (i < 10) hot[c][i] = set_line(c, blocks[$urandom_range(2)], set, $urandom_range(1023));
+        else hot[c][i] = block_line(c, blocks[$urandom_range(2)], rand_offset());
+      end
+    end
+    rise = -1;
+    for (int i = 0; i < 7000; i++) begin
+      if (i == 1500) begin
+        rst_req[2] = 1;
+        rise = cycle + 1;
+      end
+      for (int c = 0; c < LANES; c++) begin
+        int h = $urandom_range(3);
+        int pick = $urandom_range(99);
+        if (rst_req[h] || hq[c].size() > 30 || $urandom_range(99) > 50) continue;
+        if (pick < 20) void'(send(c, h, random_op(), private_line(c)));
+        else if (pick < 75) void'(send(c, h, PD_LOP_RD, hot[c][$urandom_range(23)]));
+        else void'(send(c, h, random_op(), hot[c][$urandom_range(23)]));
+      end
+      tick();
+    end
+    wait_all(4000);
+    idle(4 * PD_SF_SETS);
+    // reads of host 2 that reached the filter after the reset may set its bit again
+    foreach (reqs[s]) begin
+      if (reqs[s].host == 2 && !reqs[s].write && reqs[s].shared && reqs[s].iss >= rise - 4)
+        allowed[line_key(reqs[s].lane, reqs[s].line)] = 1;
+    end
+    check_rows_clear("reset clear", '0, 1, 4'b0100, allowed);
+    rst_req[2] = 0;
+    drain("reset clear");
+  endtask
+
+  // directed: a block sweep meets writes parked on their snoops and reads that evict
+  task automatic test_sweep_parked_write();
+    // verilator no_inline_task
+    line_t lines[LANES][8];
+    line_t others[LANES][4];
+    int sets[LANES];
+    phase = "sweep parked write";
+    reset_dut(3, 0, 0);
+    // low sets, so the walk reaches them while the writes wait
+    for (int c = 0; c < LANES; c++) begin
+      sets[c] = $urandom_range(8);
+      for (int i = 0; i < 8; i++) begin
+        lines[c][i] = set_line(c, BLK_PLAIN, sets[c], 100 + i);
+        read_by(c, lines[c][i], i < 4 ? 4'b0111 : 4'b0010);
+      end
+      for (int i = 0; i < 4; i++) others[c][i] = set_line(c, BLK_LOSSY, sets[c], 200 + i);
+    end
+    wait_all(2000);
+    // host 0 answers late, so the writes of host 2 park on their snoops and
+    // keep their ways pending
+    host_mode(0, 60, 300, 400, 0, 0);
+    for (int c = 0; c < LANES; c++) begin
+      for (int i = 0; i < 4; i++) void'(send(c, 2, PD_LOP_WR, lines[c][i]));
+    end
+    idle(40);
+    // reads of another block evict lines of host 1, which answers slowly, so
+    // the walk passes the set with the evictions still open
+    host_mode(1, 60, 100, 150, 0, 0);
+    for (int c = 0; c < LANES; c++) begin
+      for (int i = 0; i < 4; i++) void'(send(c, 3, PD_LOP_RD, others[c][i]));
+    end
+    idle(30);
+    for (int c = 0; c < LANES; c++) begin
+      int evicted = 0;
+      for (int i = 4; i < 8; i++) evicted += snoops_of(1, c, lines[c][i]);
+      check(evicted > 0, $sformatf("sweep parked write: no eviction in lane %0d", c));
+    end
+    sweep_begin(BLK_PLAIN, 0, 0);
+    sweep_wait(20000);
+    idle(20);
+    check_rows_clear("sweep parked write", BLK_PLAIN, 0, '1, '{default: 0});
+    // each holder is snooped once, by the write, an eviction or the sweep
+    for (int c = 0; c < LANES; c++) begin
+      for (int i = 0; i < 8; i++) begin
+        for (int h = 0; h < 3; h++) begin
+          int expect_count = (i < 4) || (h == 1);
+          check(snoops_of(h, c, lines[c][i]) == expect_count, $sformatf(
+                "sweep parked write: host %0d snooped %0d times for lane %0d line %h, expected %0d",
+                h,
+                snoops_of(
+                    h, c, lines[c][i]
+                ),
+                c,
+                lines[c][i],
+                expect_count
+                ));
+        end
+      end
+    end
+    host_mode(0, 60, 1, 12, 0, 0);
+    host_mode(1, 60, 1, 12, 0, 0);
+    drain("sweep parked write");
+  endtask
+
+  // directed: a block sweep waits for tracker entries held by a silent host
+  task automatic test_sweep_full_tracker();
+    // verilator no_inline_task
+    line_t lane1[70];
+    line_t lane0[5];
+    line_t swept[LANES][20];
+    phase = "sweep full tracker";
+    reset_dut(2, 0, 0);
+    foreach (swept[c, i]) begin
+      swept[c][i] = block_line(c, BLK_OMH, rand_offset());
+      read_by(c, swept[c][i], 4'($urandom_range(15, 1)));
+    end
+    host_mode(3, 0, 1, 10, 0, 0);
+    foreach (lane1[i]) lane1[i] = block_line(1, BLK_PLAIN, 21'(i * 4099 + 7));
+    foreach (lane0[i]) lane0[i] = block_line(0, BLK_PLAIN, 21'(i * 8191 + 3));
+    foreach (lane1[i]) void'(send(1, 3, PD_LOP_RD, lane1[i]));
+    foreach (lane0[i]) void'(send(0, 3, PD_LOP_RD, lane0[i]));
+    wait_all(4000);
+    foreach (lane1[i]) void'(send(1, 0, PD_LOP_WR, lane1[i]));
+    idle(300);
+    foreach (lane0[i]) void'(send(0, 1, PD_LOP_WR, lane0[i]));
+    idle(300);
+    check(sf_trk_count == 64, $sformatf(
+          "sweep full tracker: %0d entries held, expected 64", sf_trk_count));
+    sweep_begin(BLK_OMH, 0, 0);
+    idle(3000);
+    check(!sweep_done_seen && sf_sw_busy, "sweep full tracker: the sweep waits for entries");
+    host_mode(3, 90, 1, 10, 0, 0);
+    sweep_wait(20000);
+    check_rows_clear("sweep full tracker", BLK_OMH, 0, '1, '{default: 0});
+    drain("sweep full tracker");
+  endtask
+
+  // random: sweeps of blocks and hosts while the other traffic runs; the swept
+  // hosts leave the block alone from the drain before the sweep to its end
+  task automatic test_random_sweep(int seed);
+    // verilator no_inline_task
+    line_t hot[LANES][16];
+    logic [10:0] blocks[3] = '{BLK_PLAIN, BLK_OMH, BLK_LOSSY};
+    int step;
+    logic [10:0] block;
+    bit host_only;
+    int host;
+    bit [HOSTS-1:0] quiet;
+    phase = $sformatf("random sweep %0d", seed);
+    process::self().srandom(seed + 13);
+    reset_dut($urandom_range(4), $urandom_range(200, 64), 0);
+    mem_stop_pct = 10;
+    mem_min = 1;
+    mem_max = 80;
+    nxt_noise_pct = 10;
+    for (int c = 0; c < LANES; c++) begin
+      int set = $urandom_range(PD_SF_SETS - 1);
+      for (int i = 0; i < 16; i++) begin
+        if (i < 10) hot[c][i] = set_line(c, blocks[$urandom_range(2)], set, $urandom_range(1023));
+        else hot[c][i] = block_line(c, blocks[$urandom_range(2)], rand_offset());
+      end
+    end
+    step = 0;
+    quiet = '0;
+    block = BLK_PLAIN;
+    for (int i = 0; i < 14000; i++) begin
+      if (i % 1000 == 0) begin
+        for (int h = 0; h < HOSTS; h++) begin
+          if ($urandom_range(3) == 0) host_mode(h, 15, 20, 150, 2, 0);
+          else host_mode(h, 70, 1, 40, 0, 0);
+        end
+        for (int c = 0; c < LANES; c++) haz_rate[c] = $urandom_range(100, 40);
+      end
+
+      // pick a sweep, drain the swept hosts' requests to the block, sweep
+      if (step == 0 && i % 3500 == 200) begin
+        block = blocks[$urandom_range(2)];
+        host_only = $urandom_range(1);
+        host = $urandom_range(3);
+        quiet = host_only ? HOSTS'(1 << host) : '1;
+        step = 1;
+      end
+      if (step == 1) begin
+        bit busy = 0;
+        foreach (reqs[s]) begin
+          if (reqs[s].state != ST_DONE && !reqs[s].bg && quiet[reqs[s].host] &&
+              block_of(reqs[s].line) == block)
+            busy = 1;
+        end
+        if (!busy) begin
+          sweep_begin(block, host_only, host);
+          step = 2;
+        end
+      end
+      if (step == 2 && sweep_done_seen) begin
+        step  = 0;
+        quiet = '0;
+      end
+
+      for (int c = 0; c < LANES; c++) begin
+        int pick = $urandom_range(99);
+        int h = $urandom_range(3);
+        line_t line = hot[c][$urandom_range(15)];
+        if (hq[c].size() > 40 || $urandom_range(99) > 60) continue;
+        if (pick < 25) void'(send(c, h, random_op(), private_line(c)));
+        else if (pick < 28) void'(new_req(c, HOSTS, random_bg_op(), line, 1));
+        else if (!(quiet[h] && block_of(line) == block)) void'(send(c, h, random_op(), line));
+      end
+      tick();
+    end
+    if (step == 2) sweep_wait(20000);
     drain(phase);
   endtask

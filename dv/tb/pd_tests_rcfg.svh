@@ -1,0 +1,691 @@
+// host block index of pool block pb for host h, as the reverse table holds it
+function bit [10:0] hblk_of(int h, bit [10:0] pb);
+  return env.ref_model.rev_hblk[pb][h];
+endfunction
+
+function bit [51:0] block_addr(int h, bit [10:0] pb, int line);
+  return env.ref_model.hpa_of(h, 0, {hblk_of(h, pb), 21'(line), 6'h0});
+endfunction
+
+// traffic of every running host drops to 2% of cycles for the rest of a sanitize
+function void thin_traffic();
+  for (int h = 0; h < HOSTS; h++) if (env.gen[h].enable) env.gen[h].rate_pm = 20;
+endfunction
+
+// a release or dirty add reaches its sanitize after the drain and any sweep, so no host may hold
+// a line of a released block, and the sanitize then runs for n cycles under watch
+task wait_san_start(bit [10:0] pb, int n, longint limit = 400000);
+  bit [31:0] st;
+  longint t0 = env.now;
+  do begin
+    cycles(200);
+    rd(R_SAN_STATUS, st);
+  end while (!(st[0] && st[26:16] == pb) && env.now - t0 < limit);
+  pd_log::check(st[0] && st[26:16] == pb, $sformatf("sanitize of pool block %0d never started", pb));
+  $display("[%0d] sanitize of pool block %0d started %0d cycles after the commit", env.now, pb, env.now - t0);
+  if (env.ref_model.rev_state[pb] == BLK_RELEASING) begin
+    for (int h = 0; h < HOSTS; h++) check_no_lines(h, pb, "release sweep");
+    check_rev_state(pb, BLK_SANITIZING);
+  end
+  for (int i = 0; i < n; i += 5000) begin
+    cycles(5000);
+    san_progress();
+  end
+endtask
+
+task release_block(bit [10:0] pb, bit wait_done = 1);
+  int o = int'(env.ref_model.rev_owner[pb]);
+  map_cmd(map_word(o, hblk_of(o, pb), pb, MAP_RELEASE));
+  commit(wait_done);
+endtask
+
+task remove_sharer(int h, bit [10:0] pb, bit wait_done = 1);
+  map_cmd(map_word(h, hblk_of(h, pb), pb, MAP_REMOVE_SHARER));
+  commit(wait_done);
+endtask
+
+task check_rev_state(bit [10:0] pb, bit [2:0] st);
+  wr(R_TBL_ADDR, {15'h0, 1'b1, 2'b0, 2'd0, 1'b0, pb});
+  rd_check(R_TBL_DATA0, {29'h0, st}, 32'h7);
+endtask
+
+task check_tables(bit [10:0] pb);
+  bit [52:0] rv = env.ref_model.rev_entry(pb);
+  wr(R_TBL_ADDR, {15'h0, 1'b1, 2'b0, 2'd0, 1'b0, pb});
+  rd_check(R_TBL_DATA0, rv[31:0]);
+  rd_check(R_TBL_DATA1, {11'h0, rv[52:32]}, 32'h1F_FFFF);
+  for (int h = 0; h < HOSTS; h++)
+    if (rv[5+h]) begin
+      wr(R_TBL_ADDR, {15'h0, 1'b0, 2'b0, 2'(h), 1'b0, hblk_of(h, pb)});
+      rd_check(R_TBL_DATA0, {16'h0, env.ref_model.fwd_entry(h, hblk_of(h, pb))}, 32'hFFFF);
+    end
+endtask
+
+task check_irq(int bit_index);
+  rd_check(R_FM_IRQ_STATUS, 32'h1 << bit_index, 32'h1 << bit_index);
+  wr(R_FM_IRQ_STATUS, 32'h1 << bit_index);
+  rd_check(R_FM_IRQ_STATUS, 0, 32'h1 << bit_index);
+endtask
+
+// a free block for host h at the next unused host block index above the standard ones
+function bit [10:0] next_hblk(int h);
+  for (int i = 10; i < 22; i++) if (!env.ref_model.fwd_valid[h][std_hblk(h, 0) + 11'(i)]) return std_hblk(h, 0) + 11'(i);
+  pd_log::err($sformatf("host%0d has no free host block index left", h));
+  return 0;
+endfunction
+
+task add_owned(int h, output bit [10:0] pb);
+  pb = alloc_pool();
+  map_cmd(map_word(h, next_hblk(h), pb));
+  commit();
+endtask
+
+// n lines of pool block pb written by host h, and their addresses
+task fill_block(int h, bit [10:0] pb, int n, ref bit [51:0] addrs[$]);
+  addrs.delete();
+  for (int i = 0; i < n; i++) begin
+    addrs.push_back(block_addr(h, pb, int'(rng.below(BLOCK_LINES))));
+    void'(req(h, OP_WR, addrs[i], rng.line()));
+  end
+  drain();
+endtask
+
+// a host's reads of a block that was sanitized return zeros
+task read_zeros(int h, bit [10:0] pb, bit [51:0] addrs[$]);
+  bit [511:0] zero = '0;
+  pd_txn ts[$];
+  foreach (addrs[i]) ts.push_back(req(h, OP_RD, addrs[i]));
+  for (int i = 0; i < 32; i++) ts.push_back(req(h, OP_RD, block_addr(h, pb, int'(rng.below(BLOCK_LINES)))));
+  drain();
+  foreach (ts[i])
+    pd_log::check(ts[i].done_cycle >= 0 && ts[i].exp_dc && ts[i].exp_data == zero,
+                  $sformatf("host%0d read of %h in a sanitized block did not end in zeros", h, ts[i].addr));
+endtask
+
+// a dirty block holding host 0's data goes to host 1, which reads zeros after about 2.1 million cycles
+task t_dirty_reuse();
+  bit [51:0] a[$];
+  bit [37:0] dpa[$];
+  bit [10:0] pb;
+  pd_txn early[$];
+  start();
+  std_setup(1);
+  for (int i = 0; i < 32; i++) begin
+    bit [37:0] x;
+    a.push_back(env.gen[0].lines[i] & ~52'h3F);
+    void'(env.ref_model.decode(0, a[i], x));
+    dpa.push_back(x);
+    void'(req(0, OP_WR, a[i], rng.line()));
+  end
+  drain();
+  pb = layout[0][10:0];
+
+  global_reset();
+  wait_init(0);
+  check_rev_state(pb, BLK_DIRTY);
+  bg_enable();
+  set_dec(1, 0, std_dec(1));
+  map_cmd(map_word(1, std_hblk(1, 0), pb));
+  commit(0);
+  check_rev_state(pb, BLK_SANITIZING);
+
+  // no access before the sanitize ends
+  cycles(5000);
+  foreach (dpa[i]) if (i < 8) early.push_back(req(1, OP_RD, env.ref_model.hpa_of(1, 0, {std_hblk(1, 0), dpa[i][26:0]})));
+  drain();
+  foreach (early[i]) pd_log::check(early[i].exp_status == ST_ACC_ERR, "read of a block being sanitized expected to succeed");
+  san_progress();
+  wait_rcfg_done();
+  check_tables(pb);
+  foreach (dpa[i]) void'(req(1, OP_RD, env.ref_model.hpa_of(1, 0, {std_hblk(1, 0), dpa[i][26:0]})));
+  drain();
+  begin
+    bit [51:0] none[$];
+    std_traffic(1);
+    read_zeros(1, pb, none);
+  end
+endtask
+
+// rst_n while a dirty block is sanitized leaves it dirty, and adding it again starts over
+task t_san_rst();
+  bit [10:0] pb;
+  bit [31:0] d;
+  bit [51:0] a[$];
+  start();
+  std_setup(1);
+  pb = layout[0][10:0];
+  fill_block(0, pb, 16, a);
+
+  global_reset();
+  wait_init(0);
+  bg_enable();
+  set_dec(1, 0, std_dec(1));
+  map_cmd(map_word(1, std_hblk(1, 0), pb));
+  commit(0);
+  cycles(20000 + int'(rng.below(20000)));
+  san_progress();
+  rd(R_SAN_ACKED, d);
+  pd_log::check(d > 1000, $sformatf("only %0d zero writes acknowledged before rst_n", d));
+  $display("[%0d] rst_n with %0d lines of pool block %0d zeroed", env.now, d, pb);
+  global_reset(12);
+  wait_init(0);
+  check_rev_state(pb, BLK_DIRTY);
+  rd_check(R_SAN_STATUS, 0, 32'h1);
+  rd_check(R_SAN_SENT, 0, 32'h3F_FFFF);
+  rd_check(R_SAN_ACKED, 0, 32'h3F_FFFF);
+  wr(R_TBL_ADDR, {15'h0, 1'b0, 2'b0, 2'd1, 1'b0, std_hblk(1, 0)});
+  rd_check(R_TBL_DATA0, 0, 32'h3FFF);
+
+  // nothing more is written until the block is added again, and then every line once more
+  cycles(3000);
+  bg_enable();
+  set_dec(1, 0, std_dec(1));
+  map_cmd(map_word(1, std_hblk(1, 0), pb));
+  commit(0);
+  check_rev_state(pb, BLK_SANITIZING);
+  cycles(20000);
+  san_progress();
+  rd(R_SAN_SENT, d);
+  pd_log::check(d > 1000 && d < 40000, $sformatf("SAN_SENT %0d after the second start", d));
+  global_reset(12);
+  wait_init(0);
+  check_rev_state(pb, BLK_DIRTY);
+endtask
+
+// writes in flight when a private block is released each complete once, and the next owner reads zeros
+task t_release_inflight();
+  bit [10:0] pb;
+  bit [51:0] a[$];
+  pd_txn wr_ts[$];
+  pd_txn late[$];
+  start();
+  std_setup(2);
+  bg_enable();
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE);
+  pb = layout[0][10:0];
+  for (int h = 1; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 300);
+  fill_block(0, pb, 32, a);
+  for (int h = 1; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 300);
+
+  // slow write responses keep the writes at memory across the commit
+  for (int c = 0; c < CHANS; c++) env.mem[c].latency = 1500;
+  foreach (a[i]) begin
+    wr_ts.push_back(req(0, i % 3 == 0 ? OP_PWR : OP_WR, a[i], rng.line(), rng.next()));
+    if (i % 4 == 0) void'(req(0, OP_RD, a[i]));
+  end
+  cycles(300);
+  for (int c = 0; c < CHANS; c++) env.mem[c].latency = 120;
+  begin
+    int n = 0;
+    foreach (wr_ts[i]) if (wr_ts[i].axi_seen && !wr_ts[i].resp_seen) n++;
+    $display("[%0d] release with %0d of %0d writes at memory", env.now, n, wr_ts.size());
+    pd_log::check(n >= 8, "too few writes at memory when the release starts");
+  end
+  fork
+    release_block(pb);
+    begin
+      // requests of the releasing block while it drains and after
+      for (int i = 0; i < 40; i++) begin
+        cycles(25);
+        late.push_back(req(0, i % 2 ? OP_RD : OP_WR, a[i % a.size()], rng.line()));
+      end
+      cycles(20000);
+      thin_traffic();
+    end
+  join
+  drain();
+  foreach (wr_ts[i])
+    pd_log::check(wr_ts[i].done_cycle >= 0 && (wr_ts[i].refused || wr_ts[i].axi_seen),
+                  $sformatf("write tag %h in flight at the release has no single outcome", wr_ts[i].tag));
+  begin
+    int n = 0;
+    foreach (late[i]) if (!late[i].either && late[i].exp_status == ST_ACC_ERR) n++;
+    pd_log::check(n > 10, $sformatf("only %0d requests sent after the release took effect", n));
+  end
+  check_irq(FM_RELEASE_DONE);
+  check_tables(pb);
+  $display("writes in flight %0d, requests cut off and refused %0d of %0d", wr_ts.size(), env.n_either_refused,
+           env.n_either_done);
+
+  // the next owner reads zeros at the lines host 0 wrote
+  map_cmd(map_word(2, next_hblk(2), pb));
+  commit();
+  std_traffic(2);
+  begin
+    bit [51:0] b[$];
+    bit [37:0] x;
+    foreach (a[i]) begin
+      void'(env.ref_model.decode(0, a[i], x));
+      b.push_back(block_addr(2, pb, int'(x[26:6])));
+    end
+    read_zeros(2, pb, b);
+  end
+  for (int h = 1; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 300);
+  cycles(2000);
+endtask
+
+// a shared block is released while writes of it wait for slow snoop answers
+task t_release_snoop();
+  bit [10:0] pb;
+  bit [34:0] keys[$];
+  pd_txn ws[$];
+  start();
+  sf_setup(1, 1);
+  bg_enable();
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE);
+  pb = sh_pool[0];
+  fresh_set(pb, 0, 6, keys);
+  begin
+    bit [34:0] more[$];
+    fresh_set(pb, 1, 6, more);
+    foreach (more[i]) keys.push_back(more[i]);
+  end
+
+  // every host holds every line, and hosts 2 and 3 answer snoops late
+  foreach (keys[i]) for (int h = 0; h < HOSTS; h++) void'(rd_line(h, keys[i]));
+  drain();
+  snoop_delay(2, 400, 900);
+  snoop_delay(3, 600, 1200);
+  foreach (keys[i]) if (i % 2 == 0) ws.push_back(wr_line(i % 4 < 2 ? 0 : 1, keys[i], i % 3 == 0));
+  cycles(150);
+  pd_log::check(env.host[2].snp_pending.num() + env.host[3].snp_pending.num() != 0,
+                "no snoop of the block outstanding when the release starts");
+  release_block(pb, 0);
+  wait_san_start(pb, 30000);
+  foreach (ws[i]) pd_log::check(ws[i].done_cycle >= 0, $sformatf("write tag %h of the released block never completed", ws[i].tag));
+  for (int h = 0; h < HOSTS; h++) void'(req(h, OP_RD, env.ref_model.hpa_of(h, 0, {sh_hblk(h, 0), 27'h40})));
+  drain();
+  sf_quiet_check();
+endtask
+
+// a port resets while a shared block it uses is released under traffic
+task t_release_port_reset();
+  bit [10:0] pb;
+  bit [34:0] keys[$];
+  int victim;
+  int offset;
+  start();
+  sf_setup(1, 2);
+  bg_enable();
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE | 32'h1 << FM_PORT_READY);
+  pb = sh_pool[0];
+  fresh_set(pb, int'(rng.below(CHANS)), 8, keys);
+  foreach (keys[i]) for (int h = 0; h < HOSTS; h++) void'(rd_line(h, keys[i]));
+  drain();
+  victim = 1 + int'(rng.below(HOSTS - 1));
+  snoop_delay(victim, 200, 600);
+  for (int h = 0; h < HOSTS; h++) begin
+    traffic(h, 600, 250, 10, 300, 600);
+    env.gen[h].shr_pm = 500;
+    foreach (keys[i]) env.gen[h].hot_lines.push_back(haddr(h, keys[i]));
+    env.gen[h].hot_pm = 200;
+  end
+  cycles(2000);
+  offset = int'(rng.below(400));
+  $display("[%0d] port %0d resets %0d cycles into the release", env.now, victim, offset);
+  fork
+    begin
+      release_block(pb, 0);
+      wait_san_start(pb, 20000);
+    end
+    begin
+      cycles(offset);
+      env.host[victim].reset_req = 1;
+      cycles(50 + int'(rng.below(300)));
+      env.host[victim].release_req = 1;
+      wait_port_up(victim);
+    end
+  join
+  for (int h = 0; h < HOSTS; h++) begin
+    std_traffic(h);
+    env.gen[h].hot_lines.delete();
+    env.gen[h].hot_pm = 0;
+    snoop_delay(h, 0, 20);
+  end
+
+  // the port that was reset reaches the released block no more
+  foreach (keys[i]) if (i < 4) void'(req(victim, OP_RD, env.ref_model.hpa_of(victim, 0, {sh_hblk(victim, 0), 21'(i), 6'h0})));
+  for (int h = 0; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 600);
+  cycles(3000);
+  drain();
+  sf_quiet_check();
+endtask
+
+// a sharer is removed while its reads of the block wait in its request buffer behind its regulator
+task t_unshare_regulated();
+  bit [10:0] pb;
+  bit [34:0] keys[$];
+  pd_txn held[$];
+  pd_txn after[$];
+  bit [51:0] addr1[$];
+  bit [31:0] d;
+  int from;
+  start();
+  sf_setup(1, 2);
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_UNSHARE_DONE);
+  pb = sh_pool[0];
+  fresh_set(pb, 0, 4, keys);
+  begin
+    bit [34:0] more[$];
+    fresh_set(pb, 1, 4, more);
+    foreach (more[i]) keys.push_back(more[i]);
+  end
+  for (int h = 0; h < HOSTS; h++) if (h != 1) traffic(h, 600, 250, 10, 500, 400);
+
+  // one grant every 128 cycles for host 1
+  wr(hreg(1, O_QOS_SUST_INT), 32'h8000);
+  cycles(20);
+  from = env.host[1].snp_key_log.size();
+  foreach (keys[i]) begin
+    addr1.push_back(haddr(1, keys[i]));
+    held.push_back(rd_line(1, keys[i]));
+  end
+  cycles(60);
+  remove_sharer(1, pb, 0);
+  rd(R_STATUS, d);
+  pd_log::check(d[ST_RCFG_BUSY], "RCFG_BUSY clear while the removed sharer's reads wait behind its regulator");
+  wr(R_MAP_CMD, map_word(2, sh_hblk(2, 0), pb, MAP_REMOVE_SHARER), E_COMMIT);
+  for (int i = 0; i < 4; i++) after.push_back(req(1, OP_RD, addr1[i]));
+  wait_rcfg_done();
+  foreach (held[i])
+    pd_log::check(held[i].done_cycle >= 0 && !held[i].refused,
+                  $sformatf("read tag %h mapped before the removal did not complete with data", held[i].tag));
+  foreach (after[i]) pd_log::check(after[i].exp_status == ST_ACC_ERR, "read after the removal expected to succeed");
+  foreach (keys[i])
+    pd_log::check(snoops_of(1, keys[i], from) != 0, $sformatf("removed sharer never snooped for line %h it read", keys[i]));
+  check_irq(FM_UNSHARE_DONE);
+  check_tables(pb);
+  wr(hreg(1, O_QOS_SUST_INT), 0);
+
+  // the owner and the other sharers go on, and a write snoops nobody at host 1
+  from = env.host[1].snp_key_log.size();
+  for (int h = 0; h < HOSTS; h++) std_traffic(h);
+  foreach (keys[i]) void'(wr_line(i % 2 == 0 ? 0 : 2, keys[i]));
+  drain();
+  foreach (keys[i]) pd_log::check(snoops_of(1, keys[i], from) == 0, "removed sharer snooped after its removal");
+  for (int h = 0; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 400);
+  cycles(3000);
+  drain();
+  sf_quiet_check();
+endtask
+
+// every sharer leaves one by one, and the block is the owner's alone afterwards
+task t_unshare_last();
+  bit [10:0] pb;
+  bit [34:0] keys[$];
+  start();
+  sf_setup(1, 2);
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_UNSHARE_DONE);
+  pb = sh_pool[0];
+  fresh_set(pb, int'(rng.below(CHANS)), 6, keys);
+  foreach (keys[i]) for (int h = 0; h < HOSTS; h++) void'(rd_line(h, keys[i]));
+  drain();
+  for (int h = 0; h < HOSTS; h++) begin
+    traffic(h, 600, 250, 10, 500, 500);
+    env.gen[h].shr_pm = 600;
+  end
+  for (int h = 1; h < HOSTS; h++) begin
+    cycles(1500);
+    remove_sharer(h, pb);
+    check_irq(FM_UNSHARE_DONE);
+    check_tables(pb);
+    for (int k = 0; k < HOSTS; k++) std_traffic(k);
+  end
+  pd_log::check(env.ref_model.rev_state[pb] == BLK_OWNED, "model does not hold the block as owned");
+  cycles(3000);
+  drain();
+  sf_quiet_check();
+endtask
+
+// blocks added, shared, unshared and released while every host runs random traffic
+task t_rcfg_random();
+  bit [10:0] shared_blocks[$];
+  bit [10:0] owned_blocks[$];
+  start();
+  sf_setup(2, 2);
+  bg_enable();
+  backpressure(100, 10);
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE | 32'h1 << FM_UNSHARE_DONE | 32'h1 << FM_SHARE_DONE);
+  shared_blocks = sh_pool;
+  for (int h = 0; h < HOSTS; h++) begin
+    traffic(h, 600, 300, 10, 300, 700);
+    env.gen[h].shr_pm = 500;
+    env.host[h].delay_max = 8;
+    snoop_delay(h, 0, 60);
+  end
+  for (int phase = 0; phase < 12; phase++) begin
+    int h = int'(rng.below(HOSTS));
+    cycles(1000 + int'(rng.below(1500)));
+    case (rng.below(4))
+      0: begin
+        bit [10:0] pb;
+        add_owned(h, pb);
+        owned_blocks.push_back(pb);
+        $display("[%0d] phase %0d: host %0d owns pool block %0d", env.now, phase, h, pb);
+      end
+      1: begin
+        bit [10:0] cands[$];
+        bit [10:0] pb;
+        for (int b = 0; b < 2048; b++)
+          if (env.ref_model.rev_state[b] inside {BLK_OWNED, BLK_SHARED} && !env.ref_model.rev_hvalid[b][h])
+            cands.push_back(11'(b));
+        if (cands.size() == 0) continue;
+        pb = cands[rng.below(cands.size())];
+        map_cmd(map_word(h, next_hblk(h), pb, MAP_ADD_SHARER));
+        commit();
+        $display("[%0d] phase %0d: host %0d shares pool block %0d", env.now, phase, h, pb);
+      end
+      2: begin
+        bit [10:0] cands[$];
+        bit [10:0] pb;
+        for (int b = 0; b < 2048; b++)
+          if (env.ref_model.rev_state[b] == BLK_SHARED && env.ref_model.rev_hvalid[b][h] &&
+              int'(env.ref_model.rev_owner[b]) != h)
+            cands.push_back(11'(b));
+        if (cands.size() == 0) continue;
+        pb = cands[rng.below(cands.size())];
+        remove_sharer(h, pb);
+        $display("[%0d] phase %0d: host %0d leaves pool block %0d", env.now, phase, h, pb);
+      end
+      default: begin
+        bit [10:0] pb;
+        for (int b = 0; b < 2048; b++)
+          if (env.ref_model.rev_state[b] == BLK_SHARED && env.ref_model.fwd_omh[env.ref_model.rev_owner[b]][hblk_of(int'(env.ref_model.rev_owner[b]), 11'(b))]) begin
+            pb = 11'(b);
+            clear_omh(pb);
+            $display("[%0d] phase %0d: owner-may-hold of pool block %0d cleared", env.now, phase, pb);
+            break;
+          end
+      end
+    endcase
+    for (int k = 0; k < HOSTS; k++) std_traffic(k);
+  end
+
+  // one release under traffic, watched up to its sweep and into its sanitize
+  begin
+    bit [10:0] cands[$];
+    bit [10:0] pb;
+    for (int b = 0; b < 2048; b++) if (env.ref_model.rev_state[b] inside {BLK_OWNED, BLK_SHARED}) cands.push_back(11'(b));
+    pb = cands[rng.below(cands.size())];
+    $display("[%0d] release of pool block %0d (state %0d)", env.now, pb, env.ref_model.rev_state[pb]);
+    release_block(pb, 0);
+    wait_san_start(pb, 20000);
+    for (int h = 0; h < HOSTS; h++) std_traffic(h);
+  end
+  cycles(3000);
+  drain();
+  $display("requests cut off by a commit %0d, of which refused %0d", env.n_either_done, env.n_either_refused);
+  sf_quiet_check();
+endtask
+
+// the environment must see each fault of a sanitize or a cut-off that the design could make
+task t_rcfg_selfcheck();
+  bit [10:0] pb;
+  bit [10:0] pb2;
+  int c;
+  bit [39:0] axi;
+  bit [39:0] axi2;
+  bit [51:0] a;
+  pd_txn t;
+  string e;
+  start();
+  std_setup(1);
+  pb = layout[0][10:0];
+  a = block_addr(0, pb, 5);
+  void'(env.ref_model.route(0, a, c, axi, pb2));
+  axi2 = axi + 40'h40;
+  pd_log::expecting = 1;
+  pd_log::caught = 0;
+
+  // zero writes outside a sanitize and twice to one line
+  void'(env.on_w(c, 8'h0, axi, '0, '1, env.now));
+  pd_log::check_caught(1, "a zero write outside a sanitize");
+  env.ref_model.san_begin(pb);
+  void'(env.on_w(c, 8'h0, axi, '0, '1, env.now));
+  void'(env.on_w(c, 8'h0, axi, '0, '1, env.now));
+  pd_log::check_caught(1, "a line zeroed twice in one sanitize");
+  e = env.ref_model.san_end(pb);
+  if (e != "") pd_log::err(e);
+  pd_log::check_caught(1, "a sanitize that ended short");
+
+  // a zero write while a host read of the block is at memory, then the read reaching AXI late
+  for (int i = 0; i < CHANS; i++) env.mem[i].latency = 400;
+  t = req(0, OP_RD, a);
+  while (!t.axi_seen) cycles(1);
+  env.ref_model.san_begin(pb);
+  void'(env.on_w(c, 8'h0, axi2, '0, '1, env.now));
+  pd_log::check_caught(1, "a sanitize before the drain");
+  void'(req(0, OP_RD, a + 52'h80));
+  drain();
+  pd_log::check_caught(1, "a host access after the sanitize started");
+  void'(env.ref_model.san_end(pb));
+  for (int i = 0; i < CHANS; i++) env.mem[i].latency = 120;
+
+  // a copy left behind by a sweep
+  env.host[1].cache[pd_ref::key_of(c, axi)] = 0;
+  check_no_lines(1, pb, "release");
+  void'(env.host[1].cache.delete(pd_ref::key_of(c, axi)));
+  pd_log::check_caught(1, "a copy kept after a release");
+  pd_log::expecting = 0;
+  drain();
+endtask
+
+// a sharer's decoder cannot move while it maps the block, but after remove sharer it can, and the
+// host is snooped at its old address by the sweep and reaches the lines at the new one
+task t_dec_move();
+  bit [10:0] pb;
+  bit [34:0] keys[$];
+  bit [51:0] old_addr[$];
+  pd_dec_t d1;
+  pd_dec_t moved;
+  int from;
+  start();
+  std_setup(2);
+  d1 = '0;
+  d1.en = 1;
+  d1.base = 24'h800;
+  d1.size = 1;
+  d1.ways = 3'd1;
+  d1.gran = 3'd2;
+  d1.dbase = 10'h100;
+  set_dec(1, 1, d1);
+  commit();
+  pb = alloc_pool();
+  map_cmd(map_word(0, next_hblk(0), pb));
+  commit();
+  map_cmd(map_word(1, 11'h200, pb, MAP_ADD_SHARER));
+  commit();
+  clear_omh(pb);
+  for (int h = 0; h < HOSTS; h++) std_traffic(h);
+  fresh_set(pb, 0, 4, keys);
+  begin
+    bit [34:0] more[$];
+    fresh_set(pb, 1, 4, more);
+    foreach (more[i]) keys.push_back(more[i]);
+  end
+  foreach (keys[i]) begin
+    old_addr.push_back(haddr(1, keys[i]));
+    void'(rd_line(1, keys[i]));
+    void'(rd_line(0, keys[i]));
+  end
+  drain();
+
+  // refused with the decoder's number while host 1 holds the lines
+  moved = d1;
+  moved.base = 24'h900;
+  moved.gran = 3'd3;
+  set_dec(1, 1, moved);
+  commit();
+  set_dec(1, 1, d1);
+  foreach (keys[i]) void'(rd_line(1, keys[i]));
+  drain();
+
+  // the last sharer leaves: host 1 is snooped at the old addresses
+  from = env.host[1].snp_key_log.size();
+  remove_sharer(1, pb);
+  foreach (keys[i])
+    pd_log::check(snoops_of(1, keys[i], from) != 0, $sformatf("host1 not snooped for line %h before the move", keys[i]));
+  pd_log::check(env.ref_model.rev_state[pb] == BLK_OWNED, "model does not hold the block as owned");
+  check_tables(pb);
+
+  // the move goes through now, old addresses miss, and new ones reach the lines once shared again
+  set_dec(1, 1, moved);
+  commit();
+  foreach (old_addr[i]) void'(req(1, OP_RD, old_addr[i]));
+  drain();
+  map_cmd(map_word(1, 11'h200, pb, MAP_ADD_SHARER));
+  commit();
+  clear_omh(pb);
+  for (int h = 0; h < HOSTS; h++) std_traffic(h);
+  foreach (keys[i]) begin
+    pd_log::check(haddr(1, keys[i]) != old_addr[i], "moved decoder gives the old address");
+    void'(rd_line(1, keys[i]));
+  end
+  drain();
+  from = env.host[1].snp_key_log.size();
+  foreach (keys[i]) void'(wr_line(0, keys[i]));
+  drain();
+  foreach (keys[i])
+    pd_log::check(snoops_of(1, keys[i], from) != 0, $sformatf("host1 not snooped at its new address for line %h", keys[i]));
+  for (int h = 0; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 500);
+  cycles(3000);
+  drain();
+  sf_quiet_check();
+endtask
+
+// the zero writes of a sanitize take the share its regulator and guarantee give while every host
+// floods, and the sanitize is cut short by rst_n once measured
+task t_san_share();
+  longint d[5];
+  longint tot;
+  longint z0;
+  real share;
+  bit [10:0] pb;
+  keep_clean = 0;
+  start();
+  pb = alloc_pool();
+  backdoor_free(~(2048'(1) << pb));
+  std_setup(8);
+  bg_enable();
+
+  // one zero write every 4.0 cycles, with a tolerance so that late grants are made up
+  wr(R_BG_BASE + O_QOS_SUST_INT, 32'h0400);
+  wr(R_BG_BASE + O_QOS_SUST_TOL, 32'h8000);
+  wr(R_BG_BASE + O_QOS_GUAR_INT, 32'h0400);
+  wr(R_BG_BASE + O_QOS_GUAR_LIM, 32'h8000);
+  for (int h = 0; h < HOSTS; h++) flood(h);
+  cycles(2000);
+  map_cmd(map_word(0, next_hblk(0), pb));
+  commit(0);
+  cycles(5000);
+  z0 = env.n_san_w;
+  count_lines(20000, d, tot);
+  share = real'(env.n_san_w - z0) / 20000.0 * 4.0;
+  $display("zero writes %0d, host lines %0d in 20,000 cycles", env.n_san_w - z0, tot - d[4]);
+  perf("sanitize_share_of_programmed", share, 0.97, share >= 0.97 && share <= 1.03);
+  san_progress();
+  stop_traffic();
+  global_reset(12);
+  wait_init(0);
+  check_rev_state(pb, BLK_DIRTY);
+endtask

@@ -1,0 +1,2 @@
+-f rtl/bg/bg.f
+dv/sva/pd_bg_sva.sv

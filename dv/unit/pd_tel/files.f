@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/tel/tel.f
+dv/sva/pd_tel_sva.sv

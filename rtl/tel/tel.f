@@ -1,0 +1,4 @@
+rtl/tel/pd_tel_hot.v
+rtl/tel/pd_tel_cm.v
+rtl/tel/pd_tel_host.v
+rtl/tel/pd_tel.v

@@ -6,7 +6,9 @@ two 512-bit AXI4 manager ports. Requests are decoded through per-host
 interleave decoders, checked against per-host block maps, shared among the
 hosts by weighted arbitration with per-host regulators, ordered per line, kept
 coherent for shared blocks by a back-invalidate snoop filter, and issued to
-memory. An APB4 subordinate carries all management. The RTL is
+memory. Blocks are sanitized before reuse, and per-host counters and a
+count-min hot-page tracker report the traffic. An APB4 subordinate carries all
+management. The RTL is
 Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 
 ```
@@ -15,7 +17,8 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
    |  write data -> pd_wds (shared store) -----------------------------------^      |
    |  snoops, snoop responses <----------------------------------- pd_sf            v
  port <----------------------------- pd_rsp (completions, credits) <----------- R / B
- pd_csr (APB4 registers) and pd_rcfg (commit, sharing, initialization, epochs) sit beside the path
+ pd_bg (sanitize) is requester 4 of pd_qos; pd_tel (telemetry) watches the path
+ pd_csr (APB4 registers) and pd_rcfg (commit, sharing, release, initialization, epochs) sit beside the path
 ```
 
 ## Documents
@@ -53,18 +56,28 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
   snoops in each host's own address space through the reverse translation,
   snoop credits, snoop-response checking by ID, a programmable time-out, and
   answers by the block for a port in reset. Requests to private blocks pass
-  it in the same cycle.
-* Map commands add sharer (with the epoch drain) and clear owner-may-hold.
+  it in the same cycle. Filter sweeps remove a block's lines or one host's
+  records, and a port entering reset has its presence bits cleared.
+* Map commands add sharer (with the epoch drain), remove sharer, release
+  (drain, sweep, sanitize, free) and clear owner-may-hold. A dirty block is
+  sanitized before it is added, and a commit that moves a decoder range
+  holding mapped blocks is refused.
+* Block sanitize by the background requester: zero writes to every line of a
+  block at the background requester's programmed share, with progress
+  registers.
+* Telemetry: per-host counters (requests by opcode, error and poisoned
+  completions, lines returned, regulator-held cycles, read-latency sum and
+  maximum) with a snapshot, and per channel a count-min sketch of 4 KB pages
+  with queries, a hot-page list, clear and periodic halving.
 * AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
   read-return buffers and credit-limited completions.
 * Port reset with drain, and global reset with the initialization sweep.
 
 ## Not built yet
 
-Background traffic (`pd_bg`: patrol scrub, sanitize, error logs) and telemetry
-(`pd_tel`) are not built, nor are the map commands remove sharer and release.
-A dirty block is not sanitized when it is added, the host interrupts have no
-source, and remove sharer and release are refused.
+Patrol scrub and the error logs of the background unit are not built. No line
+is scrubbed, and the host interrupts and the fabric manager's error-log
+interrupt have no source.
 
 ## Running
 
@@ -85,14 +98,13 @@ unit whose own test passes.
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
-| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
+| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`, `pd_bg`, `pd_tel`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
 
 `make test-top-known` runs the tests listed as known issues
 (`dv/tests/known_tests.txt`) and does not fail the build. `make
-test-units-known` runs the unit benches kept out of `make test`
-(`dv/tests/known_units.txt`, each with its reason): the snoop-filter bench
-`unit-pd_sf` passes but takes 35 to 50 minutes to build, so it runs outside CI. `make test-sweep` runs the random tests on 24 further seeds each
-(outside CI). `coverage` and `formal` are not available in this release.
+test-units-known` runs the unit benches listed in `dv/tests/known_units.txt`
+(none at present). `make test-sweep` runs the random tests on 24 further seeds
+each (outside CI). `coverage` and `formal` are not available in this release.
 
 ## Measured results
 
@@ -121,15 +133,14 @@ the specified three to four ticks.
 
 | issue | reason |
 |---|---|
-| A block written before `rst_n` and then added to another host returns the old data (test `dirty_reuse`, listed in `dv/tests/known_tests.txt`). | Sanitizing a dirty block needs the background unit, which is not built. |
 | With one host streaming at a 4 MB channel stride, the other hosts keep 0.943 of their throughput, short of 0.97 (test `stride`, known issue, two attempts). A host at the same rate on random lines costs them as much, so the hazard stall is gone. | The strider takes 0.056 of its channel. The other hosts spread their requests evenly over both channels in order, so in steady state they run at the same rate on both and keep at most 0.946, whatever the request buffers hold. |
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
-| Presence bits of a port that was reset are left in the filter, so that host gets snoops for lines it no longer holds, which it answers at once. | Chosen over a sweep of the filter at port reset; the interface specification states it. |
-| The snoop-filter unit bench (`unit-pd_sf`, seeds 1 to 3 pass) is not run in CI. | Its Verilator build takes 35 to 50 minutes. |
-| Background traffic, telemetry, remove sharer and release are missing. | Not built yet. |
-| Planted faults for `pd_sf` are not drawn yet, and three rows of the table (M05, M11, M14) left it when their lines were rewritten, so 27 rows run. | The new draw for `pd_sf` has not been made. |
+| A telemetry query, and the clear or halving walk of a sketch, use only cycles in which their channel counts no request. Under traffic that sends a request to one channel in every cycle, a `CM_EST` read waits until the channel has a free cycle, and a halving that the decay timer would start is held back while the walk of the last one runs. | The sketch rows are one-read-port arrays used by every counted request. A second read port (a copy of each row) is the fix and is not built. |
+| Sanitize and release need the background requester's QoS cap and park quota to be set, and the hosts' reset caps and quotas already use the whole of both sums, so the fabric manager must lower a host's first. An add of a dirty block waits until then, with `STATUS.RCFG_BUSY` set. | The background requester's QoS registers reset to cap 0 and quota 0, as the arbitration rules have it. |
+| No interrupt marks the end of an add of a dirty block; the fabric manager polls `STATUS.RCFG_BUSY`. | Not specified; the interrupt bits follow the commands that had them. |
+| Patrol scrub and the error logs are missing. | Not built yet. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `coverage` and `formal` targets are not available. | Planned once every unit runs at the top level. |
-| Timing at 1875 ps is not met. The first `make synth` run, on the design before the snoop filter was added, gives a worst setup slack of -359 ps over 919 endpoints, every one starting at the APB address: the register decode of `pd_csr` into the QoS setting registers of `pd_csr_qos` (-312 ps), into `apb_pslverr` and `apb_prdata` (-359 ps and -31 ps) and into `last_err_q` and `last_index_q` (-54 ps). Every other unit meets timing, the tightest being `pd_rsp` at +112 ps. | The APB address is now decoded in the setup phase and writes are applied a cycle later; a second `make synth` on the design with the snoop filter has not finished. |
-| Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units wait for the timing fixes above. |
-| Mutant M01 survives and is waived: it adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows. | See `doc/mutants.rst`. |
+| `make synth` meets timing (worst setup slack +172.3 ps at WC, unplaced) on the design before the background unit, the telemetry unit and the new reconfiguration commands were added; those have not been through synthesis. | The run takes about an hour and was made before they landed. |
+| Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units have not been run. |
+| Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
