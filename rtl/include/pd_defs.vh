@@ -90,4 +90,10 @@ localparam [2:0] PD_PERR_NO_WD_CDT = 3'd2;
 localparam [2:0] PD_PERR_BAD_OP = 3'd3;
 localparam [2:0] PD_PERR_SNP_RSP = 3'd4;
 localparam [2:0] PD_PERR_CDT_OVF = 3'd5;
+
+// snoop-filter walk kinds
+localparam PD_SF_WALK_W = 2;
+localparam [PD_SF_WALK_W-1:0] PD_SF_WALK_BLOCK = 2'd0;
+localparam [PD_SF_WALK_W-1:0] PD_SF_WALK_HOST = 2'd1;
+localparam [PD_SF_WALK_W-1:0] PD_SF_WALK_CLEAR = 2'd2;
 /* verilator lint_on UNUSEDPARAM */

@@ -97,4 +97,7 @@ localparam PD_TRK_ENTRIES = 64;
 localparam PD_TRK_ID_W = 6;
 localparam PD_SF_TICK_W = 16;
 localparam PD_SF_TO_TICKS = 3;
+// cycles a filter walk step waits for the read port before it takes it
+localparam PD_SF_WALK_WAIT_W = 4;
+localparam PD_SF_WALK_WAIT = 15;
 /* verilator lint_on UNUSEDPARAM */

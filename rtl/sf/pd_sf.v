@@ -58,7 +58,7 @@ module pd_sf (
   localparam PAIRS = H * PD_TRK_ENTRIES;
   localparam CHAN_GRAN_W = 3;
   localparam COUNT_W = ID_W + 1;
-  localparam KIND_W = 2;
+  localparam KIND_W = PD_SF_WALK_W;
 
   input wire clk;
   input wire rst_n;

@@ -53,11 +53,10 @@ module pd_sf_lane (
   localparam INQ_CNT_W = 4;
   localparam INQ_W = PD_LD_W + PD_HAZ_W;
   localparam [31:0] LAST_SET = PD_SF_SETS - 1;
-  localparam KIND_W = 2;
-  localparam [KIND_W-1:0] KIND_CLEAR = 2'd2;
-  // a walk step waiting this many cycles for the read port takes it by force
-  localparam WAIT_W = 4;
-  localparam [WAIT_W-1:0] WALK_WAIT = 4'd15;
+  localparam KIND_W = PD_SF_WALK_W;
+  localparam [KIND_W-1:0] KIND_CLEAR = PD_SF_WALK_CLEAR;
+  localparam WAIT_W = PD_SF_WALK_WAIT_W;
+  localparam [WAIT_W-1:0] WALK_WAIT = PD_SF_WALK_WAIT;
   // pd_haz issues up to three requests after sf_stop rises
   localparam [INQ_CNT_W-1:0] INQ_STOP_LEVEL = INQ_DEPTH - 3;
 

@@ -28,10 +28,10 @@ module pd_sf_lane_walk (
   localparam TAG_W = PD_SF_TAG_W;
   localparam SET_W = PD_SF_SET_W;
   localparam WAY_BITS = PD_SF_WAY_BITS;
-  localparam KIND_W = 2;
-  localparam [KIND_W-1:0] KIND_BLOCK = 2'd0;
-  localparam [KIND_W-1:0] KIND_HOST = 2'd1;
-  localparam [KIND_W-1:0] KIND_CLEAR = 2'd2;
+  localparam KIND_W = PD_SF_WALK_W;
+  localparam [KIND_W-1:0] KIND_BLOCK = PD_SF_WALK_BLOCK;
+  localparam [KIND_W-1:0] KIND_HOST = PD_SF_WALK_HOST;
+  localparam [KIND_W-1:0] KIND_CLEAR = PD_SF_WALK_CLEAR;
 
   input wire walk_vld;
   input wire [KIND_W-1:0] walk_kind;

@@ -23,10 +23,10 @@ module pd_sf_walk (
 
   localparam C = PD_CHANS;
   localparam H = PD_HOSTS;
-  localparam KIND_W = 2;
-  localparam [KIND_W-1:0] KIND_BLOCK = 2'd0;
-  localparam [KIND_W-1:0] KIND_HOST = 2'd1;
-  localparam [KIND_W-1:0] KIND_CLEAR = 2'd2;
+  localparam KIND_W = PD_SF_WALK_W;
+  localparam [KIND_W-1:0] KIND_BLOCK = PD_SF_WALK_BLOCK;
+  localparam [KIND_W-1:0] KIND_HOST = PD_SF_WALK_HOST;
+  localparam [KIND_W-1:0] KIND_CLEAR = PD_SF_WALK_CLEAR;
 
   input wire clk;
   input wire rst_n;

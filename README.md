@@ -122,6 +122,7 @@ line a cycle per channel and 120 cycles of base latency.
 | other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
 | other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
 | pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.998 of two lines a cycle | none set |
+| sanitize rate while every host floods, over its programmed background share | `san_share` | 1.000 | none set (the test fails below 0.97) |
 | other hosts' throughput while one host streams at a 4 MB channel stride, over without it (C1) | `stride` (known issue) | 0.943 | at least 0.97 |
 | the same, over a run with that host on random lines at the same rate | `stride` (known issue) | 0.995 | at least 0.97 |
 
