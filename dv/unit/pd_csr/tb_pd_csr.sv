@@ -1,3 +1,8 @@
+// bench tasks and functions are kept out of line, because inlining each call site
+// multiplied the generated code and made the build take a quarter of an hour.
+// helpers that the stand-ins and monitors call to read shared state stay inline, as do
+// the tasks that drive the DUT directly, so the scheduler sees what they read and write.
+/* verilator lint_off IMPURE */
 module tb_pd_csr;
 
   localparam int Watchdog = 400_000;
@@ -33,17 +38,25 @@ module tb_pd_csr;
   localparam int St_Free = 0;
   localparam int St_Owned = 1;
   localparam int St_Shared = 2;
+  localparam int St_Releasing = 3;
+  localparam int St_Sanitizing = 4;
   localparam int St_Dirty = 5;
   localparam int E_Init = 1, E_Commit = 2, E_Full = 3, E_Unsupported = 4, E_NotFree = 5;
   localparam int E_Mapped = 6, E_Conflict = 7, E_Field = 8, E_Overlap = 9, E_Beyond = 10;
   localparam int E_Gran = 11, E_Cap = 12, E_Park = 13, E_Weight = 14, E_Share = 15;
 
   // map commands and forward entry fields
-  localparam int Op_AddOwned = 1, Op_AddSharer = 2, Op_ClearOmh = 4;
+  localparam int Op_AddOwned = 1, Op_AddSharer = 2, Op_RemoveSharer = 3, Op_ClearOmh = 4;
+  localparam int Op_Release = 5;
   localparam int F_Omh = 11, F_Shared = 12, F_Valid = 13;
 
   // fabric-manager interrupt bits
-  localparam int Fm_SnpTimeout = 16, Fm_ShareDone = 32;
+  localparam int Fm_SnpTimeout = 16, Fm_ShareDone = 32, Fm_ReleaseDone = 64;
+  localparam int Fm_UnshareDone = 128, Fm_ErrLog = 256;
+
+  // forwarded regions
+  localparam logic [15:0] A_BG = 16'h0300;
+  localparam logic [15:0] A_TEL = 16'h0400;
 
   logic                clk;
   logic                rst_n;
@@ -161,130 +174,194 @@ module tb_pd_csr;
   logic [        15:0] csr_sf_tick;
   logic                rcfg_share_busy;
   logic                rcfg_share_done;
+  logic                rcfg_release_done;
+  logic                rcfg_unshare_done;
+  logic                bg_fm_event;
+
+  // forwarding buses
+  logic                csr_bg_req;
+  logic                csr_bg_we;
+  logic [         7:0] csr_bg_addr;
+  logic [        31:0] csr_bg_wdata;
+  logic [         3:0] csr_bg_strb;
+  logic                bg_csr_done;
+  logic [        31:0] bg_csr_rdata;
+  logic                bg_csr_err;
+  logic                csr_tel_req;
+  logic                csr_tel_we;
+  logic [         9:0] csr_tel_addr;
+  logic [        31:0] csr_tel_wdata;
+  logic [         3:0] csr_tel_strb;
+  logic                tel_csr_done;
+  logic [        31:0] tel_csr_rdata;
+  logic                tel_csr_err;
+
+  // sweeps and sanitize
+  logic                rcfg_sw_vld;
+  logic [        10:0] rcfg_sw_block;
+  logic                rcfg_sw_host_only;
+  logic [         1:0] rcfg_sw_host;
+  logic                sf_sw_busy;
+  logic                sf_sw_done;
+  logic                rcfg_san_vld;
+  logic [        10:0] rcfg_san_block;
+  logic                bg_san_busy;
+  logic                bg_san_done;
 
   pd_csr u_csr (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .apb_psel        (psel),
-      .apb_penable     (penable),
-      .apb_pwrite      (pwrite),
-      .apb_paddr       (paddr),
-      .apb_pwdata      (pwdata),
-      .apb_pstrb       (pstrb),
-      .apb_pprot       (3'd0),
-      .apb_prdata      (prdata),
-      .apb_pready      (pready),
-      .apb_pslverr     (pslverr),
-      .instance_id     (instance_id),
-      .host_ready      (host_ready),
-      .hin_port_rst    (hin_port_rst),
-      .hin_perr_vld    (hin_perr_vld),
-      .hin_perr_kind   (hin_perr_kind),
-      .hin_perr_tag    (hin_perr_tag),
-      .hin_perr_lost   (hin_perr_lost),
-      .bg_err_event    (bg_err_event),
-      .sf_to_vld       (sf_to_vld),
-      .sf_to_hosts     (sf_to_hosts),
-      .sf_trk_count    (sf_trk_count),
-      .irq_host        (irq_host),
-      .irq_fm          (irq_fm),
-      .csr_qos_weight  (csr_qos_weight),
-      .csr_qos_peak_int(csr_qos_peak_int),
-      .csr_qos_peak_tol(csr_qos_peak_tol),
-      .csr_qos_sust_int(csr_qos_sust_int),
-      .csr_qos_sust_tol(csr_qos_sust_tol),
-      .csr_qos_guar_int(csr_qos_guar_int),
-      .csr_qos_guar_lim(csr_qos_guar_lim),
-      .csr_qos_cap     (csr_qos_cap),
-      .csr_qos_park    (csr_qos_park),
-      .csr_qos_load_thr(csr_qos_load_thr),
-      .csr_sf_tick     (csr_sf_tick),
-      .csr_dec_en      (csr_dec_en),
-      .csr_dec_ways    (csr_dec_ways),
-      .csr_dec_gran    (csr_dec_gran),
-      .csr_dec_pos     (csr_dec_pos),
-      .csr_dec_base    (csr_dec_base),
-      .csr_dec_size    (csr_dec_size),
-      .csr_dec_dbase   (csr_dec_dbase),
-      .csr_chan_gran   (csr_chan_gran),
-      .csr_rc_req      (csr_rc_req),
-      .csr_rc_kind     (csr_rc_kind),
-      .csr_rc_wdata    (csr_rc_wdata),
-      .csr_tbl_index   (csr_tbl_index),
-      .csr_tbl_host    (csr_tbl_host),
-      .csr_tbl_sel     (csr_tbl_sel),
-      .rcfg_rc_done    (rcfg_rc_done),
-      .rcfg_rc_err     (rcfg_rc_err),
-      .rcfg_rc_code    (rcfg_rc_code),
-      .rcfg_rc_index   (rcfg_rc_index),
-      .rcfg_rc_rdata   (rcfg_rc_rdata),
-      .rcfg_tbl_data1  (rcfg_tbl_data1),
-      .rcfg_init_done  (rcfg_init_done),
-      .rcfg_commit_busy(rcfg_commit_busy),
-      .rcfg_share_busy (rcfg_share_busy),
-      .rcfg_share_done (rcfg_share_done),
-      .rcfg_queued     (rcfg_queued),
-      .rcfg_chan_lock  (rcfg_chan_lock),
-      .rcfg_commit_done(rcfg_commit_done),
-      .rcfg_epoch      (rcfg_epoch),
-      .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
-      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apb_psel         (psel),
+      .apb_penable      (penable),
+      .apb_pwrite       (pwrite),
+      .apb_paddr        (paddr),
+      .apb_pwdata       (pwdata),
+      .apb_pstrb        (pstrb),
+      .apb_pprot        (3'd0),
+      .apb_prdata       (prdata),
+      .apb_pready       (pready),
+      .apb_pslverr      (pslverr),
+      .instance_id      (instance_id),
+      .host_ready       (host_ready),
+      .hin_port_rst     (hin_port_rst),
+      .hin_perr_vld     (hin_perr_vld),
+      .hin_perr_kind    (hin_perr_kind),
+      .hin_perr_tag     (hin_perr_tag),
+      .hin_perr_lost    (hin_perr_lost),
+      .bg_err_event     (bg_err_event),
+      .sf_to_vld        (sf_to_vld),
+      .sf_to_hosts      (sf_to_hosts),
+      .sf_trk_count     (sf_trk_count),
+      .irq_host         (irq_host),
+      .irq_fm           (irq_fm),
+      .csr_qos_weight   (csr_qos_weight),
+      .csr_qos_peak_int (csr_qos_peak_int),
+      .csr_qos_peak_tol (csr_qos_peak_tol),
+      .csr_qos_sust_int (csr_qos_sust_int),
+      .csr_qos_sust_tol (csr_qos_sust_tol),
+      .csr_qos_guar_int (csr_qos_guar_int),
+      .csr_qos_guar_lim (csr_qos_guar_lim),
+      .csr_qos_cap      (csr_qos_cap),
+      .csr_qos_park     (csr_qos_park),
+      .csr_qos_load_thr (csr_qos_load_thr),
+      .csr_sf_tick      (csr_sf_tick),
+      .csr_dec_en       (csr_dec_en),
+      .csr_dec_ways     (csr_dec_ways),
+      .csr_dec_gran     (csr_dec_gran),
+      .csr_dec_pos      (csr_dec_pos),
+      .csr_dec_base     (csr_dec_base),
+      .csr_dec_size     (csr_dec_size),
+      .csr_dec_dbase    (csr_dec_dbase),
+      .csr_chan_gran    (csr_chan_gran),
+      .csr_rc_req       (csr_rc_req),
+      .csr_rc_kind      (csr_rc_kind),
+      .csr_rc_wdata     (csr_rc_wdata),
+      .csr_tbl_index    (csr_tbl_index),
+      .csr_tbl_host     (csr_tbl_host),
+      .csr_tbl_sel      (csr_tbl_sel),
+      .rcfg_rc_done     (rcfg_rc_done),
+      .rcfg_rc_err      (rcfg_rc_err),
+      .rcfg_rc_code     (rcfg_rc_code),
+      .rcfg_rc_index    (rcfg_rc_index),
+      .rcfg_rc_rdata    (rcfg_rc_rdata),
+      .rcfg_tbl_data1   (rcfg_tbl_data1),
+      .rcfg_init_done   (rcfg_init_done),
+      .rcfg_commit_busy (rcfg_commit_busy),
+      .rcfg_share_busy  (rcfg_share_busy),
+      .rcfg_share_done  (rcfg_share_done),
+      .rcfg_release_done(rcfg_release_done),
+      .rcfg_unshare_done(rcfg_unshare_done),
+      .bg_fm_event      (bg_fm_event),
+      .csr_bg_req       (csr_bg_req),
+      .csr_bg_we        (csr_bg_we),
+      .csr_bg_addr      (csr_bg_addr),
+      .csr_bg_wdata     (csr_bg_wdata),
+      .csr_bg_strb      (csr_bg_strb),
+      .bg_csr_done      (bg_csr_done),
+      .bg_csr_rdata     (bg_csr_rdata),
+      .bg_csr_err       (bg_csr_err),
+      .csr_tel_req      (csr_tel_req),
+      .csr_tel_we       (csr_tel_we),
+      .csr_tel_addr     (csr_tel_addr),
+      .csr_tel_wdata    (csr_tel_wdata),
+      .csr_tel_strb     (csr_tel_strb),
+      .tel_csr_done     (tel_csr_done),
+      .tel_csr_rdata    (tel_csr_rdata),
+      .tel_csr_err      (tel_csr_err),
+      .rcfg_queued      (rcfg_queued),
+      .rcfg_chan_lock   (rcfg_chan_lock),
+      .rcfg_commit_done (rcfg_commit_done),
+      .rcfg_epoch       (rcfg_epoch),
+      .rcfg_epoch_cnt0  (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1  (rcfg_epoch_cnt1)
   );
 
   pd_rcfg u_rcfg (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .csr_rc_req      (csr_rc_req),
-      .csr_rc_kind     (csr_rc_kind),
-      .csr_rc_wdata    (csr_rc_wdata),
-      .csr_tbl_index   (csr_tbl_index),
-      .csr_tbl_host    (csr_tbl_host),
-      .csr_tbl_sel     (csr_tbl_sel),
-      .rcfg_rc_done    (rcfg_rc_done),
-      .rcfg_rc_err     (rcfg_rc_err),
-      .rcfg_rc_code    (rcfg_rc_code),
-      .rcfg_rc_index   (rcfg_rc_index),
-      .rcfg_rc_rdata   (rcfg_rc_rdata),
-      .rcfg_tbl_data1  (rcfg_tbl_data1),
-      .csr_dec_en      (csr_dec_en),
-      .csr_dec_ways    (csr_dec_ways),
-      .csr_dec_gran    (csr_dec_gran),
-      .csr_dec_pos     (csr_dec_pos),
-      .csr_dec_base    (csr_dec_base),
-      .csr_dec_size    (csr_dec_size),
-      .csr_dec_dbase   (csr_dec_dbase),
-      .csr_chan_gran   (csr_chan_gran),
-      .rcfg_init_done  (rcfg_init_done),
-      .rcfg_commit_busy(rcfg_commit_busy),
-      .rcfg_share_busy (rcfg_share_busy),
-      .rcfg_share_done (rcfg_share_done),
-      .rcfg_queued     (rcfg_queued),
-      .rcfg_chan_lock  (rcfg_chan_lock),
-      .rcfg_commit_done(rcfg_commit_done),
-      .rcfg_epoch_cnt0 (rcfg_epoch_cnt0),
-      .rcfg_epoch_cnt1 (rcfg_epoch_cnt1),
-      .rcfg_hold       (rcfg_hold),
-      .rcfg_dcfg       (rcfg_dcfg),
-      .rcfg_chan_gran  (rcfg_chan_gran),
-      .rcfg_epoch      (rcfg_epoch),
-      .dec_busy        (dec_busy),
-      .map_busy        (map_busy),
-      .map_req_vld     (map_req_vld),
-      .map_req_desc    (map_req_desc),
-      .mem_r_vld       (mem_r_vld),
-      .mem_r_epoch     (mem_r_epoch),
-      .mem_b_vld       (mem_b_vld),
-      .mem_b_epoch     (mem_b_epoch),
-      .rcfg_fwd_en     (rcfg_fwd_en),
-      .rcfg_fwd_we     (rcfg_fwd_we),
-      .rcfg_fwd_addr   (rcfg_fwd_addr),
-      .rcfg_fwd_wdata  (rcfg_fwd_wdata),
-      .map_fwd_rdata   (map_fwd_rdata),
-      .rcfg_rev_en     (rcfg_rev_en),
-      .rcfg_rev_we     (rcfg_rev_we),
-      .rcfg_rev_addr   (rcfg_rev_addr),
-      .rcfg_rev_wdata  (rcfg_rev_wdata),
-      .map_rev_rdata   (map_rev_rdata)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_rc_req       (csr_rc_req),
+      .csr_rc_kind      (csr_rc_kind),
+      .csr_rc_wdata     (csr_rc_wdata),
+      .csr_tbl_index    (csr_tbl_index),
+      .csr_tbl_host     (csr_tbl_host),
+      .csr_tbl_sel      (csr_tbl_sel),
+      .rcfg_rc_done     (rcfg_rc_done),
+      .rcfg_rc_err      (rcfg_rc_err),
+      .rcfg_rc_code     (rcfg_rc_code),
+      .rcfg_rc_index    (rcfg_rc_index),
+      .rcfg_rc_rdata    (rcfg_rc_rdata),
+      .rcfg_tbl_data1   (rcfg_tbl_data1),
+      .csr_dec_en       (csr_dec_en),
+      .csr_dec_ways     (csr_dec_ways),
+      .csr_dec_gran     (csr_dec_gran),
+      .csr_dec_pos      (csr_dec_pos),
+      .csr_dec_base     (csr_dec_base),
+      .csr_dec_size     (csr_dec_size),
+      .csr_dec_dbase    (csr_dec_dbase),
+      .csr_chan_gran    (csr_chan_gran),
+      .rcfg_init_done   (rcfg_init_done),
+      .rcfg_commit_busy (rcfg_commit_busy),
+      .rcfg_share_busy  (rcfg_share_busy),
+      .rcfg_share_done  (rcfg_share_done),
+      .rcfg_release_done(rcfg_release_done),
+      .rcfg_unshare_done(rcfg_unshare_done),
+      .rcfg_queued      (rcfg_queued),
+      .rcfg_chan_lock   (rcfg_chan_lock),
+      .rcfg_commit_done (rcfg_commit_done),
+      .rcfg_epoch_cnt0  (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1  (rcfg_epoch_cnt1),
+      .rcfg_hold        (rcfg_hold),
+      .rcfg_dcfg        (rcfg_dcfg),
+      .rcfg_chan_gran   (rcfg_chan_gran),
+      .rcfg_epoch       (rcfg_epoch),
+      .dec_busy         (dec_busy),
+      .map_busy         (map_busy),
+      .map_req_vld      (map_req_vld),
+      .map_req_desc     (map_req_desc),
+      .mem_r_vld        (mem_r_vld),
+      .mem_r_epoch      (mem_r_epoch),
+      .mem_b_vld        (mem_b_vld),
+      .mem_b_epoch      (mem_b_epoch),
+      .rcfg_fwd_en      (rcfg_fwd_en),
+      .rcfg_fwd_we      (rcfg_fwd_we),
+      .rcfg_fwd_addr    (rcfg_fwd_addr),
+      .rcfg_fwd_wdata   (rcfg_fwd_wdata),
+      .map_fwd_rdata    (map_fwd_rdata),
+      .rcfg_rev_en      (rcfg_rev_en),
+      .rcfg_rev_we      (rcfg_rev_we),
+      .rcfg_rev_addr    (rcfg_rev_addr),
+      .rcfg_rev_wdata   (rcfg_rev_wdata),
+      .map_rev_rdata    (map_rev_rdata),
+      .rcfg_sw_vld      (rcfg_sw_vld),
+      .rcfg_sw_block    (rcfg_sw_block),
+      .rcfg_sw_host_only(rcfg_sw_host_only),
+      .rcfg_sw_host     (rcfg_sw_host),
+      .sf_sw_busy       (sf_sw_busy),
+      .sf_sw_done       (sf_sw_done),
+      .rcfg_san_vld     (rcfg_san_vld),
+      .rcfg_san_block   (rcfg_san_block),
+      .bg_san_busy      (bg_san_busy),
+      .bg_san_done      (bg_san_done)
   );
 
   pd_map u_map (
@@ -334,10 +411,11 @@ module tb_pd_csr;
   int code_seen  [16];
 
   function automatic void check(bit cond, string msg);
+    // verilator no_inline_task
     if (cond) passed++;
     else begin
       failed++;
-      if (failed <= 60) $display("FAIL cycle %0d: %s", ncycle, msg);
+      if (failed <= 200) $display("FAIL cycle %0d: %s", ncycle, msg);
     end
   endfunction
 
@@ -388,10 +466,43 @@ module tb_pd_csr;
   // new sharers whose forward entries wait for the drain
   cmd_t pend_sharers[$];
 
+  // commands with work after the commit (remove sharer, release, dirty add), in queue order
+  typedef struct {
+    int op;
+    int host;
+    int hblk;
+    int pool;
+    bit last;
+    int owner;
+  } job_t;
+
+  // sweep (kind 0) and sanitize (kind 1) requests, expected and seen
+  typedef struct {
+    int kind;
+    int block;
+    bit host_only;
+    int host;
+  } event_t;
+
+  job_t jobs[$];
+  event_t ev_exp[$];
+  event_t ev_seen[$];
+  bit sw_done_blk[2048];
+  bit san_done_blk[2048];
+
+  // future forward entries of jobs, which turn valid or private when the job ends
+  typedef struct {
+    int host;
+    int hblk;
+    logic [15:0] entry;
+  } entry_t;
+  entry_t pend_entries[$];
+
   // qos: requester r, registers 0 (weight) to 9 (load thresholds)
   int qos[5][10];
 
   function automatic int ways_value(int code);
+    // verilator no_inline_task
     case (code)
       0: return 1;
       1: return 2;
@@ -405,6 +516,7 @@ module tb_pd_csr;
   endfunction
 
   function automatic void model_reset();
+    // verilator no_inline_task
     foreach (shadow[i]) shadow[i] = '{0, 0, 0, 0, 0, 0, 0};
     exp_dcfg = '0;
     for (int h = 0; h < 4; h++) for (int b = 0; b < 2048; b++) fwd[h][b] = '0;
@@ -416,6 +528,10 @@ module tb_pd_csr;
     end
     queue.delete();
     pend_sharers.delete();
+    jobs.delete();
+    ev_exp.delete();
+    ev_seen.delete();
+    pend_entries.delete();
     model_epoch = 0;
     exp_last_err = 0;
     exp_last_index = 0;
@@ -435,6 +551,7 @@ module tb_pd_csr;
 
   // commit checks in the order the specification lists them
   function automatic void model_commit_check(output int code, output int index);
+    // verilator no_inline_task
     longint lim[16];
     int dlim[16];
     code  = 0;
@@ -464,6 +581,18 @@ module tb_pd_csr;
         return;
       end
     end
+    // decoders that move or disable an active range holding a mapped block of their host
+    for (int i = 0; i < 16; i++) begin
+      logic [DcfgW-1:0] act = exp_dcfg[i*DcfgW+:DcfgW];
+      if (!act[0] || act == next_dcfg(i)) continue;
+      for (int b = 2 * int'(act[68:59]); b < 2 * int'(act[79:69]) && b < 2048; b++) begin
+        if (fwd[i/4][b][F_Valid]) begin
+          code  = E_Unsupported;
+          index = i;
+          return;
+        end
+      end
+    end
     // queued commands: add owned against the tables before the commit; add sharer against
     // the block's state and owner as left by the earlier commands and its host's valid bit and
     // entry before the commit; clear owner-may-hold against the block as left; code 7 last
@@ -471,15 +600,18 @@ module tb_pd_csr;
       int st [int];
       int own[int];
       bit omh[int];
+      int hv [int];
       foreach (queue[n]) begin
         cmd_t c = queue[n];
         bit   conflict = 0;
         int   s_left;
         int   o_left;
         bit   m_left;
+        int   v_left;
         s_left = st.exists(c.pool) ? st[c.pool] : rev_state[c.pool];
         o_left = own.exists(c.pool) ? own[c.pool] : rev_owner[c.pool];
         m_left = omh.exists(c.pool) ? omh[c.pool] : block_omh(c.pool);
+        v_left = hv.exists(c.pool) ? hv[c.pool] : rev_hvalid[c.pool];
         for (int j = 0; j < n; j++) begin
           cmd_t e = queue[j];
           bit   maps = (e.op == Op_AddOwned) || (e.op == Op_AddSharer);
@@ -487,6 +619,7 @@ module tb_pd_csr;
           if (c.op == Op_AddOwned && (e.pool == c.pool || (maps && same_hblk))) conflict = 1;
           if (c.op == Op_AddSharer && maps && (same_hblk || (e.pool == c.pool && e.host == c.host)))
             conflict = 1;
+          if (e.pool == c.pool && (unmaps(e.op) || unmaps(c.op))) conflict = 1;
         end
         case (c.op)
           Op_AddOwned: begin
@@ -500,8 +633,17 @@ module tb_pd_csr;
             else if (fwd[c.host][c.hblk][F_Valid]) code = E_Mapped;
             else if (conflict) code = E_Conflict;
           end
+          Op_RemoveSharer: begin
+            if (s_left != St_Shared || o_left == c.host || !v_left[c.host]) code = E_Share;
+            else if (conflict) code = E_Conflict;
+          end
+          Op_Release: begin
+            if (s_left != St_Owned && s_left != St_Shared) code = E_Share;
+            else if (conflict) code = E_Conflict;
+          end
           default: begin
             if (s_left != St_Shared || !m_left) code = E_Share;
+            else if (conflict) code = E_Conflict;
           end
         endcase
         if (code != 0) begin
@@ -510,19 +652,34 @@ module tb_pd_csr;
         end
         case (c.op)
           Op_AddOwned: begin
-            st[c.pool]  = St_Owned;
+            st[c.pool]  = (rev_state[c.pool] == St_Dirty) ? St_Sanitizing : St_Owned;
             own[c.pool] = c.host;
             omh[c.pool] = 0;
+            hv[c.pool]  = 1 << c.host;
           end
           Op_AddSharer: begin
             omh[c.pool] = m_left || (s_left == St_Owned);
             st[c.pool]  = St_Shared;
             own[c.pool] = o_left;
+            hv[c.pool]  = v_left | (1 << c.host);
+          end
+          Op_RemoveSharer: begin
+            st[c.pool]  = s_left;
+            own[c.pool] = o_left;
+            omh[c.pool] = m_left;
+            hv[c.pool]  = v_left;
+          end
+          Op_Release: begin
+            st[c.pool]  = St_Releasing;
+            own[c.pool] = o_left;
+            omh[c.pool] = 0;
+            hv[c.pool]  = v_left;
           end
           default: begin
             omh[c.pool] = 0;
             st[c.pool]  = s_left;
             own[c.pool] = o_left;
+            hv[c.pool]  = v_left;
           end
         endcase
       end
@@ -531,11 +688,13 @@ module tb_pd_csr;
 
   // owner-may-hold of a block is the flag in its owner's forward entry
   function automatic bit block_omh(int pool);
+    // verilator no_inline_task
     if (rev_state[pool] != St_Owned && rev_state[pool] != St_Shared) return 0;
     return fwd[rev_owner[pool]][rev_hblk[pool][rev_owner[pool]]][F_Omh];
   endfunction
 
   function automatic logic [15:0] fwd_word(int owner, bit shared, bit omh, int pool);
+    // verilator no_inline_task
     logic [15:0] v = '0;
     v[15:14] = 2'(owner);
     v[F_Valid] = 1'b1;
@@ -545,34 +704,69 @@ module tb_pd_csr;
     return v;
   endfunction
 
+  function automatic bit unmaps(int op);
+    // verilator no_inline_task
+    return op == Op_RemoveSharer || op == Op_Release;
+  endfunction
+
+  // the active setting a commit would load for decoder i
+  function automatic logic [DcfgW-1:0] next_dcfg(int i);
+    // verilator no_inline_task
+    dec_t s = shadow[i];
+    longint lim = s.base + longint'(s.size) * ways_value(s.ways);
+    int dlim = s.dbase + s.size;
+    logic [DcfgW-1:0] v;
+    v = '0;
+    v[0] = s.en;
+    v[3:1] = 3'(s.ways);
+    v[6:4] = 3'(s.gran);
+    v[10:7] = 4'(s.pos);
+    v[34:11] = 24'(s.base);
+    v[58:35] = 24'(lim);
+    v[68:59] = 10'(s.dbase);
+    v[79:69] = 11'(dlim);
+    return v;
+  endfunction
+
   function automatic void model_commit_apply();
-    for (int i = 0; i < 16; i++) begin
-      dec_t s = shadow[i];
-      longint lim = s.base + longint'(s.size) * ways_value(s.ways);
-      int dlim = s.dbase + s.size;
-      logic [DcfgW-1:0] v;
-      v = '0;
-      v[0] = s.en;
-      v[3:1] = 3'(s.ways);
-      v[6:4] = 3'(s.gran);
-      v[10:7] = 4'(s.pos);
-      v[34:11] = 24'(s.base);
-      v[58:35] = 24'(lim);
-      v[68:59] = 10'(s.dbase);
-      v[79:69] = 11'(dlim);
-      exp_dcfg[i*DcfgW+:DcfgW] = v;
-    end
+    // verilator no_inline_task
+    bit drains = 0;
+    for (int i = 0; i < 16; i++) exp_dcfg[i*DcfgW+:DcfgW] = next_dcfg(i);
     foreach (queue[n]) begin
       cmd_t c = queue[n];
       int   o = rev_owner[c.pool];
       int   ob = rev_hblk[c.pool][o];
       case (c.op)
         Op_AddOwned: begin
-          fwd[c.host][c.hblk] = fwd_word(c.host, 0, 0, c.pool);
-          rev_state[c.pool]   = St_Owned;
-          rev_owner[c.pool]   = c.host;
-          rev_hvalid[c.pool]  = 1 << c.host;
+          bit dirty = (rev_state[c.pool] == St_Dirty);
+          if (dirty) begin
+            jobs.push_back('{c.op, c.host, c.hblk, c.pool, 0, c.host});
+            ev_exp.push_back('{1, c.pool, 0, 0});
+            pend_entries.push_back('{c.host, c.hblk, fwd_word(c.host, 0, 0, c.pool)});
+          end else begin
+            fwd[c.host][c.hblk] = fwd_word(c.host, 0, 0, c.pool);
+          end
+          rev_state[c.pool]  = dirty ? St_Sanitizing : St_Owned;
+          rev_owner[c.pool]  = c.host;
+          rev_hvalid[c.pool] = 1 << c.host;
           for (int h = 0; h < 4; h++) rev_hblk[c.pool][h] = (h == c.host) ? c.hblk : 0;
+        end
+        Op_RemoveSharer: begin
+          bit last = ((rev_hvalid[c.pool] & ~(1 << c.host) & ~(1 << o)) == 0);
+          fwd[c.host][rev_hblk[c.pool][c.host]] = '0;
+          jobs.push_back('{c.op, c.host, rev_hblk[c.pool][c.host], c.pool, last, o});
+          ev_exp.push_back('{0, c.pool, !last, last ? 0 : c.host});
+          if (last) pend_entries.push_back('{o, ob, fwd_word(o, 0, 0, c.pool)});
+          drains = 1;
+        end
+        Op_Release: begin
+          for (int h = 0; h < 4; h++)
+          if ((rev_hvalid[c.pool] >> h) & 1) fwd[h][rev_hblk[c.pool][h]] = '0;
+          rev_state[c.pool] = St_Releasing;
+          jobs.push_back('{c.op, c.host, 0, c.pool, 0, o});
+          ev_exp.push_back('{0, c.pool, 0, 0});
+          ev_exp.push_back('{1, c.pool, 0, 0});
+          drains = 1;
         end
         Op_AddSharer: begin
           fwd[o][ob][F_Shared] = 1;
@@ -588,7 +782,11 @@ module tb_pd_csr;
         end
       endcase
     end
-    if (pend_sharers.size() != 0) model_epoch ^= 1;
+    foreach (jobs[n]) begin
+      sw_done_blk[jobs[n].pool]  = 0;
+      san_done_blk[jobs[n].pool] = 0;
+    end
+    if (pend_sharers.size() != 0 || drains) model_epoch ^= 1;
     queue.delete();
     gran_locked = 1;
   endfunction
@@ -600,9 +798,47 @@ module tb_pd_csr;
   endfunction
 
   function automatic void model_share_done();
+    // verilator no_inline_task
     foreach (pend_sharers[n])
     fwd[pend_sharers[n].host][pend_sharers[n].hblk] = sharer_entry(pend_sharers[n]);
     pend_sharers.delete();
+  endfunction
+
+  // tables once every job has ended
+  function automatic void model_jobs_done();
+    // verilator no_inline_task
+    foreach (jobs[n]) begin
+      job_t j = jobs[n];
+      case (j.op)
+        Op_AddOwned: begin
+          rev_state[j.pool]   = St_Owned;
+          fwd[j.host][j.hblk] = fwd_word(j.host, 0, 0, j.pool);
+        end
+        Op_RemoveSharer: begin
+          rev_hvalid[j.pool] &= ~(1 << j.host);
+          rev_hblk[j.pool][j.host] = 0;
+          if (j.last) begin
+            rev_state[j.pool] = St_Owned;
+            fwd[j.owner][rev_hblk[j.pool][j.owner]] = fwd_word(j.owner, 0, 0, j.pool);
+          end
+        end
+        default: begin
+          rev_state[j.pool]  = St_Free;
+          rev_owner[j.pool]  = 0;
+          rev_hvalid[j.pool] = 0;
+          for (int h = 0; h < 4; h++) rev_hblk[j.pool][h] = 0;
+        end
+      endcase
+    end
+    jobs.delete();
+    pend_entries.delete();
+  endfunction
+
+  function automatic int count_jobs(int op);
+    // verilator no_inline_task
+    int n = 0;
+    foreach (jobs[k]) if (jobs[k].op == op) n++;
+    return n;
   endfunction
 
   function automatic logic [52:0] model_rev(int b);
@@ -635,8 +871,9 @@ module tb_pd_csr;
       #1;
       waits++;
     end
-    // only the command registers and the table read may wait
-    if (!((wr && (a == A_MAP_CMD || a == A_COMMIT)) || (!wr && a == A_TBL_DATA0)))
+    // only the command registers, the table read and the forwarded regions may wait
+    if (!((wr && (a == A_MAP_CMD || a == A_COMMIT)) || (!wr && a == A_TBL_DATA0) ||
+          (a[1:0] == 0 && a >= A_BG && a < 16'h0800)))
       check(waits == 0, $sformatf("no wait state on 0x%04h", a));
     rd  = prdata;
     err = pslverr;
@@ -647,15 +884,18 @@ module tb_pd_csr;
   endtask
 
   task automatic wr(input logic [15:0] a, input logic [31:0] d, output bit err);
+    // verilator no_inline_task
     logic [31:0] unused;
     apb(1, a, d, 4'hf, unused, err);
   endtask
 
   task automatic rd(input logic [15:0] a, output logic [31:0] d, output bit err);
+    // verilator no_inline_task
     apb(0, a, 32'd0, 4'h0, d, err);
   endtask
 
   task automatic expect_read(input logic [15:0] a, input logic [31:0] exp, input string what);
+    // verilator no_inline_task
     logic [31:0] d;
     bit err;
     rd(a, d, err);
@@ -666,6 +906,7 @@ module tb_pd_csr;
   // a write the model expects to be refused with a code, or accepted (code 0)
   task automatic expect_write(input logic [15:0] a, input logic [31:0] d, input int code,
                               input int index, input string what);
+    // verilator no_inline_task
     bit err;
     wr(a, d, err);
     check(err == (code != 0), $sformatf(
@@ -679,6 +920,7 @@ module tb_pd_csr;
   endtask
 
   task automatic check_rcfg_status(input string what);
+    // verilator no_inline_task
     logic [31:0] v;
     v = '0;
     v[3:0] = 4'(queue.size());
@@ -689,11 +931,13 @@ module tb_pd_csr;
   endtask
 
   function automatic logic [31:0] cmd_word(int op, int host, int hblk, int pool);
+    // verilator no_inline_task
     return (op << 28) | (host << 24) | (hblk << 12) | pool;
   endfunction
 
   task automatic push_op(input int op, input int host, input int hblk, input int pool,
                          input string what);
+    // verilator no_inline_task
     int code;
     code = (queue.size() == 8) ? E_Full : 0;
     if (code == 0) queue.push_back('{op, host, hblk, pool});
@@ -701,10 +945,12 @@ module tb_pd_csr;
   endtask
 
   task automatic push_cmd(input int host, input int hblk, input int pool, input string what);
+    // verilator no_inline_task
     push_op(Op_AddOwned, host, hblk, pool, what);
   endtask
 
   task automatic discard();
+    // verilator no_inline_task
     bit err;
     wr(A_COMMIT, 32'h2, err);
     check(!err, "discard accepted");
@@ -713,11 +959,69 @@ module tb_pd_csr;
 
   int commit_done_seen;
   int share_done_seen;
+  int release_done_seen;
+  int unshare_done_seen;
   always @(posedge clk) if (rcfg_commit_done) commit_done_seen++;
   always @(posedge clk) if (rcfg_share_done) share_done_seen++;
+  always @(posedge clk) if (rcfg_release_done) release_done_seen++;
+  always @(posedge clk) if (rcfg_unshare_done) unshare_done_seen++;
+
+  // after a commit that left jobs: busy until every job has ended, then the sweeps and
+  // sanitizes seen are exactly those expected, in queue order
+  task automatic wait_jobs_done(input string what, input int release_count,
+                                input int unshare_count);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    int polls = 0;
+    int releases = count_jobs(Op_Release);
+    int removes = count_jobs(Op_RemoveSharer);
+    do begin
+      rd(A_STATUS, d, err);
+      polls++;
+    end while (d[2] && polls < 50000);
+    check(!d[2], {what, ": RCFG_BUSY falls after the jobs"});
+    repeat (2) @(posedge clk);
+    check(release_done_seen == release_count + releases, $sformatf(
+          "%s: %0d RELEASE_DONE events, expected %0d",
+          what,
+          release_done_seen - release_count,
+          releases
+          ));
+    check(unshare_done_seen == unshare_count + removes, $sformatf(
+          "%s: %0d UNSHARE_DONE events, expected %0d",
+          what,
+          unshare_done_seen - unshare_count,
+          removes
+          ));
+    check(ev_seen.size() == ev_exp.size(), $sformatf(
+          "%s: %0d sweeps and sanitizes, expected %0d", what, ev_seen.size(), ev_exp.size()));
+    foreach (ev_exp[n]) begin
+      if (n < ev_seen.size())
+        check(ev_seen[n] == ev_exp[n], $sformatf(
+              "%s: request %0d kind %0d block %0d host only %0d host %0d, expected %0d %0d %0d %0d",
+              what,
+              n,
+              ev_seen[n].kind,
+              ev_seen[n].block,
+              ev_seen[n].host_only,
+              ev_seen[n].host,
+              ev_exp[n].kind,
+              ev_exp[n].block,
+              ev_exp[n].host_only,
+              ev_exp[n].host
+              ));
+    end
+    ev_seen.delete();
+    ev_exp.delete();
+    if (releases > 0 && (exp_fm_enable & Fm_ReleaseDone)) exp_fm_status |= Fm_ReleaseDone;
+    if (removes > 0 && (exp_fm_enable & Fm_UnshareDone)) exp_fm_status |= Fm_UnshareDone;
+    model_jobs_done();
+  endtask
 
   // after a commit with new sharers: busy until the drain has written every entry
   task automatic wait_share_done(input string what, input int done_count);
+    // verilator no_inline_task
     logic [31:0] d;
     bit err;
     int polls = 0;
@@ -729,18 +1033,32 @@ module tb_pd_csr;
     repeat (2) @(posedge clk);
     check(share_done_seen == done_count + 1, {what, ": one SHARE_DONE event"});
     model_share_done();
+    pend_sharers.delete();
     if (exp_fm_enable & Fm_ShareDone) exp_fm_status |= Fm_ShareDone;
   endtask
 
+  // event counts before the last commit
+  int share_count;
+  int release_count;
+  int unshare_count;
+
   task automatic commit(input string what);
+    // verilator no_inline_task
+    commit_start(what);
+    commit_finish(what);
+  endtask
+
+  task automatic commit_start(input string what);
+    // verilator no_inline_task
     int code;
     int index;
     int done_count;
-    int share_count;
     bit err;
     model_commit_check(code, index);
-    done_count  = commit_done_seen;
-    share_count = share_done_seen;
+    done_count    = commit_done_seen;
+    share_count   = share_done_seen;
+    release_count = release_done_seen;
+    unshare_count = unshare_done_seen;
     wr(A_COMMIT, 32'h1, err);
     check(err == (code != 0), $sformatf(
           "%s: commit err %0d, expected code %0d index %0d", what, err, code, index));
@@ -769,11 +1087,22 @@ module tb_pd_csr;
       check(same, {what, ": active decoders"});
     end
     check(rcfg_chan_gran == 3'(exp_chan_gran) || !gran_locked, {what, ": channel granularity"});
-    if (pend_sharers.size() != 0) wait_share_done(what, share_count);
+  endtask
+
+  task automatic commit_finish(input string what);
+    // verilator no_inline_task
+    if (jobs.size() != 0) begin
+      bit sharers = (pend_sharers.size() != 0);
+      wait_jobs_done(what, release_count, unshare_count);
+      if (sharers) wait_share_done(what, share_count);
+    end else if (pend_sharers.size() != 0) begin
+      wait_share_done(what, share_count);
+    end
   endtask
 
   // the limits of a disabled decoder are never used
   function automatic logic [16*DcfgW-1:0] masked_dcfg(logic [16*DcfgW-1:0] v);
+    // verilator no_inline_task
     for (int i = 0; i < 16; i++) begin
       if (!v[i*DcfgW]) begin
         v[i*DcfgW+35+:24] = '0;
@@ -784,6 +1113,7 @@ module tb_pd_csr;
   endfunction
 
   task automatic write_shadow(input int i);
+    // verilator no_inline_task
     dec_t s = shadow[i];
     logic [15:0] base = 16'h1000 + 16'(i / 4) * 16'h100 + 16'(i % 4) * 16'h10;
     bit err;
@@ -798,6 +1128,7 @@ module tb_pd_csr;
   endtask
 
   task automatic check_table(input int sel, input int host, input int index);
+    // verilator no_inline_task
     logic [31:0] d0;
     logic [31:0] d1;
     logic [52:0] rv;
@@ -905,6 +1236,12 @@ module tb_pd_csr;
     return -1;
   endfunction
 
+  function automatic int pending_entry(int h, int hblk);
+    foreach (pend_entries[n])
+    if (pend_entries[n].host == h && pend_entries[n].hblk == hblk) return n;
+    return -1;
+  endfunction
+
   function automatic logic [LdW-1:0] expected_desc(int h, dreq_t r, logic [15:0] e);
     logic [LdW-1:0] v;
     logic [20:0] off = r.line[20:0];
@@ -945,9 +1282,16 @@ module tb_pd_csr;
             hblk = int'(r.line[31:21]);
             e = fwd[h][hblk];
             ps = pending_sharer(h, hblk);
-            // a new sharer's entry turns valid at some point after the old epoch drained
+            // a new sharer's entry turns valid at some point after the old epoch drained, and
+            // a job's entry turns valid or private at some point while the job runs
             either = (ps >= 0) && old_epoch_drained();
             if (either && map_req_vld[h]) e = sharer_entry(pend_sharers[ps]);
+            if (pending_entry(h, hblk) >= 0 && map_req_vld[h]) begin
+              logic [15:0] later;
+              later = pend_entries[pending_entry(h, hblk)].entry;
+              if (map_req_desc[h*LdW+54] == later[F_Shared] || !e[F_Valid]) e = later;
+              either = !fwd[h][hblk][F_Valid];
+            end
             ok = !r.perr && !r.err && e[F_Valid];
             check(
                 (map_req_vld[h] == ok && map_err_vld[h] == !ok) ||
@@ -987,8 +1331,35 @@ module tb_pd_csr;
     end
   end
 
+  // +trace_tables prints every table write after the initialization sweep
+  bit trace_tables;
+
+  always @(posedge clk) begin
+    if (trace_tables && rst_n && rcfg_init_done) begin
+      for (int h = 0; h < 4; h++)
+      if (rcfg_fwd_en[h] && rcfg_fwd_we)
+        $display(
+            "cycle %0d: forward h%0d[%0d] <= 0x%04h, state %0d",
+            ncycle,
+            h,
+            rcfg_fwd_addr[h*11+:11],
+            rcfg_fwd_wdata[h*16+:16],
+            u_rcfg.state_q
+        );
+      if (rcfg_rev_en && rcfg_rev_we)
+        $display(
+            "cycle %0d: reverse [%0d] <= 0x%014h, state %0d",
+            ncycle,
+            rcfg_rev_addr,
+            rcfg_rev_wdata,
+            u_rcfg.state_q
+        );
+    end
+  end
+
   // a new sharer's forward entry is written only after the old epoch has drained
   int sharer_writes;
+  int job_writes;
 
   always @(posedge clk) begin
     if (rst_n && rcfg_fwd_we && rcfg_init_done) begin
@@ -998,7 +1369,26 @@ module tb_pd_csr;
           int ps;
           b  = int'(rcfg_fwd_addr[h*11+:11]);
           ps = pending_sharer(h, b);
-          if (ps >= 0 && rcfg_fwd_wdata[h*16+F_Valid]) begin
+          if (pending_entry(h, b) >= 0) begin
+            int j;
+            j = pending_entry(h, b);
+            job_writes++;
+            check(rcfg_fwd_wdata[h*16+:16] == pend_entries[j].entry, $sformatf(
+                  "job entry h%0d[%0d] = 0x%04h, expected 0x%04h",
+                  h,
+                  b,
+                  rcfg_fwd_wdata[h*16+:16],
+                  pend_entries[j].entry
+                  ));
+            check(
+                san_done_blk[pend_entries[j].entry[10:0]] ||
+                      sw_done_blk[pend_entries[j].entry[10:0]],
+                "job entry written only after its sanitize or sweep");
+            check(rcfg_hold == 4'(1 << h),
+                  "only the job's host is held while its entry is written");
+            fwd[h][b] = pend_entries[j].entry;
+            pend_entries.delete(j);
+          end else if (ps >= 0 && rcfg_fwd_wdata[h*16+F_Valid]) begin
             sharer_writes++;
             check(old_epoch_drained(), $sformatf(
                   "sharer entry h%0d[%0d] written with %0d requests of the old epoch in flight",
@@ -1079,6 +1469,209 @@ module tb_pd_csr;
     end
   end
 
+  // snoop-filter sweep stand-in: one sweep at a time, done after a random delay; it may also
+  // be busy on its own (a port-reset clear) with no done pulse
+  int sw_delay_max = 40;
+  int sw_left;
+  bit sw_foreign;
+  bit sw_foreign_on;
+  int sweeps_started;
+
+  function automatic logic [52:0] rev_backdoor(int b);
+    return u_map.u_rev_ram.g_flop.mem_q[b];
+  endfunction
+
+  function automatic logic [15:0] fwd_backdoor(int h, int b);
+    case (h)
+      0: return u_map.g_host[0].u_host.u_fwd_ram.g_flop.mem_q[b];
+      1: return u_map.g_host[1].u_host.u_fwd_ram.g_flop.mem_q[b];
+      2: return u_map.g_host[2].u_host.u_fwd_ram.g_flop.mem_q[b];
+      default: return u_map.g_host[3].u_host.u_fwd_ram.g_flop.mem_q[b];
+    endcase
+  endfunction
+
+  // no host reaches the block through a valid forward entry
+  function automatic bit block_unmapped(int b, logic [52:0] v);
+    for (int h = 0; h < 4; h++)
+    if (v[5+h] && fwd_backdoor(h, int'(v[9+11*h+:11])) [F_Valid]) return 0;
+    return 1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_sw_busy <= 1'b0;
+      sf_sw_done <= 1'b0;
+      sw_left    <= 0;
+      sw_foreign <= 1'b0;
+    end else begin
+      sf_sw_done <= 1'b0;
+      if (rcfg_sw_vld) begin
+        logic [52:0] v;
+        int b;
+        b = int'(rcfg_sw_block);
+        v = rev_backdoor(b);
+        sweeps_started++;
+        check(!sf_sw_busy, "sweep started while the filter walker is busy");
+        check(old_epoch_drained(), $sformatf(
+              "sweep of %0d started with %0d requests of the old epoch in flight",
+              b,
+              tb_epoch_cnt[model_epoch^1]
+              ));
+        if (rcfg_sw_host_only) begin
+          check(v[2:0] == 3'(St_Shared) && v[5+rcfg_sw_host] && !fwd_backdoor(
+                int'(rcfg_sw_host), int'(v[9+11*rcfg_sw_host+:11])) [F_Valid], $sformatf(
+                "host sweep of %0d: the reverse entry still maps host %0d, 0x%014h",
+                b,
+                rcfg_sw_host,
+                v
+                ));
+        end else begin
+          check(v[2:0] == 3'(St_Releasing) || v[2:0] == 3'(St_Shared), $sformatf(
+                "block sweep of %0d in state %0d", b, v[2:0]));
+          if (v[2:0] == 3'(St_Releasing))
+            check(block_unmapped(b, v), $sformatf("block %0d swept while still mapped", b));
+        end
+        ev_seen.push_back('{0, b, rcfg_sw_host_only, rcfg_sw_host_only ? int'(rcfg_sw_host) : 0});
+        sf_sw_busy <= 1'b1;
+        sw_left    <= $urandom_range(1, sw_delay_max);
+      end else if (sf_sw_busy && !sw_foreign) begin
+        sw_left <= sw_left - 1;
+        if (sw_left == 1) begin
+          sf_sw_busy <= 1'b0;
+          sf_sw_done <= 1'b1;
+          sw_done_blk[int'(rcfg_sw_block)] = 1;
+        end
+      end else if (sw_foreign) begin
+        sw_left <= sw_left - 1;
+        if (sw_left == 1) begin
+          sf_sw_busy <= 1'b0;
+          sw_foreign <= 1'b0;
+        end
+      end else if (sw_foreign_on && $urandom_range(0, 199) == 0) begin
+        sw_foreign <= 1'b1;
+        sf_sw_busy <= 1'b1;
+        sw_left    <= $urandom_range(1, 60);
+      end
+    end
+  end
+
+  // sanitize stand-in: done after a random delay, or never while san_stall is set
+  int san_delay_max = 200;
+  int san_left;
+  bit san_stall;
+  int sanitizes_started;
+  int san_block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bg_san_busy <= 1'b0;
+      bg_san_done <= 1'b0;
+      san_left    <= 0;
+    end else begin
+      bg_san_done <= 1'b0;
+      if (rcfg_san_vld) begin
+        logic [52:0] v;
+        int b;
+        b = int'(rcfg_san_block);
+        v = rev_backdoor(b);
+        sanitizes_started++;
+        check(!bg_san_busy, "sanitize started while one runs");
+        check(v[2:0] == 3'(St_Sanitizing), $sformatf("sanitize of %0d in state %0d", b, v[2:0]));
+        check(block_unmapped(b, v), $sformatf("block %0d sanitized while mapped", b));
+        ev_seen.push_back('{1, b, 0, 0});
+        if (rev_state[b] == St_Releasing) rev_state[b] = St_Sanitizing;
+        san_block = b;
+        bg_san_busy <= 1'b1;
+        san_left    <= $urandom_range(1, san_delay_max);
+      end else if (bg_san_busy && !san_stall) begin
+        san_left <= san_left - 1;
+        if (san_left == 1) begin
+          bg_san_busy <= 1'b0;
+          bg_san_done <= 1'b1;
+          san_done_blk[san_block] = 1;
+        end
+      end
+    end
+  end
+
+  // a background reverse write follows the sweep or sanitize it depends on
+  always @(posedge clk) begin
+    if (rst_n && rcfg_init_done && rcfg_rev_en && rcfg_rev_we && !rcfg_commit_busy) begin
+      int b;
+      logic [2:0] st;
+      b  = int'(rcfg_rev_addr);
+      st = rcfg_rev_wdata[2:0];
+      check(rcfg_share_busy, "reverse entry written outside a commit or job");
+      if (st == 3'(St_Free) || rev_backdoor(b) [2:0] == 3'(St_Sanitizing))
+        check(san_done_blk[b], $sformatf("block %0d leaves sanitizing before its sanitize", b));
+      else check(sw_done_blk[b], $sformatf("reverse entry of %0d changed before its sweep", b));
+    end
+  end
+
+  // forwarded register targets: answer after a random delay with random data and error
+  typedef struct {
+    bit we;
+    int addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+  } fwd_req_t;
+
+  fwd_req_t bg_reqs[$];
+  fwd_req_t tel_reqs[$];
+  int bg_left;
+  int tel_left;
+  bit bg_pend;
+  bit tel_pend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bg_csr_done  <= 1'b0;
+      tel_csr_done <= 1'b0;
+      bg_pend      <= 1'b0;
+      tel_pend     <= 1'b0;
+    end else begin
+      bg_csr_done  <= 1'b0;
+      tel_csr_done <= 1'b0;
+      if (csr_bg_req) begin
+        check(!bg_pend && !csr_tel_req, "one forwarded access at a time");
+        bg_reqs.push_back('{csr_bg_we, int'(csr_bg_addr), csr_bg_wdata, csr_bg_strb});
+        bg_pend <= 1'b1;
+        bg_left <= $urandom_range(0, 6);
+      end else if (bg_pend) begin
+        bg_left <= bg_left - 1;
+        if (bg_left == 0) begin
+          bg_pend      <= 1'b0;
+          bg_csr_done  <= 1'b1;
+          bg_csr_rdata <= $urandom();
+          bg_csr_err   <= ($urandom_range(0, 3) == 0);
+        end
+      end
+      if (csr_tel_req) begin
+        check(!tel_pend, "one forwarded access at a time");
+        tel_reqs.push_back('{csr_tel_we, int'(csr_tel_addr), csr_tel_wdata, csr_tel_strb});
+        tel_pend <= 1'b1;
+        tel_left <= $urandom_range(0, 6);
+      end else if (tel_pend) begin
+        tel_left <= tel_left - 1;
+        if (tel_left == 0) begin
+          tel_pend      <= 1'b0;
+          tel_csr_done  <= 1'b1;
+          tel_csr_rdata <= $urandom();
+          tel_csr_err   <= ($urandom_range(0, 3) == 0);
+        end
+      end
+    end
+  end
+
+  // the testbench frees blocks through the reverse table's array, so tests not about
+  // sanitizing start from free blocks
+  task automatic free_blocks(input int first, input int last);
+    for (int b = first; b <= last; b++) begin
+      u_map.u_rev_ram.g_flop.mem_q[b] = '0;
+      rev_state[b] = St_Free;
+    end
+  endtask
+
   // directed sections
 
   task automatic reset_block();
@@ -1091,6 +1684,7 @@ module tb_pd_csr;
   endtask
 
   task automatic test_init_busy();
+    // verilator no_inline_task
     logic [31:0] d;
     bit err;
     longint unsigned start;
@@ -1130,10 +1724,12 @@ module tb_pd_csr;
   endtask
 
   task automatic push_cmd_busy();
+    // verilator no_inline_task
     expect_write(A_MAP_CMD, cmd_word(1, 0, 1, 1), E_Init, 0, "map command during init");
   endtask
 
   task automatic test_reset_values();
+    // verilator no_inline_task
     expect_read(A_ID, 32'h5044_0001, "ID");
     expect_read(A_INSTANCE, 32'(instance_id), "INSTANCE");
     expect_read(A_CTRL, 0, "CTRL");
@@ -1158,6 +1754,7 @@ module tb_pd_csr;
   endtask
 
   task automatic test_bad_access();
+    // verilator no_inline_task
     logic [15:0] unmapped[] = '{
         16'h002C,
         16'h010C,
@@ -1165,7 +1762,7 @@ module tb_pd_csr;
         16'h0208,
         16'h020C,
         16'h0220,
-        16'h0300,
+        16'h0900,
         16'h1040,
         16'h10A8,
         16'h10CC,
@@ -1209,8 +1806,9 @@ module tb_pd_csr;
   endtask
 
   task automatic test_commands();
+    // verilator no_inline_task
     for (int op = 0; op < 8; op++) begin
-      if (op == Op_AddOwned || op == Op_AddSharer || op == Op_ClearOmh) continue;
+      if (op >= Op_AddOwned && op <= Op_Release) continue;
       expect_write(A_MAP_CMD, cmd_word(op, 1, 2, 3), E_Unsupported, 0, $sformatf("op %0d", op));
     end
     for (int n = 0; n < 9; n++) push_cmd(n % 4, 100 + n, 300 + n, "fill queue");
@@ -1220,6 +1818,7 @@ module tb_pd_csr;
   endtask
 
   task automatic test_chan_gran();
+    // verilator no_inline_task
     expect_write(A_CTRL, 32'h5, E_Gran, 0, "CHAN_GRAN 5");
     expect_write(A_CTRL, 32'h7, E_Gran, 0, "CHAN_GRAN 7");
     expect_write(A_CTRL, 32'h2, 0, 0, "CHAN_GRAN 2");
@@ -1229,6 +1828,7 @@ module tb_pd_csr;
 
   // a valid layout: host h decoder d at HPA 64*d + 512*h, DPA 128*d + 8*h (units of 256 MB)
   function automatic void valid_layout();
+    // verilator no_inline_task
     for (int i = 0; i < 16; i++) begin
       int h = i / 4;
       int d = i % 4;
@@ -1243,10 +1843,12 @@ module tb_pd_csr;
   endfunction
 
   task automatic write_all_shadows();
+    // verilator no_inline_task
     for (int i = 0; i < 16; i++) write_shadow(i);
   endtask
 
   task automatic test_decoder_refusals();
+    // verilator no_inline_task
     dec_t keep;
     dec_t keep12;
     valid_layout();
@@ -1333,6 +1935,7 @@ module tb_pd_csr;
   endtask
 
   task automatic test_random_decoders(input int rounds);
+    // verilator no_inline_task
     for (int n = 0; n < rounds; n++) begin
       valid_layout();
       for (int f = $urandom_range(0, 2); f > 0; f--) begin
@@ -1359,6 +1962,7 @@ module tb_pd_csr;
   endtask
 
   task automatic test_map_commands();
+    // verilator no_inline_task
     // two owned blocks, then a queue with a refused command changes nothing
     push_cmd(0, 5, 100, "A");
     push_cmd(1, 7, 200, "B");
@@ -1370,8 +1974,9 @@ module tb_pd_csr;
     check_table(1, 0, 101);
     push_cmd(2, 1, 300, "C");
     push_cmd(3, 2, 100, "D names an owned block");
-    shadow[0].size = shadow[0].size + 1;
-    write_shadow(0);
+    // a decoder change that is no move of a mapped range, so the queue decides
+    shadow[3].size = shadow[3].size + 1;
+    write_shadow(3);
     commit("refused on D");
     check_table(0, 2, 1);
     check_table(1, 0, 300);
@@ -1392,12 +1997,14 @@ module tb_pd_csr;
 
   // add owned mostly, some add sharer and clear owner-may-hold
   task automatic push_random(input int pools, input string what);
+    // verilator no_inline_task
     int pick = $urandom_range(0, 9);
     int op = (pick < 6) ? Op_AddOwned : ((pick < 9) ? Op_AddSharer : Op_ClearOmh);
     push_op(op, $urandom_range(0, 3), $urandom_range(0, 15), $urandom_range(0, pools - 1), what);
   endtask
 
   task automatic test_random_commands(input int rounds);
+    // verilator no_inline_task
     for (int n = 0; n < rounds; n++) begin
       int len = $urandom_range(1, 8);
       for (int k = 0; k < len; k++) push_random(48, "random");
@@ -1412,6 +2019,7 @@ module tb_pd_csr;
 
   // a command during the background part of a commit is refused as busy
   task automatic test_commit_busy();
+    // verilator no_inline_task
     int busy_hits = 0;
     for (int n = 0; n < 4; n++) begin
       bit err;
@@ -1449,6 +2057,7 @@ module tb_pd_csr;
   endtask
 
   task automatic test_qos();
+    // verilator no_inline_task
     bit err;
     // sums at their limits after reset
     expect_write(16'h109C, (65 << 16) | 64, E_Cap, 0, "cap 65");
@@ -1555,6 +2164,7 @@ module tb_pd_csr;
   endtask
 
   task automatic check_qos_vectors();
+    // verilator no_inline_task
     for (int r = 0; r < 5; r++) begin
       check(csr_qos_weight[r*8+:8] == 8'(qos[r][0]), "weight vector");
       check(csr_qos_peak_int[r*16+:16] == 16'(qos[r][1]), "peak interval vector");
@@ -1697,6 +2307,7 @@ module tb_pd_csr;
 
   // requests flow while commits and table reads hold the hosts
   task automatic test_traffic(input int rounds);
+    // verilator no_inline_task
     traffic_on = 1;
     launch_pct = 60;
     for (int n = 0; n < rounds; n++) begin
@@ -1723,6 +2334,7 @@ module tb_pd_csr;
   endtask
 
   task automatic test_epoch_count();
+    // verilator no_inline_task
     logic [31:0] d;
     bit err;
     // counts rise with mapped requests and fall with responses
@@ -1742,12 +2354,14 @@ module tb_pd_csr;
 
   // sharing commands, their refusals and the entries they leave
   task automatic check_block(input int pool);
+    // verilator no_inline_task
     check_table(1, 0, pool);
     for (int h = 0; h < 4; h++)
       if ((rev_hvalid[pool] >> h) & 1) check_table(0, h, rev_hblk[pool][h]);
   endtask
 
   task automatic test_sharing();
+    // verilator no_inline_task
     // an owned block: the forward entry carries its owner
     push_cmd(2, 1500, 1500, "owned by host 2");
     commit("owned block");
@@ -1838,6 +2452,7 @@ module tb_pd_csr;
 
   // the new sharer's entry waits for every request of the old epoch
   task automatic test_drain();
+    // verilator no_inline_task
     int code;
     int index;
     int share_count;
@@ -1962,6 +2577,7 @@ module tb_pd_csr;
   end
 
   task automatic test_rev_port();
+    // verilator no_inline_task
     sf_drive = 1;
     for (int n = 0; n < 12; n++) begin
       check_table(1, 0, $urandom_range(1500, 1531));
@@ -2003,12 +2619,12 @@ module tb_pd_csr;
     sf_trk_count = 0;
 
     // time-outs count per host and raise SNP_TIMEOUT
-    expect_write(A_FM_ENABLE, 32'hff, 0, 0, "enable all, upper bits dropped");
-    expect_read(A_FM_ENABLE, 32'h3f, "FM_IRQ_ENABLE six bits");
-    exp_fm_enable = 63;
-    expect_write(A_FM_MASK, 32'h2f, 0, 0, "mask all but SNP_TIMEOUT");
-    expect_read(A_FM_MASK, 32'h2f, "FM_IRQ_MASK six bits");
-    exp_fm_mask = 47;
+    expect_write(A_FM_ENABLE, 32'hfff, 0, 0, "enable all, upper bits dropped");
+    expect_read(A_FM_ENABLE, 32'h1ff, "FM_IRQ_ENABLE nine bits");
+    exp_fm_enable = 9'h1ff;
+    expect_write(A_FM_MASK, 32'hfef, 0, 0, "mask all but SNP_TIMEOUT");
+    expect_read(A_FM_MASK, 32'h1ef, "FM_IRQ_MASK nine bits");
+    exp_fm_mask = 9'h1ef;
     expect_read(A_FM_STATUS, 0, "no source yet");
     @(negedge clk);
     sf_to_hosts = 4'b1111;
@@ -2058,9 +2674,382 @@ module tb_pd_csr;
     exp_fm_status = 0;
   endtask
 
+
+  // forwarded regions: every access reaches its target once, with its fields, and the
+  // target's data and error come back; LAST_ERR is left alone
+  task automatic test_forward(input int rounds);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    for (int n = 0; n < rounds; n++) begin
+      bit tel = ($urandom_range(0, 1) == 0);
+      int off = tel ? 4 * $urandom_range(0, 255) : 4 * $urandom_range(0, 63);
+      logic [15:0] a = (tel ? A_TEL : A_BG) + 16'(off);
+      bit w = ($urandom_range(0, 1) == 0);
+      logic [31:0] wd = $urandom();
+      logic [3:0] st = w ? 4'($urandom()) : 4'h0;
+      int nb = bg_reqs.size();
+      int nt = tel_reqs.size();
+      apb(w, a, wd, st, d, err);
+      check(bg_reqs.size() == nb + int'(!tel) && tel_reqs.size() == nt + int'(tel), $sformatf(
+            "access 0x%04h reaches exactly its target", a));
+      if (tel && tel_reqs.size() == nt + 1) begin
+        fwd_req_t r = tel_reqs.pop_back();
+        check(r.we == w && r.addr == off && (!w || (r.wdata == wd && r.strb == st)), $sformatf(
+              "telemetry request 0x%04h fields", a));
+        check(err == tel_csr_err && (w || d == tel_csr_rdata), $sformatf(
+              "telemetry answer 0x%04h", a));
+      end else if (!tel && bg_reqs.size() == nb + 1) begin
+        fwd_req_t r = bg_reqs.pop_back();
+        check(r.we == w && r.addr == off && (!w || (r.wdata == wd && r.strb == st)), $sformatf(
+              "background request 0x%04h fields", a));
+        check(err == bg_csr_err && (w || d == bg_csr_rdata), $sformatf("background answer 0x%04h", a
+              ));
+      end
+    end
+
+    // unaligned addresses in the regions and the address above them stay local
+    begin
+      logic [15:0] local_only[] = '{16'h0301, 16'h03FE, 16'h0402, 16'h07FF, 16'h0800, 16'h08FC};
+      int nb = bg_reqs.size();
+      int nt = tel_reqs.size();
+      foreach (local_only[i]) begin
+        rd(local_only[i], d, err);
+        check(err, $sformatf("read of 0x%04h refused", local_only[i]));
+        wr(local_only[i], 32'h1, err);
+        check(err, $sformatf("write of 0x%04h refused", local_only[i]));
+      end
+      check(bg_reqs.size() == nb && tel_reqs.size() == nt, "no request for a local refusal");
+    end
+    check_rcfg_status("forwarded accesses leave LAST_ERR");
+  endtask
+
+  task automatic expect_busy(input string what);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    rd(A_STATUS, d, err);
+    check(d[2], {what, ": RCFG_BUSY while the job runs"});
+    expect_write(A_MAP_CMD, cmd_word(Op_AddOwned, 0, 2000, 2000), E_Commit, 0, {
+                 what, ": command while busy"});
+    expect_write(A_COMMIT, 32'h1, E_Commit, 0, {what, ": commit while busy"});
+  endtask
+
+  task automatic wait_for(ref logic sig, input int limit, input string what);
+    int n = 0;
+    while (!sig && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    check(sig, what);
+  endtask
+
+  // release: entries invalid at once, then sweep, sanitize, free and RELEASE_DONE
+  task automatic test_release();
+    // verilator no_inline_task
+    expect_write(A_FM_ENABLE, 32'h1ff, 0, 0, "enable every source");
+    exp_fm_enable = 9'h1ff;
+    expect_write(A_FM_STATUS, 32'h1ff, 0, 0, "clear every source");
+    exp_fm_status = 0;
+
+    // refusals
+    push_op(Op_Release, 0, 0, 1650, "release of a free block");
+    commit("refused: release of a free block");
+    discard();
+    push_op(Op_Release, 0, 0, 1950, "release of a dirty block");
+    commit("refused: release of a dirty block");
+    discard();
+
+    // an owned block and a shared block
+    push_cmd(0, 1600, 1600, "owned by 0");
+    push_cmd(2, 1602, 1602, "owned by 2");
+    push_op(Op_AddSharer, 1, 1603, 1602, "sharer 1");
+    commit("blocks to release");
+    push_op(Op_Release, 0, 0, 1600, "release");
+    push_op(Op_Release, 0, 0, 1600, "release twice");
+    commit("refused: second release of the block");
+    discard();
+    push_op(Op_Release, 3, 0, 1600, "release");
+    push_op(Op_AddSharer, 1, 1604, 1600, "sharer of a released block");
+    commit("refused: sharer after a release");
+    discard();
+    push_op(Op_AddSharer, 3, 1604, 1600, "sharer");
+    push_op(Op_Release, 0, 0, 1600, "release after a sharer");
+    commit("refused: release after a sharer of the block");
+    discard();
+
+    // release of the owned block while its writes are in flight, with the sanitize held
+    hot_hblk = '{1600, 1603, 1602, -1};
+    hold_returns = 1;
+    traffic_on = 1;
+    launch_pct = 50;
+    repeat (100) @(posedge clk);
+    check(tb_epoch_cnt[model_epoch] > 10, "requests of the block in flight");
+    san_stall = 1;
+    push_op(Op_Release, 0, 0, 1600, "release of the owned block");
+    commit_start("release of the owned block");
+    repeat (60) @(posedge clk);
+    check(sweeps_started == 0 || ev_seen.size() == 0, "no sweep while the old epoch is in flight");
+    expect_busy("release draining");
+    check_table(0, 0, 1600);
+    check_table(1, 0, 1600);
+    hold_returns = 0;
+    wait_for(bg_san_busy, 5000, "sanitize starts after the drain and sweep");
+    check_table(1, 0, 1600);
+    expect_busy("release sanitizing");
+    san_stall = 0;
+    commit_finish("release of the owned block");
+    check_block(1600);
+    expect_read(A_FM_STATUS, 32'(exp_fm_status), "RELEASE_DONE and COMMIT_DONE raised");
+
+    // release of the shared block, and a new owner of the freed block
+    push_op(Op_Release, 1, 0, 1602, "release of the shared block");
+    commit("release of the shared block");
+    check_block(1602);
+    check_table(0, 2, 1602);
+    check_table(0, 1, 1603);
+    push_cmd(3, 1605, 1600, "new owner of the freed block");
+    commit("new owner of the freed block");
+    check_block(1600);
+    traffic_on = 0;
+    hot_hblk   = '{-1, -1, -1, -1};
+    repeat (200) @(posedge clk);
+    expect_write(A_FM_STATUS, 32'h1ff, 0, 0, "clear");
+    exp_fm_status = 0;
+  endtask
+
+  // remove sharer: the host is blocked at once; the reverse entry changes after the sweep
+  task automatic test_remove_sharer();
+    // verilator no_inline_task
+    push_cmd(2, 1610, 1610, "owned by 2");
+    push_op(Op_AddSharer, 0, 1611, 1610, "sharer 0");
+    push_op(Op_AddSharer, 3, 1612, 1610, "sharer 3");
+    commit("shared block for removal");
+
+    // refusals
+    push_op(Op_RemoveSharer, 2, 0, 1610, "remove the owner");
+    commit("refused: remove the owner");
+    discard();
+    push_op(Op_RemoveSharer, 1, 0, 1610, "remove a host that is no sharer");
+    commit("refused: remove a host that is no sharer");
+    discard();
+    push_op(Op_RemoveSharer, 0, 0, 1602, "remove from a free block");
+    commit("refused: remove from a free block");
+    discard();
+    push_op(Op_RemoveSharer, 0, 0, 1610, "remove");
+    push_op(Op_RemoveSharer, 3, 0, 1610, "second remove on the block");
+    commit("refused: two removes on one block");
+    discard();
+    push_op(Op_RemoveSharer, 0, 0, 1610, "remove");
+    push_op(Op_ClearOmh, 0, 0, 1610, "clear after a remove");
+    commit("refused: clear after a remove");
+    discard();
+
+    // one of two sharers leaves under traffic: host sweep of that host only
+    hot_hblk = '{1611, -1, 1610, 1612};
+    traffic_on = 1;
+    launch_pct = 50;
+    sw_delay_max = 300;
+    repeat (50) @(posedge clk);
+    push_op(Op_RemoveSharer, 0, 0, 1610, "remove sharer 0");
+    commit_start("remove sharer 0");
+    check_table(0, 0, 1611);
+    check_table(1, 0, 1610);
+    commit_finish("remove sharer 0");
+    check_block(1610);
+    check(rev_state[1610] == St_Shared && rev_hvalid[1610] == 4'b1100, "model: 2 and 3 left");
+
+    // the last sharer leaves: block sweep, the owner's entry turns private
+    push_op(Op_RemoveSharer, 3, 0, 1610, "remove the last sharer");
+    commit("remove the last sharer");
+    check_block(1610);
+    check(rev_state[1610] == St_Owned && fwd[2][1610] == fwd_word(2, 0, 0, 1610),
+          "model: owned again, private owner entry");
+    sw_delay_max = 40;
+
+    // shared again, then released
+    push_op(Op_AddSharer, 1, 1613, 1610, "sharer 1 again");
+    commit("shared again");
+    check_block(1610);
+    check(fwd[2][1610][F_Omh], "model: owner-may-hold set again");
+    push_op(Op_Release, 0, 0, 1610, "release");
+    push_op(Op_RemoveSharer, 0, 0, 1611, "remove from another block");
+    commit("refused: remove from a block the host does not share");
+    discard();
+    traffic_on = 0;
+    hot_hblk   = '{-1, -1, -1, -1};
+    repeat (200) @(posedge clk);
+  endtask
+
+  // adding a dirty block sanitizes it before its forward entry turns valid
+  task automatic test_dirty_add();
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    int epoch;
+    epoch = model_epoch;
+    push_cmd(1, 1900, 1900, "dirty block");
+    push_op(Op_AddSharer, 2, 1900, 1900, "sharer of the dirty block");
+    commit("refused: sharer of a block being sanitized");
+    discard();
+
+    hot_hblk   = '{-1, 1900, -1, -1};
+    traffic_on = 1;
+    launch_pct = 40;
+    san_stall  = 1;
+    push_cmd(1, 1900, 1900, "dirty block");
+    push_cmd(3, 1901, 1901, "second dirty block");
+    push_cmd(0, 1620, 1620, "a free block in the same commit");
+    commit_start("two dirty blocks");
+    wait_for(bg_san_busy, 2000, "the first sanitize starts");
+    check_table(1, 0, 1900);
+    check_table(0, 1, 1900);
+    check_table(0, 0, 1620);
+    expect_busy("dirty add");
+    rd(A_STATUS, d, err);
+    check(d[3] == 1'(epoch), "a dirty add leaves the epoch");
+    repeat (300) @(posedge clk);
+    san_stall = 0;
+    commit_finish("two dirty blocks");
+    check(model_epoch == epoch, "model: epoch kept");
+    check_block(1900);
+    check_block(1901);
+    traffic_on = 0;
+    hot_hblk   = '{-1, -1, -1, -1};
+    repeat (200) @(posedge clk);
+  endtask
+
+  // a decoder whose active range holds a mapped block of its host is neither moved nor
+  // disabled; new decoders and ranges without mapped blocks change freely
+  task automatic test_dec_move();
+    // verilator no_inline_task
+    dec_t keep8;
+    dec_t keep9;
+    // host 2 decoder 0 at DPA units 700 to 703 (blocks 1400 to 1407), decoder 1 at 710
+    shadow[8] = '{1, 0, 0, 0, 900, 4, 700};
+    shadow[9] = '{1, 1, 2, 1, 920, 2, 710};
+    write_shadow(8);
+    write_shadow(9);
+    commit("new decoders");
+    push_cmd(2, 1407, 1630, "block at the top of decoder 8");
+    push_cmd(3, 1402, 1631, "host 3 block in decoder 8's range");
+    commit("blocks for the move test");
+    keep8 = shadow[8];
+    keep9 = shadow[9];
+    shadow[8].size = 5;
+    write_shadow(8);
+    commit("refused: decoder 8 grows");
+    shadow[8] = keep8;
+    shadow[8].base = 901;
+    write_shadow(8);
+    commit("refused: decoder 8 moves in the host space");
+    shadow[8] = keep8;
+    shadow[8].en = 0;
+    write_shadow(8);
+    commit("refused: decoder 8 disabled");
+    shadow[9].gran = 7;
+    write_shadow(9);
+    commit("a field error comes before the move");
+    shadow[9] = keep9;
+    shadow[9].dbase = 720;
+    write_shadow(9);
+    commit("refused: decoder 8 still disabled");
+    shadow[8] = keep8;
+    write_shadow(8);
+    commit("decoder 9 moves, its range holds no block");
+    shadow[12] = '{1, 0, 0, 0, 300, 4, 700};
+    write_shadow(12);
+    commit("host 3 decoder over its mapped block is new");
+    shadow[12].base = 301;
+    write_shadow(12);
+    commit("refused: host 3 decoder moves");
+    shadow[12].en = 0;
+    write_shadow(12);
+    commit("refused: host 3 decoder disabled");
+    shadow[12].base = 300;
+    shadow[12].en   = 1;
+    write_shadow(12);
+    push_op(Op_Release, 0, 0, 1630, "release the block");
+    push_op(Op_Release, 0, 0, 1631, "release the block");
+    shadow[8].size = 3;
+    write_shadow(8);
+    commit("refused: the release and the move in one commit");
+    shadow[8] = keep8;
+    write_shadow(8);
+    commit("release first");
+    shadow[8].size = 3;
+    write_shadow(8);
+    commit("then the move");
+    shadow[12].en = 0;
+    write_shadow(12);
+    commit("and the host 3 decoder goes");
+  endtask
+
+  // random commands of every kind under traffic, with random sweep and sanitize times
+  task automatic test_random_jobs(input int rounds);
+    // verilator no_inline_task
+    traffic_on = 1;
+    launch_pct = 40;
+    sw_foreign_on = 1;
+    for (int h = 0; h < 4; h++) hot_hblk[h] = 1700 + $urandom_range(0, 7);
+    for (int n = 0; n < rounds; n++) begin
+      int len = $urandom_range(1, 4);
+      sw_delay_max  = $urandom_range(1, 120);
+      san_delay_max = $urandom_range(1, 300);
+      for (int k = 0; k < len; k++) begin
+        int pick = $urandom_range(0, 9);
+        int op;
+        case (pick)
+          0, 1, 2: op = Op_AddOwned;
+          3, 4: op = Op_AddSharer;
+          5, 6: op = Op_RemoveSharer;
+          7, 8: op = Op_Release;
+          default: op = Op_ClearOmh;
+        endcase
+        push_op(op, $urandom_range(0, 3), 1700 + $urandom_range(0, 7), 1700 + $urandom_range(0, 11),
+                "random job");
+      end
+      commit($sformatf("random jobs %0d", n));
+      if (queue.size() != 0) discard();
+      for (int k = 0; k < 3; k++) begin
+        check_table(0, $urandom_range(0, 3), 1700 + $urandom_range(0, 7));
+        check_table(1, 0, 1700 + $urandom_range(0, 11));
+      end
+    end
+    traffic_on = 0;
+    sw_foreign_on = 0;
+    sw_delay_max = 40;
+    san_delay_max = 200;
+    hot_hblk = '{-1, -1, -1, -1};
+    repeat (200) @(posedge clk);
+    check(mapped_out == returned && req_seen == returned, "every mapped request returned");
+  endtask
+
+  // rst_n in the middle of a sanitize leaves the block dirty and unmapped
+  task automatic test_rst_in_sanitize();
+    // verilator no_inline_task
+    san_stall = 1;
+    push_cmd(2, 1960, 1960, "dirty block");
+    commit_start("dirty block, reset before the sanitize ends");
+    wait_for(bg_san_busy, 2000, "sanitize starts");
+    repeat ($urandom_range(10, 200)) @(posedge clk);
+    san_stall = 0;
+    reset_block();
+    check(!bg_san_busy, "the sanitize stand-in is reset");
+    repeat (InitCycles + 8) @(posedge clk);
+    check_table(1, 0, 1960);
+    check_table(0, 2, 1960);
+    check(rev_state[1960] == St_Dirty, "model: dirty after the reset");
+    free_blocks(0, 1799);
+    push_cmd(2, 1960, 1960, "dirty block again");
+    commit("dirty block after the reset");
+    check_block(1960);
+  endtask
+
   initial begin
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
+    trace_tables = $test$plusargs("trace_tables");
     void'($urandom(seed));
     psel = 0;
     penable = 0;
@@ -2076,6 +3065,15 @@ module tb_pd_csr;
     hin_perr_tag = 0;
     hin_perr_lost = 0;
     bg_err_event = 0;
+    bg_fm_event = 0;
+    san_stall = 0;
+    sw_foreign_on = 0;
+    sweeps_started = 0;
+    sanitizes_started = 0;
+    job_writes = 0;
+    release_done_seen = 0;
+    unshare_done_seen = 0;
+    share_done_seen = 0;
     sf_rev_req = 0;
     sf_rev_addr = 0;
     sf_to_vld = 0;
@@ -2089,6 +3087,7 @@ module tb_pd_csr;
     reset_block();
 
     test_init_busy();
+    free_blocks(0, 1799);
     test_reset_values();
     test_bad_access();
     test_commands();
@@ -2107,6 +3106,13 @@ module tb_pd_csr;
     test_sf_regs();
     test_traffic(40);
     test_epoch_count();
+    test_forward(200);
+    test_release();
+    test_remove_sharer();
+    test_dirty_add();
+    test_dec_move();
+    test_random_jobs(40);
+    test_rst_in_sanitize();
 
     // table reads after a second reset see a fresh sweep
     reset_block();
