@@ -149,19 +149,22 @@ CI once its own test passes. At most two waivers are accepted.
 Results
 -------
 
-Rows M05, M11 and M14 have since left the table for ``dropped.tsv``, because
-their units were rewritten and their lines are gone, so 27 rows remain. The
-figures below were measured before that, when the table held 30 rows, 15
-control and 15 data, over six units: ``pd_csr``
-(13 rows, including ``pd_rcfg``), ``pd_hin`` (7), ``pd_dec`` (4), ``pd_qos``
-(3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or ``pd_map``
-was drawn. Every row names a unit test, and every named unit test passes on
-the unmutated tree, so every row runs in CI. The figures below are from
-``make mutants-ci`` on a clean copy of the tree with an empty cache, on eight
-jobs. It took 831 s of wall time and 1,658 s of processor time on a machine
-shared with other builds (load average between 8 and 30 on eight cores).
-The last baseline, ``unit-pd_csr``, passed after 531 s, and its 13 rows ran
-after it.
+The table holds 57 rows, 27 control and 30 data. Thirty came from the first
+draw (M01 to M30), of which M05, M11 and M14 have since left the table for
+``dropped.tsv``, because their units were rewritten and their lines are gone.
+Three draws of five control and five data rows each added the units that
+joined later: ``pd_tel`` (M31 to M40), ``pd_bg`` (M41 to M50) and ``pd_sf``
+(M51 to M60). By unit the rows are ``pd_csr`` (11, including ``pd_rcfg``),
+``pd_sf``, ``pd_bg`` and ``pd_tel`` (10 each), ``pd_hin`` (6), ``pd_dec`` (4),
+``pd_qos`` (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or
+``pd_map`` was drawn. Every row names a unit test, and every named unit test
+passes on the unmutated tree, so every row runs in CI.
+
+The figures below are from ``make mutants-ci`` within ``.ci/run`` on a clean
+clone with an empty cache, on eight jobs. It took 569 s of wall time on a
+machine shared with other builds. The last baseline passed after 337 s. In 17
+rows the faulted line was found at a new number, because its file changed
+after the draw.
 
 .. list-table:: Results of ``make mutants-ci``
    :header-rows: 1
@@ -171,25 +174,30 @@ after it.
      - Data
      - Rows
    * - killed
-     - 14
-     - 14
-     - M02 to M30 except M27
+     - 25
+     - 29
+     - every row but M01, M27 and M33
    * - equivalent
      - 0
      - 1
      - M27
    * - survived, waived
-     - 1
+     - 2
      - 0
-     - M01
+     - M01, M33
 
-In 5 of the 28 kills the first failure reported was a bound assertion, and in
-the other 23 a testbench check. M30 survived the first full run, which was made
-before the table was committed; the ``pd_hin`` unit test then gained a case that
-sends a snoop-response error every cycle while credit overflows and request
-errors arrive, and checks that neither of those sources is starved. That case
-kills M30. The order among the three error sources of one port is not fixed by
-the specification, so the case checks a bound, not the order.
+In 23 of the 54 kills the first failure reported was a bound assertion, and
+in the other 31 a testbench check. M30 survived the first full run, which was
+made before the table was committed. The ``pd_hin`` unit test then gained a
+case that sends a snoop-response error every cycle while credit overflows and
+request errors arrive. It checks that neither of those sources is starved,
+and that case kills M30. The order among the three error sources of one port
+is not fixed by the specification, so the case checks a bound, not the order.
+M51 sets the reset value of a valid flag in the snoop translation pipeline,
+which sends one translation result with no translation behind it right after
+reset. The tracker ignores a result for an idle entry, so it survived until
+the filter checker gained ``a_xlt_done_started``: every translation result
+must answer a translation in flight.
 
 Equivalent
    M27 changes the default of ``link_addr`` in ``pd_hin_free_list``. That value
