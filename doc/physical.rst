@@ -182,11 +182,11 @@ Results
 Synthesis
 ~~~~~~~~~
 
-The figures below are from ``make synth`` on the design with the snoop filter
-and before the background unit, the telemetry unit and the release and
-remove-sharer commands were added. Yosys took 48 minutes (42 minutes of
-processor time, ABC most of it) on a machine shared with other builds and
-peaked at 2.0 GB. Timing is met at WC with 172.3 ps to spare.
+The figures below are from ``make synth`` on the design with every unit but
+patrol scrub and the error logs (the background unit held only sanitize).
+Yosys took 40 minutes (about 40 minutes of processor time, ABC most of it) on
+a machine shared with other builds and peaked at 2.6 GB. Timing is met at WC
+with 146.3 ps to spare.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
@@ -194,13 +194,13 @@ peaked at 2.0 GB. Timing is met at WC with 172.3 ps to spare.
    * - Result
      - Value
    * - cells, including RAM macros
-     - 834,146
+     - 920,163
    * - RAM macros
-     - 190
+     - 262
    * - area
-     - 184,701 um2, of which 70,330 um2 macros and 47,720 um2 flops
+     - 216,949 um2, of which about 90,100 um2 macros and 52,900 um2 flops
    * - worst setup slack (WC)
-     - 172.3 ps
+     - 146.3 ps
    * - total negative setup slack
      - 0
    * - worst hold slack (BC, ideal clock)
@@ -217,85 +217,96 @@ peaked at 2.0 GB. Timing is met at WC with 172.3 ps to spare.
      - Worst path
    * - ``pd_rsp``
      - 1
-     - 90,834
-     - 22,455
-     - 185.7
+     - 90,626
+     - 22,435
+     - 146.3
      - ``u_hin/hin_port_rst`` (host 1) to ``g_buf[1].u_rbuf/head_q[25]``
-   * - ``pd_haz``
-     - 2
-     - 63,017
-     - 13,918
-     - 231.4
-     - ``set_s2[5]`` to ``u_park/slot_go_q[38]``
    * - ``pd_sf``
      - 1
-     - 133,680
-     - 37,989
-     - 376.3
-     - ``u_trk/alloc_q[20]`` to ``u_lane/u_park/slot_ready_q[51]`` (lane 1)
+     - 136,130
+     - 38,352
+     - 227.2
+     - ``same_set_s2`` to ``u_park/slot_ready_q[34]`` (lane 0)
+   * - ``pd_haz``
+     - 2
+     - 63,413
+     - 13,932
+     - 305.4
+     - ``set_s2[4]`` to ``u_park/queue_head_q[12]`` (lane 0)
    * - ``pd_csr``
      - 1
-     - 18,525
-     - 2,388
-     - 403.7
-     - ``req_q[0]`` to ``wr_data_q[3]``
+     - 18,678
+     - 2,422
+     - 456.0
+     - ``req_q[0]`` to ``wr_word_q[3]``
+   * - ``pd_tel``
+     - 1
+     - 31,177
+     - 24,475
+     - 472.3
+     - ``g_chan[0].u_cm/phase_q`` to ``wr1_word_q[50]``
    * - ``pd_qos``
      - 1
-     - 112,298
-     - 19,700
-     - 488.9
-     - ``g_req[1].u_buf/rd_q[2]`` to ``g_req[2].u_guar/behind``
+     - 111,916
+     - 19,657
+     - 473.5
+     - ``g_req[0].u_buf/rd_q[1]`` to ``g_req[4].u_guar/behind``
+   * - ``pd_rcfg``
+     - 1
+     - 73,705
+     - 10,084
+     - 531.5
+     - ``job_pend_q[7]`` to ``u_dmov/mapped_q[6072]``
    * - ``pd_hin``
      - 4
-     - 267,899
-     - 35,031
-     - 589.4
-     - ``hin_port_rst`` to ``snp_out_cdt_q[5]`` (host 2)
-   * - ``pd_dec``
-     - 4
-     - 9,630
-     - 1,394
-     - 766.3
-     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 2) to ``off_hi_s1[0]``
+     - 268,305
+     - 35,070
+     - 557.3
+     - ``hin_port_rst`` to ``hin_perr_lost`` (host 0)
    * - ``pd_mem``
      - 2
-     - 96,214
-     - 15,970
-     - 869.5
+     - 96,078
+     - 15,986
+     - 764.7
      - ``u_sf`` input-queue pointer (lane 1) to the read-ID free list
+   * - ``pd_dec``
+     - 4
+     - 9,526
+     - 1,378
+     - 771.5
+     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 0) to ``ways_s1[2]``
    * - ``pd_map``
      - 1
      - 544
      - 20,518
-     - 879.5
-     - ``u_rcfg/shr_pend_q[6]`` to the address of a forward-map macro
+     - 749.1
+     - ``u_rcfg/job_pend_q[7]`` to the address of a forward-map macro
    * - ``pd_wds``
      - 1
      - 15,341
      - 12,099
      - 897.4
-     - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 0) to
-       ``g_bank[3].u_bank.array_rvld``
-   * - ``pd_rcfg``
-     - 1
-     - 22,355
-     - 2,824
-     - 899.9
-     - ``rcfg_epoch`` to ``rcfg_hold[0]``
+     - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 0) to ``g_bank[3].u_bank.array_rvld``
    * - ``pd_dec_rev``
      - 1
-     - 3,237
-     - 363
-     - 1,005.1
-     - ``k_s2[0]`` to ``dec_xlt_line[45]``
-   * - ports and reset synchronizers
+     - 3,335
+     - 372
+     - 1,037.3
+     - ``gran_s1[0]`` to ``way_quot_s2[24]``
+   * - ports, reset synchronizers and ``pd_bg``
      - 1
-     - 572
-     - 52
-     - 172.3
+     - 1,379
+     - 166
+     - 252.8
      - ``u_csr/req_q[0]`` to ``apb_pslverr``
 
-Three runs led here. The first, on the design before the snoop filter, missed
+The flow flattened the small ``pd_bg`` into the top level, so its cells are
+counted in the last row. The ``pd_rcfg`` count is mostly the valid-bit copy of
+the reverse table kept for the decoder-move check (8,192 flops). The four
+sketch rows per channel of ``pd_tel`` (1,024 x 17 bits each) are tiled onto
+``fakeregfile_128x64`` macros.
+
+Four runs led here. The first, on the design before the snoop filter, missed
 by 358.9 ps over 919 endpoints, every one from the APB address through the
 register decode of ``pd_csr`` into the QoS setting registers and the
 read-data mux. The address is now decoded in the setup phase and writes are
@@ -305,14 +316,11 @@ buffer. That path ran from a port's registered reset flag through the
 data-credit check of the host select, the two round-robin picks of the
 buffers, the head of the chosen host's ready list and the 256-way read of the
 tracker-index table. The index is now read a cycle later, from the registered
-read ID, which gives the figures above.
+read ID. The third run, before the background and telemetry units, met with
+172.3 ps to spare (834,146 cells).
 
-The background unit, the telemetry unit and the new reconfiguration commands
-have not been through ``make synth``. ``pd_bg`` alone was read by Yosys without
-the flow (631 generic cells, no latch), and ``pd_tel`` has not been
-synthesized at all. Its four sketch rows per channel are ``pd_ram_1r1w`` arrays
-of 1,024 x 17 bits, past the 4,096-bit limit, so they will be tiled onto
-macros, and that tiling has not been checked.
+Patrol scrub, the error logs and their changes to ``pd_haz``, ``pd_map``,
+``pd_mem`` and ``pd_rsp`` have not been through ``make synth``.
 
 The worst hold slack at BC, -10.0 ps with an ideal clock, is on ``axi_bid``,
 which reaches the read address of the ``pd_mem`` write-ID table macros
