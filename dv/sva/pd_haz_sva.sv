@@ -10,6 +10,10 @@ module pd_haz_sva (
     haz_iss_desc,
     haz_iss_hidx,
     sf_stop,
+    bg_wb_vld,
+    bg_wb_desc,
+    bg_wb_hidx,
+    haz_wb_take,
     mem_r_vld,
     mem_r_hidx,
     mem_b_vld,
@@ -41,6 +45,10 @@ module pd_haz_sva (
   input logic [PD_LD_W-1:0] haz_iss_desc;
   input logic [PD_HAZ_W-1:0] haz_iss_hidx;
   input logic sf_stop;
+  input logic bg_wb_vld;
+  input logic [PD_LD_W-1:0] bg_wb_desc;
+  input logic [PD_HAZ_W-1:0] bg_wb_hidx;
+  input logic haz_wb_take;
   input logic mem_r_vld;
   input logic [PD_HAZ_W-1:0] mem_r_hidx;
   input logic mem_b_vld;
@@ -61,6 +69,33 @@ module pd_haz_sva (
   int                      issues_since_stop;
   int                      lane_count;
   logic [PD_HAZ_LINES-1:0] in_memory;
+  logic                    wb_issue;
+  logic [PD_HAZ_LINES-1:0] wb_in_memory;
+  logic [     PD_LD_W-1:0] wb_desc_q;
+  logic [    PD_HAZ_W-1:0] wb_hidx_q;
+
+  // a write-back issues in the cycle after it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_issue <= 1'b0;
+    end else begin
+      wb_issue <= haz_wb_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_in_memory <= '0;
+    end else begin
+      if (mem_b_vld) wb_in_memory[mem_b_hidx] <= 1'b0;
+      if (haz_wb_take) wb_in_memory[bg_wb_hidx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb_desc_q <= bg_wb_desc;
+    wb_hidx_q <= bg_wb_hidx;
+  end
 
   // stop slack and lane occupancy
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,7 +106,7 @@ module pd_haz_sva (
     end else begin
       grants_since_stop <= !haz_stop ? 0 : grants_since_stop + int'(qos_gnt_vld);
       issues_since_stop <= !sf_stop ? 0 : issues_since_stop + int'(haz_iss_vld);
-      lane_count <= lane_count + int'(qos_gnt_vld) - int'(haz_iss_vld);
+      lane_count <= lane_count + int'(qos_gnt_vld) - int'(haz_iss_vld && !wb_issue);
     end
   end
 
@@ -137,8 +172,38 @@ module pd_haz_sva (
   else $error("pd_haz: unknown issue");
 
   a_issue_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(reinj_vld && direct_s2))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(reinj_vld && direct_s2) && !(haz_wb_take && direct_s2))
   else $error("pd_haz: two issues in one cycle");
+
+  // scrub write-back: below re-injection, held while the filter stops
+  a_wb_take_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      haz_wb_take |-> bg_wb_vld && !sf_stop && !reinj_vld)
+  else $error("pd_haz: write-back taken against the issue order");
+
+  a_wb_take_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bg_wb_vld && !sf_stop && !reinj_vld |-> haz_wb_take)
+  else $error("pd_haz: write-back not taken on a free issue port");
+
+  // its entry is the one its scrub read still holds
+  a_wb_entry_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) haz_wb_take |-> in_memory[bg_wb_hidx])
+  else $error("pd_haz: write-back on idle entry %0d", bg_wb_hidx);
+
+  a_wb_once :
+  assert property (@(posedge clk) disable iff (!rst_n) haz_wb_take |-> !wb_in_memory[bg_wb_hidx])
+  else $error("pd_haz: second write-back on entry %0d", bg_wb_hidx);
+
+  a_wb_no_read_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_r_vld |-> !wb_in_memory[mem_r_hidx])
+  else $error("pd_haz: read retire of entry %0d with a write-back in memory", mem_r_hidx);
+
+  a_wb_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_issue |-> haz_iss_vld && haz_iss_desc == wb_desc_q && haz_iss_hidx == wb_hidx_q)
+  else $error("pd_haz: write-back not issued as taken");
 
   a_lookup_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(reinj_vld && chk_vld))
@@ -147,7 +212,7 @@ module pd_haz_sva (
   // one request per entry in memory
   a_issue_entry_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      haz_iss_vld |-> !in_memory[haz_iss_hidx] ||
+      haz_iss_vld && !wb_issue |-> !in_memory[haz_iss_hidx] ||
       (mem_r_vld && mem_r_hidx == haz_iss_hidx) || (mem_b_vld && mem_b_hidx == haz_iss_hidx))
   else $error("pd_haz: entry %0d issued twice", haz_iss_hidx);
 

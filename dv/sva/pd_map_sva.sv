@@ -15,7 +15,9 @@ module pd_map_sva (
     input logic         rcfg_fwd_we,
     input logic         rcfg_rev_en,
     input logic         sf_rev_req,
-    input logic         map_rev_gnt
+    input logic         map_rev_gnt,
+    input logic         bg_rev_req,
+    input logic         map_rev_bg_gnt
 );
 
   localparam int Lat = 2;
@@ -68,12 +70,36 @@ module pd_map_sva (
     assert property (@(posedge clk) disable iff (!rst_n) dec_vld[h] |=> map_busy[h] ##1 map_busy[h]);
   end
 
-  // reverse table: pd_rcfg first, the snoop filter in every other cycle
+  // reverse table: pd_rcfg first, then one grant a cycle to the filter or
+  // pd_bg, and pd_bg first in a cycle after it asked and lost
+  logic bg_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bg_lost <= 1'b0;
+    else bg_lost <= bg_rev_req && !map_rev_bg_gnt;
+  end
+
   a_rev_gnt_free :
   assert property (@(posedge clk) disable iff (!rst_n) map_rev_gnt |-> sf_rev_req && !rcfg_rev_en);
 
-  a_rev_gnt_given :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_rev_req && !rcfg_rev_en |-> map_rev_gnt);
+  a_rev_bg_gnt_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_rev_bg_gnt |-> bg_rev_req && !rcfg_rev_en);
+
+  a_rev_one_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) !(map_rev_gnt && map_rev_bg_gnt));
+
+  a_rev_port_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sf_rev_req || bg_rev_req) && !rcfg_rev_en |-> map_rev_gnt || map_rev_bg_gnt);
+
+  a_rev_bg_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bg_rev_req && !rcfg_rev_en && bg_lost |-> map_rev_bg_gnt);
+
+  a_rev_sf_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_rev_req && !rcfg_rev_en && !bg_lost |-> map_rev_gnt);
 
   // several forward maps at once are written, never read
   a_fwd_multi_write :
@@ -98,5 +124,7 @@ bind pd_map pd_map_sva u_pd_map_sva (
     .rcfg_fwd_we      (rcfg_fwd_we),
     .rcfg_rev_en      (rcfg_rev_en),
     .sf_rev_req       (sf_rev_req),
-    .map_rev_gnt      (map_rev_gnt)
+    .map_rev_gnt      (map_rev_gnt),
+    .bg_rev_req       (bg_rev_req),
+    .map_rev_bg_gnt   (map_rev_bg_gnt)
 );

@@ -136,12 +136,19 @@ module pd_sf_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sf_iss_vld |-> !mem_stop)
   else $error("pd_sf_lane: issue while mem_stop");
 
+  // a scrub write-back holds no park reservation, so it passes unmarked
   a_pass_marks_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_iss_vld |=> sf_pass_vld &&
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_iss_vld && (sf_iss_desc[PD_LD_OP_LSB+:3] != PD_LOP_SCRUB_WB) |=> sf_pass_vld &&
       sf_pass_src == $past(
       sf_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W]
   ))
   else $error("pd_sf_lane: pass does not mark the issue");
+
+  a_pass_not_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_iss_vld && (sf_iss_desc[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_WB) |=> !sf_pass_vld)
+  else $error("pd_sf_lane: a scrub write-back released a park reservation");
 
   a_pass_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n) sf_pass_vld |-> $past(

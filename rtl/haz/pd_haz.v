@@ -11,6 +11,10 @@ module pd_haz (
     haz_iss_desc,
     haz_iss_hidx,
     sf_stop,
+    bg_wb_vld,
+    bg_wb_desc,
+    bg_wb_hidx,
+    haz_wb_take,
     mem_r_vld,
     mem_r_hidx,
     mem_b_vld,
@@ -41,6 +45,10 @@ module pd_haz (
   output reg [PD_LD_W-1:0] haz_iss_desc;
   output reg [PD_HAZ_W-1:0] haz_iss_hidx;
   input wire sf_stop;
+  input wire bg_wb_vld;
+  input wire [PD_LD_W-1:0] bg_wb_desc;
+  input wire [PD_HAZ_W-1:0] bg_wb_hidx;
+  output wire haz_wb_take;
   input wire mem_r_vld;
   input wire [PD_HAZ_W-1:0] mem_r_hidx;
   input wire mem_b_vld;
@@ -233,7 +241,7 @@ module pd_haz (
       !handover_rd_s2 && !handover_wr_s2;
   assign alloc_s2 = decide_s2 && !hit_s2;
   assign holder_s2 = takeover_s2 || alloc_s2;
-  assign direct_s2 = holder_s2 && !sf_stop && !reinj_vld;
+  assign direct_s2 = holder_s2 && !sf_stop && !reinj_vld && !haz_wb_take;
   assign enqueue_s2 = queue_s2 && !recheck_s2;
   assign requeue_s2 = queue_s2 && recheck_s2;
   assign unlink_s2 = decide_s2 && recheck_s2;
@@ -314,10 +322,13 @@ module pd_haz (
       {{(INQ_CNT_W - 1) {1'b0}}, inq_pop};
 
   // issue
-  // re-injected requests own the issue port. The request in the check stage
-  // is parked as ready when it loses.
-  assign nxt_desc = reinj_vld ? reinj_desc : req_desc_s2;
-  assign haz_nxt_vld = reinj_vld || req_vld_s2;
+  // re-injected requests own the issue port, then a scrub write-back. The
+  // request in the check stage is parked as ready when it loses. A write-back
+  // is issued on the entry its scrub read still holds, so it needs no lookup
+  // and no park slot.
+  assign haz_wb_take = bg_wb_vld && !sf_stop && !reinj_vld;
+  assign nxt_desc = reinj_vld ? reinj_desc : haz_wb_take ? bg_wb_desc : req_desc_s2;
+  assign haz_nxt_vld = reinj_vld || haz_wb_take || req_vld_s2;
   assign haz_nxt_shared = nxt_desc[PD_LD_SHARED];
   assign haz_nxt_line = nxt_desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
 
@@ -325,13 +336,13 @@ module pd_haz (
     if (!rst_n) begin
       haz_iss_vld <= 1'b0;
     end else begin
-      haz_iss_vld <= reinj_vld || direct_s2;
+      haz_iss_vld <= reinj_vld || haz_wb_take || direct_s2;
     end
   end
 
   always @(posedge clk) begin
     haz_iss_desc <= nxt_desc;
-    haz_iss_hidx <= reinj_vld ? reinj_hidx : hidx_s2;
+    haz_iss_hidx <= reinj_vld ? reinj_hidx : haz_wb_take ? bg_wb_hidx : hidx_s2;
   end
 
 endmodule

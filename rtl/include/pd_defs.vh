@@ -84,12 +84,22 @@ localparam PD_LD_EPOCH = 67;
 localparam PD_LD_OWNER_LSB = 68;
 localparam PD_LD_W = 70;
 
+// request index bit set by scrub reads and write-backs
+localparam PD_IDX_SCRUB = 7;
+
 // protocol error kinds
 localparam [2:0] PD_PERR_NO_HDR_CDT = 3'd1;
 localparam [2:0] PD_PERR_NO_WD_CDT = 3'd2;
 localparam [2:0] PD_PERR_BAD_OP = 3'd3;
 localparam [2:0] PD_PERR_SNP_RSP = 3'd4;
 localparam [2:0] PD_PERR_CDT_OVF = 3'd5;
+
+// error log kinds
+localparam [2:0] PD_ERR_SCRUB_CORR = 3'd1;
+localparam [2:0] PD_ERR_SCRUB_UNCORR = 3'd2;
+localparam [2:0] PD_ERR_READ_POISON = 3'd3;
+localparam [2:0] PD_ERR_WRITE = 3'd4;
+localparam [2:0] PD_ERR_SNP_TIMEOUT = 3'd5;
 
 // snoop-filter walk kinds
 localparam PD_SF_WALK_W = 2;

@@ -100,4 +100,11 @@ localparam PD_SF_TO_TICKS = 3;
 // cycles a filter walk step waits for the read port before it takes it
 localparam PD_SF_WALK_WAIT_W = 4;
 localparam PD_SF_WALK_WAIT = 15;
+
+// background unit: scrub slots per channel, error log depth
+localparam PD_SCRUB_SLOTS = 8;
+localparam PD_SCRUB_SLOT_W = 3;
+localparam PD_SCRUB_INTERVAL_RST = 64;
+localparam PD_ERRLOG_DEPTH = 8;
+localparam PD_ERRLOG_CAPQ_DEPTH = 4;
 /* verilator lint_on UNUSEDPARAM */

@@ -31,7 +31,10 @@ module pd_map (
     map_rev_rdata,
     sf_rev_req,
     sf_rev_addr,
-    map_rev_gnt
+    map_rev_gnt,
+    bg_rev_req,
+    bg_rev_addr,
+    map_rev_bg_gnt
 );
 
   `include "pd_params.vh"
@@ -75,7 +78,7 @@ module pd_map (
   input wire [H*PD_FWD_W-1:0] rcfg_fwd_wdata;
   output wire [H*PD_FWD_W-1:0] map_fwd_rdata;
 
-  // reverse table: pd_rcfg first, then the snoop filter
+  // reverse table: pd_rcfg first, then the snoop filter and pd_bg
   input wire rcfg_rev_en;
   input wire rcfg_rev_we;
   input wire [PD_BLK_W-1:0] rcfg_rev_addr;
@@ -84,6 +87,9 @@ module pd_map (
   input wire sf_rev_req;
   input wire [PD_BLK_W-1:0] sf_rev_addr;
   output wire map_rev_gnt;
+  input wire bg_rev_req;
+  input wire [PD_BLK_W-1:0] bg_rev_addr;
+  output wire map_rev_bg_gnt;
 
   genvar h;
 
@@ -122,11 +128,25 @@ module pd_map (
   endgenerate
 
   // reverse ownership table
-  wire rev_en = rcfg_rev_en | sf_rev_req;
-  wire rev_we = rcfg_rev_en & rcfg_rev_we;
-  wire [PD_BLK_W-1:0] rev_addr = rcfg_rev_en ? rcfg_rev_addr : sf_rev_addr;
+  // the filter wins a shared cycle unless pd_bg asked and lost in the cycle
+  // before, so neither waits more than one free cycle behind the other.
+  reg bg_lost_q;
 
-  assign map_rev_gnt = sf_rev_req & ~rcfg_rev_en;
+  wire rev_en = rcfg_rev_en | sf_rev_req | bg_rev_req;
+  wire rev_we = rcfg_rev_en & rcfg_rev_we;
+  wire [PD_BLK_W-1:0] rev_addr = rcfg_rev_en ? rcfg_rev_addr :
+      map_rev_bg_gnt ? bg_rev_addr : sf_rev_addr;
+
+  assign map_rev_bg_gnt = bg_rev_req & ~rcfg_rev_en & (~sf_rev_req | bg_lost_q);
+  assign map_rev_gnt = sf_rev_req & ~rcfg_rev_en & ~map_rev_bg_gnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bg_lost_q <= 1'b0;
+    end else begin
+      bg_lost_q <= bg_rev_req & ~map_rev_bg_gnt;
+    end
+  end
 
   pd_ram_1p #(
       .DEPTH(PD_BLOCKS),

@@ -596,7 +596,7 @@ module pd_sf_lane (
     if (!rst_n) begin
       sf_pass_vld <= 1'b0;
     end else begin
-      sf_pass_vld <= sf_iss_vld;
+      sf_pass_vld <= sf_iss_vld && (sf_iss_desc[PD_LD_OP_LSB+:LOP_W] != PD_LOP_SCRUB_WB);
     end
   end
 

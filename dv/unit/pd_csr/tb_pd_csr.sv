@@ -397,7 +397,10 @@ module tb_pd_csr;
       .map_rev_rdata    (map_rev_rdata),
       .sf_rev_req       (sf_rev_req),
       .sf_rev_addr      (sf_rev_addr),
-      .map_rev_gnt      (map_rev_gnt)
+      .map_rev_gnt      (map_rev_gnt),
+      .bg_rev_req       (1'b0),
+      .bg_rev_addr      (11'd0),
+      .map_rev_bg_gnt   ()
   );
 
   initial clk = 1'b0;

@@ -8,6 +8,7 @@ module tb_pd_haz;
   localparam int HOT_LINES = 4;
   localparam int GROUP_LINES = 8;
   localparam int SETS = 256;
+  localparam int WB_WAIT_LIMIT = 100;
 
   typedef logic [PD_LD_W-1:0] desc_t;
   typedef logic [PD_CLINE_W-1:0] line_t;
@@ -17,16 +18,20 @@ module tb_pd_haz;
     line_t  line;
     bit     issued;
     bit     retired;
+    bit     written_back;
     int     hidx;
     longint grant_cycle;
     longint issue_cycle;
+    longint wb_issue_cycle;
     longint retire_cycle;
   } request_t;
 
   // reference model of per-line order
   // every line keeps its unretired requests in grant order. A request may be
   // issued only from the head of its line, and only one entry index can be in
-  // memory for one request at a time.
+  // memory for one request at a time. A scrub read returned corrected stays at
+  // the head of its line until the B of its write-back, which must issue on
+  // the read's entry.
   class order_model;
     request_t requests[int];
     int       line_queue       [line_t][$];
@@ -59,9 +64,11 @@ module tb_pd_haz;
       req.line = desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
       req.issued = 0;
       req.retired = 0;
+      req.written_back = 0;
       req.hidx = -1;
       req.grant_cycle = cycle;
       req.issue_cycle = -1;
+      req.wb_issue_cycle = -1;
       req.retire_cycle = -1;
       check(!requests.exists(seq), $sformatf("sequence %0d granted twice", seq));
       requests[seq] = req;
@@ -94,6 +101,27 @@ module tb_pd_haz;
       entry_owner[hidx] = seq;
     endfunction
 
+    function automatic void issue_wb(desc_t desc, int hidx, longint cycle);
+      int seq = seq_of(desc);
+      desc_t read_desc;
+      bit ok;
+      if (!requests.exists(
+              seq
+          ) || !requests[seq].issued || requests[seq].retired || requests[seq].written_back) begin
+        check(0, $sformatf("write-back of %0d without a held scrub read", seq));
+        return;
+      end
+      read_desc = requests[seq].desc;
+      read_desc[PD_LD_OP_LSB+:3] = PD_LOP_SCRUB_WB;
+      ok = requests[seq].desc[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_RD && desc === read_desc;
+      ok = ok && requests[seq].hidx == hidx && entry_owner.exists(hidx) && entry_owner[hidx] == seq;
+      ok = ok && line_queue[requests[seq].line][0] == seq;
+      check(ok, $sformatf(
+            "write-back of %0d entry %0d at cycle %0d not on its read's entry", seq, hidx, cycle));
+      requests[seq].written_back   = 1;
+      requests[seq].wb_issue_cycle = cycle;
+    endfunction
+
     function automatic void retire(int hidx, longint cycle);
       int seq;
       line_t line;
@@ -118,8 +146,14 @@ module tb_pd_haz;
     int     hidx;
     int     seq;
     bit     write;
+    bit     corrected;
     longint due;
   } outstanding_t;
+
+  typedef struct {
+    desc_t desc;
+    logic [PD_HAZ_W-1:0] hidx;
+  } writeback_t;
 
   logic                        clk;
   logic                        rst_n;
@@ -137,17 +171,21 @@ module tb_pd_haz;
   logic         [PD_HAZ_W-1:0] mem_r_hidx;
   logic                        mem_b_vld;
   logic         [PD_HAZ_W-1:0] mem_b_hidx;
+  logic                        bg_wb_vld;
+  desc_t                       bg_wb_desc;
+  logic         [PD_HAZ_W-1:0] bg_wb_hidx;
+  logic                        haz_wb_take;
 
   order_model                  model;
   longint                      cycle;
   int                          next_seq;
-  outstanding_t                memory             [          $];
-  bit                          hold               [int];
+  outstanding_t                memory               [          $];
+  bit                          hold                 [int];
   int                          delay_min;
   int                          delay_max;
   int                          sf_stop_pct;
   int                          issues_after_stop;
-  longint                      release_due        [          $];
+  longint                      release_due          [          $];
   bit                          full_slack;
   int                          lane;
   bit                          stop_seen;
@@ -163,8 +201,22 @@ module tb_pd_haz;
   int                          stop_cycles;
   int                          seen_double_retire;
   int                          seen_reinj_win;
-  line_t                       hot                [  HOT_LINES];
-  line_t                       group              [GROUP_LINES];
+  line_t                       hot                  [  HOT_LINES];
+  line_t                       group                [GROUP_LINES];
+  bit                          corrected            [int];
+  longint                      return_cycle         [int];
+  writeback_t                  wb_queue             [          $];
+  bit                          sf_stop_force;
+  int                          scrub_pct;
+  int                          corr_pct;
+  int                          wb_wait;
+  int                          wb_wait_peak;
+  int                          wb_takes;
+  int                          wb_full_takes;
+  int                          seen_wb_beats_holder;
+  int                          seen_wb_behind_reinj;
+  int                          seen_wb_stopped;
+  int                          seen_wb_waiters;
 
   pd_haz u_dut (
       .clk           (clk),
@@ -176,6 +228,10 @@ module tb_pd_haz;
       .haz_iss_desc  (haz_iss_desc),
       .haz_iss_hidx  (haz_iss_hidx),
       .sf_stop       (sf_stop),
+      .bg_wb_vld     (bg_wb_vld),
+      .bg_wb_desc    (bg_wb_desc),
+      .bg_wb_hidx    (bg_wb_hidx),
+      .haz_wb_take   (haz_wb_take),
       .haz_nxt_vld   (haz_nxt_vld),
       .haz_nxt_shared(haz_nxt_shared),
       .haz_nxt_line  (haz_nxt_line),
@@ -199,13 +255,32 @@ module tb_pd_haz;
       if (qos_gnt_vld) model.grant(qos_gnt_desc, cycle);
       if (mem_r_vld) model.retire(int'(mem_r_hidx), cycle);
       if (mem_b_vld) model.retire(int'(mem_b_hidx), cycle);
-      if (haz_iss_vld) model.issue(haz_iss_desc, int'(haz_iss_hidx), cycle);
+      if (haz_iss_vld && haz_iss_desc[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_WB) begin
+        model.issue_wb(haz_iss_desc, int'(haz_iss_hidx), cycle);
+      end else if (haz_iss_vld) begin
+        model.issue(haz_iss_desc, int'(haz_iss_hidx), cycle);
+      end
+      if (haz_wb_take) begin
+        model.check(bg_wb_vld && !sf_stop, "write-back taken only when offered and sf_stop low");
+        model.check(
+            haz_nxt_vld && haz_nxt_shared == bg_wb_desc[PD_LD_SHARED] &&
+                    haz_nxt_line == bg_wb_desc[PD_LD_CLINE_LSB+:PD_CLINE_W],
+            "candidate names the write-back before it issues");
+      end
+      if (bg_wb_vld && !sf_stop && !haz_wb_take) begin
+        model.check(wb_wait < WB_WAIT_LIMIT, "write-back taken within the wait limit");
+        wb_wait <= wb_wait + 1;
+        if (wb_wait + 1 > wb_wait_peak) wb_wait_peak <= wb_wait + 1;
+      end else if (haz_wb_take) begin
+        wb_wait <= 0;
+      end
       if (sf_stop && haz_iss_vld) begin
         model.check(issues_after_stop < PD_STOP_SLACK - 1, "issue slack after sf_stop");
       end
       issues_after_stop <= !sf_stop ? 0 : issues_after_stop + int'(haz_iss_vld);
     end else begin
       issues_after_stop <= 0;
+      wb_wait <= 0;
     end
   end
 
@@ -222,6 +297,12 @@ module tb_pd_haz;
       stop_cycles <= 0;
       seen_double_retire <= 0;
       seen_reinj_win <= 0;
+      wb_takes <= 0;
+      wb_full_takes <= 0;
+      seen_wb_beats_holder <= 0;
+      seen_wb_behind_reinj <= 0;
+      seen_wb_stopped <= 0;
+      seen_wb_waiters <= 0;
     end else begin
       seen_takeover <= seen_takeover + int'(u_dut.takeover_s2);
       seen_join_promoted <= seen_join_promoted +
@@ -236,27 +317,41 @@ module tb_pd_haz;
       stop_cycles <= stop_cycles + int'(haz_stop);
       seen_double_retire <= seen_double_retire + int'(mem_r_vld && mem_b_vld);
       seen_reinj_win <= seen_reinj_win + int'(u_dut.reinj_vld && u_dut.holder_s2);
+      wb_takes <= wb_takes + int'(haz_wb_take);
+      wb_full_takes <= wb_full_takes + int'(haz_wb_take && park_count() == PD_PARK_DEPTH);
+      seen_wb_beats_holder <= seen_wb_beats_holder + int'(haz_wb_take && u_dut.holder_s2);
+      seen_wb_behind_reinj <= seen_wb_behind_reinj + int'(bg_wb_vld && !sf_stop && u_dut.reinj_vld);
+      seen_wb_stopped <= seen_wb_stopped + int'(bg_wb_vld && sf_stop);
+      seen_wb_waiters <= seen_wb_waiters + int'(haz_wb_take && waiters_on(bg_wb_hidx) != 0);
     end
   end
 
-  // memory responder
+  // memory responder, and the write-back side of pd_bg
+  // a scrub read marked corrected returns to pd_bg only, as pd_top gates its R
+  // away from pd_haz. Its write-back is offered from the next cycle and held
+  // until taken, one at a time, as pd_bg's registered outputs are.
   always @(posedge clk) begin
     int picked_rd;
     int picked_wr;
     if (!rst_n) begin
       memory.delete();
+      wb_queue.delete();
       mem_r_vld <= 1'b0;
       mem_b_vld <= 1'b0;
       sf_stop   <= 1'b0;
+      bg_wb_vld <= 1'b0;
     end else begin
       if (haz_iss_vld) begin
         outstanding_t item;
-        item.hidx  = int'(haz_iss_hidx);
-        item.seq   = model.seq_of(haz_iss_desc);
+        item.hidx = int'(haz_iss_hidx);
+        item.seq = model.seq_of(haz_iss_desc);
         item.write = !(haz_iss_desc[PD_LD_OP_LSB+:3] inside {PD_LOP_RD, PD_LOP_SCRUB_RD});
-        item.due   = cycle + longint'($urandom_range(delay_max, delay_min));
+        item.corrected = haz_iss_desc[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_RD &&
+            corrected.exists(item.seq) && corrected[item.seq];
+        item.due = cycle + longint'($urandom_range(delay_max, delay_min));
         memory.push_back(item);
       end
+      if (haz_wb_take) void'(wb_queue.pop_front());
       picked_rd = -1;
       picked_wr = -1;
       foreach (memory[i]) begin
@@ -265,8 +360,16 @@ module tb_pd_haz;
           if (memory[i].write && picked_wr < 0) picked_wr = i;
         end
       end
-      mem_r_vld <= picked_rd >= 0;
+      mem_r_vld <= picked_rd >= 0 && !memory[picked_rd].corrected;
       mem_b_vld <= picked_wr >= 0;
+      if (picked_rd >= 0) return_cycle[memory[picked_rd].seq] = cycle + 1;
+      if (picked_rd >= 0 && memory[picked_rd].corrected) begin
+        writeback_t wb;
+        wb.desc = model.get(memory[picked_rd].seq).desc;
+        wb.desc[PD_LD_OP_LSB+:3] = PD_LOP_SCRUB_WB;
+        wb.hidx = memory[picked_rd].hidx[PD_HAZ_W-1:0];
+        wb_queue.push_back(wb);
+      end
       if (picked_rd >= 0) mem_r_hidx <= memory[picked_rd].hidx[PD_HAZ_W-1:0];
       if (picked_wr >= 0) mem_b_hidx <= memory[picked_wr].hidx[PD_HAZ_W-1:0];
       if (picked_rd > picked_wr) begin
@@ -276,10 +379,29 @@ module tb_pd_haz;
         if (picked_wr >= 0) memory.delete(picked_wr);
         if (picked_rd >= 0) memory.delete(picked_rd);
       end
-      if (sf_stop_pct == 0) sf_stop <= 1'b0;
+      if (sf_stop_force) sf_stop <= 1'b1;
+      else if (sf_stop_pct == 0) sf_stop <= 1'b0;
       else if ($urandom_range(99) < sf_stop_pct) sf_stop <= !sf_stop;
+      bg_wb_vld <= wb_queue.size() != 0;
+      if (wb_queue.size() != 0) begin
+        bg_wb_desc <= wb_queue[0].desc;
+        bg_wb_hidx <= wb_queue[0].hidx;
+      end
     end
   end
+
+  function automatic int park_count();
+    return $countones(
+        u_dut.u_park.slot_wait_q | u_dut.u_park.slot_ready_q | u_dut.u_park.slot_queue_q);
+  endfunction
+
+  function automatic int waiters_on(logic [PD_HAZ_W-1:0] hidx);
+    int count = 0;
+    for (int i = 0; i < PD_PARK_DEPTH; i++) begin
+      if (u_dut.u_park.slot_wait_q[i] && u_dut.u_park.slot_hidx_q[i] == hidx) count++;
+    end
+    return count;
+  endfunction
 
   // grant driver, standing in for pd_qos
   // grants change on the falling edge. The driver keeps at most PD_PARK_DEPTH
@@ -289,7 +411,9 @@ module tb_pd_haz;
   task automatic tick();
     @(negedge clk);
     if (qos_gnt_vld) lane++;
-    if (haz_iss_vld) release_due.push_back(cycle + longint'($urandom_range(3, 1)));
+    if (haz_iss_vld && haz_iss_desc[PD_LD_OP_LSB+:3] != PD_LOP_SCRUB_WB) begin
+      release_due.push_back(cycle + longint'($urandom_range(3, 1)));
+    end
     while (release_due.size() != 0 && release_due[0] <= cycle) begin
       void'(release_due.pop_front());
       lane--;
@@ -325,6 +449,11 @@ module tb_pd_haz;
     qos_gnt_desc = desc;
     if (stop_seen) slack_left--;
     tick();
+  endtask
+
+  task automatic send_scrub(line_t line, bit correct, output int seq);
+    send(line, PD_LOP_SCRUB_RD, seq);
+    corrected[seq] = correct;
   endtask
 
   function automatic logic [2:0] random_op();
@@ -540,6 +669,160 @@ module tb_pd_haz;
                 "throughput: one grant a cycle");
   endtask
 
+  // directed: a scrub read returned corrected keeps its entry for the
+  // write-back, and the requests parked behind it follow the write-back's B in
+  // grant order. A scrub read returned clean retires at its R as before.
+  task automatic test_scrub_writeback();
+    int scrub;
+    int waiter[4];
+    int other;
+    line_t line;
+    delay_min = 20;
+    delay_max = 20;
+    for (int round = 0; round < 2; round++) begin
+      line = random_line();
+      send_scrub(line, round == 0, scrub);
+      send(line, PD_LOP_PWR, waiter[0]);
+      send(line, PD_LOP_RD, waiter[1]);
+      send(random_line(), PD_LOP_RD, other);
+      send(line, PD_LOP_WR, waiter[2]);
+      send(line, PD_LOP_PWR, waiter[3]);
+      idle(30);
+      model.check(return_cycle.exists(scrub), "scrub read returned");
+      if (round == 0) begin
+        model.check(!model.get(scrub).retired, "corrected scrub read not retired at its R");
+        foreach (waiter[i]) model.check(!model.get(waiter[i]).issued, "waiters held over the R");
+      end
+      drain("scrub write-back");
+      if (round == 0) begin
+        model.check(model.get(scrub).written_back, "write-back issued");
+        model.check(model.get(scrub).wb_issue_cycle > return_cycle[scrub] && model.get(scrub
+                    ).wb_issue_cycle <= return_cycle[scrub] + 3,
+                    "write-back issued within two cycles of the offer on an idle lane");
+      end else begin
+        model.check(!model.get(scrub).written_back, "clean scrub read not written back");
+      end
+      model.check(model.get(waiter[0]).issue_cycle > model.get(scrub).retire_cycle && model.get(
+                  waiter[0]).issue_cycle <= model.get(scrub).retire_cycle + 4,
+                  "first waiter re-injected within 4 cycles of the retirement");
+      for (int i = 1; i < 4; i++) begin
+        model.check(model.get(waiter[i]).issue_cycle > model.get(waiter[i-1]).retire_cycle,
+                    $sformatf("waiter %0d after the one ahead of it", i));
+      end
+      foreach (waiter[i]) begin
+        model.check(model.get(waiter[i]).hidx == model.get(scrub).hidx, "waiter keeps the entry");
+      end
+      model.check(model.get(other).issue_cycle == model.get(other).grant_cycle + 3,
+                  "other line not held up");
+    end
+  endtask
+
+  // directed: the write-back is offered while new lines pass the check stage
+  // every cycle, so it takes the issue port from a holder, which parks as
+  // ready and issues a few cycles late. Waiters are parked on the scrub line.
+  task automatic test_writeback_collision();
+    int scrub;
+    int waiter[2];
+    int first;
+    int seq;
+    int late = 0;
+    int beats = seen_wb_beats_holder;
+    line_t line = random_line();
+    delay_min = 10;
+    delay_max = 10;
+    send_scrub(line, 1, scrub);
+    hold[scrub] = 1;
+    send(line, PD_LOP_WR, waiter[0]);
+    send(line, PD_LOP_RD, waiter[1]);
+    idle(20);
+    first = next_seq;
+    for (int i = 0; i < 60; i++) begin
+      if (i == 10) hold.delete(scrub);
+      send(line_t'(32'h0060_0000 + i), PD_LOP_RD, seq);
+    end
+    drain("write-back collision");
+    for (int s = first; s <= seq; s++) begin
+      if (model.get(s).issue_cycle != model.get(s).grant_cycle + 3) begin
+        late++;
+        model.check(model.get(s).issue_cycle <= model.get(s).grant_cycle + 8,
+                    "holder that lost to the write-back issues within 5 cycles");
+      end
+    end
+    model.check(seen_wb_beats_holder > beats && late >= 1,
+                "write-back took the issue port from the check stage");
+    model.check(model.get(scrub).written_back, "write-back issued");
+    model.check(model.get(waiter[0]).issue_cycle > model.get(scrub).retire_cycle,
+                "waiter follows the write-back's B");
+  endtask
+
+  // directed: sf_stop holds the write-back, which issues once it falls
+  task automatic test_writeback_stop();
+    int scrub;
+    int waiter;
+    int takes;
+    longint lowered;
+    line_t line = random_line();
+    delay_min = 5;
+    delay_max = 5;
+    send_scrub(line, 1, scrub);
+    send(line, PD_LOP_RD, waiter);
+    hold[scrub] = 1;
+    idle(10);
+    sf_stop_force = 1;
+    hold.delete(scrub);
+    takes = wb_takes;
+    idle(40);
+    model.check(bg_wb_vld && wb_takes == takes && !model.get(scrub).written_back,
+                "write-back waits while sf_stop is high");
+    sf_stop_force = 0;
+    lowered = cycle;
+    idle(10);
+    model.check(model.get(scrub).written_back && model.get(scrub).wb_issue_cycle <= lowered + 4,
+                "write-back issued once sf_stop falls");
+    drain("write-back stop");
+    model.check(model.get(waiter).issue_cycle > model.get(scrub).retire_cycle,
+                "waiter follows the write-back's B");
+  endtask
+
+  // directed (R5): eight scrub reads are held while 64 requests to their lines
+  // fill the park buffer. Every write-back must issue with the buffer full,
+  // and the waiters of each line follow its B in grant order.
+  task automatic test_writeback_full_park();
+    int scrub[8];
+    int waiter[8][8];
+    int full_takes;
+    line_t line[8];
+    delay_min = 30;
+    delay_max = 40;
+    foreach (line[k]) begin
+      line[k] = random_line();
+      send_scrub(line[k], 1, scrub[k]);
+      hold[scrub[k]] = 1;
+    end
+    for (int i = 0; i < 8; i++) begin
+      foreach (line[k]) send(line[k], random_op(), waiter[k][i]);
+    end
+    idle(10);
+    model.check(park_count() == PD_PARK_DEPTH, "park buffer full behind the scrub reads");
+    model.check(!may_grant(), "grant driver out of park reservations");
+    full_takes = wb_full_takes;
+    hold.delete();
+    idle(30);
+    foreach (scrub[k]) model.check(model.get(scrub[k]).written_back, "write-back issued");
+    model.check(wb_full_takes - full_takes == 8, $sformatf(
+                "%0d of 8 write-backs taken with the park buffer full", wb_full_takes - full_takes
+                ));
+    drain("write-back full park");
+    foreach (line[k]) begin
+      model.check(model.get(waiter[k][0]).issue_cycle > model.get(scrub[k]).retire_cycle,
+                  "first waiter follows the write-back's B");
+      for (int i = 1; i < 8; i++) begin
+        model.check(model.get(waiter[k][i]).issue_cycle > model.get(waiter[k][i-1]).issue_cycle,
+                    "waiters in grant order");
+      end
+    end
+  endtask
+
   // random traffic over hot, grouped and cold lines
   task automatic test_random(string phase, int cycles, int hot_pct, int group_pct, int grant_pct,
                              int min_delay, int max_delay, int stop_pct);
@@ -556,7 +839,8 @@ module tb_pd_haz;
         if (pick < hot_pct) line = hot[$urandom_range(HOT_LINES-1)];
         else if (pick < hot_pct + group_pct) line = group[$urandom_range(GROUP_LINES-1)];
         else line = random_line();
-        send(line, random_op(), seq);
+        if ($urandom_range(99) < scrub_pct) send_scrub(line, $urandom_range(99) < corr_pct, seq);
+        else send(line, random_op(), seq);
       end else begin
         tick();
       end
@@ -579,6 +863,9 @@ module tb_pd_haz;
     delay_min = 1;
     delay_max = 1;
     sf_stop_pct = 0;
+    sf_stop_force = 0;
+    scrub_pct = 0;
+    corr_pct = 0;
     rst_n = 1'b0;
     qos_gnt_vld = 1'b0;
     qos_gnt_desc = '0;
@@ -600,6 +887,17 @@ module tb_pd_haz;
     test_random("full sets", 20000, 10, 40, 90, 1, 60, 2);
     test_random("park fill", 10000, 90, 5, 100, 50, 100, 0);
     test_random("memory stops", 20000, 30, 20, 90, 1, 30, 30);
+    test_scrub_writeback();
+    test_writeback_collision();
+    test_writeback_stop();
+    test_writeback_full_park();
+    scrub_pct = 20;
+    corr_pct  = 50;
+    test_random("scrub hot lines", 20000, 50, 10, 80, 1, 40, 5);
+    test_random("scrub park fill", 10000, 90, 5, 100, 50, 100, 0);
+    scrub_pct = 40;
+    corr_pct  = 100;
+    test_random("scrub stops", 20000, 30, 30, 90, 1, 30, 30);
 
     $display(
         "events: take-over %0d, append behind promoted tail %0d, full set %0d, queued on hit %0d",
@@ -607,6 +905,11 @@ module tb_pd_haz;
     $display("events: recheck parked %0d, wake-up %0d, next queued sent %0d, two retires %0d",
              seen_recheck_park, seen_wake, seen_successor_go, seen_double_retire);
     $display("events: re-injection beats new %0d, lane peak %0d", seen_reinj_win, lane_peak);
+    $display(
+        "write-backs: %0d taken, %0d with the park buffer full, %0d beat a holder, %0d behind a re-injection",
+        wb_takes, wb_full_takes, seen_wb_beats_holder, seen_wb_behind_reinj);
+    $display("write-backs: %0d cycles held by sf_stop, %0d with waiters, longest wait %0d",
+             seen_wb_stopped, seen_wb_waiters, wb_wait_peak);
     model.check(seen_takeover > 0, "take-over of a retiring entry exercised");
     model.check(seen_join_promoted > 0, "append behind a promoted tail exercised");
     model.check(seen_set_full > 0, "full set exercised");
@@ -617,6 +920,10 @@ module tb_pd_haz;
     model.check(seen_double_retire > 0, "read and write retire in one cycle exercised");
     model.check(seen_reinj_win > 0, "re-injection priority exercised");
     model.check(lane_peak == PD_PARK_DEPTH, "lane filled to PD_PARK_DEPTH");
+    model.check(seen_wb_beats_holder > 0, "write-back beats the check stage exercised");
+    model.check(seen_wb_behind_reinj > 0, "write-back behind a re-injection exercised");
+    model.check(seen_wb_stopped > 0, "write-back held by sf_stop exercised");
+    model.check(seen_wb_waiters > 0, "write-back with parked waiters exercised");
     $display("%0d passed, %0d failed", model.passed, model.failed);
     if (model.failed != 0) $fatal(1, "pd_haz unit test failed");
     $finish;

@@ -567,7 +567,7 @@ module tb_pd_sf;
             reqs[seq].shared
         );
       in_sf[c]++;
-      resv[c]++;
+      if (reqs[seq].op != PD_LOP_SCRUB_WB) resv[c]++;
       if (reqs[seq].shared) begin
         longint lk = line_key(c, reqs[seq].line);
         if (!reqs[seq].bg) begin
@@ -653,7 +653,7 @@ module tb_pd_sf;
               ));
         if (sf_pass_vld[c]) resv[c]--;
       end
-      iss_d1[c] = sf_iss_vld[c];
+      iss_d1[c] = sf_iss_vld[c] && (sf_iss_desc[c*PD_LD_W+PD_LD_OP_LSB+:3] != PD_LOP_SCRUB_WB);
       iss_src_d1[c] = sf_iss_desc[c*PD_LD_W+PD_LD_SRC_LSB+:PD_SRC_W];
       stop_hist[c][cycle%1024] = mem_stop[c];
 
