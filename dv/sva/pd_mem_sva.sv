@@ -5,6 +5,8 @@ module pd_mem_sva (
     input logic [  2:0] iss_op,
     input logic         rd_issue,
     input logic         wr_issue,
+    input logic [ 30:0] iss_cline,
+    input logic [ 30:0] wr_cline,
     input logic [  7:0] rd_id,
     input logic [  7:0] wr_id,
     input logic         rd_id_avail,
@@ -28,6 +30,11 @@ module pd_mem_sva (
     input logic         axi_rvalid,
     input logic [  7:0] axi_rid,
     input logic         axi_rlast,
+    input logic         mem_r_vld,
+    input logic [  7:0] mem_r_rdid,
+    input logic [ 30:0] mem_r_line,
+    input logic         mem_b_vld,
+    input logic [ 30:0] mem_b_line,
     input logic         rsp_rdid_free_vld,
     input logic [  7:0] rsp_rdid_free
 );
@@ -38,9 +45,13 @@ module pd_mem_sva (
   localparam int STOP_SLACK = 4;
 
   // shadow id states
-  logic [1:0] rd_state       [256];
-  logic       wr_busy        [256];
-  int         issues_in_stop;
+  logic [ 1:0] rd_state       [256];
+  logic        wr_busy        [256];
+  logic [30:0] rd_line        [256];
+  logic [30:0] wr_line        [256];
+  logic [ 7:0] b_id_s1;
+  logic [ 7:0] b_id_s2;
+  int          issues_in_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,9 +63,17 @@ module pd_mem_sva (
     end else begin
       if (axi_rvalid) rd_state[axi_rid] <= ID_RETURNED;
       if (rsp_rdid_free_vld) rd_state[rsp_rdid_free] <= ID_FREE;
-      if (rd_issue) rd_state[rd_id] <= ID_ISSUED;
+      if (rd_issue) begin
+        rd_state[rd_id] <= ID_ISSUED;
+        rd_line[rd_id]  <= iss_cline;
+      end
       if (axi_bvalid) wr_busy[axi_bid] <= 1'b0;
-      if (wr_issue) wr_busy[wr_id] <= 1'b1;
+      if (wr_issue) begin
+        wr_busy[wr_id] <= 1'b1;
+        wr_line[wr_id] <= wr_cline;
+      end
+      b_id_s1 <= axi_bid;
+      b_id_s2 <= b_id_s1;
       issues_in_stop <= mem_stop ? issues_in_stop + int'(sf_iss_vld) : 0;
     end
   end
@@ -62,7 +81,7 @@ module pd_mem_sva (
   // issue
   a_iss_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sf_iss_vld |-> iss_op inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5});
+      sf_iss_vld |-> iss_op inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5, 3'd6});
   a_rd_id_avail :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> rd_id_avail);
   a_wr_id_avail :
@@ -123,26 +142,41 @@ module pd_mem_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_rdid_free_vld |-> rd_state[rsp_rdid_free] == ID_RETURNED);
 
+  // returns name the line their id was issued with
+  a_r_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_r_vld |-> mem_r_line == rd_line[mem_r_rdid]);
+  a_b_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_b_vld |-> mem_b_line == wr_line[b_id_s2]);
+
 endmodule
 
 module pd_mem_wpath_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       wr_push,
-    input logic       wq_full,
-    input logic       wq_pop,
-    input logic       wq_empty,
-    input logic       mem_wd_rd_vld,
-    input logic       wds_wd_rd_gnt,
-    input logic       wds_wd_rd_dvld,
-    input logic       fetch_vld_s2,
-    input logic       fetch_zero,
-    input logic [2:0] reserved_q,
-    input logic [2:0] wbuf_count,
-    input logic       wbuf_full,
-    input logic       wbuf_pop,
-    input logic       aw_sent_q,
-    input logic       w_sent_q
+    input logic        clk,
+    input logic        rst_n,
+    input logic        wr_push,
+    input logic        wq_full,
+    input logic        wq_pop,
+    input logic        wq_empty,
+    input logic        mem_wd_rd_vld,
+    input logic        wds_wd_rd_gnt,
+    input logic        wds_wd_rd_dvld,
+    input logic        mem_wb_rd_vld,
+    input logic        fetch_vld_s2,
+    input logic        fetch_zero,
+    input logic        fetch_wb,
+    input logic        w_hs,
+    input logic        head_wb,
+    input logic        head_zero,
+    input logic [63:0] axi_wstrb,
+    input logic        mem_slot_free_vld,
+    input logic [ 2:0] reserved_q,
+    input logic [ 2:0] wbuf_count,
+    input logic        wbuf_full,
+    input logic        wbuf_pop,
+    input logic        aw_sent_q,
+    input logic        w_sent_q
 );
 
   localparam int WBUF_DEPTH = 4;
@@ -155,7 +189,17 @@ module pd_mem_wpath_sva (
   assert property (@(posedge clk) disable iff (!rst_n) wds_wd_rd_gnt |-> mem_wd_rd_vld);
   a_data_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wds_wd_rd_dvld == (fetch_vld_s2 && !fetch_zero));
+      wds_wd_rd_dvld == (fetch_vld_s2 && !fetch_zero && !fetch_wb));
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mem_wd_rd_vld && mem_wb_rd_vld));
+  a_wb_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_wb_rd_vld |-> wq_pop);
+  a_wb_all_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) w_hs && head_wb |-> axi_wstrb == '1);
+  a_slot_free_store :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_slot_free_vld |-> $past(
+      w_hs && !head_wb && !head_zero
+  ));
   a_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       reserved_q <= WBUF_DEPTH && wbuf_count <= reserved_q);
@@ -169,10 +213,12 @@ endmodule
 bind pd_mem pd_mem_sva u_pd_mem_sva (
     .clk              (clk),
     .rst_n            (rst_n),
-    .sf_iss_vld      (sf_iss_vld),
+    .sf_iss_vld       (sf_iss_vld),
     .iss_op           (iss_op),
     .rd_issue         (rd_issue),
     .wr_issue         (wr_issue_q),
+    .iss_cline        (iss_cline),
+    .wr_cline         (wr_cline_q),
     .rd_id            (rd_id),
     .wr_id            (wr_id),
     .rd_id_avail      (rd_id_avail),
@@ -196,26 +242,38 @@ bind pd_mem pd_mem_sva u_pd_mem_sva (
     .axi_rvalid       (axi_rvalid),
     .axi_rid          (axi_rid),
     .axi_rlast        (axi_rlast),
+    .mem_r_vld        (mem_r_vld),
+    .mem_r_rdid       (mem_r_rdid),
+    .mem_r_line       (mem_r_line),
+    .mem_b_vld        (mem_b_vld),
+    .mem_b_line       (mem_b_line),
     .rsp_rdid_free_vld(rsp_rdid_free_vld),
     .rsp_rdid_free    (rsp_rdid_free)
 );
 
 bind pd_mem_wpath pd_mem_wpath_sva u_pd_mem_wpath_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .wr_push       (wr_push),
-    .wq_full       (wq_full),
-    .wq_pop        (wq_pop),
-    .wq_empty      (wq_empty),
-    .mem_wd_rd_vld (mem_wd_rd_vld),
-    .wds_wd_rd_gnt (wds_wd_rd_gnt),
-    .wds_wd_rd_dvld(wds_wd_rd_dvld),
-    .fetch_vld_s2  (fetch_vld_s2),
-    .fetch_zero    (fetch_zero),
-    .reserved_q    (reserved_q),
-    .wbuf_count    (wbuf_count),
-    .wbuf_full     (wbuf_full),
-    .wbuf_pop      (wbuf_pop),
-    .aw_sent_q     (aw_sent_q),
-    .w_sent_q      (w_sent_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .wr_push          (wr_push),
+    .wq_full          (wq_full),
+    .wq_pop           (wq_pop),
+    .wq_empty         (wq_empty),
+    .mem_wd_rd_vld    (mem_wd_rd_vld),
+    .wds_wd_rd_gnt    (wds_wd_rd_gnt),
+    .wds_wd_rd_dvld   (wds_wd_rd_dvld),
+    .mem_wb_rd_vld    (mem_wb_rd_vld),
+    .fetch_vld_s2     (fetch_vld_s2),
+    .fetch_zero       (fetch_zero),
+    .fetch_wb         (fetch_wb),
+    .w_hs             (w_hs),
+    .head_wb          (wbuf_head[WQ_WB]),
+    .head_zero        (wbuf_head[WQ_ZERO]),
+    .axi_wstrb        (axi_wstrb),
+    .mem_slot_free_vld(mem_slot_free_vld),
+    .reserved_q       (reserved_q),
+    .wbuf_count       (wbuf_count),
+    .wbuf_full        (wbuf_full),
+    .wbuf_pop         (wbuf_pop),
+    .aw_sent_q        (aw_sent_q),
+    .w_sent_q         (w_sent_q)
 );

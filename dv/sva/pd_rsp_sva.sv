@@ -2,6 +2,7 @@ module pd_rsp_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [ 1:0] mem_r_vld,
+    input logic [15:0] mem_r_rdid,
     input logic [21:0] mem_r_rid,
     input logic [ 1:0] mem_b_vld,
     input logic [21:0] mem_b_rid,
@@ -17,13 +18,53 @@ module pd_rsp_sva (
     input logic [ 3:0] serve1,
     input logic [ 1:0] out_drop,
     input logic [ 3:0] host_dc_vld,
-    input logic [ 3:0] host_ndc_vld
+    input logic [ 3:0] host_ndc_vld,
+    input logic [ 1:0] out_vld,
+    input logic [ 1:0] scrub_vld_s3,
+    input logic [ 1:0] rsp_rdid_free_vld,
+    input logic [15:0] rsp_rdid_free,
+    input logic [ 1:0] rsp_rd_retire_vld,
+    input logic [ 5:0] rsp_rd_retire_src
 );
 
-  // reads of the background source do not exist yet; its writes do
+  localparam logic [2:0] SRC_BG = 3'd4;
+  localparam int SCRUB_FREE_LAT = 3;
+
+  // scrub reads: released once, on the free port's empty cycle, a fixed time after the return
+  logic scrub_held[2][256];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 2; c++) for (int i = 0; i < 256; i++) scrub_held[c][i] <= 1'b0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (rsp_rdid_free_vld[c] && rsp_rd_retire_src[c*3+:3] == SRC_BG)
+          scrub_held[c][rsp_rdid_free[c*8+:8]] <= 1'b0;
+        if (mem_r_vld[c] && mem_r_rid[c*11+8+:3] == SRC_BG)
+          scrub_held[c][mem_r_rdid[c*8+:8]] <= 1'b1;
+      end
+    end
+  end
+
   for (genvar c = 0; c < 2; c++) begin : g_chan
-    a_r_host :
-    assert property (@(posedge clk) disable iff (!rst_n) mem_r_vld[c] |-> !mem_r_rid[c*11+10]);
+    a_scrub_new :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mem_r_vld[c] && mem_r_rid[c*11+8+:3] == SRC_BG |-> !scrub_held[c][mem_r_rdid[c*8+:8]]);
+    a_scrub_freed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mem_r_vld[c] && mem_r_rid[c*11+8+:3] == SRC_BG |-> ##SCRUB_FREE_LAT
+        rsp_rdid_free_vld[c] && rsp_rd_retire_vld[c] && rsp_rd_retire_src[c*3+:3] == SRC_BG &&
+        rsp_rdid_free[c*8+:8] == $past(
+        mem_r_rdid[c*8+:8], SCRUB_FREE_LAT
+    ));
+    a_scrub_free_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_rdid_free_vld[c] && rsp_rd_retire_src[c*3+:3] == SRC_BG |->
+        scrub_held[c][rsp_rdid_free[c*8+:8]]);
+    a_scrub_port_free :
+    assert property (@(posedge clk) disable iff (!rst_n) !(out_vld[c] && scrub_vld_s3[c]));
+    a_free_with_retire :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_rdid_free_vld[c] == rsp_rd_retire_vld[c]);
   end
 
   // one data completion per port and cycle
@@ -171,25 +212,32 @@ module pd_rsp_ndc_sva (
 endmodule
 
 bind pd_rsp pd_rsp_sva u_pd_rsp_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .mem_r_vld     (mem_r_vld),
-    .mem_r_rid     (mem_r_rid),
-    .mem_b_vld     (mem_b_vld),
-    .mem_b_rid     (mem_b_rid),
-    .sel_vld       (sel_vld),
-    .sel_host      (sel_host),
-    .hin_dc_cdt_ok (hin_dc_cdt_ok),
-    .hin_ndc_cdt_ok(hin_ndc_cdt_ok),
-    .hin_port_rst  (hin_port_rst),
-    .rsp_dc_take   (rsp_dc_take),
-    .rsp_ndc_take  (rsp_ndc_take),
-    .rsp_dc_free   (rsp_dc_free),
-    .serve0        (serve0),
-    .serve1        (serve1),
-    .out_drop      (out_drop),
-    .host_dc_vld   (host_dc_vld),
-    .host_ndc_vld  (host_ndc_vld)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .mem_r_vld        (mem_r_vld),
+    .mem_r_rdid       (mem_r_rdid),
+    .mem_r_rid        (mem_r_rid),
+    .mem_b_vld        (mem_b_vld),
+    .mem_b_rid        (mem_b_rid),
+    .sel_vld          (sel_vld),
+    .sel_host         (sel_host),
+    .hin_dc_cdt_ok    (hin_dc_cdt_ok),
+    .hin_ndc_cdt_ok   (hin_ndc_cdt_ok),
+    .hin_port_rst     (hin_port_rst),
+    .rsp_dc_take      (rsp_dc_take),
+    .rsp_ndc_take     (rsp_ndc_take),
+    .rsp_dc_free      (rsp_dc_free),
+    .serve0           (serve0),
+    .serve1           (serve1),
+    .out_drop         (out_drop),
+    .host_dc_vld      (host_dc_vld),
+    .host_ndc_vld     (host_ndc_vld),
+    .out_vld          (out_vld),
+    .scrub_vld_s3     (scrub_vld_s3),
+    .rsp_rdid_free_vld(rsp_rdid_free_vld),
+    .rsp_rdid_free    (rsp_rdid_free),
+    .rsp_rd_retire_vld(rsp_rd_retire_vld),
+    .rsp_rd_retire_src(rsp_rd_retire_src)
 );
 
 bind pd_rsp_rbuf pd_rsp_rbuf_sva u_pd_rsp_rbuf_sva (

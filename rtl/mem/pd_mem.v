@@ -63,12 +63,18 @@ module pd_mem #(
     input  wire [511:0] wds_wd_rd_data,
     input  wire [ 63:0] wds_wd_rd_mask,
 
+    // scrub write-back data in pd_bg
+    output wire         mem_wb_rd_vld,
+    output wire [  2:0] mem_wb_rd_slot,
+    input  wire [511:0] bg_wb_rd_data,
+
     // read return
     output wire         mem_r_vld,
     output wire [  7:0] mem_r_rdid,
     output wire [ 10:0] mem_r_rid,
     output wire [  9:0] mem_r_hidx,
     output wire         mem_r_epoch,
+    output wire [ 30:0] mem_r_line,
     output wire [511:0] mem_r_data,
     output wire         mem_r_poison,
     output wire         mem_r_corr,
@@ -78,6 +84,7 @@ module pd_mem #(
     output wire [10:0] mem_b_rid,
     output wire [ 9:0] mem_b_hidx,
     output wire        mem_b_epoch,
+    output wire [30:0] mem_b_line,
     output wire        mem_b_err,
 
     // store slot release
@@ -101,11 +108,12 @@ module pd_mem #(
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [AR_CNT_W-1:0] AR_STOP_LEVEL = AR_DEPTH - PD_STOP_SLACK;
 
-  // id table entry: epoch, hazard entry, request id
+  // id table entry: channel line, epoch, hazard entry, request id
   localparam TBL_RID_LSB = 0;
   localparam TBL_HIDX_LSB = TBL_RID_LSB + PD_RID_W;
   localparam TBL_EPOCH = TBL_HIDX_LSB + PD_HAZ_W;
-  localparam TBL_W = TBL_EPOCH + 1;
+  localparam TBL_LINE_LSB = TBL_EPOCH + 1;
+  localparam TBL_W = TBL_LINE_LSB + PD_CLINE_W;
 
   // ar queue entry
   localparam AQ_ID_LSB = 0;
@@ -116,9 +124,10 @@ module pd_mem #(
   wire [2:0] iss_op = sf_iss_desc[PD_LD_OP_LSB+:3];
   wire [PD_CLINE_W-1:0] iss_cline = sf_iss_desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
   wire [TBL_W-1:0] iss_entry = {
-    sf_iss_desc[PD_LD_EPOCH], sf_iss_hidx, sf_iss_desc[PD_LD_RID_LSB+:PD_RID_W]
+    iss_cline, sf_iss_desc[PD_LD_EPOCH], sf_iss_hidx, sf_iss_desc[PD_LD_RID_LSB+:PD_RID_W]
   };
   wire iss_is_rd = (iss_op == PD_LOP_RD) || (iss_op == PD_LOP_SCRUB_RD);
+  wire iss_is_wb = (iss_op == PD_LOP_SCRUB_WB);
   wire rd_issue = sf_iss_vld && iss_is_rd;
   wire wr_take = sf_iss_vld && !iss_is_rd;
 
@@ -130,6 +139,7 @@ module pd_mem #(
   reg [PD_CLINE_W-1:0] wr_cline_q;
   reg [PD_WSLOT_W-1:0] wr_slot_q;
   reg wr_zero_q;
+  reg wr_wb_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,8 +153,16 @@ module pd_mem #(
     if (wr_take) begin
       wr_entry_q <= iss_entry;
       wr_cline_q <= iss_cline;
-      wr_slot_q  <= sf_iss_desc[PD_LD_SLOT_LSB+:PD_WSLOT_W];
       wr_zero_q  <= (iss_op == PD_LOP_SAN_WR);
+      wr_wb_q    <= iss_is_wb;
+      // a write-back holds no store slot, so the field carries its pd_bg buffer slot
+      if (iss_is_wb) begin
+        wr_slot_q <= {
+          {(PD_WSLOT_W - PD_SCRUB_SLOT_W) {1'b0}}, sf_iss_desc[PD_LD_IDX_LSB+:PD_SCRUB_SLOT_W]
+        };
+      end else begin
+        wr_slot_q <= sf_iss_desc[PD_LD_SLOT_LSB+:PD_WSLOT_W];
+      end
     end
   end
 
@@ -261,6 +279,7 @@ module pd_mem #(
       .wr_push_cline    (wr_cline_q),
       .wr_push_slot     (wr_slot_q),
       .wr_push_zero     (wr_zero_q),
+      .wr_push_wb       (wr_wb_q),
       .wr_stop          (wr_stop),
       .mem_wd_rd_vld    (mem_wd_rd_vld),
       .mem_wd_rd_slot   (mem_wd_rd_slot),
@@ -268,6 +287,9 @@ module pd_mem #(
       .wds_wd_rd_dvld   (wds_wd_rd_dvld),
       .wds_wd_rd_data   (wds_wd_rd_data),
       .wds_wd_rd_mask   (wds_wd_rd_mask),
+      .mem_wb_rd_vld    (mem_wb_rd_vld),
+      .mem_wb_rd_slot   (mem_wb_rd_slot),
+      .bg_wb_rd_data    (bg_wb_rd_data),
       .axi_awvalid      (axi_awvalid),
       .axi_awready      (axi_awready),
       .axi_awid         (axi_awid),
@@ -351,6 +373,7 @@ module pd_mem #(
   assign mem_r_rid = r_entry[TBL_RID_LSB+:PD_RID_W];
   assign mem_r_hidx = r_entry[TBL_HIDX_LSB+:PD_HAZ_W];
   assign mem_r_epoch = r_entry[TBL_EPOCH];
+  assign mem_r_line = r_entry[TBL_LINE_LSB+:PD_CLINE_W];
   assign mem_r_data = r_data_s3;
   assign mem_r_poison = r_poison_s3;
   assign mem_r_corr = r_corr_s3;
@@ -387,6 +410,7 @@ module pd_mem #(
   assign mem_b_rid   = b_entry[TBL_RID_LSB+:PD_RID_W];
   assign mem_b_hidx  = b_entry[TBL_HIDX_LSB+:PD_HAZ_W];
   assign mem_b_epoch = b_entry[TBL_EPOCH];
+  assign mem_b_line  = b_entry[TBL_LINE_LSB+:PD_CLINE_W];
   assign mem_b_err   = b_err_s2;
 
   /* verilator lint_off UNUSEDSIGNAL */

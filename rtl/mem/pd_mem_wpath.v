@@ -9,6 +9,7 @@ module pd_mem_wpath (
     input  wire [30:0] wr_push_cline,
     input  wire [ 8:0] wr_push_slot,
     input  wire        wr_push_zero,
+    input  wire        wr_push_wb,
     output wire        wr_stop,
 
     // write-data store read
@@ -18,6 +19,11 @@ module pd_mem_wpath (
     input  wire         wds_wd_rd_dvld,
     input  wire [511:0] wds_wd_rd_data,
     input  wire [ 63:0] wds_wd_rd_mask,
+
+    // scrub write-back data in pd_bg, always granted
+    output wire         mem_wb_rd_vld,
+    output wire [  2:0] mem_wb_rd_slot,
+    input  wire [511:0] bg_wb_rd_data,
 
     // axi write address and data
     output wire         axi_awvalid,
@@ -50,13 +56,13 @@ module pd_mem_wpath (
   localparam WBUF_DEPTH = 4;
   localparam WBUF_CNT_W = 3;
   localparam ADDR_PAD_W = PD_AXI_ADDR_W - PD_CLINE_W - PD_LINE_OFF_W;
-
-  // write queue entry: zero flag, slot, line, id
+  // write queue entry: write-back flag, zero flag, slot, line, id
   localparam WQ_ID_LSB = 0;
   localparam WQ_CLINE_LSB = WQ_ID_LSB + PD_AXI_ID_W;
   localparam WQ_SLOT_LSB = WQ_CLINE_LSB + PD_CLINE_W;
   localparam WQ_ZERO = WQ_SLOT_LSB + PD_WSLOT_W;
-  localparam WQ_W = WQ_ZERO + 1;
+  localparam WQ_WB = WQ_ZERO + 1;
+  localparam WQ_W = WQ_WB + 1;
 
   // write buffer entry: write queue fields, then mask and data
   localparam WB_MASK_LSB = WQ_W;
@@ -80,7 +86,7 @@ module pd_mem_wpath (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (wr_push),
-      .push_data({wr_push_zero, wr_push_slot, wr_push_cline, wr_push_id}),
+      .push_data({wr_push_wb, wr_push_zero, wr_push_slot, wr_push_cline, wr_push_id}),
       .pop      (wq_pop),
       .pop_data (wq_head),
       .empty    (wq_empty),
@@ -104,11 +110,14 @@ module pd_mem_wpath (
   reg  [WBUF_CNT_W-1:0] reserved_q;
   wire                  wbuf_room = (reserved_q != WBUF_ALL);
   wire                  head_zero = wq_head[WQ_ZERO];
+  wire                  head_wb = wq_head[WQ_WB];
   wire                  wbuf_pop;
 
-  assign mem_wd_rd_vld = !wq_empty && !head_zero && wbuf_room;
+  assign mem_wd_rd_vld = !wq_empty && !head_zero && !head_wb && wbuf_room;
   assign mem_wd_rd_slot = wq_head[WQ_SLOT_LSB+:PD_WSLOT_W];
-  assign wq_pop = !wq_empty && wbuf_room && (head_zero || wds_wd_rd_gnt);
+  assign mem_wb_rd_vld = !wq_empty && head_wb && wbuf_room;
+  assign mem_wb_rd_slot = wq_head[WQ_SLOT_LSB+:PD_SCRUB_SLOT_W];
+  assign wq_pop = !wq_empty && wbuf_room && (head_zero || head_wb || wds_wd_rd_gnt);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,10 +149,13 @@ module pd_mem_wpath (
     fetch_info_s2 <= fetch_info_s1;
   end
 
-  // sanitize writes carry zeros with every strobe set
+  // sanitize writes carry zeros and write-backs the pd_bg line, both with every strobe set
   wire                  fetch_zero = fetch_info_s2[WQ_ZERO];
-  wire [ PD_DATA_W-1:0] fill_data = fetch_zero ? {PD_DATA_W{1'b0}} : wds_wd_rd_data;
-  wire [ PD_MASK_W-1:0] fill_mask = fetch_zero ? {PD_MASK_W{1'b1}} : wds_wd_rd_mask;
+  wire                  fetch_wb = fetch_info_s2[WQ_WB];
+  wire                  fetch_full = fetch_zero || fetch_wb;
+  wire [ PD_DATA_W-1:0] fetch_line = fetch_wb ? bg_wb_rd_data : wds_wd_rd_data;
+  wire [ PD_DATA_W-1:0] fill_data = fetch_zero ? {PD_DATA_W{1'b0}} : fetch_line;
+  wire [ PD_MASK_W-1:0] fill_mask = fetch_full ? {PD_MASK_W{1'b1}} : wds_wd_rd_mask;
 
   // write buffer
   wire [      WB_W-1:0] wbuf_head;
@@ -210,7 +222,7 @@ module pd_mem_wpath (
     if (!rst_n) begin
       mem_slot_free_vld <= 1'b0;
     end else begin
-      mem_slot_free_vld <= w_hs && !wbuf_head[WQ_ZERO];
+      mem_slot_free_vld <= w_hs && !wbuf_head[WQ_ZERO] && !wbuf_head[WQ_WB];
     end
   end
 

@@ -79,12 +79,41 @@ module pd_rsp (
   wire [C*PD_DATA_W-1:0] out_data;
   wire [          C-1:0] out_poison;
 
+  // scrub read release
+  // A scrub read is released three cycles after its return. Its first stage
+  // blocks the buffer's select, so the free port is empty when it gets there.
+  reg  [          C-1:0] scrub_vld_s1;
+  reg  [          C-1:0] scrub_vld_s2;
+  reg  [          C-1:0] scrub_vld_s3;
+  reg  [     C*ID_W-1:0] scrub_rdid_s1;
+  reg  [     C*ID_W-1:0] scrub_rdid_s2;
+  reg  [     C*ID_W-1:0] scrub_rdid_s3;
+
   generate
     for (c = 0; c < C; c = c + 1) begin : g_buf
       assign sel_drop[c] = hin_port_rst[sel_host[c*PD_HOST_W+:PD_HOST_W]];
 
       // background reads have no host port, so they never enter a ready list
-      wire host_read = mem_r_vld[c] && !mem_r_rid[c*PD_RID_W+PD_RID_W-1];
+      wire scrub_read = mem_r_vld[c] && (mem_r_rid[c*PD_RID_W+SRC_LSB+:PD_SRC_W] == PD_SRC_BG);
+      wire host_read = mem_r_vld[c] && !scrub_read;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          scrub_vld_s1[c] <= 1'b0;
+          scrub_vld_s2[c] <= 1'b0;
+          scrub_vld_s3[c] <= 1'b0;
+        end else begin
+          scrub_vld_s1[c] <= scrub_read;
+          scrub_vld_s2[c] <= scrub_vld_s1[c];
+          scrub_vld_s3[c] <= scrub_vld_s2[c];
+        end
+      end
+
+      always @(posedge clk) begin
+        scrub_rdid_s1[c*ID_W+:ID_W] <= mem_r_rdid[c*ID_W+:ID_W];
+        scrub_rdid_s2[c*ID_W+:ID_W] <= scrub_rdid_s1[c*ID_W+:ID_W];
+        scrub_rdid_s3[c*ID_W+:ID_W] <= scrub_rdid_s2[c*ID_W+:ID_W];
+      end
 
       pd_rsp_rbuf u_rbuf (
           .clk       (clk),
@@ -108,18 +137,20 @@ module pd_rsp (
           .out_poison(out_poison[c])
       );
 
-      assign rsp_rdid_free_vld[c] = out_vld[c];
-      assign rsp_rdid_free[c*ID_W+:ID_W] = out_rdid[c*ID_W+:ID_W];
-      assign rsp_rd_retire_vld[c] = out_vld[c];
-      assign rsp_rd_retire_src[c*PD_SRC_W+:PD_SRC_W] = {1'b0, out_host[c*PD_HOST_W+:PD_HOST_W]};
+      assign rsp_rdid_free_vld[c] = out_vld[c] || scrub_vld_s3[c];
+      assign rsp_rdid_free[c*ID_W+:ID_W] = scrub_vld_s3[c] ? scrub_rdid_s3[c*ID_W+:ID_W] :
+          out_rdid[c*ID_W+:ID_W];
+      assign rsp_rd_retire_vld[c] = out_vld[c] || scrub_vld_s3[c];
+      assign rsp_rd_retire_src[c*PD_SRC_W+:PD_SRC_W] = scrub_vld_s3[c] ? PD_SRC_BG :
+          {1'b0, out_host[c*PD_HOST_W+:PD_HOST_W]};
     end
   endgenerate
 
   // host select per buffer
   // the buffers take turns choosing first, and the second never picks the first one's host
   wire [        H-1:0] dc_ok = hin_dc_cdt_ok | hin_port_rst;
-  wire [        H-1:0] elig0 = ready[0*H+:H] & dc_ok;
-  wire [        H-1:0] elig1 = ready[1*H+:H] & dc_ok;
+  wire [        H-1:0] elig0 = ready[0*H+:H] & dc_ok & {H{!scrub_vld_s1[0]}};
+  wire [        H-1:0] elig1 = ready[1*H+:H] & dc_ok & {H{!scrub_vld_s1[1]}};
   reg                  turn_q;
   reg  [PD_HOST_W-1:0] rr0_q;
   reg  [PD_HOST_W-1:0] rr1_q;

@@ -5,7 +5,11 @@ module tb_pd_mem;
   localparam logic [2:0] LOP_RD = 3'd0;
   localparam logic [2:0] LOP_WR = 3'd1;
   localparam logic [2:0] LOP_PWR = 3'd2;
+  localparam logic [2:0] LOP_SCRUB_RD = 3'd4;
   localparam logic [2:0] LOP_SAN_WR = 3'd5;
+  localparam logic [2:0] LOP_SCRUB_WB = 3'd6;
+  localparam logic [2:0] SRC_BG = 3'd4;
+  localparam int WB_SLOTS = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -55,11 +59,15 @@ module tb_pd_mem;
   logic         wds_wd_rd_dvld;
   logic [511:0] wds_wd_rd_data;
   logic [ 63:0] wds_wd_rd_mask;
+  logic         mem_wb_rd_vld;
+  logic [  2:0] mem_wb_rd_slot;
+  logic [511:0] bg_wb_rd_data;
   logic         mem_r_vld;
   logic [  7:0] mem_r_rdid;
   logic [ 10:0] mem_r_rid;
   logic [  9:0] mem_r_hidx;
   logic         mem_r_epoch;
+  logic [ 30:0] mem_r_line;
   logic [511:0] mem_r_data;
   logic         mem_r_poison;
   logic         mem_r_corr;
@@ -67,6 +75,7 @@ module tb_pd_mem;
   logic [ 10:0] mem_b_rid;
   logic [  9:0] mem_b_hidx;
   logic         mem_b_epoch;
+  logic [ 30:0] mem_b_line;
   logic         mem_b_err;
   logic         mem_slot_free_vld;
   logic [  8:0] mem_slot_free;
@@ -88,6 +97,7 @@ module tb_pd_mem;
     logic [9:0]  hidx;
     logic        epoch;
     int          issued;
+    int          seq;
   } req_t;
 
   typedef struct {
@@ -107,34 +117,50 @@ module tb_pd_mem;
     logic [1:0]   bresp;
   } pend_t;
 
-  req_t          rd_wait           [  $];
-  req_t          wr_wait           [  $];
-  req_t          rd_by_id          [256];
-  req_t          wr_by_id          [256];
-  bit            rd_id_busy        [256];
-  bit            wr_id_busy        [256];
-  bit            line_busy         [logic [30:0]];
-  bit            slot_busy         [512];
-  logic  [511:0] store_data        [512];
-  logic  [ 63:0] store_mask        [512];
-  req_t          aw_order          [  $];
-  logic  [511:0] w_data_q          [  $];
-  logic  [ 63:0] w_strb_q          [  $];
-  int            w_at_q            [  $];
-  logic  [  8:0] slot_seen         [  $];
-  int            slot_seen_at      [  $];
-  rsp_t          r_pend            [  $];
-  rsp_t          b_pend            [  $];
-  int            rdid_rel          [  $];
-  int            slot_due          [  $];
-  int            slot_exp          [  $];
-  logic  [  8:0] gnt_slot          [  3];
-  bit            gnt_vld           [  3];
+  req_t          rd_wait           [       $];
+  req_t          wr_wait           [       $];
+  req_t          rd_by_id          [     256];
+  req_t          wr_by_id          [     256];
+  bit            rd_id_busy        [     256];
+  bit            wr_id_busy        [     256];
+  bit            line_busy         [logic      [30:0]];
+  bit            slot_busy         [     512];
+  logic  [511:0] store_data        [     512];
+  logic  [ 63:0] store_mask        [     512];
+  req_t          aw_order          [       $];
+  logic  [511:0] w_data_q          [       $];
+  logic  [ 63:0] w_strb_q          [       $];
+  int            w_at_q            [       $];
+  logic  [  8:0] slot_seen         [       $];
+  int            slot_seen_at      [       $];
+  rsp_t          r_pend            [       $];
+  rsp_t          b_pend            [       $];
+  int            rdid_rel          [       $];
+  int            slot_due          [       $];
+  int            slot_exp          [       $];
+  logic  [  8:0] gnt_slot          [       3];
+  bit            gnt_vld           [       3];
   pend_t         r_exp;
   pend_t         b_exp;
   pend_t         r_exp_s1;
   pend_t         r_exp_s2;
   pend_t         b_exp_s1;
+
+  // pd_bg stand-in: write-back lines by scrub slot, read port with two cycles of latency
+  logic  [511:0] wb_line           [WB_SLOTS];
+  bit            wb_busy           [WB_SLOTS];
+  bit            wb_rd_vld         [       2];
+  logic  [  2:0] wb_rd_slot        [       2];
+  int            wb_issued;
+  int            wb_done;
+  int            wb_reads;
+  int            scrub_rd_issued;
+  int            ar_seq;
+  int            r_seq_max;
+  int            r_out_of_order;
+  int            b_seq_max;
+  int            b_out_of_order;
+  int            aw_seq;
 
   int            cycle;
   int            passed;
@@ -151,6 +177,7 @@ module tb_pd_mem;
   // knobs
   int            iss_rate;
   int            rd_share;
+  int            wb_share;
   int            out_limit;
   int            ar_ready_rate;
   int            aw_ready_rate;
@@ -209,6 +236,10 @@ module tb_pd_mem;
         check(mem_r_rid == rd_by_id[r_exp.id].rid, "mem_r_rid mismatch");
         check(mem_r_hidx == rd_by_id[r_exp.id].hidx, "mem_r_hidx mismatch");
         check(mem_r_epoch == rd_by_id[r_exp.id].epoch, "mem_r_epoch mismatch");
+        check(mem_r_line == rd_by_id[r_exp.id].cline, $sformatf(
+              "mem_r_line %h, expected %h", mem_r_line, rd_by_id[r_exp.id].cline));
+        if (rd_by_id[r_exp.id].seq < r_seq_max) r_out_of_order++;
+        else r_seq_max = rd_by_id[r_exp.id].seq;
         check(mem_r_data == r_exp.data, "mem_r_data mismatch");
         check(mem_r_poison == r_exp.poison, "mem_r_poison mismatch");
         check(mem_r_corr == r_exp.corr, "mem_r_corr mismatch");
@@ -224,6 +255,14 @@ module tb_pd_mem;
         check(mem_b_hidx == wr_by_id[b_exp.id].hidx, "mem_b_hidx mismatch");
         check(mem_b_epoch == wr_by_id[b_exp.id].epoch, "mem_b_epoch mismatch");
         check(mem_b_err == (b_exp.bresp != 2'b00), "mem_b_err mismatch");
+        check(mem_b_line == wr_by_id[b_exp.id].cline, $sformatf(
+              "mem_b_line %h, expected %h", mem_b_line, wr_by_id[b_exp.id].cline));
+        if (wr_by_id[b_exp.id].seq < b_seq_max) b_out_of_order++;
+        else b_seq_max = wr_by_id[b_exp.id].seq;
+        if (wr_by_id[b_exp.id].op == LOP_SCRUB_WB) begin
+          wb_busy[wr_by_id[b_exp.id].rid[2:0]] = 0;
+          wb_done++;
+        end
         line_busy.delete(wr_by_id[b_exp.id].cline);
         wr_id_busy[b_exp.id] = 0;
         wr_out--;
@@ -274,8 +313,9 @@ module tb_pd_mem;
         check(found >= 0, $sformatf("ar to %h matches no issued read", axi_araddr));
         if (found >= 0) begin
           check(!rd_id_busy[axi_arid], $sformatf("read id %0d reused while busy", axi_arid));
-          rd_by_id[axi_arid]   = rd_wait[found];
-          rd_id_busy[axi_arid] = 1;
+          rd_by_id[axi_arid]     = rd_wait[found];
+          rd_by_id[axi_arid].seq = ar_seq++;
+          rd_id_busy[axi_arid]   = 1;
           rd_wait.delete(found);
           m.id   = axi_arid;
           m.due  = cycle + $urandom_range(lat_min, lat_max);
@@ -295,8 +335,9 @@ module tb_pd_mem;
         check(found >= 0, $sformatf("aw to %h matches no issued write", axi_awaddr));
         if (found >= 0) begin
           check(!wr_id_busy[axi_awid], $sformatf("write id %0d reused while busy", axi_awid));
-          wr_by_id[axi_awid]   = wr_wait[found];
-          wr_id_busy[axi_awid] = 1;
+          wr_by_id[axi_awid]     = wr_wait[found];
+          wr_by_id[axi_awid].seq = aw_seq++;
+          wr_id_busy[axi_awid]   = 1;
           aw_order.push_back(wr_wait[found]);
           wr_wait.delete(found);
         end
@@ -313,6 +354,9 @@ module tb_pd_mem;
         q = aw_order.pop_front();
         if (q.op == LOP_SAN_WR) begin
           exp_data = '0;
+          exp_mask = '1;
+        end else if (q.op == LOP_SCRUB_WB) begin
+          exp_data = wb_line[q.rid[2:0]];
           exp_mask = '1;
         end else begin
           exp_data = store_data[q.slot];
@@ -347,6 +391,18 @@ module tb_pd_mem;
       wds_wd_rd_dvld <= gnt_vld[1];
       wds_wd_rd_data <= gnt_vld[1] ? store_data[gnt_slot[1]] : rand_line();
       wds_wd_rd_mask <= gnt_vld[1] ? store_mask[gnt_slot[1]] : 64'($urandom);
+
+      // pd_bg read port: the line two cycles after the request, noise in every other cycle
+      if (mem_wb_rd_vld) begin
+        check(wb_busy[mem_wb_rd_slot], $sformatf("write-back read of idle slot %0d", mem_wb_rd_slot
+              ));
+        wb_reads++;
+      end
+      wb_rd_vld[1]  = wb_rd_vld[0];
+      wb_rd_slot[1] = wb_rd_slot[0];
+      wb_rd_vld[0]  = mem_wb_rd_vld;
+      wb_rd_slot[0] = mem_wb_rd_slot;
+      bg_wb_rd_data <= wb_rd_vld[1] ? wb_line[wb_rd_slot[1]] : rand_line();
 
       // memory returns, any order
       axi_rvalid <= 1'b0;
@@ -405,13 +461,35 @@ module tb_pd_mem;
         q.epoch = 1'($urandom);
         q.issued = cycle;
         if (!line_busy.exists(q.cline)) begin
+          k = $urandom_range(WB_SLOTS - 1);
           if ($urandom_range(99) < rd_share) begin
             if (rd_out < out_limit) begin
               q.op   = LOP_RD;
               q.slot = 9'($urandom);
+              // some reads are scrub reads, with the background request id
+              if ($urandom_range(99) < wb_share) begin
+                q.op  = LOP_SCRUB_RD;
+                q.rid = {SRC_BG, 5'b10000, 3'(k)};
+                scrub_rd_issued++;
+              end
               rd_wait.push_back(q);
               rd_out++;
               rd_issued++;
+              line_busy[q.cline] = 1;
+              sf_iss_vld <= 1'b1;
+            end
+          end else if ($urandom_range(99) < wb_share) begin
+            // a write-back needs its pd_bg slot; the slot field of the descriptor is noise
+            if (wr_out < out_limit && !wb_busy[k]) begin
+              q.op = LOP_SCRUB_WB;
+              q.rid = {SRC_BG, 5'b10000, 3'(k)};
+              q.slot = 9'($urandom);
+              wb_busy[k] = 1;
+              wb_line[k] = rand_line();
+              wr_wait.push_back(q);
+              wr_out++;
+              wr_issued++;
+              wb_issued++;
               line_busy[q.cline] = 1;
               sf_iss_vld <= 1'b1;
             end
@@ -474,6 +552,13 @@ module tb_pd_mem;
           ));
     check(slot_seen.size() == 0 && slot_exp.size() == 0, $sformatf(
           "%s: slot releases unmatched", phase));
+    check(wb_issued == wb_done && wb_issued == wb_reads, $sformatf(
+          "%s: %0d write-backs issued, %0d read from pd_bg, %0d answered",
+          phase,
+          wb_issued,
+          wb_reads,
+          wb_done
+          ));
   endtask
 
   int seed;
@@ -499,6 +584,10 @@ module tb_pd_mem;
     wds_wd_rd_dvld = 0;
     wds_wd_rd_data = '0;
     wds_wd_rd_mask = '0;
+    bg_wb_rd_data = '0;
+    wb_share = 0;
+    for (int i = 0; i < WB_SLOTS; i++) wb_busy[i] = 0;
+    for (int i = 0; i < 2; i++) wb_rd_vld[i] = 0;
     rsp_rdid_free_vld = 0;
     rsp_rdid_free = 0;
     r_exp.vld = 0;
@@ -540,18 +629,60 @@ module tb_pd_mem;
       drain("single read");
     end
 
-    // random traffic with backpressure on every channel
+    // one write-back alone: pd_bg read two cycles after the issue, aw and w three after that
+    begin
+      int t_iss;
+      int t_rd;
+      rd_share = 0;
+      wb_share = 100;
+      iss_rate = 100;
+      @(posedge clk);
+      iss_rate = 0;
+      wait (sf_iss_vld);
+      t_iss = cycle;
+      wait (mem_wb_rd_vld);
+      t_rd = cycle;
+      wait (axi_awvalid);
+      check(t_rd - t_iss == 2 && cycle - t_rd == 3, $sformatf(
+            "write-back read %0d cycles after the issue, aw %0d after the read",
+            t_rd - t_iss,
+            cycle - t_rd
+            ));
+      check(axi_wvalid && axi_wstrb == '1 && axi_wdata == wb_line[wr_wait[0].rid[2:0]],
+            "write-back w beat");
+      drain("single write-back");
+      check(wb_done == 1, "single write-back: no response");
+    end
+
+    // random traffic with backpressure on every channel, scrub reads and write-backs among it
     slack_use = 3;
+    wb_share  = 20;
     knobs(80, 60, 60, 50, 50, 70);
     rel_rate = 70;
     run(8000);
     drain("backpressure");
+    check(wb_done > 100 && scrub_rd_issued > 100, $sformatf(
+          "backpressure: %0d write-backs and %0d scrub reads", wb_done, scrub_rd_issued));
 
     // heavy stalls fill the queues and the stop holds the lane
     slack_use = STOP_SLACK - 1;
     knobs(100, 50, 15, 10, 10, 40);
     run(4000);
     drain("stalls");
+
+    // write-backs at their highest rate among full-rate writes, with store grants missing
+    begin
+      int w0;
+      w0 = wb_done;
+      slack_use = 3;
+      wb_share = 50;
+      knobs(100, 10, 90, 80, 80, 50);
+      run(4000);
+      drain("write-backs");
+      $display("write-backs: %0d answered in 4000 cycles", wb_done - w0);
+      check(wb_done - w0 >= 400, $sformatf("write-backs: only %0d answered", wb_done - w0));
+    end
+    wb_share  = 0;
 
     // every id in flight at once
     out_limit = 256;
@@ -594,6 +725,11 @@ module tb_pd_mem;
             "write rate: %0d issued, %0d w beats", wr_issued - i0, w_beats - n0));
       drain("write rate");
     end
+
+    // returns came back out of issue order and still named their own lines
+    $display("out of order: %0d of %0d reads, %0d of %0d writes; %0d scrub reads, %0d write-backs",
+             r_out_of_order, rd_done, b_out_of_order, wr_done, scrub_rd_issued, wb_done);
+    check(r_out_of_order > 1000 && b_out_of_order > 1000, "too few out-of-order returns");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_mem unit test failed");

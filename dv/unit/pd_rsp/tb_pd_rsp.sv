@@ -3,6 +3,9 @@ module tb_pd_rsp;
   localparam int H = 4;
   localparam int C = 2;
   localparam int WATCHDOG = 200000;
+  localparam logic [2:0] SRC_BG = 3'd4;
+  localparam int SCRUB_SLOTS = 8;
+  localparam int SCRUB_FREE_LAT = 3;
 
   // an index freed in this cycle is never handed out again in the same cycle, because the
   // tag table is written at once and the dut may still be reading that entry
@@ -82,12 +85,19 @@ module tb_pd_rsp;
     logic [1:0]   status;
   } expect_t;
 
-  entry_t         ent             [H] [256];
-  int             idx_pool        [H] [  $];
-  int             rdid_pool       [C] [  $];
-  int             rd_host         [C] [256];
-  int             rd_idx          [C] [256];
-  bit             rd_busy         [C] [256];
+  entry_t         ent             [H] [        256];
+  int             idx_pool        [H] [          $];
+  int             rdid_pool       [C] [          $];
+  int             rd_host         [C] [        256];
+  int             rd_idx          [C] [        256];
+  bit             rd_busy         [C] [        256];
+  bit             scrub_busy      [C] [        256];
+  int             scrub_due       [C] [        256];
+  int             scrub_slot      [C] [        256];
+  bit             scrub_slot_busy [C] [SCRUB_SLOTS];
+  int             scrub_out       [C];
+  int             scrub_sent;
+  int             scrub_freed;
   int             dc_cdt          [H];
   int             ndc_cdt         [H];
   int             dc_taken        [H];
@@ -96,12 +106,13 @@ module tb_pd_rsp;
   int             ndc_seen        [H];
   expect_t        exp_dc          [H];
   expect_t        exp_ndc         [H];
-  bit             rst_hist        [H] [  4];
+  bit             rst_hist        [H] [          4];
   int             outstanding     [H];
   logic    [15:0] next_tag        [H];
 
   // stimulus controls
   int             r_rate;
+  int             scrub_rate;
   int             b_rate;
   int             e_rate;
   int             cdt_rate;
@@ -237,19 +248,33 @@ module tb_pd_rsp;
         end
       end
 
-      // read id release goes with the data completion
+      // read id release goes with the data completion, or a fixed time after a scrub return
       for (int c = 0; c < C; c++) begin
         check(rsp_rdid_free_vld[c] == rsp_rd_retire_vld[c], "read id and cap release differ");
         if (rsp_rdid_free_vld[c]) begin
           id = rsp_rdid_free[c*8+:8];
-          h  = rd_host[c][id];
-          check(rd_busy[c][id], $sformatf("channel %0d frees idle read id %0d", c, id));
-          check(rsp_rd_retire_src[c*3+:3] == 3'(h), "cap release for the wrong source");
-          check(rsp_dc_free[h] && rsp_dc_idx[h*8+:8] == 8'(rd_idx[c][id]),
-                "read id freed apart from its tracker index");
-          rd_busy[c][id] = 0;
+          if (scrub_busy[c][id]) begin
+            check(rsp_rd_retire_src[c*3+:3] == SRC_BG, $sformatf(
+                  "scrub read id %0d retired as source %0d", id, rsp_rd_retire_src[c*3+:3]));
+            check(cycle == scrub_due[c][id], $sformatf(
+                  "scrub read id %0d freed %0d cycles late", id, cycle - scrub_due[c][id]));
+            scrub_busy[c][id] = 0;
+            scrub_slot_busy[c][scrub_slot[c][id]] = 0;
+            scrub_out[c]--;
+            scrub_freed++;
+          end else begin
+            h = rd_host[c][id];
+            check(rd_busy[c][id], $sformatf("channel %0d frees idle read id %0d", c, id));
+            check(rsp_rd_retire_src[c*3+:3] == 3'(h), "cap release for the wrong source");
+            check(rsp_dc_free[h] && rsp_dc_idx[h*8+:8] == 8'(rd_idx[c][id]),
+                  "read id freed apart from its tracker index");
+            rd_busy[c][id] = 0;
+          end
           rdid_pool[c].push_back(id);
         end
+        for (int i = 0; i < 256; i++)
+        if (scrub_busy[c][i] && cycle > scrub_due[c][i])
+          fail($sformatf("channel %0d scrub read id %0d not freed", c, i));
       end
 
       // credits inside pd_hin
@@ -290,8 +315,24 @@ module tb_pd_rsp;
         mem_r_corr[c] <= 1'($urandom);
         mem_b_hidx[c*10+:10] <= 10'($urandom);
         mem_b_epoch[c] <= 1'($urandom);
-        h = pick_host();
-        if ($urandom_range(99) < r_rate && h >= 0 && rdid_pool[c].size() != 0) begin
+        h   = pick_host();
+        idx = -1;
+        for (int s = SCRUB_SLOTS - 1; s >= 0; s--) if (!scrub_slot_busy[c][s]) idx = s;
+        if ($urandom_range(99) < scrub_rate && idx >= 0 && rdid_pool[c].size() != 0) begin
+          // scrub read: background request id with index bit 7 set and its slot below
+          id = rdid_pool[c].pop_front();
+          scrub_busy[c][id] = 1;
+          scrub_due[c][id] = cycle + 1 + SCRUB_FREE_LAT;
+          scrub_slot[c][id] = idx;
+          scrub_slot_busy[c][idx] = 1;
+          scrub_out[c]++;
+          scrub_sent++;
+          mem_r_vld[c] <= 1'b1;
+          mem_r_rdid[c*8+:8] <= 8'(id);
+          mem_r_rid[c*11+:11] <= {SRC_BG, 5'b10000, 3'(idx)};
+          mem_r_data[c*512+:512] <= rand_line();
+          mem_r_poison[c] <= 1'($urandom);
+        end else if ($urandom_range(99) < r_rate && h >= 0 && rdid_pool[c].size() != 0) begin
           id = rdid_pool[c].pop_front();
           d = rand_line();
           p = ($urandom_range(7) == 0);
@@ -349,6 +390,7 @@ module tb_pd_rsp;
   task automatic drain(string phase, int limit);
     int t0 = cycle;
     set_rates(0, 0, 0, 100);
+    scrub_rate = 0;
     for (int h = 0; h < H; h++) withhold_dc[h] = 0;
     while (cycle - t0 < limit) begin
       int total = 0;
@@ -360,6 +402,11 @@ module tb_pd_rsp;
     for (int h = 0; h < H; h++)
       check(outstanding[h] == 0, $sformatf(
             "%s: host %0d left %0d requests", phase, h, outstanding[h]));
+    check(scrub_out[0] == 0 && scrub_out[1] == 0 && scrub_freed == scrub_sent, $sformatf(
+          "%s: %0d scrub reads sent, %0d freed", phase, scrub_sent, scrub_freed));
+    for (int c = 0; c < C; c++)
+      check(rdid_pool[c].size() == 256, $sformatf(
+            "%s: channel %0d holds %0d read ids", phase, c, 256 - rdid_pool[c].size()));
   endtask
 
   // one request alone, to time each path
@@ -428,11 +475,16 @@ module tb_pd_rsp;
       exp_ndc[h].vld = 0;
       rst_hist[h] = '{0, 0, 0, 0};
     end
-    for (int c = 0; c < C; c++)
-    for (int i = 0; i < 256; i++) begin
-      rdid_pool[c].push_back(i);
-      rd_busy[c][i] = 0;
+    for (int c = 0; c < C; c++) begin
+      for (int i = 0; i < 256; i++) begin
+        rdid_pool[c].push_back(i);
+        rd_busy[c][i] = 0;
+        scrub_busy[c][i] = 0;
+      end
+      for (int s = 0; s < SCRUB_SLOTS; s++) scrub_slot_busy[c][s] = 0;
+      scrub_out[c] = 0;
     end
+    scrub_rate = 0;
     set_rates(0, 0, 0, 0);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -440,16 +492,19 @@ module tb_pd_rsp;
     // idle latency of each path
     latency_probe();
 
-    // random traffic with credit gaps
+    // random traffic with credit gaps, scrub reads among the returns
     set_rates(60, 30, 10, 40);
+    scrub_rate = 10;
     run(6000);
     drain("random", 5000);
+    check(scrub_sent > 500, $sformatf("random: only %0d scrub reads", scrub_sent));
 
     // one host withholds data credits, the others keep their latency
     for (int h = 0; h < H; h++) dc_lat_max[h] = 0;
     withhold_dc[3] = 1;
     host_limit[3]  = 64;
     set_rates(50, 20, 5, 100);
+    scrub_rate = 5;
     run(6000);
     for (int h = 0; h < 3; h++)
     check(dc_lat_max[h] <= 12, $sformatf(
@@ -462,6 +517,7 @@ module tb_pd_rsp;
 
     // port resets in mid-traffic
     set_rates(60, 30, 10, 50);
+    scrub_rate = 5;
     for (int round = 0; round < 12; round++) begin
       int h = $urandom_range(H - 1);
       run($urandom_range(50, 300));
@@ -491,6 +547,30 @@ module tb_pd_rsp;
             "full rate: 6000 completions took %0d cycles", last_completion - t0));
       $display("full rate: %0d data completions in %0d cycles", completions - n0,
                last_completion - t0);
+    end
+
+    // scrub reads take return slots at full rate; every host read still completes at once
+    begin
+      int t0;
+      int n0;
+      int s0;
+      set_rates(100, 0, 0, 100);
+      scrub_rate = 20;
+      for (int h = 0; h < H; h++) dc_cdt[h] = 255;
+      n0 = completions;
+      s0 = scrub_sent;
+      t0 = cycle;
+      run(3000);
+      drain("full rate with scrub", 2000);
+      check(completions - n0 + scrub_sent - s0 == 6000 && scrub_sent - s0 > 600, $sformatf(
+            "full rate with scrub: %0d completions and %0d scrub reads",
+            completions - n0,
+            scrub_sent - s0
+            ));
+      check(last_completion - t0 <= 3000 + 20, $sformatf(
+            "full rate with scrub: completions took %0d cycles", last_completion - t0));
+      $display("full rate with scrub: %0d data completions and %0d scrub reads in %0d cycles",
+               completions - n0, scrub_sent - s0, last_completion - t0);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
