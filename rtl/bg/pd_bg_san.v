@@ -6,10 +6,10 @@ module pd_bg_san (
     rcfg_epoch,
     bg_san_busy,
     bg_san_done,
-    san_req_vld,
-    san_req_chan,
-    san_req_desc,
-    qos_bg_pop,
+    san_want,
+    san_chan,
+    san_desc,
+    san_go,
     mem_b_vld,
     mem_b_rid,
     mem_b_err,
@@ -30,8 +30,6 @@ module pd_bg_san (
   localparam LINE_W = PD_BLOCK_OFF_W - PD_LINE_OFF_W;
   localparam LOW_W = LINE_W - 1;
   localparam COUNT_W = LINE_W + 1;
-  localparam BUF_DEPTH = PD_QBUF_BG_DEPTH;
-  localparam BUF_W = $clog2(BUF_DEPTH + 1);
   localparam ERR_W = 16;
   localparam IDX_W = 8;
   localparam LOP_W = 3;
@@ -44,10 +42,10 @@ module pd_bg_san (
   input wire rcfg_epoch;
   output reg bg_san_busy;
   output reg bg_san_done;
-  output reg san_req_vld;
-  output reg san_req_chan;
-  output reg [LDW-1:0] san_req_desc;
-  input wire qos_bg_pop;
+  output wire san_want;
+  output wire san_chan;
+  output reg [LDW-1:0] san_desc;
+  input wire san_go;
   input wire [CHANS-1:0] mem_b_vld;
   input wire [CHANS*PD_RID_W-1:0] mem_b_rid;
   input wire [CHANS-1:0] mem_b_err;
@@ -79,49 +77,32 @@ module pd_bg_san (
   end
 
   // zero-write issue
-  // The buffer count falls with the registered pop, one cycle after the grant,
-  // so it never reads below the entries held in pd_qos.
-  reg [BUF_W-1:0] buf_count;
-  wire buf_full = (buf_count == BUF_DEPTH[BUF_W-1:0]);
-  wire issue = bg_san_busy && !san_sent[LINE_W] && !buf_full;
-  wire [BUF_W-1:0] buf_next = buf_count + {{(BUF_W - 1) {1'b0}}, issue} -
-                              {{(BUF_W - 1) {1'b0}}, qos_bg_pop};
+  wire issue = san_want && san_go;
+
+  assign san_want = bg_san_busy && !san_sent[LINE_W];
+  assign san_chan = san_sent[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_count    <= {BUF_W{1'b0}};
-      san_sent     <= {COUNT_W{1'b0}};
-      san_req_vld  <= 1'b0;
-      san_req_chan <= 1'b0;
-    end else begin
-      buf_count    <= buf_next;
-      san_req_vld  <= issue;
-      san_req_chan <= san_sent[0];
-      if (start) begin
-        san_sent <= {COUNT_W{1'b0}};
-      end else if (issue) begin
-        san_sent <= san_sent + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      end
+      san_sent <= {COUNT_W{1'b0}};
+    end else if (start) begin
+      san_sent <= {COUNT_W{1'b0}};
+    end else if (issue) begin
+      san_sent <= san_sent + {{(COUNT_W - 1) {1'b0}}, 1'b1};
     end
   end
 
   // Lines alternate between the channels. A block holds the same channel
   // lines on both channels at every channel granularity, so the walk needs no
   // channel-bit insertion.
-  reg [LDW-1:0] desc_next;
-
   always @(*) begin
-    desc_next = {LDW{1'b0}};
-    desc_next[PD_LD_IDX_LSB+:IDX_W] = SAN_IDX;
-    desc_next[PD_LD_SRC_LSB+:PD_SRC_W] = PD_SRC_BG;
-    desc_next[PD_LD_OP_LSB+:LOP_W] = PD_LOP_SAN_WR;
-    desc_next[PD_LD_CLINE_LSB+:LOW_W] = san_sent[LINE_W-1:1];
-    desc_next[PD_LD_CLINE_LSB+LOW_W+:BLK_W] = san_block;
-    desc_next[PD_LD_EPOCH] = rcfg_epoch;
-  end
-
-  always @(posedge clk) begin
-    san_req_desc <= desc_next;
+    san_desc = {LDW{1'b0}};
+    san_desc[PD_LD_IDX_LSB+:IDX_W] = SAN_IDX;
+    san_desc[PD_LD_SRC_LSB+:PD_SRC_W] = PD_SRC_BG;
+    san_desc[PD_LD_OP_LSB+:LOP_W] = PD_LOP_SAN_WR;
+    san_desc[PD_LD_CLINE_LSB+:LOW_W] = san_sent[LINE_W-1:1];
+    san_desc[PD_LD_CLINE_LSB+LOW_W+:BLK_W] = san_block;
+    san_desc[PD_LD_EPOCH] = rcfg_epoch;
   end
 
   // write responses

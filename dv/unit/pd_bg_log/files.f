@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+rtl/bg/pd_bg_log.v
+dv/sva/pd_bg_log_sva.sv

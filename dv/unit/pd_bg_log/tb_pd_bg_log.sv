@@ -1,0 +1,1065 @@
+// Bench functions are kept out of line to keep the build short. Those that
+// drive the DUT ports stay inline so the scheduler sees their writes.
+/* verilator lint_off IMPURE */
+module tb_pd_bg_log;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int RID_W = PD_RID_W;
+  localparam int CHANS = 2;
+  localparam int HOSTS = 4;
+  localparam int SRCS = 5;
+  localparam int SRC_TO = 4;
+  localparam int LOGS = 5;
+  localparam int LOG_FM = 4;
+  localparam int LOG_DEPTH = 8;
+  localparam int OVF_MAX = 16'hFFFF;
+  localparam int BLOCKS = 2048;
+  localparam int BLOCKS_PER_BURST = 1800;
+
+  // error kinds
+  localparam logic [2:0] KIND_SCRUB_CORR = 3'd1;
+  localparam logic [2:0] KIND_SCRUB_UNCORR = 3'd2;
+  localparam logic [2:0] KIND_READ_POISON = 3'd3;
+  localparam logic [2:0] KIND_WRITE_ERR = 3'd4;
+  localparam logic [2:0] KIND_SNP_TIMEOUT = 3'd5;
+
+  // unit latencies: an event enters its queue in the cycle after it is
+  // presented, and its reverse read is requested at most POP_TO_REQ cycles
+  // after it leaves the queue
+  localparam int CAPTURE_LAT = 1;
+  localparam int POP_TO_REQ = 3;
+  localparam int REG_TIMEOUT = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [            2:0] csr_chan_gran;
+  logic [      CHANS-1:0] mem_r_vld;
+  logic [CHANS*RID_W-1:0] mem_r_rid;
+  logic [   CHANS*31-1:0] mem_r_line;
+  logic [      CHANS-1:0] mem_r_poison;
+  logic [      CHANS-1:0] mem_r_corr;
+  logic [      CHANS-1:0] mem_b_vld;
+  logic [CHANS*RID_W-1:0] mem_b_rid;
+  logic [   CHANS*31-1:0] mem_b_line;
+  logic [      CHANS-1:0] mem_b_err;
+  logic                   sf_to_vld;
+  logic [      HOSTS-1:0] sf_to_hosts;
+  logic                   log_rev_req;
+  logic [           10:0] log_rev_addr;
+  logic                   log_rev_gnt;
+  logic [           52:0] map_rev_rdata;
+  logic                   bg_xlt_vld;
+  logic [            1:0] bg_xlt_host;
+  logic [           31:0] bg_xlt_dpa_line;
+  logic                   dec_bg_xlt_vld;
+  logic                   dec_bg_xlt_hit;
+  logic [           45:0] dec_bg_xlt_line;
+  logic [      HOSTS-1:0] bg_err_event;
+  logic                   bg_fm_event;
+  logic                   log_reg_req;
+  logic                   log_reg_we;
+  logic [            7:0] log_reg_addr;
+  logic [           31:0] log_reg_wdata;
+  logic [            3:0] log_reg_strb;
+  logic                   log_reg_done;
+  logic [           31:0] log_reg_rdata;
+  logic                   log_reg_err;
+
+  pd_bg_log u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_chan_gran  (csr_chan_gran),
+      .mem_r_vld      (mem_r_vld),
+      .mem_r_rid      (mem_r_rid),
+      .mem_r_line     (mem_r_line),
+      .mem_r_poison   (mem_r_poison),
+      .mem_r_corr     (mem_r_corr),
+      .mem_b_vld      (mem_b_vld),
+      .mem_b_rid      (mem_b_rid),
+      .mem_b_line     (mem_b_line),
+      .mem_b_err      (mem_b_err),
+      .sf_to_vld      (sf_to_vld),
+      .sf_to_hosts    (sf_to_hosts),
+      .log_rev_req    (log_rev_req),
+      .log_rev_addr   (log_rev_addr),
+      .log_rev_gnt    (log_rev_gnt),
+      .map_rev_rdata  (map_rev_rdata),
+      .bg_xlt_vld     (bg_xlt_vld),
+      .bg_xlt_host    (bg_xlt_host),
+      .bg_xlt_dpa_line(bg_xlt_dpa_line),
+      .dec_bg_xlt_vld (dec_bg_xlt_vld),
+      .dec_bg_xlt_hit (dec_bg_xlt_hit),
+      .dec_bg_xlt_line(dec_bg_xlt_line),
+      .bg_err_event   (bg_err_event),
+      .bg_fm_event    (bg_fm_event),
+      .log_reg_req    (log_reg_req),
+      .log_reg_we     (log_reg_we),
+      .log_reg_addr   (log_reg_addr),
+      .log_reg_wdata  (log_reg_wdata),
+      .log_reg_strb   (log_reg_strb),
+      .log_reg_done   (log_reg_done),
+      .log_reg_rdata  (log_reg_rdata),
+      .log_reg_err    (log_reg_err)
+  );
+
+  typedef struct {
+    int          src;
+    logic [2:0]  kind;
+    logic [3:0]  info;
+    logic [31:0] pool;
+    int          t_in;
+    int          t_req;
+  } event_t;
+
+  typedef struct {
+    logic [2:0]  kind;
+    logic [3:0]  info;
+    bit          avalid;
+    logic [45:0] line;
+  } entry_t;
+
+  // events of the current burst
+  event_t events[$];
+  int src_events[SRCS][$];
+  int block_event[int];
+  bit block_used[BLOCKS];
+  int blocks_taken;
+  int route_order[$];
+  int last_routed_pos[SRCS];
+  int src_pos[int];
+  int injected;
+  int injected_src[SRCS];
+
+  // reverse table and translation stand-ins
+  logic [52:0] rev_table[BLOCKS];
+  bit gnt_allow;
+  bit rev_pending;
+  logic [10:0] rev_pending_addr;
+  bit xlt_pipe_vld[2];
+  logic [1:0] xlt_pipe_host[2];
+  logic [31:0] xlt_pipe_dpa[2];
+
+  assign log_rev_gnt = log_rev_req && gnt_allow;
+
+  // routing seen at the ports
+  bit req_seen;
+  int req_event;
+  int cur_event;
+  int cur_grant;
+  logic [31:0] cur_dpa[HOSTS];
+  logic [HOSTS-1:0] cur_left;
+
+  // log model
+  entry_t host_log[HOSTS][$];
+  entry_t pending[HOSTS][$];
+  bit pop_prev[HOSTS];
+  bit clear_prev[HOSTS];
+  bit answer_due;
+  logic [7:0] answer_addr;
+  bit answer_err;
+  bit answer_check;
+  logic [31:0] answer_data;
+  int ovf_model[LOGS];
+  int reports[HOSTS];
+  int host_pulses[HOSTS];
+  int fm_pulses;
+  int grants;
+  int fm_line_pos;
+  int fm_to_pos;
+  int fm_held;
+
+  // knobs, written by the test program only
+  int density[SRCS];
+  int err_rate;
+  int refuse_rate;
+  bit stall;
+  bit inject;
+  bit noise_only;
+
+  int cycle;
+  int grant_edge;
+  int pulse_edge;
+  int passed;
+  int failed;
+  int quiet;
+  bit reg_busy;
+  string phase;
+
+  function automatic void check(bit ok, string what);
+    // verilator no_inline_task
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("ERROR %s cycle %0d: %s", phase, cycle, what);
+    end
+  endfunction
+
+  // pool line of a channel line: channel bit at 2 + granularity
+  function automatic logic [31:0] pool_of(int chan, logic [30:0] cline, int gran);
+    // verilator no_inline_task
+    longint low_part = longint'(cline) & ((64'd1 << (2 + gran)) - 1);
+    longint high_part = longint'(cline) >> (2 + gran);
+    return 32'((high_part << (3 + gran)) | (longint'(chan) << (2 + gran)) | low_part);
+  endfunction
+
+  // translation stand-in: hit and host line from a hash of host and dpa line
+  function automatic logic [31:0] xlt_hash(logic [1:0] host, logic [31:0] dpa);
+    // verilator no_inline_task
+    logic [31:0] x = dpa ^ {host, 30'h2545_F491};
+    x = x ^ (x >> 13);
+    x = x * 32'h5BD1_E995;
+    return x ^ (x >> 15);
+  endfunction
+
+  function automatic bit xlt_hit(logic [1:0] host, logic [31:0] dpa);
+    // verilator no_inline_task
+    return xlt_hash(host, dpa) % 5 != 0;
+  endfunction
+
+  function automatic logic [45:0] xlt_line(logic [1:0] host, logic [31:0] dpa);
+    // verilator no_inline_task
+    logic [31:0] h = xlt_hash(host, dpa);
+    return {host, h[27:16], dpa};
+  endfunction
+
+  function automatic logic [52:0] random_rev();
+    // verilator no_inline_task
+    logic [52:0] e;
+    int pick = $urandom_range(0, 99);
+    e = {$urandom, $urandom};
+    if (pick < 40) e[2:0] = PD_BLK_OWNED;
+    else if (pick < 75) e[2:0] = PD_BLK_SHARED;
+    else e[2:0] = 3'($urandom_range(0, 7));
+    return e;
+  endfunction
+
+  function automatic void new_round_tables();
+    // verilator no_inline_task
+    for (int b = 0; b < BLOCKS; b++) rev_table[b] = random_rev();
+  endfunction
+
+  function automatic void clear_burst();
+    // verilator no_inline_task
+    events.delete();
+    route_order.delete();
+    block_event.delete();
+    src_pos.delete();
+    for (int b = 0; b < BLOCKS; b++) block_used[b] = 0;
+    blocks_taken = 0;
+    for (int s = 0; s < SRCS; s++) begin
+      src_events[s].delete();
+      last_routed_pos[s] = -1;
+      injected_src[s] = 0;
+    end
+    injected = 0;
+    for (int h = 0; h < HOSTS; h++) begin
+      reports[h] = 0;
+      host_pulses[h] = 0;
+    end
+    fm_pulses = 0;
+    grants = 0;
+    fm_line_pos = 0;
+    fm_to_pos = 0;
+    cur_event = -1;
+    cur_left = '0;
+    req_seen = 0;
+  endfunction
+
+  function automatic void reset_model();
+    // verilator no_inline_task
+    clear_burst();
+    for (int h = 0; h < HOSTS; h++) begin
+      host_log[h].delete();
+      pending[h].delete();
+      pop_prev[h]   = 0;
+      clear_prev[h] = 0;
+    end
+    answer_due = 0;
+    for (int l = 0; l < LOGS; l++) ovf_model[l] = 0;
+    fm_held = 0;
+    rev_pending = 0;
+    for (int i = 0; i < 2; i++) xlt_pipe_vld[i] = 0;
+  endfunction
+
+  function automatic int add_sat(int a, int b);
+    // verilator no_inline_task
+    return (a + b > OVF_MAX) ? OVF_MAX : a + b;
+  endfunction
+
+  // a new logged event with a block no other event of the burst uses
+  function automatic int add_event(int src, logic [2:0] kind, logic [3:0] info, int chan,
+                                   output logic [30:0] cline);
+    // verilator no_inline_task
+    event_t e;
+    int b;
+    do b = $urandom_range(0, BLOCKS - 1); while (block_used[b]);
+    block_used[b] = 1;
+    blocks_taken++;
+    cline   = {11'(b), 20'($urandom)};
+    e.src   = src;
+    e.kind  = kind;
+    e.info  = info;
+    e.pool  = pool_of(chan, cline, int'(csr_chan_gran));
+    e.t_in  = cycle + 1;
+    e.t_req = -1;
+    events.push_back(e);
+    block_event[b] = events.size() - 1;
+    src_pos[events.size()-1] = src_events[src].size();
+    src_events[src].push_back(events.size() - 1);
+    injected++;
+    injected_src[src]++;
+    return events.size() - 1;
+  endfunction
+
+  function automatic void add_timeout(logic [3:0] hosts);
+    // verilator no_inline_task
+    event_t e;
+    e.src   = SRC_TO;
+    e.kind  = KIND_SNP_TIMEOUT;
+    e.info  = hosts;
+    e.pool  = '0;
+    e.t_in  = cycle + 1;
+    e.t_req = -1;
+    events.push_back(e);
+    src_events[SRC_TO].push_back(events.size() - 1);
+    injected++;
+    injected_src[SRC_TO]++;
+  endfunction
+
+  function automatic bit can_log();
+    // verilator no_inline_task
+    return !noise_only && blocks_taken < BLOCKS_PER_BURST;
+  endfunction
+
+  // one read return on a channel: host read or scrub read, logged or not
+  task automatic drive_read(int c);
+    logic [30:0] cline = 31'($urandom);
+    logic [10:0] rid;
+    bit scrub = $urandom_range(0, 2) == 0;
+    bit poison = 0;
+    bit corr = $urandom_range(0, 1);
+    bit logged = can_log() && $urandom_range(0, 99) < err_rate;
+    logic [2:0] kind;
+    if (scrub) rid = {PD_SRC_BG, 1'b1, 4'd0, 3'($urandom)};
+    else rid = {1'b0, 2'($urandom), 8'($urandom)};
+    if (logged) begin
+      poison = scrub ? $urandom_range(0, 1) : 1'b1;
+      if (scrub && !poison) corr = 1;
+      kind = !scrub ? KIND_READ_POISON : poison ? KIND_SCRUB_UNCORR : KIND_SCRUB_CORR;
+      void'(add_event(c, kind, {1'b0, rid[10:8]}, c, cline));
+    end else if (scrub) begin
+      corr = 0;
+    end
+    mem_r_vld[c] <= 1'b1;
+    mem_r_rid[c*RID_W+:RID_W] <= rid;
+    mem_r_line[c*31+:31] <= cline;
+    mem_r_poison[c] <= poison;
+    mem_r_corr[c] <= corr;
+  endtask
+
+  // one write response: host write, sanitize write or scrub write-back
+  task automatic drive_write(int c);
+    logic [30:0] cline = 31'($urandom);
+    logic [10:0] rid;
+    bit logged = can_log() && $urandom_range(0, 99) < err_rate;
+    case ($urandom_range(
+        0, 2
+    ))
+      0: rid = {PD_SRC_BG, 8'h00};
+      1: rid = {PD_SRC_BG, 1'b1, 4'd0, 3'($urandom)};
+      default: rid = {1'b0, 2'($urandom), 8'($urandom)};
+    endcase
+    if (logged) void'(add_event(CHANS + c, KIND_WRITE_ERR, {1'b0, rid[10:8]}, c, cline));
+    mem_b_vld[c] <= 1'b1;
+    mem_b_rid[c*RID_W+:RID_W] <= rid;
+    mem_b_line[c*31+:31] <= cline;
+    mem_b_err[c] <= logged;
+  endtask
+
+  // reports of a routed line event, at its grant
+  function automatic void route(int id);
+    // verilator no_inline_task
+    event_t e = events[id];
+    logic [52:0] rev = rev_table[e.pool[31:21]];
+    bit mapped = rev[2:0] == PD_BLK_OWNED || rev[2:0] == PD_BLK_SHARED;
+    entry_t ent;
+    cur_left = '0;
+    for (int h = 0; h < HOSTS; h++) begin
+      if (mapped && rev[PD_REV_HVALID_LSB+h]) begin
+        cur_left[h] = 1'b1;
+        cur_dpa[h] = {rev[PD_REV_HBLK_LSB+11*h+:11], e.pool[20:0]};
+        ent.kind = e.kind;
+        ent.info = e.info;
+        ent.avalid = xlt_hit(2'(h), cur_dpa[h]);
+        ent.line = ent.avalid ? xlt_line(2'(h), cur_dpa[h]) : '0;
+        reports[h]++;
+        pending[h].push_back(ent);
+      end
+    end
+    route_order.push_back(id);
+    grants++;
+  endfunction
+
+  // a reverse read starts: it must name the oldest pending event of a source
+  function automatic void request_seen(logic [10:0] block);
+    // verilator no_inline_task
+    int id;
+    int pos;
+    if (!block_event.exists(int'(block))) begin
+      check(0, $sformatf("reverse read of block %0d, which no event names", block));
+      req_event = -1;
+      return;
+    end
+    id  = block_event[int'(block)];
+    pos = src_pos[id];
+    check(events[id].t_req < 0, $sformatf("event of block %0d routed twice", block));
+    check(pos > last_routed_pos[events[id].src], $sformatf(
+          "source %0d routed out of order (position %0d after %0d)",
+          events[id].src,
+          pos,
+          last_routed_pos[events[id].src]
+          ));
+    last_routed_pos[events[id].src] = pos;
+    events[id].t_req = cycle;
+    req_event = id;
+  endfunction
+
+  // A report is pushed two cycles before its pulse is sampled, and a pop one
+  // cycle before its request is sampled, so pops wait one edge to line up.
+  function automatic void host_logs_update();
+    // verilator no_inline_task
+    entry_t e;
+    bit full;
+    for (int h = 0; h < HOSTS; h++) begin
+      full = host_log[h].size() == LOG_DEPTH;
+      if (pop_prev[h] && host_log[h].size() != 0) void'(host_log[h].pop_front());
+      if (clear_prev[h]) ovf_model[h] = 0;
+      if (bg_err_event[h]) begin
+        host_pulses[h]++;
+        pulse_edge = cycle;
+        if (pending[h].size() == 0) begin
+          check(0, $sformatf("report to host %0d with no event for it", h));
+        end else begin
+          e = pending[h].pop_front();
+          if (!full || pop_prev[h]) host_log[h].push_back(e);
+          else ovf_model[h] = add_sat(ovf_model[h], 1);
+        end
+      end
+      pop_prev[h]   = 0;
+      clear_prev[h] = 0;
+    end
+  endfunction
+
+  // the bench's own decode of the region, and the host log state seen by the request
+  function automatic void register_seen();
+    // verilator no_inline_task
+    int l = int'(log_reg_addr[7:4]) - 4;
+    int index = int'(log_reg_addr[3:2]);
+    bit mapped = l >= 0 && l <= LOG_FM && log_reg_addr[1:0] == 2'b00;
+    entry_t e;
+    bit held;
+    answer_due   = 1;
+    answer_addr  = log_reg_addr;
+    answer_err   = !mapped || (log_reg_we != (index == 3));
+    answer_data  = '0;
+    answer_check = answer_err || log_reg_we || l != LOG_FM;
+    if (answer_err || l == LOG_FM) return;
+    if (log_reg_we) begin
+      if (log_reg_strb[0]) begin
+        pop_prev[l]   = log_reg_wdata[0];
+        clear_prev[l] = log_reg_wdata[1];
+      end
+      return;
+    end
+    held = host_log[l].size() != 0;
+    if (held) e = host_log[l][0];
+    else e = '{kind: 0, info: 0, avalid: 0, line: 0};
+    case (index)
+      0: answer_data = head_word(held, e, host_log[l].size(), ovf_model[l]);
+      1: answer_data = {e.line[25:0], 6'd0};
+      default: answer_data = {12'd0, e.line[45:26]};
+    endcase
+  endfunction
+
+  // the cycle's ports, sampled at the edge
+  logic [ 1:0] xhost;
+  logic [31:0] xdpa;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_model();
+      reg_busy = 0;
+      dec_bg_xlt_vld <= 1'b0;
+      mem_r_vld <= '0;
+      mem_b_vld <= '0;
+      sf_to_vld <= 1'b0;
+      gnt_allow <= 1'b0;
+    end else begin
+      cycle++;
+
+      // host logs: pops of the cycle before the last, then that cycle's reports
+      host_logs_update();
+      fm_pulses += int'(bg_fm_event);
+
+      // register answers, one per request
+      if (log_reg_done) begin
+        check(reg_busy, "register answer with no request");
+        reg_busy = 0;
+        if (answer_due) begin
+          check(log_reg_err == answer_err, $sformatf(
+                "register 0x%02x: error %0d, expected %0d", answer_addr, log_reg_err, answer_err));
+          if (answer_check) begin
+            check(
+                log_reg_rdata == answer_data, $sformatf(
+                "register 0x%02x: 0x%08x, expected 0x%08x", answer_addr, log_reg_rdata, answer_data
+                ));
+          end
+        end
+        answer_due = 0;
+      end
+      check(!log_reg_err || log_reg_done, "register error without an answer");
+      if (log_reg_req) begin
+        check(!reg_busy, "register request while one is open");
+        reg_busy = 1;
+        register_seen();
+      end
+
+      // reverse reads
+      if (log_rev_req && !req_seen) begin
+        req_seen = 1;
+        request_seen(log_rev_addr);
+      end else if (log_rev_req) begin
+        if (req_event >= 0) begin
+          check(log_rev_addr == events[req_event].pool[31:21],
+                "reverse read address changed while waiting");
+        end
+      end
+      if (log_rev_req && log_rev_gnt) begin
+        check(cur_left == '0, $sformatf("hosts 0x%0x of the last event never translated", cur_left
+              ));
+        req_seen   = 0;
+        grant_edge = cycle;
+        if (req_event >= 0) begin
+          route(req_event);
+          cur_event = req_event;
+          cur_grant = cycle;
+        end
+      end
+
+      // reverse data two cycles after the grant, other traffic on the bus otherwise
+      if (rev_pending) map_rev_rdata <= rev_table[rev_pending_addr];
+      else map_rev_rdata <= {$urandom, $urandom};
+      rev_pending = log_rev_req && log_rev_gnt;
+      rev_pending_addr = log_rev_addr;
+      gnt_allow <= !stall && $urandom_range(0, 99) >= refuse_rate;
+
+      // translations: only hosts of the current event, each once, after its entry arrived
+      if (bg_xlt_vld) begin
+        xhost = bg_xlt_host;
+        xdpa  = bg_xlt_dpa_line;
+        check(cur_event >= 0 && cur_left[xhost], $sformatf(
+              "translation for host %0d, which the event does not report to", xhost));
+        if (cur_event >= 0 && cur_left[xhost]) begin
+          check(xdpa == cur_dpa[xhost], $sformatf(
+                "translation of dpa line 0x%08x for host %0d, expected 0x%08x",
+                xdpa,
+                xhost,
+                cur_dpa[xhost]
+                ));
+          check(cycle >= cur_grant + 2, "translation before the reverse entry arrived");
+          cur_left[xhost] = 1'b0;
+        end
+      end
+      dec_bg_xlt_vld <= xlt_pipe_vld[1];
+      if (xlt_pipe_vld[1]) begin
+        dec_bg_xlt_hit  <= xlt_hit(xlt_pipe_host[1], xlt_pipe_dpa[1]);
+        dec_bg_xlt_line <= xlt_line(xlt_pipe_host[1], xlt_pipe_dpa[1]);
+      end else begin
+        dec_bg_xlt_hit  <= 1'($urandom);
+        dec_bg_xlt_line <= {14'($urandom), $urandom};
+      end
+      xlt_pipe_vld[1]  = xlt_pipe_vld[0];
+      xlt_pipe_host[1] = xlt_pipe_host[0];
+      xlt_pipe_dpa[1]  = xlt_pipe_dpa[0];
+      xlt_pipe_vld[0]  = bg_xlt_vld;
+      xlt_pipe_host[0] = bg_xlt_host;
+      xlt_pipe_dpa[0]  = bg_xlt_dpa_line;
+
+      // quiet cycles: no routing seen at the ports
+      if (log_rev_req || bg_xlt_vld || dec_bg_xlt_vld || bg_err_event != '0 || bg_fm_event ||
+          inject) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+
+      // new events
+      mem_r_vld <= '0;
+      mem_b_vld <= '0;
+      sf_to_vld <= 1'b0;
+      mem_r_rid <= {2{11'($urandom)}};
+      mem_b_rid <= {2{11'($urandom)}};
+      mem_r_poison <= 2'($urandom);
+      mem_b_err <= 2'($urandom);
+      sf_to_hosts <= 4'($urandom);
+      if (inject) begin
+        for (int c = 0; c < CHANS; c++) begin
+          if ($urandom_range(0, 99) < density[c]) drive_read(c);
+          if ($urandom_range(0, 99) < density[CHANS+c]) drive_write(c);
+        end
+        if ($urandom_range(0, 99) < density[SRC_TO] && !noise_only) begin
+          logic [3:0] hosts = 4'($urandom_range(1, 15));
+          sf_to_vld   <= 1'b1;
+          sf_to_hosts <= hosts;
+          add_timeout(hosts);
+        end
+      end
+    end
+  end
+
+  task automatic run(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // one register access; the answer may take several cycles
+  task automatic reg_access(bit we, logic [7:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                            output logic [31:0] rdata, output bit err);
+    int wait_cycles = 0;
+    log_reg_req   <= 1'b1;
+    log_reg_we    <= we;
+    log_reg_addr  <= addr;
+    log_reg_wdata <= wdata;
+    log_reg_strb  <= strb;
+    @(posedge clk);
+    log_reg_req   <= 1'b0;
+    log_reg_addr  <= 8'($urandom);
+    log_reg_wdata <= $urandom;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!log_reg_done && wait_cycles < REG_TIMEOUT);
+    check(log_reg_done, $sformatf("register 0x%02x not answered", addr));
+    rdata = log_reg_rdata;
+    err   = log_reg_err;
+  endtask
+
+  function automatic logic [7:0] log_base(int l);
+    // verilator no_inline_task
+    return 8'h40 + 8'(16 * l);
+  endfunction
+
+  // an access the unit must refuse, at any time
+  task automatic bad_access();
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    bit we;
+    logic [7:0] addr;
+    case ($urandom_range(
+        0, 4
+    ))
+      0: begin
+        we   = 1;
+        addr = log_base($urandom_range(0, 4)) + 8'(4 * $urandom_range(0, 2));
+      end
+      1: begin
+        we   = 0;
+        addr = log_base($urandom_range(0, 4)) + 8'hC;
+      end
+      2: begin
+        we   = $urandom_range(0, 1);
+        addr = log_base($urandom_range(0, 4)) + 8'($urandom_range(1, 15));
+        if (addr[1:0] == 2'b00) addr[0] = 1'b1;
+      end
+      3: begin
+        we   = $urandom_range(0, 1);
+        addr = {2'($urandom), 4'($urandom), 2'b00} & 8'h3C;
+      end
+      default: begin
+        we   = $urandom_range(0, 1);
+        addr = 8'h90 + 8'(4 * $urandom_range(0, 27));
+      end
+    endcase
+    reg_access(we, addr, $urandom, 4'($urandom), d, err);
+    check(err, $sformatf("%s of 0x%02x not refused", we ? "write" : "read", addr));
+  endtask
+
+  // An access during traffic. Host logs are checked against the model as it
+  // stands in the request cycle. The fabric manager's head depends on the
+  // order among sources, so only its own consistency is checked here.
+  task automatic live_access(bit pops);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    int l = $urandom_range(0, 4);
+    int index = $urandom_range(0, 2);
+    logic [31:0] action = 32'($urandom_range(1, 3)) | (32'($urandom) & 32'hFFFF_FFFC);
+    if (pops && l != LOG_FM && $urandom_range(0, 1) == 0) begin
+      if (action[1] && $urandom_range(0, 3) != 0) action[1] = 1'b0;
+      reg_access(1, log_base(l) + 8'hC, action, 4'($urandom), d, err);
+      return;
+    end
+    reg_access(0, log_base(l) + 8'(4 * index), 0, 4'($urandom), d, err);
+    if (l == LOG_FM && index == 0) begin
+      check(d[15:12] <= LOG_DEPTH && d[0] == (d[15:12] != 0) && d[11:9] == 0, $sformatf(
+            "fabric manager head 0x%08x is not consistent", d));
+    end
+  endtask
+
+  function automatic logic [31:0] head_word(bit vld, entry_t e, int count, int ovf);
+    // verilator no_inline_task
+    logic [31:0] w = '0;
+    w[0] = vld;
+    if (vld) begin
+      w[3:1] = e.kind;
+      w[7:4] = e.info;
+      w[8]   = e.avalid;
+    end
+    w[15:12] = 4'(count);
+    w[31:16] = 16'(ovf);
+    return w;
+  endfunction
+
+  // expected entry of the fabric manager's log for the head just read
+  function automatic bit fm_expected(logic [31:0] head, output entry_t e);
+    // verilator no_inline_task
+    if (head[3:1] == KIND_SNP_TIMEOUT) begin
+      // time-outs keep their order, and one lost to a full queue is skipped
+      while (fm_to_pos < src_events[SRC_TO].size() &&
+             events[src_events[SRC_TO][fm_to_pos]].info != head[7:4]) begin
+        fm_to_pos++;
+      end
+      if (fm_to_pos >= src_events[SRC_TO].size()) return 0;
+      e.kind   = KIND_SNP_TIMEOUT;
+      e.info   = events[src_events[SRC_TO][fm_to_pos]].info;
+      e.avalid = 0;
+      e.line   = '0;
+      fm_to_pos++;
+      return 1;
+    end
+    if (fm_line_pos >= route_order.size()) return 0;
+    e.kind   = events[route_order[fm_line_pos]].kind;
+    e.info   = events[route_order[fm_line_pos]].info;
+    e.avalid = 1;
+    e.line   = {14'd0, events[route_order[fm_line_pos]].pool};
+    fm_line_pos++;
+    return 1;
+  endfunction
+
+  // drain one log through its registers, host log answers checked as they arrive
+  task automatic drain_log(int l, bit clear_ovf);
+    // verilator no_inline_task
+    logic [31:0] d;
+    logic [31:0] lo;
+    logic [31:0] hi;
+    bit err;
+    entry_t e;
+    int count = l == LOG_FM ? fm_held : host_log[l].size();
+    int guard = 0;
+    logic [7:0] base = log_base(l);
+    logic [3:0] strb;
+    while (guard < 3 * LOG_DEPTH) begin
+      guard++;
+      reg_access(0, base, 0, 4'($urandom), d, err);
+      if (!d[0]) break;
+      if (l == LOG_FM) begin
+        if (!fm_expected(d, e)) begin
+          check(0, $sformatf("fabric manager entry 0x%08x matches no event", d));
+          e.kind   = d[3:1];
+          e.info   = d[7:4];
+          e.avalid = d[8];
+          e.line   = '0;
+        end
+        check(d == head_word(1, e, count, ovf_model[l]), $sformatf(
+              "fabric manager head 0x%08x, expected 0x%08x", d, head_word(1, e, count, ovf_model[l])
+              ));
+      end
+      reg_access(0, base + 8'h4, 0, 4'hF, lo, err);
+      reg_access(0, base + 8'h8, 0, 4'hF, hi, err);
+      if (l == LOG_FM) begin
+        check(lo == {e.line[25:0], 6'd0} && hi == {26'd0, e.line[31:26]}, $sformatf(
+              "fabric manager address 0x%08x_%08x, expected 0x%08x", hi, lo, e.line[31:0]));
+      end
+
+      // a pop without the low strobe does nothing
+      strb = 4'($urandom);
+      if ($urandom_range(0, 3) != 0) strb[0] = 1'b1;
+      reg_access(1, base + 8'hC, 32'h1, strb, d, err);
+      if (strb[0]) begin
+        count--;
+        if (l == LOG_FM) fm_held--;
+      end else if (l == LOG_FM) begin
+        if (e.kind == KIND_SNP_TIMEOUT) fm_to_pos--;
+        else fm_line_pos--;
+      end
+    end
+    check(count == 0, $sformatf("log %0d not drained, %0d entries left", l, count));
+
+    // empty: a pop does nothing and the head shows only COUNT and OVERFLOW
+    reg_access(1, base + 8'hC, 32'h1, 4'h1, d, err);
+    reg_access(0, base, 0, 4'hF, d, err);
+    check(d == head_word(0, e, 0, ovf_model[l]), $sformatf(
+          "empty log %0d head 0x%08x, expected 0x%08x", l, d, head_word(0, e, 0, ovf_model[l])));
+    reg_access(0, base + 8'h4, 0, 4'hF, lo, err);
+    reg_access(0, base + 8'h8, 0, 4'hF, hi, err);
+    check(lo == 0 && hi == 0, $sformatf("empty log %0d address 0x%08x_%08x", l, hi, lo));
+    if (clear_ovf) begin
+      reg_access(1, base + 8'hC, 32'h2 | 32'($urandom) & 32'hFFFF_FFFC, 4'h1, d, err);
+      if (l == LOG_FM) ovf_model[l] = 0;
+      reg_access(0, base, 0, 4'hF, d, err);
+      check(d == 32'd0, $sformatf("log %0d head 0x%08x after CLEAR_OVF", l, d));
+    end
+  endtask
+
+  // every log and count after a burst has been routed
+  task automatic check_burst(string name, bit clear_ovf);
+    // verilator no_inline_task
+    int routed_to;
+    int kept;
+    int lost_line = 0;
+    int order[$] = '{0, 1, 2, 3, 4};
+    phase = name;
+    check(cur_left == '0, $sformatf("hosts 0x%0x of the last event never translated", cur_left));
+    check(!req_seen, "reverse read still open after the burst");
+    for (int h = 0; h < HOSTS; h++) begin
+      check(host_pulses[h] == reports[h] && pending[h].size() == 0, $sformatf(
+            "host %0d: %0d event pulses, %0d reports expected", h, host_pulses[h], reports[h]));
+    end
+    routed_to = fm_pulses - grants;
+    check(routed_to >= 0 && routed_to <= injected_src[SRC_TO], $sformatf(
+          "%0d fabric manager pulses for %0d routed line events and %0d time-outs",
+          fm_pulses,
+          grants,
+          injected_src[SRC_TO]
+          ));
+    if (injected_src[SRC_TO] <= 4) begin
+      check(routed_to == injected_src[SRC_TO], $sformatf(
+            "%0d of %0d time-outs reported", routed_to, injected_src[SRC_TO]));
+    end
+    check_losses();
+    kept = fm_pulses < LOG_DEPTH ? fm_pulses : LOG_DEPTH;
+    fm_held = kept;
+    ovf_model[LOG_FM] = add_sat(ovf_model[LOG_FM], injected - kept);
+    for (int s = 0; s < SRC_TO; s++) begin
+      foreach (src_events[s][i]) lost_line += int'(events[src_events[s][i]].t_req < 0);
+    end
+
+    order.shuffle();
+    foreach (order[i]) drain_log(order[i], clear_ovf);
+    if (fm_pulses < LOG_DEPTH) begin
+      check(fm_line_pos == grants, $sformatf(
+            "%0d line events in the fabric manager's log, %0d routed", fm_line_pos, grants));
+    end
+    $display("%s: %0d events, %0d routed, %0d line events lost, %0d time-outs lost, %0d reports",
+             name, injected, fm_pulses, lost_line, injected_src[SRC_TO] - routed_to,
+             reports[0] + reports[1] + reports[2] + reports[3]);
+  endtask
+
+  // An event may be lost only when four older events of its source were still
+  // queued, and must be lost when four were certainly still queued. A reverse
+  // read after the event's capture cycle proves the older event queued then.
+  function automatic void check_losses();
+    // verilator no_inline_task
+    int routed[$];
+    int after_in;
+    int after_late;
+    for (int s = 0; s < SRC_TO; s++) begin
+      routed.delete();
+      foreach (src_events[s][i]) begin
+        event_t e = events[src_events[s][i]];
+        after_in   = 0;
+        after_late = 0;
+        for (int k = routed.size() - 1; k >= 0 && k >= routed.size() - 6; k--) begin
+          if (events[routed[k]].t_req > e.t_in) after_in++;
+          if (events[routed[k]].t_req > e.t_in + CAPTURE_LAT + POP_TO_REQ) after_late++;
+        end
+        if (e.t_req < 0) begin
+          check(after_in >= 4, $sformatf(
+                "source %0d: event %0d lost with only %0d older events queued", s, i, after_in));
+        end else begin
+          check(after_late < 4, $sformatf(
+                "source %0d: event %0d kept behind %0d queued events", s, i, after_late));
+          routed.push_back(src_events[s][i]);
+        end
+      end
+    end
+  endfunction
+
+  // one burst: traffic, then quiet with grants open, then the logs read back
+  task automatic burst(string name, int cycles, int dens, int err, int refuse, bit stalls,
+                       bit clear_ovf, bit pops);
+    // verilator no_inline_task
+    int t = 0;
+    phase = name;
+    clear_burst();
+    new_round_tables();
+    csr_chan_gran = 3'($urandom_range(0, 4));
+    foreach (density[s]) density[s] = $urandom_range(dens / 2, dens);
+    err_rate = err;
+    refuse_rate = refuse;
+    inject = 1;
+    while (t < cycles) begin
+      if (stalls && $urandom_range(0, 9) == 0) stall = !stall;
+      case ($urandom_range(
+          0, 9
+      ))
+        0: bad_access();
+        1, 2: live_access(pops);
+        default: run(4);
+      endcase
+      t += 4;
+    end
+    inject = 0;
+    stall = 0;
+    refuse_rate = refuse > 50 ? 50 : refuse;
+    run(2);
+    while (quiet < 64) run(1);
+    check_burst(name, clear_ovf);
+  endtask
+
+  // wait for the next edge, after the monitor has run at it
+  task automatic next_edge();
+    // verilator no_inline_task
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic one_event();
+    // verilator no_inline_task
+    int g = grants;
+    next_edge();
+    inject = 1;
+    next_edge();
+    inject = 0;
+    while (grants == g) next_edge();
+  endtask
+
+  // A pop of a full host log in the cycle a report is pushed lets the report
+  // in. The bench learns the grant-to-push distance from one report and then
+  // aims each pop at that cycle.
+  task automatic pop_at_push(int tries);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    int distance;
+    int pop_edge;
+    phase = "pop at push";
+    clear_burst();
+    for (int b = 0; b < BLOCKS; b++) begin
+      rev_table[b] = random_rev();
+      rev_table[b][8:0] = {4'b0001, 2'b00, PD_BLK_OWNED};
+    end
+    foreach (density[s]) density[s] = 0;
+    density[0] = 100;
+    err_rate = 100;
+    refuse_rate = 0;
+    for (int i = 0; i < LOG_DEPTH + 2; i++) begin
+      one_event();
+      while (quiet < 16) next_edge();
+    end
+    distance = pulse_edge - 2 - (grant_edge - 1);
+    for (int i = 0; i < tries; i++) begin
+      one_event();
+      repeat (distance - 1) next_edge();
+      pop_edge = cycle;
+      reg_access(1, log_base(0) + 8'hC, 32'h1, 4'h1, d, err);
+      while (quiet < 16) next_edge();
+      check(pulse_edge - 2 == pop_edge, $sformatf(
+            "pop in cycle %0d missed the report pushed in cycle %0d", pop_edge, pulse_edge - 2));
+      reg_access(0, log_base(0), 0, 4'hF, d, err);
+    end
+    check_burst("pop at push", 1);
+  endtask
+
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    csr_chan_gran = 0;
+    mem_r_vld = 0;
+    mem_r_rid = 0;
+    mem_r_line = 0;
+    mem_r_poison = 0;
+    mem_r_corr = 0;
+    mem_b_vld = 0;
+    mem_b_rid = 0;
+    mem_b_line = 0;
+    mem_b_err = 0;
+    sf_to_vld = 0;
+    sf_to_hosts = 0;
+    map_rev_rdata = 0;
+    dec_bg_xlt_vld = 0;
+    dec_bg_xlt_hit = 0;
+    dec_bg_xlt_line = 0;
+    log_reg_req = 0;
+    log_reg_we = 0;
+    log_reg_addr = 0;
+    log_reg_wdata = 0;
+    log_reg_strb = 0;
+    inject = 0;
+    stall = 0;
+    noise_only = 0;
+    foreach (density[s]) density[s] = 0;
+    phase = "reset";
+
+    run(4);
+    rst_n = 1;
+    run(20);
+
+    // sparse events: nothing lost, few reports, every routing seen alone
+    for (int i = 0; i < 6; i++) begin
+      burst($sformatf("sparse %0d", i), 400, 2, 30, 20, 0, i % 2, i >= 3);
+    end
+
+    // noise only: returns that are not errors are never logged
+    noise_only = 1;
+    burst("noise", 2000, 80, 0, 0, 0, 0, 0);
+    noise_only = 0;
+
+    // bursts that overflow the queues and the logs, with grant refusals and stalls
+    for (int i = 0; i < 8; i++) begin
+      burst($sformatf("flood %0d", i), 300 + 100 * i, 60, 50, 10 * i, i >= 3, i % 3 == 2, i % 2);
+    end
+
+    pop_at_push(6);
+
+    // a reset in the middle of a burst clears queues, logs and counts
+    clear_burst();
+    inject = 1;
+    foreach (density[s]) density[s] = 50;
+    err_rate = 50;
+    run(100 + $urandom_range(0, 50));
+    inject = 0;
+    rst_n  = 0;
+    run(3);
+    rst_n = 1;
+    run(5);
+    burst("after reset", 300, 20, 40, 30, 0, 0, 1);
+
+    // time-out flood: OVERFLOW of the fabric manager's log saturates
+    foreach (density[s]) density[s] = 0;
+    clear_burst();
+    density[SRC_TO] = 100;
+    inject = 1;
+    phase = "saturate";
+    run(70000);
+    inject = 0;
+    while (quiet < 64) run(1);
+    check_burst("saturate", 0);
+    check(ovf_model[LOG_FM] == OVF_MAX, "fabric manager overflow model did not saturate");
+    burst("after saturate", 400, 10, 50, 0, 0, 1, 1);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "pd_bg_log unit test failed");
+    $finish;
+  end
+
+endmodule
