@@ -494,6 +494,11 @@ The block orders requests to one line as follows.
 * Completions of different requests may be returned in any order, and a data
   completion and a no-data completion may be sent to one host in the same cycle.
 
+Requests of the background requester (sanitize writes and scrub reads) take
+part in this order like the requests of a host. A scrub write-back takes effect
+after its scrub read and before every request to the line granted after that
+read (see Patrol scrub).
+
 Requests to different lines are not ordered against each other.
 
 Back-invalidate and the host rule
@@ -874,6 +879,8 @@ when every write has its AXI write response. No host request can reach a block
 while it is sanitized, because the block has no valid forward entry.
 
 The zero writes are the requests of the background requester (requester 4).
+They share its 32-entry request buffer with scrub reads, and when both have a
+request ready they take turns.
 They are arbitrated with host traffic under the background requester's QoS
 registers at 0x1480 to 0x14A0, so its weight, regulators and guarantee set the
 share of memory bandwidth that a sanitize takes. A zero write counts against
@@ -901,6 +908,155 @@ none runs, and both start from zero when a sanitize starts. At every read
 only rise during a sanitize. ``SAN_ACKED`` reads 2,097,152 once the sanitize
 has ended. A ``rst_n`` during a sanitize stops it and clears these registers,
 and the initialization sweep leaves the block dirty.
+
+Patrol scrub
+------------
+
+Patrol scrub reads every line of the owned and shared blocks of the pool in
+turn, and writes back a line whose read returned with a corrected error, so the
+error is removed from memory before a second one joins it. It runs while
+``SCRUB_CTRL.EN`` is 1.
+
+The walk goes through the pool in pool-line order, block by block, from block
+0 to block 2047 and then again from block 0. It starts at the pool line in
+``SCRUB_POS``. When it enters a block (at line offset 0, or at the first line
+after ``EN`` is set or ``SCRUB_POS`` is written) it reads the block's state in
+the reverse table. A block in state owned or shared is scrubbed from that line
+to its last line. Any other block is skipped without a read and the walk moves
+to line 0 of the next block. The state is not read again inside the block, so
+a block that is released or unshared after the walk entered it is scrubbed to
+its end, and a block that becomes owned after the walk passed its first line
+waits for the next pass. Each move from block 2047 to block 0 counts one pass
+in ``SCRUB_STATUS.PASSES``.
+
+A scrub read of pool line ``L`` goes to the channel given by bit
+``2 + CHAN_GRAN`` of ``L``, at the channel line formed by removing that bit.
+Scrub reads are requests of the background requester (requester 4) and share
+its 32-entry request buffer with the zero writes of a sanitize. When both have
+a request ready they take turns. They are arbitrated with host traffic under
+the background requester's QoS registers at 0x1480 to 0x14A0, and a scrub read
+counts against the background cap of its channel from its grant until shortly
+after its data has returned. A write-back does not count. As for a sanitize, scrub makes no progress until the fabric
+manager has given the background requester a nonzero cap and park quota on
+both channels, which means lowering a host's first.
+
+At most 8 scrub reads per channel are in flight, 16 in all. A scrub read is
+sent at most once every ``INTERVAL`` cycles, counted from one scrub read to the
+next, and at most once every two cycles whatever ``INTERVAL`` is (an
+``INTERVAL`` of 0, 1 or 2 gives that rate). The background requester's
+regulators, weight and cap apply on top. At the reset value of 64 the walk
+sends one read every 64 cycles while nothing else holds it back.
+
+Scrub reads and write-backs take part in the same-line ordering of the Ordering
+section as requests of their own. A scrub read takes effect in grant order with
+host requests to its line. When its data returns with ``axi_ruser[0]`` set
+(corrected) and ``axi_rresp`` OKAY, the same 64 bytes are written back with
+every ``axi_wstrb`` bit set, and every request to the line that was granted
+after the scrub read takes effect after the write-back. A partial write
+therefore keeps its bytes whether it is granted before or after the scrub read.
+The write-back needs no grant, no cap and no park quota, so requests queued
+behind the line cannot hold it up. A read returned with ``axi_rresp`` SLVERR
+(poisoned) is not written back, and neither is a clean read. Scrub sends no
+completion to any host.
+
+A write-back answered with ``axi_bresp`` other than OKAY is logged in the error
+logs (write error) and not retried. The corrected and poisoned returns of scrub
+are logged as described in Error logs.
+
+Clearing ``EN`` stops the walk before its next read. Reads and write-backs
+already sent run to completion, and ``SCRUB_STATUS.ACTIVE`` stays 1 until the
+last has ended. ``SCRUB_POS`` then names the line where the walk continues.
+Setting ``EN`` again resumes there and reads that block's state again. ``SCRUB_POS``
+can be written only while ``EN`` is 0. A ``rst_n`` stops scrub, drops every
+scrub read and write-back in flight, and returns every scrub register to its
+reset value.
+
+Error logs
+----------
+
+The block keeps five error logs, one for each host and one for the fabric
+manager. Each holds up to 8 entries in arrival order. An error found on the
+memory side or in the snoop filter is reported to the fabric manager's log and
+to the log of every host that owns or shares the affected block at the time
+the report is routed. A host entry gives the address in that host's own
+address space, and the fabric manager's entry gives the pool address.
+
+.. list-table:: Error kinds
+   :header-rows: 1
+
+   * - KIND
+     - Name
+     - Event
+     - INFO
+   * - 1
+     - ``SCRUB_CORR``
+     - a scrub read returned with ``axi_ruser[0]`` set and ``axi_rresp`` OKAY
+       (the line is written back)
+     - 4
+   * - 2
+     - ``SCRUB_UNCORR``
+     - a scrub read returned with ``axi_rresp`` other than OKAY
+     - 4
+   * - 3
+     - ``READ_POISON``
+     - a host read returned with ``axi_rresp`` other than OKAY
+     - the reading host
+   * - 4
+     - ``WRITE_ERR``
+     - a write answered with ``axi_bresp`` other than OKAY: a host write or
+       partial write, a sanitize zero write or a scrub write-back
+     - the requester, 0 to 3 for a host and 4 for the background requester
+   * - 5
+     - ``SNP_TIMEOUT``
+     - a tick at which the snoop time-out completed invalidations
+     - the hosts whose acknowledgments were missing, one bit per host
+
+A host read that returned with ``axi_ruser[0]`` set and ``axi_rresp`` OKAY is
+not logged. The address of kinds 1 to 4 is the line of the request, and the
+pool block of that line is the affected block. A time-out has no address.
+
+Capture
+   Each event source takes at most one event a cycle and holds up to 4 events
+   that wait for routing: the read returns of channel 0, those of channel 1,
+   the write responses of channel 0, those of channel 1, and the time-outs. An
+   event that finds its source's 4 places taken is lost and adds one to the
+   fabric manager's ``OVERFLOW``. Events of one source are routed in the order
+   they occurred. The order among sources is free.
+
+Routing
+   Events are routed one at a time. For kinds 1 to 4 the block reads the
+   reverse entry of the affected block. If the block is owned or shared, every
+   host whose valid bit is set in the entry (bit ``5 + h``) gets a report,
+   whose address is the line translated back into that host's address space
+   through its decoders, from the DPA line ``{host block index of h, pool line
+   [20:0]}``. When no decoder of the host covers that line, the report has
+   ``AVALID`` 0 and no address. A block in any other state, and a host whose
+   valid bit is clear, get no report. The fabric manager gets a report of
+   every event, with the pool byte address for kinds 1 to 4 and ``AVALID`` 0
+   for a time-out, which goes to the fabric manager only.
+
+   Because the reverse entry is read when the event is routed, a block that is
+   reassigned between the error and its routing is reported to the hosts that
+   hold it at the routing. An event is routed within about 20 cycles when
+   nothing waits ahead of it and the reverse table is free.
+
+Logs
+   A report goes to the tail of its log. A report that finds its log full is
+   dropped and adds one to that log's ``OVERFLOW``, which saturates at 0xFFFF.
+   A write of ``ERRLOG_CTRL`` with ``POP`` set removes the head, and one with
+   ``CLEAR_OVF`` set clears ``OVERFLOW``. A pop and a report in the same cycle
+   on a full log remove the head and keep the report. Reports dropped and
+   events lost within two cycles of a ``CLEAR_OVF`` write may count before
+   or after the clear.
+
+Interrupts
+   Every report, kept or dropped, sets ``HOST_IRQ_STATUS.ERRLOG`` of its host
+   or ``FM_IRQ_STATUS.ERRLOG`` when the bit is enabled. Software reads the head
+   registers until ``VALID`` is 0, popping each entry, then clears the status
+   bit. A report that arrives after the last read sets the bit again.
+
+A ``rst_n`` empties every log and the capture places and clears every
+``OVERFLOW``.
 
 Arbitration and quality of service
 ----------------------------------
@@ -1376,8 +1532,9 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
    * - 0x0300 to 0x03FC
      - background unit
      - forwarded
-     - sanitize registers at 0x0300 to 0x030C; the rest of the region answers
-       ``PSLVERR`` in this release
+     - sanitize registers at 0x0300 to 0x030C, scrub registers at 0x0320 to
+       0x0334, error logs at 0x0340 to 0x038C; the rest of the region answers
+       ``PSLVERR``
    * - 0x0400 to 0x07FC
      - telemetry
      - forwarded
@@ -1387,8 +1544,8 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
 release. ``UNSHARE_DONE`` is raised when a remove sharer has changed the reverse
 entry (and, for the last sharer, the owner's entry), once per remove sharer.
 ``SHARE_DONE`` is raised when the last new sharer entry of a commit is written.
-``ERRLOG`` is raised by the fabric manager's error log, which has no source in
-this release.
+``ERRLOG`` is raised by every report to the fabric manager's error log (see
+Error logs).
 
 Accesses in the two forwarded regions are answered by the unit that owns them
 and may insert wait states, as ``MAP_CMD`` does. Their ``PSLVERR`` comes from
@@ -1544,7 +1701,7 @@ moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
    * - 0xC0
      - ``HOST_IRQ_STATUS``
      - W1C
-     - [0] ERRLOG (0; no source in this release, see Units not built)
+     - [0] ERRLOG, a report to the host's error log (0)
    * - 0xC4
      - ``HOST_IRQ_ENABLE``
      - RW
@@ -1590,8 +1747,106 @@ only at commit. QoS registers take effect within three cycles of the write.
        saturating at 0xFFFF (0), [26:16] BLOCK, the pool block of the latest
        such write (0); any write clears COUNT and leaves BLOCK
 
-Addresses 0x0310 to 0x03FF are unmapped in this release. The sanitize
-registers may insert wait states.
+Addresses 0x0310 to 0x031C, 0x0338 to 0x033C and 0x0390 to 0x03FF are
+unmapped. The background registers may insert wait states.
+
+.. list-table:: Scrub registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x0320
+     - ``SCRUB_CTRL``
+     - RW
+     - [0] EN (0), [31:16] INTERVAL, least cycles from one scrub read to the
+       next (64)
+   * - 0x0324
+     - ``SCRUB_POS``
+     - RW
+     - [31:0] next pool line to read, [31:21] block and [20:0] line (0); a
+       write while ``EN`` is 1 answers ``PSLVERR`` and changes nothing
+   * - 0x0328
+     - ``SCRUB_STATUS``
+     - RO
+     - [0] ACTIVE, ``EN`` or a scrub read or write-back in flight (0),
+       [12:8] IN_FLIGHT, scrub reads and write-backs in flight on both
+       channels, 0 to 16 (0), [31:16] PASSES, moves from block 2047 to block
+       0, saturating at 0xFFFF (0)
+   * - 0x032C
+     - ``SCRUB_READS``
+     - RO
+     - [31:0] scrub reads returned, wrapping (0)
+   * - 0x0330
+     - ``SCRUB_CORR``
+     - RO
+     - [31:0] scrub reads returned corrected and not poisoned, each written
+       back, wrapping (0)
+   * - 0x0334
+     - ``SCRUB_UNCORR``
+     - RO
+     - [31:0] scrub reads returned poisoned, wrapping (0)
+
+``PSTRB`` selects the bytes written in ``SCRUB_CTRL`` and ``SCRUB_POS``. Writes
+to the read-only scrub registers answer ``PSLVERR`` and have no effect. Under
+traffic ``SCRUB_POS``, ``SCRUB_STATUS`` and the counters are live, so two of
+them read one after the other may reflect different cycles.
+
+.. list-table:: Error log registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x0340 + 0x10 * h
+     - ``ERRLOG_HEAD[h]``
+     - RO
+     - head of host ``h``'s log: [0] VALID, [3:1] KIND, [7:4] INFO, [8] AVALID,
+       [15:12] COUNT, entries held, 0 to 8, [31:16] OVERFLOW, reports dropped
+       since the last clear, saturating (0)
+   * - 0x0344 + 0x10 * h
+     - ``ERRLOG_ADDR_LO[h]``
+     - RO
+     - [31:0] head's host byte address [31:0], bits [5:0] zero (0)
+   * - 0x0348 + 0x10 * h
+     - ``ERRLOG_ADDR_HI[h]``
+     - RO
+     - [19:0] head's host byte address [51:32] (0)
+   * - 0x034C + 0x10 * h
+     - ``ERRLOG_CTRL[h]``
+     - WO
+     - [0] POP, remove the head (nothing when empty), [1] CLEAR_OVF, clear
+       OVERFLOW
+   * - 0x0380
+     - ``FM_ERRLOG_HEAD``
+     - RO
+     - head of the fabric manager's log, fields as ``ERRLOG_HEAD``; OVERFLOW
+       also counts lost events (0)
+   * - 0x0384
+     - ``FM_ERRLOG_ADDR_LO``
+     - RO
+     - [31:0] head's pool byte address [31:0], bits [5:0] zero (0)
+   * - 0x0388
+     - ``FM_ERRLOG_ADDR_HI``
+     - RO
+     - [5:0] head's pool byte address [37:32] (0)
+   * - 0x038C
+     - ``FM_ERRLOG_CTRL``
+     - WO
+     - as ``ERRLOG_CTRL``
+
+A head register of an empty log reads 0 except ``COUNT`` and ``OVERFLOW``, and
+the address registers of an entry with ``AVALID`` 0 read 0. ``POP`` and
+``CLEAR_OVF`` act only when ``PSTRB[0]`` is set, and the other bits of the
+written value are ignored. Reads of ``ERRLOG_CTRL`` and writes to the other
+error log registers answer ``PSLVERR`` and have no effect. The error log
+registers insert one wait state more than the sanitize and scrub registers.
+Under traffic a log may take a report between two reads, so the head and
+address registers should be read before the head is popped, and ``COUNT`` and
+``OVERFLOW`` may differ between reads.
+
 
 The telemetry registers lie at 0x0400 to 0x07FF. Reads of unmapped addresses
 and of ``TEL_CMD``, and writes to unmapped or read-only addresses, complete
@@ -1688,11 +1943,3 @@ change ``RCFG_STATUS.LAST_ERR``.
 
 The list registers are live, so under traffic ``HOT_PAGE`` and ``HOT_EST`` of
 one entry may be read from different updates.
-
-Units not built in this release
--------------------------------
-
-Patrol scrub and the error logs of the background unit are not built. Their
-consequences at the ports: no line is scrubbed, ``HOST_IRQ_STATUS`` and
-``FM_IRQ_STATUS.ERRLOG`` have no source, and the scrub and error-log part of
-the background region (0x0310 to 0x03FC) answers ``PSLVERR``.

@@ -35,8 +35,9 @@ Units and data flow
      - 4
      - forward decode, fixed latency of five cycles
    * - ``pd_dec_rev``
-     - 1
-     - reverse path from DPA to host line address for snoops
+     - 2
+     - reverse path from DPA to host line address, one for snoops and one for
+       the error logs
    * - ``pd_map``
      - 1
      - forward maps, reverse ownership table, access check, channel select
@@ -52,13 +53,16 @@ Units and data flow
      - snoop filter, two lane halves, invalidation tracker, snoop path
    * - ``pd_mem``
      - 2
-     - AXI ID allocation, write-data prefetch, AR, AW and W issue, R and B receive
+     - AXI ID allocation, write-data prefetch, scrub write-back data from
+       ``pd_bg``, AR, AW and W issue, R and B receive
    * - ``pd_rsp``
      - 1
-     - read-return buffers, no-data pending sets, credit-limited completion send
+     - read-return buffers, no-data pending sets, credit-limited completion
+       send, release of scrub read IDs
    * - ``pd_bg``
      - 1
-     - sanitize engine (requester 4), background registers
+     - sanitize, patrol scrub and their requests (requester 4), error logs,
+       background registers
    * - ``pd_tel``
      - 1
      - per-host counters with snapshot, read-latency timestamps, count-min
@@ -246,7 +250,9 @@ pd_dec (one per host)
 pd_dec_rev
    ``sf_xlt_vld``, ``sf_xlt_host``, ``sf_xlt_dpa_line`` in; three cycles later
    ``dec_xlt_vld``, ``dec_xlt_hit`` and ``dec_xlt_line`` (46-bit host line).
-   It reads ``rcfg_dcfg`` of all hosts.
+   It reads ``rcfg_dcfg`` of all hosts. A second instance,
+   ``u_dec_rev_bg``, takes the error log's ``bg_xlt_*`` and answers on
+   ``dec_bg_xlt_*``, so snoops never wait for the log.
 
 pd_map
    Per host, the ``dec_*`` group in. Two cycles later, per host, either a
@@ -257,18 +263,59 @@ pd_map
    per host is set while a stage holds a request. Table ports for ``pd_rcfg``:
    ``rcfg_fwd_en[h]``, ``rcfg_fwd_we``, ``rcfg_fwd_addr[h]``,
    ``rcfg_fwd_wdata[h]`` and ``map_fwd_rdata[h]`` two cycles later, used only
-   while that host is held and empty; ``rcfg_rev_en``, ``rcfg_rev_we``, ``rcfg_rev_addr``,
-   ``rcfg_rev_wdata`` and ``map_rev_rdata``. The snoop filter reads the
-   reverse table through ``sf_rev_req`` and ``sf_rev_addr``, granted by
-   ``map_rev_gnt`` in the same cycle when ``pd_rcfg`` does not use the port,
-   with the entry on ``map_rev_rdata`` two cycles later. ``rcfg_chan_gran``
-   selects the channel bit, ``rcfg_epoch`` is stamped, and the forward entry's
-   owner is copied into the descriptor.
+   while that host is held and empty. ``rcfg_chan_gran`` selects the channel
+   bit, ``rcfg_epoch`` is stamped, and the forward entry's owner is copied
+   into the descriptor.
+
+   The reverse table has one port with three users. ``pd_rcfg`` always has
+   it. The snoop filter and ``pd_bg`` share the cycles that ``pd_rcfg`` leaves
+   free, one grant a cycle. ``pd_bg`` is granted in a cycle that follows one
+   in which it asked and was not granted, and the filter is granted
+   otherwise, so neither waits more than one free cycle behind the other. A
+   grant is given in the cycle of the request, and the entry appears on
+   ``map_rev_rdata`` two cycles later. The read data bus is shared, so a
+   requester takes it only two cycles after its own grant.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``rcfg_rev_en``, ``rcfg_rev_we``, ``rcfg_rev_addr``,
+          ``rcfg_rev_wdata``
+        - in
+        - 1, 1, 11, 53
+        - access by ``pd_rcfg``, never refused
+      * - ``sf_rev_req``, ``sf_rev_addr``
+        - in
+        - 1, 11
+        - read request of the snoop path, held until granted
+      * - ``map_rev_gnt``
+        - out
+        - 1
+        - combinational grant of ``sf_rev_req``
+      * - ``bg_rev_req``, ``bg_rev_addr``
+        - in
+        - 1, 11
+        - read request of the error log or scrub in ``pd_bg``
+      * - ``map_rev_bg_gnt``
+        - out
+        - 1
+        - combinational grant of ``bg_rev_req``
+      * - ``map_rev_rdata``
+        - out
+        - 53
+        - entry read in the granted cycle, two cycles later
 
 pd_qos
    Per host ``map_req_*`` in with no stall. Per channel, ``qos_gnt_vld[c]`` and
    ``qos_gnt_desc[c]`` out to ``pd_haz``, stopped by ``haz_stop[c]``.
-   ``sf_pass_vld[c]`` and ``sf_pass_src[c]`` release a park reservation.
+   ``sf_pass_vld[c]`` and ``sf_pass_src[c]`` release a park reservation. A
+   scrub write-back holds none, so ``pd_sf`` sends no ``sf_pass_vld`` for it,
+   and ``pd_top`` hides its ``mem_b_vld`` from ``pd_qos``, because it holds no
+   cap count either.
    ``mem_b_vld[c]`` with the source of ``mem_b_rid[c]`` releases a write's cap
    count; ``rsp_rd_retire_vld[c]`` and ``rsp_rd_retire_src[c]`` release a read's.
    ``qos_buf_pop`` (2 bits per host) to ``pd_hin``; ``qos_load`` (2 bits per
@@ -281,8 +328,8 @@ pd_qos
    host's cap and park quota on that lane would allow a grant and
    ``haz_stop`` of that lane is low. The output is registered and describes
    the cycle before. The background requester's inputs
-   (``bg_req_vld``, ``bg_req_chan``, ``bg_req_desc``) and ``qos_bg_pop`` are
-   present and tied off until ``pd_bg`` exists. Configuration arrives from
+   (``bg_req_vld``, ``bg_req_chan``, ``bg_req_desc``) come from ``pd_bg``,
+   and ``qos_bg_pop`` goes back to it. Configuration arrives from
    ``pd_csr`` as flat vectors (``csr_qos_*``).
 
 pd_haz (one per channel)
@@ -290,30 +337,13 @@ pd_haz (one per channel)
    ``haz_iss_hidx`` (10-bit hazard entry) out to ``pd_sf``, stopped by
    ``sf_stop``. ``haz_nxt_vld``, ``haz_nxt_shared`` and ``haz_nxt_line`` are
    combinational and name the request that the issue registers load at the
-   next edge, a re-injected request or else the request in the check stage.
-   Whenever ``haz_iss_vld`` is high, ``haz_nxt_vld`` was high in the cycle
-   before with the same line and shared bit. A candidate may also be parked
-   and never issued from that cycle. Retirement: ``mem_r_vld`` or
-   ``mem_b_vld`` with their ``hidx``.
-
-pd_mem (one per channel)
-   ``sf_iss_*`` in, ``mem_stop`` out, AXI out. Read return: ``mem_r_vld``,
-   ``mem_r_rdid``, ``mem_r_rid``, ``mem_r_hidx``, ``mem_r_epoch``,
-   ``mem_r_data``, ``mem_r_poison``, ``mem_r_corr``. Write return: ``mem_b_vld``,
-   ``mem_b_rid``, ``mem_b_hidx``, ``mem_b_epoch``, ``mem_b_err``. Slot release
-   ``mem_slot_free_vld`` and ``mem_slot_free`` (9 bits) after the W handshake.
-   Read IDs return by ``rsp_rdid_free_vld[c]`` and ``rsp_rdid_free[c]``.
-
-pd_rsp
-   ``mem_r_*`` and ``mem_b_*`` of both channels, ``map_err_*`` of every host and
-   ``hin_*`` credit and tag signals in. Drives the host completion ports,
-   ``rsp_dc_idx``, ``rsp_ndc_idx``, ``rsp_dc_free``, ``rsp_ndc_free``,
-   ``rsp_dc_take``, ``rsp_ndc_take`` per host, ``rsp_rdid_free`` and
-   ``rsp_rd_retire`` per channel.
-
-pd_bg
-   ``pd_bg`` holds the sanitize engine ``pd_bg_san`` and decodes the background
-   register region. It runs on ``clk`` and the core reset.
+   next edge: a re-injected request, else a scrub write-back being taken, else
+   the request in the check stage. Whenever ``haz_iss_vld`` is high,
+   ``haz_nxt_vld`` was high in the cycle before with the same line and shared
+   bit. A candidate may also be parked and never issued from that cycle.
+   Retirement: ``mem_r_vld`` or ``mem_b_vld`` with their ``hidx``. ``pd_top``
+   clears ``mem_r_vld`` for a scrub read that returns corrected and not
+   poisoned, so its entry stays busy until the write-back's B.
 
    .. list-table::
       :header-rows: 1
@@ -322,6 +352,85 @@ pd_bg
         - Dir
         - Width
         - Meaning
+      * - ``bg_wb_vld``
+        - in
+        - 1
+        - a scrub write-back is offered, held until taken
+      * - ``bg_wb_desc``
+        - in
+        - ``PD_LD_W``
+        - its descriptor, lane opcode ``PD_LOP_SCRUB_WB``
+      * - ``bg_wb_hidx``
+        - in
+        - ``PD_HAZ_W``
+        - the hazard entry held by its scrub read
+      * - ``haz_wb_take``
+        - out
+        - 1
+        - combinational, the issue registers load the write-back at the next
+          edge; high exactly when ``bg_wb_vld`` is 1, ``sf_stop`` is 0 and no
+          re-injected request is issuing
+
+pd_mem (one per channel)
+   ``sf_iss_*`` in, ``mem_stop`` out, AXI out. Read return: ``mem_r_vld``,
+   ``mem_r_rdid``, ``mem_r_rid``, ``mem_r_hidx``, ``mem_r_epoch``,
+   ``mem_r_line``, ``mem_r_data``, ``mem_r_poison``, ``mem_r_corr``. Write
+   return: ``mem_b_vld``, ``mem_b_rid``, ``mem_b_hidx``, ``mem_b_epoch``,
+   ``mem_b_line``, ``mem_b_err``. Slot release ``mem_slot_free_vld`` and
+   ``mem_slot_free`` (9 bits) after the W handshake. Read IDs return by
+   ``rsp_rdid_free_vld[c]`` and ``rsp_rdid_free[c]``.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``mem_r_line``, ``mem_b_line``
+        - out
+        - 31, 31
+        - channel line of the request's descriptor, stored in the ID table at
+          issue, valid with ``mem_r_vld`` and ``mem_b_vld``
+      * - ``mem_wb_rd_vld``, ``mem_wb_rd_slot``
+        - out
+        - 1, 3
+        - read of the write-back line that ``pd_bg`` holds in scrub slot
+          ``mem_wb_rd_slot`` (request index [2:0]); always granted
+      * - ``bg_wb_rd_data``
+        - in
+        - 512
+        - that line, exactly two cycles after ``mem_wb_rd_vld``
+
+pd_rsp
+   ``mem_r_*`` and ``mem_b_*`` of both channels, ``map_err_*`` of every host and
+   ``hin_*`` credit and tag signals in. Drives the host completion ports,
+   ``rsp_dc_idx``, ``rsp_ndc_idx``, ``rsp_dc_free``, ``rsp_ndc_free``,
+   ``rsp_dc_take``, ``rsp_ndc_take`` per host, ``rsp_rdid_free`` and
+   ``rsp_rd_retire`` per channel. A read of source 4 (scrub) never enters the
+   return buffer and sends nothing to a host. Its read ID is freed on
+   ``rsp_rdid_free[c]`` and its cap count retired on ``rsp_rd_retire_vld[c]``
+   with ``rsp_rd_retire_src[c]`` = 4, both exactly three cycles after its
+   ``mem_r_vld[c]``.
+
+pd_bg
+   ``pd_bg`` holds the sanitize engine ``pd_bg_san``, the patrol scrub engine
+   ``pd_bg_scrub`` and the error logs ``pd_bg_log``, and decodes the background
+   register region. It counts the entries of the background buffer in
+   ``pd_qos`` for both engines and shares the reverse-table port between the
+   scrub walk and the logs. It runs on ``clk`` and the core reset.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Dir
+        - Width
+        - Meaning
+      * - ``csr_chan_gran``
+        - in
+        - 3
+        - channel granularity, ``CTRL.CHAN_GRAN``
       * - ``rcfg_san_vld``, ``rcfg_san_block``
         - in
         - 1, 11
@@ -330,7 +439,8 @@ pd_bg
       * - ``rcfg_epoch``
         - in
         - 1
-        - stamped into each zero write, which the epoch counters do not count
+        - stamped into each zero write and scrub read, which the epoch
+          counters do not count
       * - ``bg_san_busy``
         - out
         - 1
@@ -343,32 +453,98 @@ pd_bg
       * - ``bg_req_vld``, ``bg_req_chan``, ``bg_req_desc``
         - out
         - 1, 1, ``PD_LD_W``
-        - registered zero write into the background buffer of ``pd_qos``
+        - registered zero write or scrub read into the background buffer of
+          ``pd_qos``, at most one a cycle, only while fewer than 32 entries are
+          counted there
       * - ``qos_bg_pop``
         - in
         - 1
         - one entry left the background buffer
-      * - ``mem_b_vld``, ``mem_b_rid``, ``mem_b_err``
+      * - ``mem_r_vld``, ``mem_r_rid``, ``mem_r_hidx``, ``mem_r_line``,
+          ``mem_r_data``, ``mem_r_poison``, ``mem_r_corr``
         - in
-        - 2, 2 x 11, 2
-        - write responses of both channels; only source 4 with index bit 7
-          clear is counted
+        - 2, 2 x 11, 2 x 10, 2 x 31, 2 x 512, 2, 2
+        - read returns of both channels; scrub takes source 4 with index bit 7
+          set, the logs take every return
+      * - ``mem_b_vld``, ``mem_b_rid``, ``mem_b_err``, ``mem_b_line``
+        - in
+        - 2, 2 x 11, 2, 2 x 31
+        - write responses of both channels; sanitize counts source 4 with index
+          bit 7 clear, scrub frees the slot of source 4 with bit 7 set, the
+          logs take every error
+      * - ``bg_wb_vld``, ``bg_wb_desc``, ``bg_wb_hidx``
+        - out
+        - 2, 2 x ``PD_LD_W``, 2 x 10
+        - registered scrub write-back per channel, held until ``haz_wb_take``;
+          the hazard index is that of the scrub read
+      * - ``haz_wb_take``
+        - in
+        - 2
+        - the lane's issue register loads the write-back in this cycle
+      * - ``mem_wb_rd_vld``, ``mem_wb_rd_slot``
+        - in
+        - 2, 2 x 3
+        - read of a write-back's data by ``pd_mem``, by scrub slot
+      * - ``bg_wb_rd_data``
+        - out
+        - 2 x 512
+        - the data of that slot, two cycles after ``mem_wb_rd_vld``; never
+          refused
+      * - ``bg_rev_req``, ``bg_rev_addr``
+        - out
+        - 1, 11
+        - reverse-table read of a pool block, held until granted
+      * - ``map_rev_bg_gnt``
+        - in
+        - 1
+        - grant in the cycle of the request
+      * - ``map_rev_rdata``
+        - in
+        - 53
+        - reverse entry, two cycles after a granted cycle; shared with the
+          other readers of the table
+      * - ``bg_xlt_vld``, ``bg_xlt_host``, ``bg_xlt_dpa_line``
+        - out
+        - 1, 2, 32
+        - host address translation of an error log entry, one a cycle
+      * - ``dec_bg_xlt_vld``, ``dec_bg_xlt_hit``, ``dec_bg_xlt_line``
+        - in
+        - 1, 1, 46
+        - its result, three cycles later
+      * - ``sf_to_vld``, ``sf_to_hosts``
+        - in
+        - 1, 4
+        - snoop time-out and the hosts that did not answer
+      * - ``bg_err_event``, ``bg_fm_event``
+        - out
+        - 4, 1
+        - registered one-cycle pulse per report to a host log or the fabric
+          manager's log, kept or dropped
       * - ``csr_bg_req``, ``csr_bg_we``, ``csr_bg_addr``, ``csr_bg_wdata``,
           ``csr_bg_strb``
         - in
         - 1, 1, 8, 32, 4
         - register access in 0x0300 to 0x03FF, ``csr_bg_req`` a one-cycle
-          pulse, address a byte offset in the region
+          pulse, address a byte offset in the region; one access at a time
       * - ``bg_csr_done``, ``bg_csr_rdata``, ``bg_csr_err``
         - out
         - 1, 32, 1
-        - registered answer in the cycle after ``csr_bg_req``; ``bg_csr_err``
-          gives ``PSLVERR``
+        - registered answer, in the cycle after ``csr_bg_req`` for the
+          sanitize and scrub registers and in the cycle after the log's answer
+          for offsets 0x40 to 0x8F; ``bg_csr_err`` gives ``PSLVERR``
 
    A zero write carries source 4, index 0, lane opcode ``PD_LOP_SAN_WR``, its
-   channel line and the epoch, and every other descriptor field is zero. Index
-   bit 7 is kept clear for sanitize, so scrub can use the indexes with bit 7
-   set.
+   channel line and the epoch. A scrub read carries source 4, index
+   ``{1, 0000, slot}``, lane opcode ``PD_LOP_SCRUB_RD``, its channel line and
+   the epoch, and its write-back the same fields with ``PD_LOP_SCRUB_WB``.
+   Every other descriptor field is zero.
+
+   Inside ``pd_bg`` the logs reach the reverse port through
+   ``log_rev_req``, ``log_rev_addr`` and ``log_rev_gnt``, and their registers
+   through ``log_reg_req``, ``log_reg_we``, ``log_reg_addr``,
+   ``log_reg_wdata``, ``log_reg_strb``, ``log_reg_done``, ``log_reg_rdata`` and
+   ``log_reg_err``. ``log_reg_req`` is ``csr_bg_req`` of an offset from 0x40 to
+   0x8F, and the other request fields are those of ``csr_bg_*``.
 
 pd_tel
    Reads taps of the path and serves the telemetry region of the register
@@ -1082,9 +1258,24 @@ pd_haz
    grants after raising ``haz_stop`` and issues at most three after
    ``sf_stop`` rises.
 
+   A scrub read that returns corrected keeps its hazard entry, and its
+   write-back enters the issue registers from ``pd_bg`` on that entry with no
+   grant, no lookup and no park slot. The issue registers load, in this
+   order, a re-injected waiter, a write-back while ``sf_stop`` is low, and the
+   request in the check stage. A holder in the check stage that loses to
+   either is parked as ready and uses its own park reservation. The
+   write-back's B retires the entry like any write, so the requests to the
+   line that arrived after the scrub read follow the write-back in grant
+   order. A full park buffer cannot hold the write-back up (R5), and it
+   waits only behind re-injections, which are bounded by the parked requests.
+   It issues in the cycle after it is taken, and the limit of three issues
+   after ``sf_stop`` rises still holds, because a write-back is taken only
+   while ``sf_stop`` is low.
+
 pd_mem
    The read and write ID tables (256 entries each) sit in one-read-one-write
-   RAMs, written at issue and read when R or B returns. The R beat is
+   RAMs, written at issue and read when R or B returns. An entry holds the
+   request ID, hazard entry, epoch and channel line (53 bits). The R beat is
    registered before it addresses the table, so ``mem_r_*`` leaves three
    cycles after the R handshake and ``mem_b_*`` two cycles after the B
    handshake; a write ID returns to its free list in the first B stage. Writes
@@ -1095,6 +1286,17 @@ pd_mem
    registered conditions, the AR queue and the write queue. An ID freed by
    ``rsp_rdid_free`` can be allocated from the next cycle.
 
+   A scrub write-back (``PD_LOP_SCRUB_WB``) follows the path of a store write,
+   but its line is read from ``pd_bg`` instead of the store. The read is made
+   when the write-back is at the head of the write queue and the write buffer
+   has a place reserved for it, and it needs no grant. Because a write-back
+   holds no store slot, its request index [2:0] travels in the slot field of
+   the write queue, and ``mem_slot_free_vld`` is never raised for it. Its W
+   beat has every strobe set. With an empty write queue, ``mem_wb_rd_vld``
+   is raised two cycles after ``sf_iss_vld``, and AW and W three cycles after
+   that, as for a store write. The write-buffer fill selects among zeros,
+   store data and ``pd_bg`` data, a 512-bit mux of three inputs.
+
 pd_rsp
    The return buffer holds 512 data bits and the poison flag. A credit is taken
    in the select cycle; the tracker free and the tag lookup follow two cycles
@@ -1102,6 +1304,14 @@ pd_rsp
    A completion is dropped when its port is in reset at the select or at the
    output register. A data completion leaves four cycles after ``mem_r_vld``
    and a no-data completion three cycles after ``mem_b_vld``.
+
+   A scrub read passes beside the buffer through three registers per channel.
+   In the cycle it occupies the first of them, that channel's buffer selects
+   no host, so two cycles later the buffer has nothing on the free port and
+   the scrub read ID takes it. The release time is therefore fixed and never
+   depends on host traffic or credits, and no queue is needed. A scrub read
+   costs its channel's buffer one select cycle, and at most eight scrub reads
+   per channel are in flight.
 
 pd_rcfg and pd_csr
    A commit holds every host from the start of its checks. It checks one
@@ -1116,16 +1326,25 @@ pd_rcfg and pd_csr
    accepted write one cycle after its access phase. The error log takes up
    to four events a cycle.
 
+pd_bg
+   The background buffer count rises when a request is sent and falls with
+   ``qos_bg_pop``, one cycle after the grant, so it never reads below the
+   entries held in ``pd_qos``. A request is sent in a cycle in which the count
+   is below 32. When both engines want to send, the one that did not send last
+   goes, so neither takes the buffer from the other. The chosen descriptor is
+   registered onto ``bg_req_*``.
+
+   When the log and the scrub walk both ask for the reverse port, the one that
+   was not granted last goes first. The other holds its request. Each takes
+   ``map_rev_rdata`` only two cycles after its own grant.
+
 pd_bg_san
    The engine walks a 22-bit count of writes sent. Bit 0 of the count is the
    channel and bits [20:1] are the low 20 bits of the channel line, above which
    sits the pool block. Every channel granularity moves the channel bit inside
    the block, so each channel holds the same 1,048,576 channel lines of a block
-   and the walk needs no channel-bit insertion. A write is sent in a cycle when
-   fewer than 32 are counted in the background buffer. That count rises when a
-   write is sent and falls with ``qos_bg_pop``, which comes one cycle after the
-   grant, so it never reads below the true occupancy. One write a cycle can be
-   sent, which matches the one background grant a cycle of ``pd_qos``.
+   and the walk needs no channel-bit insertion. The engine asks to send while
+   lines are left, and ``pd_bg`` decides in the same cycle.
 
    Write responses are matched in a registered stage and added to a 22-bit
    count of responses in the next. Bit 21 of that count ends the sanitize.
@@ -1133,6 +1352,113 @@ pd_bg_san
    request, and ``SAN_ACKED`` the responses on ``mem_b_vld`` up to two cycles
    before it. A clear of ``SAN_ERR`` and an error counted in the same cycle
    leave ``COUNT`` at the new errors.
+
+pd_bg_scrub
+   The walk keeps the next pool line to send (``SCRUB_POS``) and a state:
+   request the reverse entry, wait, take the entry, scrub. The entry's state is
+   taken two cycles after the grant. A block that is not owned or shared moves
+   the position to line 0 of the next block and requests again, so skipping a
+   block takes at least four cycles. Clearing ``EN`` or writing ``SCRUB_POS``
+   returns the walk to the request state and abandons a reverse read in
+   flight.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Stage
+        - Work
+      * - candidate
+        - registered channel bit and channel line of the position, a 5-way
+          select on ``csr_chan_gran``; stale for one cycle after the position
+          moves, so the walk sends at most every second cycle
+      * - send
+        - lowest free slot of the candidate's channel, pacing count at zero,
+          buffer decision in ``pd_bg``; the slot takes the channel line and
+          epoch, the position advances, the pacing count loads ``INTERVAL - 1``
+      * - return
+        - match of source 4 and index bit 7 on ``mem_r_vld``; a corrected,
+          unpoisoned return writes its data into the channel's buffer at the
+          slot, its hazard index into the slot and the slot into the
+          write-back queue; any other return frees the slot
+      * - write-back
+        - the queue head, its channel line, epoch and hazard index registered
+          onto ``bg_wb_*`` when the register is empty or taken
+      * - counters
+        - return, corrected and poisoned flags registered, then added to the
+          32-bit counters
+
+   Each channel has 8 slots. A slot holds its channel line, epoch and hazard
+   index in flops, and a busy bit that is set at the send and cleared by a
+   return that is not written back or by the B of its write-back (source 4,
+   index bit 7 set, slot in index [2:0]). The scrub data buffer of a channel is
+   a ``pd_ram_1r1w`` of 8 x 512 bits, written by the return and read by
+   ``mem_wb_rd_*``, whose output register gives ``bg_wb_rd_data`` two cycles
+   after the request. The write-back queue of a channel is a ``pd_fifo`` of 8
+   slot numbers, so it never fills.
+
+   ``SCRUB_POS`` and ``SCRUB_STATUS.PASSES`` show the walk up to the cycle
+   before the register request. ``IN_FLIGHT`` counts the busy slots of that
+   cycle, and ``SCRUB_READS``, ``SCRUB_CORR`` and ``SCRUB_UNCORR`` count the
+   returns on ``mem_r_vld`` up to two cycles before the request.
+
+pd_bg_log
+   Each cycle the read returns and write responses of both channels and the
+   time-out of ``pd_sf`` are classified into a registered stage, one event
+   per source at most, and written in the next cycle into their capture
+   queue, a ``pd_fifo`` of 4 entries. A read return is an event when it is
+   poisoned, or when it is a scrub read (source 4, index bit 7) returned
+   corrected. A capture entry holds the kind, the request source and the
+   channel line. Events lost on a full queue are registered and added to the
+   fabric manager's ``OVERFLOW`` one cycle later, together with that log's own
+   drop.
+
+   One event at a time is routed by a state machine that takes a round-robin
+   pick of the non-empty queues when it is idle.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - State
+        - Work
+      * - idle
+        - pick and pop a queue; the event's kind, INFO, channel and channel
+          line are registered
+      * - line
+        - the channel bit is inserted at pool line bit ``2 + csr_chan_gran``
+          and the pool line registered
+      * - fabric manager
+        - the fabric manager's report is pushed; a time-out returns to idle
+      * - reverse read
+        - ``log_rev_req`` with the pool block on ``log_rev_addr``, held until
+          ``log_rev_gnt``
+      * - reverse wait
+        - ``map_rev_rdata`` is registered two cycles after the grant
+      * - check
+        - the hosts to report are the valid bits of an owned or shared entry
+      * - translate
+        - one host a cycle, lowest first, on registered ``bg_xlt_*`` with the
+          DPA line ``{host block index, pool line [20:0]}``
+      * - drain
+        - wait until the last translation has returned, then idle
+
+   The reverse read is requested in the third cycle after the event leaves
+   its queue. A translation returns on ``dec_bg_xlt_*`` three cycles after
+   ``bg_xlt_vld`` and is registered, and the host's report is pushed in the
+   next cycle with ``AVALID`` equal to the hit and a zero address on a miss.
+   With an immediate grant an event takes 9 cycles from its pop to the next
+   pick when no host is reported, and 12 cycles plus one for each reporting
+   host otherwise. A time-out takes 3 cycles. The queues and the state
+   machine hold at most 21 events, so a backlog clears within about 350
+   cycles when the reverse port is free.
+
+   The logs are five ``pd_fifo`` of 8 entries, a host entry holding kind,
+   INFO, AVALID and the 46-bit host line and the fabric manager's the 32-bit
+   pool line. ``bg_err_event`` and ``bg_fm_event`` are the registered pushes,
+   kept or dropped. The register answer is registered one cycle after
+   ``log_reg_req`` from the head of the selected log, and a ``POP`` or
+   ``CLEAR_OVF`` acts in the request cycle. The unit decodes its own offsets
+   and answers ``log_reg_err`` for any offset outside 0x40 to 0x8F or with
+   bits [1:0] set.
 
 Latency
 -------

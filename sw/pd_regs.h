@@ -41,6 +41,22 @@
 #define PD_SAN_ACKED  0x0308u
 #define PD_SAN_ERR    0x030Cu
 
+/* patrol scrub registers */
+#define PD_SCRUB_CTRL   0x0320u
+#define PD_SCRUB_POS    0x0324u
+#define PD_SCRUB_STATUS 0x0328u
+#define PD_SCRUB_READS  0x032Cu
+#define PD_SCRUB_CORR   0x0330u
+#define PD_SCRUB_UNCORR 0x0334u
+
+/* error logs, host h in 0..3, and the fabric manager's */
+#define PD_ERRLOG_BASE(h)    (0x0340u + 0x10u * (h))
+#define PD_ERRLOG_FM_BASE    0x0380u
+#define PD_ERRLOG_HEAD(b)    ((b) + 0x0u)
+#define PD_ERRLOG_ADDR_LO(b) ((b) + 0x4u)
+#define PD_ERRLOG_ADDR_HI(b) ((b) + 0x8u)
+#define PD_ERRLOG_CTRL(b)    ((b) + 0xCu)
+
 /* telemetry registers, host h in 0..3, channel c in 0..1, entry i in 0..3 */
 #define PD_TEL_CMD           0x0400u
 #define PD_TEL_STATUS        0x0404u
@@ -212,6 +228,41 @@
 #define PD_SAN_ERR_COUNT_MASK     0xFFFFu
 #define PD_SAN_ERR_BLOCK_SHIFT    16
 #define PD_SAN_ERR_BLOCK_MASK     0x7FFu
+
+/* SCRUB_CTRL and SCRUB_STATUS */
+#define PD_SCRUB_CTRL_EN             (1u << 0)
+#define PD_SCRUB_CTRL_INTERVAL_SHIFT 16
+#define PD_SCRUB_CTRL_INTERVAL_MASK  0xFFFFu
+#define PD_SCRUB_POS_BLOCK_SHIFT     21
+#define PD_SCRUB_POS_BLOCK_MASK      0x7FFu
+#define PD_SCRUB_POS_LINE_MASK       0x1FFFFFu
+#define PD_SCRUB_STATUS_ACTIVE       (1u << 0)
+#define PD_SCRUB_STATUS_INFL_SHIFT   8
+#define PD_SCRUB_STATUS_INFL_MASK    0x1Fu
+#define PD_SCRUB_STATUS_PASSES_SHIFT 16
+#define PD_SCRUB_STATUS_PASSES_MASK  0xFFFFu
+
+/* ERRLOG_HEAD and ERRLOG_CTRL */
+#define PD_ERRLOG_HEAD_VALID       (1u << 0)
+#define PD_ERRLOG_HEAD_KIND_SHIFT  1
+#define PD_ERRLOG_HEAD_KIND_MASK   0x7u
+#define PD_ERRLOG_HEAD_INFO_SHIFT  4
+#define PD_ERRLOG_HEAD_INFO_MASK   0xFu
+#define PD_ERRLOG_HEAD_AVALID      (1u << 8)
+#define PD_ERRLOG_HEAD_COUNT_SHIFT 12
+#define PD_ERRLOG_HEAD_COUNT_MASK  0xFu
+#define PD_ERRLOG_HEAD_OVF_SHIFT   16
+#define PD_ERRLOG_HEAD_OVF_MASK    0xFFFFu
+#define PD_ERRLOG_CTRL_POP         (1u << 0)
+#define PD_ERRLOG_CTRL_CLEAR_OVF   (1u << 1)
+#define PD_ERRLOG_DEPTH            8u
+
+/* error kinds in ERRLOG_HEAD.KIND */
+#define PD_ERR_KIND_SCRUB_CORR   1u
+#define PD_ERR_KIND_SCRUB_UNCORR 2u
+#define PD_ERR_KIND_READ_POISON  3u
+#define PD_ERR_KIND_WRITE        4u
+#define PD_ERR_KIND_SNP_TIMEOUT  5u
 
 /* TEL_CMD, TEL_STATUS, CM_QUERY and HOT_PAGE */
 #define PD_TEL_CMD_SNAPSHOT   (1u << 0)

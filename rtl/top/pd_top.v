@@ -271,6 +271,31 @@ module pd_top (
   wire [            C-1:0] rsp_rd_retire_vld;
   wire [          C*3-1:0] rsp_rd_retire_src;
 
+  // scrub write-back, error log sources and the background table ports
+  wire [            C-1:0] mem_r_keep;
+  wire [            C-1:0] haz_r_vld;
+  wire [            C-1:0] qos_b_vld;
+  wire [ C*PD_CLINE_W-1:0] mem_r_line;
+  wire [ C*PD_CLINE_W-1:0] mem_b_line;
+  wire [            C-1:0] bg_wb_vld;
+  wire [        C*LDW-1:0] bg_wb_desc;
+  wire [   C*PD_HAZ_W-1:0] bg_wb_hidx;
+  wire [            C-1:0] haz_wb_take;
+  wire [            C-1:0] mem_wb_rd_vld;
+  wire [C*PD_SCRUB_SLOT_W-1:0] mem_wb_rd_slot;
+  wire [        C*512-1:0] bg_wb_rd_data;
+  wire                     bg_rev_req;
+  wire [             10:0] bg_rev_addr;
+  wire                     map_rev_bg_gnt;
+  wire                     bg_xlt_vld;
+  wire [              1:0] bg_xlt_host;
+  wire [             31:0] bg_xlt_dpa_line;
+  wire                     dec_bg_xlt_vld;
+  wire                     dec_bg_xlt_hit;
+  wire [             45:0] dec_bg_xlt_line;
+  wire [            H-1:0] bg_err_event;
+  wire                     bg_fm_event;
+
   // reverse translation for snoops
   wire                     sf_xlt_vld;
   wire [              1:0] sf_xlt_host;
@@ -420,6 +445,19 @@ module pd_top (
       .dec_xlt_line   (dec_xlt_line)
   );
 
+  // the error log translates on a copy of its own, so snoops never wait for it
+  pd_dec_rev u_dec_rev_bg (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .rcfg_dcfg      (rcfg_dcfg),
+      .sf_xlt_vld     (bg_xlt_vld),
+      .sf_xlt_host    (bg_xlt_host),
+      .sf_xlt_dpa_line(bg_xlt_dpa_line),
+      .dec_xlt_vld    (dec_bg_xlt_vld),
+      .dec_xlt_hit    (dec_bg_xlt_hit),
+      .dec_xlt_line   (dec_bg_xlt_line)
+  );
+
   pd_wds u_wds (
       .clk           (clk),
       .rst_n         (core_rst_n),
@@ -468,7 +506,10 @@ module pd_top (
       .map_rev_rdata    (map_rev_rdata),
       .sf_rev_req       (sf_rev_req),
       .sf_rev_addr      (sf_rev_addr),
-      .map_rev_gnt      (map_rev_gnt)
+      .map_rev_gnt      (map_rev_gnt),
+      .bg_rev_req       (bg_rev_req),
+      .bg_rev_addr      (bg_rev_addr),
+      .map_rev_bg_gnt   (map_rev_bg_gnt)
   );
 
   pd_qos u_qos (
@@ -486,7 +527,7 @@ module pd_top (
       .haz_stop         (haz_stop),
       .sf_pass_vld      (sf_pass_vld),
       .sf_pass_src      (sf_pass_src),
-      .mem_b_vld        (mem_b_vld),
+      .mem_b_vld        (qos_b_vld),
       .mem_b_rid        (mem_b_rid),
       .rsp_rd_retire_vld(rsp_rd_retire_vld),
       .rsp_rd_retire_src(rsp_rd_retire_src),
@@ -522,10 +563,14 @@ module pd_top (
           .haz_nxt_vld   (haz_nxt_vld[c]),
           .haz_nxt_shared(haz_nxt_shared[c]),
           .haz_nxt_line  (haz_nxt_line[c*PD_CLINE_W+:PD_CLINE_W]),
-          .mem_r_vld     (mem_r_vld[c]),
+          .mem_r_vld     (haz_r_vld[c]),
           .mem_r_hidx    (mem_r_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
           .mem_b_vld     (mem_b_vld[c]),
-          .mem_b_hidx    (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W])
+          .mem_b_hidx    (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .bg_wb_vld     (bg_wb_vld[c]),
+          .bg_wb_desc    (bg_wb_desc[c*LDW+:LDW]),
+          .bg_wb_hidx    (bg_wb_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
+          .haz_wb_take   (haz_wb_take[c])
       );
 
       pd_mem #(
@@ -585,11 +630,16 @@ module pd_top (
           .mem_r_data       (mem_r_data[c*512+:512]),
           .mem_r_poison     (mem_r_poison[c]),
           .mem_r_corr       (mem_r_corr[c]),
+          .mem_r_line       (mem_r_line[c*PD_CLINE_W+:PD_CLINE_W]),
           .mem_b_vld        (mem_b_vld[c]),
           .mem_b_rid        (mem_b_rid[c*PD_RID_W+:PD_RID_W]),
           .mem_b_hidx       (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
           .mem_b_epoch      (mem_b_epoch[c]),
           .mem_b_err        (mem_b_err[c]),
+          .mem_b_line       (mem_b_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .mem_wb_rd_vld    (mem_wb_rd_vld[c]),
+          .mem_wb_rd_slot   (mem_wb_rd_slot[c*PD_SCRUB_SLOT_W+:PD_SCRUB_SLOT_W]),
+          .bg_wb_rd_data    (bg_wb_rd_data[c*512+:512]),
           .mem_slot_free_vld(mem_slot_free_vld[c]),
           .mem_slot_free    (mem_slot_free[c*9+:9]),
           .rsp_rdid_free_vld(rsp_rdid_free_vld[c]),
@@ -742,8 +792,8 @@ module pd_top (
       .hin_perr_kind   (hin_perr_kind),
       .hin_perr_tag    (hin_perr_tag),
       .hin_perr_lost   (hin_perr_lost),
-      .bg_err_event    (4'd0),
-      .bg_fm_event     (1'b0),
+      .bg_err_event    (bg_err_event),
+      .bg_fm_event     (bg_fm_event),
       .rcfg_release_done(rcfg_release_done),
       .rcfg_unshare_done(rcfg_unshare_done),
       .csr_tel_req     (csr_tel_req),
@@ -849,9 +899,39 @@ module pd_top (
       .bg_req_chan   (bg_req_chan),
       .bg_req_desc   (bg_req_desc),
       .qos_bg_pop    (qos_bg_pop),
+      .csr_chan_gran (rcfg_chan_gran),
+      .mem_r_vld     (mem_r_vld),
+      .mem_r_rid     (mem_r_rid),
+      .mem_r_hidx    (mem_r_hidx),
+      .mem_r_line    (mem_r_line),
+      .mem_r_data    (mem_r_data),
+      .mem_r_poison  (mem_r_poison),
+      .mem_r_corr    (mem_r_corr),
       .mem_b_vld     (mem_b_vld),
       .mem_b_rid     (mem_b_rid),
+      .mem_b_line    (mem_b_line),
       .mem_b_err     (mem_b_err),
+      .bg_wb_vld     (bg_wb_vld),
+      .bg_wb_desc    (bg_wb_desc),
+      .bg_wb_hidx    (bg_wb_hidx),
+      .haz_wb_take   (haz_wb_take),
+      .mem_wb_rd_vld (mem_wb_rd_vld),
+      .mem_wb_rd_slot(mem_wb_rd_slot),
+      .bg_wb_rd_data (bg_wb_rd_data),
+      .bg_rev_req    (bg_rev_req),
+      .bg_rev_addr   (bg_rev_addr),
+      .map_rev_bg_gnt(map_rev_bg_gnt),
+      .map_rev_rdata (map_rev_rdata),
+      .bg_xlt_vld    (bg_xlt_vld),
+      .bg_xlt_host   (bg_xlt_host),
+      .bg_xlt_dpa_line(bg_xlt_dpa_line),
+      .dec_bg_xlt_vld(dec_bg_xlt_vld),
+      .dec_bg_xlt_hit(dec_bg_xlt_hit),
+      .dec_bg_xlt_line(dec_bg_xlt_line),
+      .sf_to_vld     (sf_to_vld),
+      .sf_to_hosts   (sf_to_hosts),
+      .bg_err_event  (bg_err_event),
+      .bg_fm_event   (bg_fm_event),
       .csr_bg_req    (csr_bg_req),
       .csr_bg_we     (csr_bg_we),
       .csr_bg_addr   (csr_bg_addr),
@@ -861,6 +941,21 @@ module pd_top (
       .bg_csr_rdata  (bg_csr_rdata),
       .bg_csr_err    (bg_csr_err)
   );
+
+  // A scrub read returned corrected keeps its hazard entry until its
+  // write-back's response, and the write-back was never granted, so its
+  // response releases no cap count.
+  generate
+    for (c = 0; c < C; c = c + 1) begin : g_scrub_gate
+      assign mem_r_keep[c] = mem_r_vld[c] && mem_r_corr[c] && !mem_r_poison[c] &&
+          (mem_r_rid[c*PD_RID_W+PD_LD_SRC_LSB+:PD_SRC_W] == PD_SRC_BG) &&
+          mem_r_rid[c*PD_RID_W+PD_LD_IDX_LSB+PD_IDX_SCRUB];
+      assign haz_r_vld[c] = mem_r_vld[c] && !mem_r_keep[c];
+      assign qos_b_vld[c] = mem_b_vld[c] &&
+          !((mem_b_rid[c*PD_RID_W+PD_LD_SRC_LSB+:PD_SRC_W] == PD_SRC_BG) &&
+            mem_b_rid[c*PD_RID_W+PD_LD_IDX_LSB+PD_IDX_SCRUB]);
+    end
+  endgenerate
 
   // the epoch counters see host requests only
   wire [C-1:0] mem_r_host;
