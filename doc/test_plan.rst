@@ -104,9 +104,14 @@ Verilator.
        B after 120 cycles plus optional jitter, keeps at most 256 reads and 256
        writes open and keeps the order of one ID. Random stalls on AR, AW and W
        and random gaps on R and B model backpressure. A fixed set of lines reads
-       as poisoned (``axi_rresp`` SLVERR) and random reads carry the
-       corrected-error flag. A test can also answer a share of writes with
-       ``axi_bresp`` SLVERR or DECERR and return a share of reads with
+       as poisoned (``axi_rresp`` SLVERR), and random reads or a fixed set of
+       lines carry the corrected-error flag (``axi_ruser[0]``) with the true
+       data. A fixed set of lines answers its next write with SLVERR, whether
+       the write comes from a host or is a scrub write-back, and a test can
+       answer the next zero writes of a sanitize with SLVERR. Every scrub
+       write-back is recorded with its data, strobes and cycle. A test can
+       also answer a share of writes with ``axi_bresp`` SLVERR or DECERR and
+       return a share of reads with
        ``axi_rresp`` SLVERR or DECERR. Both are chosen when the request is sent,
        and a write answered with an error leaves the line unchanged. A line never
        written reads as a hash of its channel and address. A zero write of a
@@ -135,7 +140,8 @@ Verilator.
        with shared and owner-may-hold clear, when the last sharer leaves), and
        a dirty block's forward entry becomes valid only at the end. Each
        sanitize keeps a bit per line of its block. A line whose zero write was
-       seen reads zero until a host writes it.
+       seen reads zero until a host writes it. The scrub and error-log model is
+       described below.
    * - Scoreboard
      - Computes the outcome of every request when it is sent. It checks the tag,
        kind, status, data and poison of every completion, that every accepted
@@ -202,7 +208,10 @@ sanitize tests keep the blocks they use dirty.
 
 Zero writes come only after the background requester has a cap and park
 quota. The sanitize tests give it a cap of 96 and a park quota of 16 on each
-channel and the hosts 40 and 12 each.
+channel and the hosts 40 and 12 each. The scrub and error-log tests take a
+cap of 16 and a park quota of 8 from host 3 alone (from host 0 in
+``share_scrub``, whose cap there is 128) and give them to the background
+requester.
 
 Telemetry model
 ~~~~~~~~~~~~~~~
@@ -246,6 +255,55 @@ Otherwise the list must hold distinct pages, each with a recorded estimate at
 or above the threshold and not above the page's estimate, and at least as
 many entries as pages (up to four) whose true count reached the threshold.
 
+Scrub and error-log model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A scrub run opens when a test writes ``SCRUB_POS`` and sets
+``SCRUB_CTRL.EN``, and closes once ``SCRUB_STATUS.ACTIVE`` has fallen after
+``EN`` was cleared. The run's reads are then the lines from its start up to
+the ``SCRUB_POS`` read at the close, in walk order and wrapping past block
+2,047, that lie in blocks the model holds as owned or shared. Every such line
+must be read exactly once, no other line may be read, and a wrap counts one
+pass. While a run is open, an AR that no host read of its line explains is a
+scrub read, and it must lie in an owned or shared block and not behind the
+start. At most eight scrub reads and write-backs may be open on a channel
+between the AR and the R (or the write-back's B). Because host reads of a line
+and scrub reads are not told apart at AXI, a scrub read may take the name of a
+host read of the same line, and the host read then settles the count when it
+reaches AXI. The counts per line stay exact, which is what the checks use.
+
+A full-line write whose data equals what memory holds for the line is a scrub
+write-back. It must go to a line whose reads are corrected and not poisoned,
+and when no host write of the line is open, it must also equal the model's
+line. A full-line write to a line with a corrected scrub read waiting that no
+host write explains is a write-back with wrong data. At the close every
+corrected, unpoisoned line must have exactly one write-back per scrub read,
+and every other line none. ``SCRUB_READS``, ``SCRUB_CORR`` and
+``SCRUB_UNCORR`` must equal the scrub returns, corrected returns and poisoned
+returns seen at AXI, and ``SCRUB_STATUS`` must read idle with the model's
+pass count.
+
+Events are formed where they are seen: a scrub read returned corrected or
+poisoned, a host read returned poisoned, any write answered with an error
+(host write, write-back or zero write), and, from the test, each snoop
+time-out it provokes. Each event is routed at once against the model's tables.
+A block in the owned or shared state gives an entry to every host whose
+reverse valid bit is set, with the host address that the model's own reverse
+translation through that host's active decoders gives, or with ``AVALID`` 0
+where no decoder covers the host block. The fabric manager always gets an
+entry with the pool address, and a time-out goes to it alone. Each log is
+eight entries deep with a saturating overflow count. A log is read by popping
+every entry. Each head must be the oldest held entry of its content, and no
+older entry of the same source (read return or write response of a channel,
+or time-out) may be passed over, because only the order among sources is
+free. ``COUNT`` and ``OVERFLOW`` must equal the model's. Where events may be
+lost at capture (a burst), the fabric manager's ``COUNT`` plus ``OVERFLOW``
+must equal its events, a host's may not exceed its reports, and each head
+must match a report in source order. ``irq_host[h]`` and the
+``HOST_IRQ_STATUS`` bit must be set exactly for the hosts whose log got a
+report since the last check, kept or dropped, and the monitor records every
+cycle in which an interrupt output is high.
+
 Checked invariants
 ------------------
 
@@ -286,6 +344,13 @@ target. ``make test-top-known`` runs the tests of
 ``+debug`` prints the port activity, ``+windows=N`` sets the number of
 share windows, and ``+no_zero_mask`` keeps the generated partial-write masks
 nonzero, which only serves to tell failures apart. The log of each run is ``$(BUILD)/top/NAME-SEED.log``.
+
+The scrub and error-log tests each run between 2,000 and 30,000 cycles, a
+few seconds, except ``scrub_hammer`` (about 73,000 cycles), ``share_scrub``
+(89,000), ``latency_scrub`` (62,000) and ``p99_scrub`` (47,000), which take
+under a minute each. Scrub runs are pointed at the lines of interest through
+``SCRUB_POS`` and stopped after the few dozen to few hundred lines each test
+needs, because a whole block holds 2,097,152 lines.
 
 Two tests run a whole sanitize of 2,097,152 lines: ``dirty_reuse`` and
 ``release_inflight``. In ``dirty_reuse`` the sanitize took about 2.1 million
@@ -689,6 +754,102 @@ Tests
        nine updates, and the monitor's totals equal the scoreboard's under
        traffic with errors. A snapshot of zeros after traffic must be
        reported for every host.
+   * - ``scrub_basic``
+     - 81
+     - Reset values of the scrub registers and refusals of read-only and
+       unmapped addresses. A walk of 48 lines from an unaligned start in a
+       block of host 2 at ``INTERVAL`` 64, with three corrected and two
+       poisoned lines: every line read once and no faster than one every 64
+       cycles, corrected lines written back with the line's data and all
+       strobes, poisoned ones not, ``SCRUB_POS`` refused while ``EN`` is set,
+       the counters, and the logs of host 2 and the fabric manager alone
+       (kinds 1 and 2, ``INFO`` 4). A walk from 20 lines before the end of
+       block 2,047 that wraps, skips every free block and counts a pass. A
+       walk at ``INTERVAL`` 0 with a 400-cycle memory that must reach and
+       never pass eight reads open on each channel.
+   * - ``scrub_pwr_first``
+     - 82
+     - Twelve corrected lines of host 0, each partially written and then
+       scrubbed from its own ``SCRUB_POS``: for six, scrub is programmed 0 to
+       5 cycles after the partial write was seen at AXI, and its read must
+       follow the write's response; for six, 0 to 5 cycles after the host
+       sent the write, so the two are granted close together in either
+       order. The partial write's bytes survive in every case.
+   * - ``scrub_pwr_second``
+     - 83
+     - Sixteen corrected lines of host 0 scrubbed one every 1,000 cycles. Once
+       each scrub read is seen at AXI, host 0 sends a partial write of its
+       line 0 to 239 cycles later, so it meets the read at memory or its
+       write-back. Each partial write reaches AXI after the write-back's
+       response, its bytes are in memory and in a host read, and each line
+       is written back once.
+   * - ``scrub_hammer``
+     - 84
+     - A corrected line of a block shared by all hosts. Hosts 2 and 3 flood
+       other lines while hosts 0 and 1 hammer the line and scrub reads it
+       twice; the others keep their throughput. Then all four hosts hammer it
+       while scrub reads it three more times; each read must be written back
+       within 30,000 cycles while the hosts keep completing. A hammering host
+       is kept at 24 requests open, more than its park quota, so the lane's
+       quotas stay full without a queue that would take long to drain. Each
+       write-back gives one kind 1 entry to every host and the fabric
+       manager, and the corrected host reads give none.
+   * - ``err_route``
+     - 85
+     - A block owned by host 1 and shared with host 0, through a 2-way
+       decoder at 1 KB, and with host 3 at a host block no decoder of host 3
+       covers. Four poisoned lines, two per channel, read by hosts 0 and 1:
+       entries with kind 3 and the reader in ``INFO`` for hosts 0, 1 and 3
+       (host 3 with ``AVALID`` 0), each host's own address, the pool address
+       for the fabric manager, and nothing for host 2. ``irq_host`` 0, 1 and
+       3 and ``irq_fm`` rise and clear. A poisoned line of a private block of
+       host 2 reaches host 2 alone, and a scrub of the shared block reaches
+       hosts 0, 1 and 3.
+   * - ``err_write``
+     - 86
+     - Write errors of each source: a full write of host 1 to its block and a
+       partial write of sharer 0 to a block of host 2, one per channel, a
+       failed scrub write-back (the line keeps its data), and the first zero
+       write on each channel of a sanitize of a dirty block, which reaches the
+       fabric manager alone because the block is sanitizing, with
+       ``SAN_ERR`` counting two. ``rst_n`` then stops the sanitize and a
+       scrub with eight or more reads at a 400-cycle memory: every log reads
+       empty, the scrub registers read their reset values, and no scrub read
+       follows.
+   * - ``err_overflow``
+     - 87
+     - Twelve poisoned reads of host 0, one at a time on one channel: host 0's
+       and the fabric manager's logs hold the first eight with ``OVERFLOW``
+       4. A ``POP`` and a ``CLEAR_OVF``, separately and in one write, then two
+       more reports, one kept and one counted. ``POP`` of an empty log does
+       nothing, and reads of ``ERRLOG_CTRL``, writes to the head registers
+       and unmapped addresses are refused. A burst of 40 poisoned reads on
+       both channels, where events may be lost at capture, is checked by the
+       fabric manager's ``COUNT`` plus ``OVERFLOW``.
+   * - ``err_timeout``
+     - 88
+     - Three snoop time-outs of a silent host: three fabric-manager entries of
+       kind 5 with ``AVALID`` 0 and ``INFO`` naming host 1, no host entry and
+       no ``irq_host``.
+   * - ``scrub_share``
+     - 89
+     - The scrub read rate at ``INTERVAL`` 32 while all hosts flood, with six
+       corrected lines written back under the flood (see Performance
+       measurements).
+   * - ``throughput_scrub``, ``share_scrub``, ``latency_scrub``, ``p99_scrub``
+     - 90 to 93
+     - The four host targets with scrub at ``INTERVAL`` 64 over host 1's first
+       block (see Performance measurements). Each run's scrub reads are
+       checked line by line after the run.
+   * - ``bg_selfcheck``
+     - 94
+     - The environment and models alone: host addresses of the routing model
+       for a 1-way and a 2-way decoder, worked by hand, a host block outside
+       every decoder, routing of an owned and a free block, a log head out of
+       source order and one never reported, a scrub read of a free block and
+       one behind the start, lines a run did not read, a write-back with other
+       data than the line and one of a line read clean must each be reported.
+
 
 Performance measurements
 ------------------------
@@ -753,6 +914,22 @@ and a guarantee of one grant every 4.0 cycles (tolerance and lateness limit of
 writes, and counts the zero writes over 20,000 cycles after 5,000 cycles of
 warmup. Their rate must be within 3% of one every 4.0 cycles. ``rst_n`` then
 cuts the sanitize short.
+
+``scrub_share`` (seed 89) sets ``SCRUB_CTRL.INTERVAL`` to 32 while every
+host floods at 2:1 reads to writes and counts the scrub reads at AXI over
+20,000 cycles after 3,000 cycles of warmup. Their rate must be within 3% of
+one every 32 cycles.
+
+The four host targets are measured again with scrub running over host 1's
+first block at its reset ``INTERVAL`` of 64, in ``throughput_scrub`` (seed
+90), ``share_scrub`` (91), ``latency_scrub`` (92) and ``p99_scrub`` (93), with
+the same method, warmup and window as the tests without scrub and against the
+same targets. Only host lines count in the throughput and the shares. The
+latency test runs 200 reads of private blocks and 200 of a shared block, and
+checks each target separately. ``scrub_hammer`` (seed 84) also measures the
+throughput of hosts 2 and 3 while hosts 0 and 1 hammer a shared line that
+scrub corrects, over their throughput alone, against the 0.97 of
+``hammer``.
 
 ``perf_shared_mix`` (seed 49) reports, without a target, the pool throughput
 with every host backlogged at 2:1 reads to writes and half of each host's
@@ -849,6 +1026,26 @@ Each cover point is reached by the test named, which fails when it is not.
      - ``dec_move`` and ``access_err``: code 4 with the decoder's number
    * - A sanitize cut short by ``rst_n``
      - ``san_rst``: more than 1,000 zero writes acknowledged before it
+   * - Eight scrub reads open on each channel
+     - ``scrub_basic``: largest count seen at AXI on each channel is 8
+   * - A scrub walk that wraps past block 2,047 and skips free blocks
+     - ``scrub_basic``: ``PASSES`` 1 and reads in the first owned block
+   * - A partial write granted while the scrub read of its line is at
+       memory, and while its write-back is open
+     - ``scrub_pwr_second``: write at AXI after the write-back's response,
+       16 lines at delays of 0 to 239 cycles
+   * - A scrub read granted while a partial write of its line is at memory
+     - ``scrub_pwr_first``: scrub read after the write's response
+   * - A scrub write-back while every host holds more requests of the line
+       than its park quota
+     - ``scrub_hammer``: open requests of each host at the last three
+       write-backs
+   * - A host entry with ``AVALID`` 0
+     - ``err_route``: host 3's entries
+   * - A report to a full log, ``POP`` and ``CLEAR_OVF``
+     - ``err_overflow``: ``OVERFLOW`` 4, then 1
+   * - A write error of each source (host, write-back, zero write)
+     - ``err_write``: entries with ``INFO`` 1, 0 and 4
 
 Tests not yet written
 ---------------------
@@ -859,14 +1056,6 @@ Tests not yet written
 
    * - Test
      - Reason
-   * - Scrub colliding with a partial write, and all hosts hammering one line
-       while scrub corrects it
-     - Patrol scrub is not built. The hammer test covers the lane without it.
-   * - Error routing of an injected poison to the block's owner and sharers
-       and to the fabric manager, and log overflow
-     - The error log is not built.
-   * - The host targets with scrub running at its default share
-     - Patrol scrub is not built.
    * - A telemetry query and a decay walk under traffic that counts a request
        on one channel in every cycle
      - The query waits for a free cycle by design (see the README known

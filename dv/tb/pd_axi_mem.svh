@@ -9,6 +9,10 @@ class pd_axi_ent;
   bit [1:0] resp;
   bit user;
   bit san;
+  bit scrub;
+  bit wb;
+  bit inj;
+  longint cycle;
   pd_txn txn;
 endclass
 
@@ -44,6 +48,11 @@ class pd_axi_mem;
   bit [511:0] mem[bit [33:0]];
   bit fail_write[bit [33:0]];
   bit poison_line[bit [33:0]];
+  bit corr_line[bit [33:0]];
+  int fail_san;
+
+  // scrub write-backs as written, oldest first
+  pd_axi_ent wb_rec[$];
 
   // transaction state, with zero writes of sanitize counted apart so that a drain of host
   // traffic need not wait for them
@@ -217,6 +226,8 @@ class pd_axi_mem;
     e.data = peek(addr);
     e.resp = 2'b00;
     e.txn = env.on_ar(c, id, addr, now);
+    e.scrub = env.last_ar_scrub;
+    e.cycle = now;
     if (bad_line(addr)) begin
       e.resp = 2'b10;
       e.data = ~e.data;
@@ -225,6 +236,9 @@ class pd_axi_mem;
       e.resp = e.txn.inj_rresp;
       e.data = ~e.data;
       n_poison++;
+    end else if (corr_line.exists(addr[39:6])) begin
+      e.user = 1;
+      n_corr++;
     end else if (rng.chance(corr_pm)) begin
       e.user = 1;
       n_corr++;
@@ -281,11 +295,26 @@ class pd_axi_mem;
     a.strb = w.strb;
     a.txn = env.on_w(c, a.id, a.addr, w.data, w.strb, now);
     a.san = env.last_w_san;
+    a.wb = env.last_w_wb;
+    a.cycle = now;
 
     // a write answered with an error leaves the line as it was, and a zero write is kept as a bit
     if (a.san) begin
       void'(mem.delete(a.addr[39:6]));
       san_out++;
+      if (fail_san > 0) begin
+        fail_san--;
+        a.inj = 1;
+        a.resp = 2'b10;
+        n_bresp_err++;
+      end
+    end else if (a.wb) begin
+      wb_rec.push_back(a);
+      if (fail_write.exists(a.addr[39:6])) begin
+        void'(fail_write.delete(a.addr[39:6]));
+        a.resp = 2'b10;
+        n_bresp_err++;
+      end else mem[a.addr[39:6]] = merge_line(peek(a.addr), w.data, w.strb);
     end else if (a.txn != null && a.txn.inj_bresp != 2'b00) begin
       a.resp = a.txn.inj_bresp;
       n_bresp_err++;
@@ -329,6 +358,7 @@ class pd_axi_mem;
       line_rd[e.addr[39:6]]--;
       n_r++;
       env.on_r(c, e.txn, now);
+      env.bg_on_r(c, e);
     end
   endfunction
 
@@ -350,8 +380,12 @@ class pd_axi_mem;
       n_b++;
       if (e.san) begin
         san_out--;
-        env.on_san_b(c, e.addr, e.resp);
-      end else env.on_b(c, e.txn, now);
+        env.on_san_b(c, e.addr, e.resp, e.inj);
+      end else if (e.wb) env.on_wb_b(c, e, now);
+      else begin
+        env.on_b(c, e.txn, now);
+        env.bg_on_host_b(c, e);
+      end
     end
   endfunction
 endclass

@@ -41,6 +41,14 @@ localparam bit [15:0] R_SAN_STATUS = 16'h0300;
 localparam bit [15:0] R_SAN_SENT = 16'h0304;
 localparam bit [15:0] R_SAN_ACKED = 16'h0308;
 localparam bit [15:0] R_SAN_ERR = 16'h030C;
+localparam bit [15:0] R_SCRUB_CTRL = 16'h0320;
+localparam bit [15:0] R_SCRUB_POS = 16'h0324;
+localparam bit [15:0] R_SCRUB_STATUS = 16'h0328;
+localparam bit [15:0] R_SCRUB_READS = 16'h032C;
+localparam bit [15:0] R_SCRUB_CORR = 16'h0330;
+localparam bit [15:0] R_SCRUB_UNCORR = 16'h0334;
+localparam bit [15:0] R_ERRLOG_HOST = 16'h0340;
+localparam bit [15:0] R_ERRLOG_FM = 16'h0380;
 localparam bit [15:0] R_HOST_BASE = 16'h1000;
 localparam bit [15:0] R_BG_BASE = 16'h1400;
 
@@ -83,6 +91,16 @@ localparam bit [2:0] MAP_ADD_SHARER = 3'd2;
 localparam bit [2:0] MAP_REMOVE_SHARER = 3'd3;
 localparam bit [2:0] MAP_CLEAR_OMH = 3'd4;
 localparam bit [2:0] MAP_RELEASE = 3'd5;
+
+// error logs: kinds, depth, and the log index of the fabric manager
+localparam int EK_SCRUB_CORR = 1;
+localparam int EK_SCRUB_UNCORR = 2;
+localparam int EK_READ_POISON = 3;
+localparam int EK_WRITE_ERR = 4;
+localparam int EK_SNP_TIMEOUT = 5;
+localparam int ERRLOG_DEPTH = 8;
+localparam int LOG_FM = 4;
+localparam int SCRUB_SLOTS = 8;
 
 // sanitize
 localparam int BLOCK_LINES = 1 << 21;
@@ -285,6 +303,8 @@ class pd_txn;
   int ver = -1;
   int ver_pre = -1;
   longint w_cycle = -1;
+  longint axi_cycle = -1;
+  longint b_cycle = -1;
   pd_txn prior_w[$];
   pd_txn later_w[$];
 

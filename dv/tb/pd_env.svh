@@ -141,9 +141,20 @@ class pd_env;
   bit last_w_san;
   longint n_san_w;
 
+  // scrub reads and write-backs, error logs and the interrupts they raise
+  pd_scrub_ref scrub_ref;
+  pd_err_ref err_ref;
+  bit last_ar_scrub;
+  bit last_w_wb;
+  longint n_wb_checked;
+  bit irq_host_seen[HOSTS];
+  bit irq_fm_seen;
+
   function new(virtual pd_top_if vif, int seed);
     this.vif = vif;
     ref_model = new();
+    scrub_ref = new(ref_model);
+    err_ref = new(ref_model);
     apb = new(vif);
     for (int c = 0; c < CHANS; c++) mem[c] = new(vif, this, c, 64'(seed) * 977 + 64'(c) + 11);
     for (int h = 0; h < HOSTS; h++) begin
@@ -197,6 +208,8 @@ class pd_env;
     end
     for (int c = 0; c < CHANS; c++) mem[c].reset();
     ref_model.global_reset();
+    scrub_ref.reset();
+    err_ref.clear();
     touched.delete();
     qos_reset();
     b_leave.delete();
@@ -333,6 +346,9 @@ class pd_env;
       for (int c = 0; c < CHANS; c++) mem[c].check_quiet_in_reset();
       return;
     end
+
+    for (int h = 0; h < HOSTS; h++) if (vif.irq_host[h] === 1'b1) irq_host_seen[h] = 1;
+    if (vif.irq_fm === 1'b1) irq_fm_seen = 1;
 
     // port resets requested by the test
     for (int h = 0; h < HOSTS; h++) begin
@@ -496,10 +512,83 @@ class pd_env;
     return 1;
   endfunction
 
-  function void on_san_b(int c, bit [39:0] addr, bit [1:0] resp);
+  function void on_san_b(int c, bit [39:0] addr, bit [1:0] resp, bit injected);
     last_progress = now;
-    if (resp != 2'b00) pd_log::err($sformatf("axi%0d: zero write to %h answered %0d", c, addr, resp));
+    if (resp != 2'b00 && !injected) pd_log::err($sformatf("axi%0d: zero write to %h answered %0d", c, addr, resp));
+    if (resp != 2'b00) err_ref.line_event(EK_WRITE_ERR, 4, 2 + c, ref_model.pool_line(c, addr));
     ref_model.san_ack(pd_ref::key_of(c, addr));
+  endfunction
+
+  // a full-line write that carries the line as memory holds it is a scrub write-back; one that does
+  // not, to a line with a corrected scrub read waiting, and that no host write explains, is a wrong one
+  function bit wb_w(int c, bit [39:0] addr, bit [511:0] data, bit [63:0] strb);
+    bit [34:0] k = pd_ref::key_of(c, addr);
+    bit [31:0] pl = ref_model.pool_line(c, addr);
+    bit host_open = 0;
+    bit waiting;
+    if (!scrub_ref.used || strb != '1) return 0;
+    waiting = scrub_ref.wb_wait.exists(pl) && scrub_ref.wb_wait[pl] > 0;
+    if (exp_ax.exists(k))
+      foreach (exp_ax[k][i])
+        if (exp_ax[k][i].op != OP_RD && !exp_ax[k][i].axi_seen) begin
+          host_open = 1;
+          if (exp_ax[k][i].exp_strb == '1 && exp_ax[k][i].exp_wdata == data) return 0;
+        end
+    if (data != mem[c].peek(addr)) begin
+      if (!waiting) return 0;
+      pd_log::err($sformatf("axi%0d: scrub write-back of pool line %h carries %h.., the line holds %h..", c, pl,
+                            data[63:0], mem[c].peek(addr)));
+    end else if (!mem[c].corr_line.exists(addr[39:6]) || mem[c].bad_line(addr))
+      pd_log::err($sformatf("axi%0d: write-back of pool line %h, whose reads are not corrected", c, pl));
+    else if (!host_open && !uncertain.exists(k) && data != ref_model.read_line(k))
+      pd_log::err($sformatf("axi%0d: scrub write-back of pool line %h differs from the model's line", c, pl));
+    else begin
+      pd_log::ok();
+      n_wb_checked++;
+    end
+    if (waiting) scrub_ref.wb_wait[pl]--;
+
+    // requests each host has open at the write-back, eight bits a host
+    begin
+      bit [31:0] o = 0;
+      for (int h = 0; h < HOSTS; h++) o[8*h+:8] = host[h].outst.num() > 255 ? 8'hFF : 8'(host[h].outst.num());
+      scrub_ref.wb_outst.push_back(o);
+    end
+    scrub_ref.obs_wb[pl] = scrub_ref.obs_wb.exists(pl) ? scrub_ref.obs_wb[pl] + 1 : 1;
+    scrub_ref.n_wb++;
+    lines_by_host[4]++;
+    return 1;
+  endfunction
+
+  function void on_wb_b(int c, pd_axi_ent e, longint now);
+    bit [31:0] pl = ref_model.pool_line(c, e.addr);
+    last_progress = now;
+    scrub_ref.leave(c);
+    scrub_ref.n_wb_b++;
+    scrub_ref.wb_b_cycle[pl] = now;
+    if (e.resp != 2'b00) err_ref.line_event(EK_WRITE_ERR, 4, 2 + c, pl);
+  endfunction
+
+  // error-log events of read returns
+  function void bg_on_r(int c, pd_axi_ent e);
+    bit [31:0] pl = ref_model.pool_line(c, e.addr);
+    if (e.scrub) begin
+      scrub_ref.n_ret++;
+      if (e.resp != 2'b00) begin
+        scrub_ref.n_uncorr++;
+        scrub_ref.leave(c);
+        err_ref.line_event(EK_SCRUB_UNCORR, 4, c, pl);
+      end else if (e.user) begin
+        scrub_ref.n_corr++;
+        scrub_ref.wb_wait[pl] = scrub_ref.wb_wait.exists(pl) ? scrub_ref.wb_wait[pl] + 1 : 1;
+        err_ref.line_event(EK_SCRUB_CORR, 4, c, pl);
+      end else scrub_ref.leave(c);
+    end else if (e.txn != null && e.resp != 2'b00) err_ref.line_event(EK_READ_POISON, e.txn.host, c, pl);
+  endfunction
+
+  function void bg_on_host_b(int c, pd_axi_ent e);
+    if (e.txn != null && e.resp != 2'b00)
+      err_ref.line_event(EK_WRITE_ERR, e.txn.host, 2 + c, ref_model.pool_line(c, e.addr));
   endfunction
 
   function bit [36:0] own_key(pd_txn t);
@@ -649,10 +738,33 @@ class pd_env;
     return t;
   endfunction
 
+  // a read with no host read of its line open is taken by a scrub run, so a scrub read and a host
+  // read of one line may swap names; both have the same data, and counts per line stay exact
+  function bit host_read_open(bit [34:0] k);
+    if (sh_rd.exists(k) && sh_rd[k].size() != 0) return 1;
+    if (exp_ax.exists(k)) foreach (exp_ax[k][i]) if (exp_ax[k][i].op == OP_RD && !exp_ax[k][i].axi_seen) return 1;
+    return 0;
+  endfunction
+
   function pd_txn on_ar(int c, bit [7:0] id, bit [39:0] addr, longint now);
-    pd_txn t = match_axi(c, addr, 1, "AR");
+    pd_txn t;
     last_progress = now;
     lines_by_chan[c]++;
+    last_ar_scrub = 0;
+    if (!host_read_open(pd_ref::key_of(c, addr))) begin
+      bit [31:0] pl = ref_model.pool_line(c, addr);
+      if (scrub_ref.armed) begin
+        string e = scrub_ref.claim(c, pl, now);
+        if (e != "") pd_log::err($sformatf("axi%0d: %s", c, e));
+        else pd_log::ok();
+        last_ar_scrub = 1;
+      end else last_ar_scrub = scrub_ref.settle(pl);
+      if (last_ar_scrub) begin
+        lines_by_host[4]++;
+        return null;
+      end
+    end
+    t = match_axi(c, addr, 1, "AR");
     if (t == null) return null;
     t.ar_cycle = now;
     lines_by_host[t.host]++;
@@ -704,11 +816,15 @@ class pd_env;
     pd_txn t;
     last_progress = now;
     lines_by_chan[c]++;
+    last_w_wb = 0;
     last_w_san = san_w(c, addr, data, strb);
     if (last_w_san) return null;
+    last_w_wb = wb_w(c, addr, data, strb);
+    if (last_w_wb) return null;
     t = match_axi(c, addr, 0, "write", data, strb);
     if (t == null) return null;
     count_enter(t, 1);
+    t.axi_cycle = now;
     if (t.shared) shared_write_effect(t, now);
     lines_by_host[t.host]++;
     if (strb != t.exp_strb || (data & strobe_bits(strb)) != (t.exp_wdata & strobe_bits(strb)))
@@ -735,6 +851,7 @@ class pd_env;
     last_progress = now;
     if (t != null) begin
       t.resp_seen = 1;
+      t.b_cycle = now;
       b_leave.push_back(t);
     end
   endfunction

@@ -293,6 +293,31 @@ class pd_ref;
     return 0;
   endfunction
 
+  function bit scrubbable(bit [10:0] pb);
+    return rev_state[pb] == BLK_OWNED || rev_state[pb] == BLK_SHARED;
+  endfunction
+
+  // pool line of a channel line
+  function bit [31:0] pool_line(int chan, bit [39:0] axi);
+    bit [37:0] pool = chan_join(chan, axi);
+    return pool[37:6];
+  endfunction
+
+  // host byte address of a pool line through the reverse entry and host h's active decoders
+  function bit [51:0] host_addr_of_line(int h, bit [31:0] pline, output bit hit);
+    bit [10:0] hb = rev_hblk[pline[31:21]][h];
+    bit [37:0] dpa = {hb, pline[20:0], 6'h0};
+    hit = 0;
+    for (int d = 0; d < 4; d++) begin
+      pd_dec_t c = active[h][d];
+      if (c.en && longint'(dpa) >= dpa_lo(c) && longint'(dpa) < dpa_hi(c)) begin
+        hit = 1;
+        return hpa_of(h, d, dpa);
+      end
+    end
+    return 0;
+  endfunction
+
   // a sanitize pass starts, after which every line must be written once
   function void san_begin(bit [10:0] pb);
     pass_bits[pb] = new[ZERO_WORDS];
@@ -652,5 +677,269 @@ class pd_ref;
     if (hpa_of(0, 0, 38'h100) != 52'h400) bad++;
     active = saved;
     return bad;
+  endfunction
+endclass
+
+// one error-log entry as the head registers show it
+class pd_err_rec;
+  int kind;
+  int info;
+  bit avalid;
+  bit [51:0] addr;
+  int src;
+  longint seq;
+
+  function bit same(pd_err_rec o);
+    return kind == o.kind && info == o.info && avalid == o.avalid && (!avalid || addr == o.addr);
+  endfunction
+
+  function string show();
+    return $sformatf("kind %0d info %0h avalid %0d addr %h (source %0d, event %0d)", kind, info, avalid, addr, src, seq);
+  endfunction
+endclass
+
+// error logs of the four hosts and the fabric manager (index LOG_FM)
+class pd_err_ref;
+  pd_ref ref_model;
+  pd_err_rec held[5][$];
+  int overflow[5];
+  int irq_reports[5];
+  pd_err_rec sent[5][$];
+  longint events;
+  longint by_kind[6];
+
+  function new(pd_ref ref_model);
+    this.ref_model = ref_model;
+  endfunction
+
+  function void clear();
+    for (int g = 0; g < 5; g++) begin
+      held[g].delete();
+      sent[g].delete();
+      overflow[g] = 0;
+      irq_reports[g] = 0;
+    end
+    events = 0;
+    foreach (by_kind[k]) by_kind[k] = 0;
+  endfunction
+
+  function void report(int g, pd_err_rec r);
+    sent[g].push_back(r);
+    irq_reports[g]++;
+    if (held[g].size() < ERRLOG_DEPTH) held[g].push_back(r);
+    else if (overflow[g] < 16'hFFFF) overflow[g]++;
+  endfunction
+
+  function pd_err_rec make(int kind, int info, int src, bit avalid, bit [51:0] addr);
+    pd_err_rec r = new();
+    r.kind = kind;
+    r.info = info;
+    r.src = src;
+    r.avalid = avalid;
+    r.addr = addr;
+    r.seq = events;
+    return r;
+  endfunction
+
+  // an event of kinds 1 to 4 at a pool line: the block's holders and the fabric manager
+  function void line_event(int kind, int info, int src, bit [31:0] pline);
+    bit [10:0] pb = pline[31:21];
+    events++;
+    by_kind[kind]++;
+    if (ref_model.scrubbable(pb))
+      for (int h = 0; h < HOSTS; h++)
+        if (ref_model.rev_hvalid[pb][h]) begin
+          bit hit;
+          bit [51:0] a = ref_model.host_addr_of_line(h, pline, hit);
+          report(h, make(kind, info, src, hit, a));
+        end
+    report(LOG_FM, make(kind, info, src, 1, {14'h0, pline, 6'h0}));
+  endfunction
+
+  function void timeout_event(bit [3:0] hosts);
+    events++;
+    by_kind[EK_SNP_TIMEOUT]++;
+    report(LOG_FM, make(EK_SNP_TIMEOUT, int'(hosts), 4, 0, '0));
+  endfunction
+
+  // an entry read at the head is the earliest held entry with its content, and no earlier entry of its
+  // source may be passed over, because only the order among sources is free
+  function string take(int g, pd_err_rec r);
+    foreach (held[g][j])
+      if (held[g][j].same(r)) begin
+        for (int i = 0; i < j; i++)
+          if (held[g][i].src == held[g][j].src)
+            return $sformatf("log %0d: head %s comes before %s of the same source", g, held[g][j].show(),
+                             held[g][i].show());
+        held[g].delete(j);
+        return "";
+      end
+    return $sformatf("log %0d: head %s matches no held entry of the model", g, r.show());
+  endfunction
+
+  // the same when events may have been lost at capture: any report may be missing, but the entries
+  // of one source keep their order
+  function string take_any(int g, pd_err_rec r);
+    foreach (sent[g][j])
+      if (sent[g][j].same(r)) begin
+        pd_err_rec rest[$];
+        for (int i = 0; i < j; i++) if (sent[g][i].src != sent[g][j].src) rest.push_back(sent[g][i]);
+        for (int i = j + 1; i < sent[g].size(); i++) rest.push_back(sent[g][i]);
+        sent[g] = rest;
+        return "";
+      end
+    return $sformatf("log %0d: head %s matches no report of the model", g, r.show());
+  endfunction
+
+  function void sync(int g);
+    held[g].delete();
+    sent[g].delete();
+    overflow[g] = 0;
+  endfunction
+endclass
+
+// scrub as seen at AXI: reads and write-backs by pool line, runs between a start and a stop
+class pd_scrub_ref;
+  pd_ref ref_model;
+  bit used;
+  bit armed;
+  bit [31:0] start;
+  int interval = 64;
+  int obs_rd[bit [31:0]];
+  int obs_wb[bit [31:0]];
+  int exp_rd[bit [31:0]];
+  int wb_wait[bit [31:0]];
+  int owed[bit [31:0]];
+  longint rd_cycle[bit [31:0]];
+  longint wb_b_cycle[bit [31:0]];
+  bit [31:0] wb_outst[$];
+  longint n_ar;
+  longint run_ar;
+  longint n_ret;
+  longint n_corr;
+  longint n_uncorr;
+  longint n_wb;
+  longint n_wb_b;
+  int passes;
+  int in_flight[CHANS];
+  int max_in_flight[CHANS];
+  longint ar_at[$];
+
+  function new(pd_ref ref_model);
+    this.ref_model = ref_model;
+  endfunction
+
+  function void reset();
+    armed = 0;
+    used = 0;
+    obs_rd.delete();
+    obs_wb.delete();
+    exp_rd.delete();
+    wb_wait.delete();
+    owed.delete();
+    rd_cycle.delete();
+    wb_b_cycle.delete();
+    wb_outst.delete();
+    n_ar = 0;
+    n_ret = 0;
+    n_corr = 0;
+    n_uncorr = 0;
+    n_wb = 0;
+    n_wb_b = 0;
+    passes = 0;
+    ar_at.delete();
+    for (int c = 0; c < CHANS; c++) begin
+      in_flight[c] = 0;
+      max_in_flight[c] = 0;
+    end
+  endfunction
+
+  function void run_start(bit [31:0] pos, int interval);
+    run_ar = n_ar;
+    armed = 1;
+    used = 1;
+    start = pos;
+    this.interval = interval;
+  endfunction
+
+  // a read belongs to the open run when its block is scrubbed and it lies less than half the pool ahead
+  function string claim(int c, bit [31:0] pline, longint now);
+    bit [31:0] ahead = pline - start;
+    if (!ref_model.scrubbable(pline[31:21]))
+      return $sformatf("scrub read of pool line %h in block %0d, state %0d", pline, pline[31:21],
+                       ref_model.rev_state[pline[31:21]]);
+    if (ahead[31]) return $sformatf("scrub read of pool line %h behind the start %h of the walk", pline, start);
+    obs_rd[pline] = obs_rd.exists(pline) ? obs_rd[pline] + 1 : 1;
+    rd_cycle[pline] = now;
+    ar_at.push_back(now);
+    n_ar++;
+    in_flight[c]++;
+    if (in_flight[c] > max_in_flight[c]) max_in_flight[c] = in_flight[c];
+    if (in_flight[c] > SCRUB_SLOTS) return $sformatf("%0d scrub reads and write-backs open on channel %0d", in_flight[c], c);
+    return "";
+  endfunction
+
+  // a host read that lent its name to a scrub read reaches AXI after the run and settles the count
+  function bit settle(bit [31:0] pline);
+    if (!owed.exists(pline) || owed[pline] == 0) return 0;
+    owed[pline]--;
+    obs_rd[pline] = obs_rd.exists(pline) ? obs_rd[pline] + 1 : 1;
+    n_ar++;
+    return 1;
+  endfunction
+
+  function void leave(int c);
+    if (in_flight[c] > 0) in_flight[c]--;
+  endfunction
+
+  // the run has stopped with every read and write-back done and the walk at pos: every line of a
+  // scrubbed block from the start up to pos is read once
+  function string run_end(bit [31:0] pos);
+    bit [32:0] stop = {1'b0, pos};
+    longint total = 0;
+    longint seen = n_ar - run_ar;
+    string r = "";
+    if (!armed) return "";
+    armed = 0;
+    if (pos < start) stop += 33'h1_0000_0000;
+    for (int pass = 0; pass < 2; pass++) begin
+      bit [32:0] cur = {1'b0, start};
+      int guard = 0;
+      while (cur < stop && guard < 4200) begin
+        bit [32:0] blk_end = {cur[32:21] + 12'd1, 21'h0};
+        bit [32:0] seg = blk_end < stop ? blk_end : stop;
+        bit [31:0] l = cur[31:0];
+        if (ref_model.scrubbable(l[31:21])) begin
+          if (pass == 0) total += longint'(seg - cur);
+          else
+            for (bit [32:0] x = cur; x < seg; x++) begin
+              bit [31:0] k = x[31:0];
+              int o = obs_rd.exists(k) ? obs_rd[k] : 0;
+              exp_rd[k] = exp_rd.exists(k) ? exp_rd[k] + 1 : 1;
+              if (o < exp_rd[k]) owed[k] = exp_rd[k] - o;
+            end
+        end
+        cur = seg;
+        guard++;
+      end
+
+      // a position far beyond the reads seen is reported rather than expanded line by line
+      if (pass == 0 && total > seen + 4096) begin
+        r = $sformatf("scrub run from %h stopped at %h, %0d lines of scrubbed blocks for %0d reads", start, pos, total,
+                      seen);
+        break;
+      end
+    end
+    if (stop[32] && passes < 16'hFFFF) passes++;
+    start = pos;
+    for (int c = 0; c < CHANS; c++) in_flight[c] = 0;
+    return r;
+  endfunction
+
+  function longint expected_reads();
+    longint n = 0;
+    bit [31:0] k;
+    if (exp_rd.first(k)) do n += exp_rd[k]; while (exp_rd.next(k));
+    return n;
   endfunction
 endclass

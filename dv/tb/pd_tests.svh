@@ -92,6 +92,20 @@ class pd_tests;
       "tel_hot": t_tel_hot();
       "tel_port_reset": t_tel_port_reset();
       "tel_selfcheck": t_tel_selfcheck();
+      "scrub_basic": t_scrub_basic();
+      "scrub_pwr_first": t_scrub_pwr_first();
+      "scrub_pwr_second": t_scrub_pwr_second();
+      "scrub_hammer": t_scrub_hammer();
+      "err_route": t_err_route();
+      "err_write": t_err_write();
+      "err_overflow": t_err_overflow();
+      "err_timeout": t_err_timeout();
+      "scrub_share": t_scrub_share();
+      "throughput_scrub": t_throughput_scrub();
+      "share_scrub": t_share_scrub();
+      "latency_scrub": t_latency_scrub();
+      "p99_scrub": t_p99_scrub();
+      "bg_selfcheck": t_bg_selfcheck();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -420,6 +434,7 @@ class pd_tests;
     for (int c = 0; c < CHANS; c++)
       $display("axi%0d reads %0d writes %0d poisoned %0d corrected %0d", c, env.mem[c].n_ar, env.mem[c].n_w,
                env.mem[c].n_poison, env.mem[c].n_corr);
+    $display("%0d cycles", env.now);
     $display("%0d passed, %0d failed", pd_log::passed, pd_log::failed);
     if (pd_log::failed != 0) $fatal(1, "test %s seed %0d failed", name, seed);
     $finish;
@@ -723,4 +738,5 @@ class pd_tests;
   `include "pd_tests_rcfg.svh"
   `include "pd_tests_stride.svh"
   `include "pd_tests_tel.svh"
+  `include "pd_tests_bg.svh"
 endclass

@@ -433,10 +433,11 @@ task t_csr();
 
   // read-only and unmapped addresses
   ro = '{R_ID, R_INSTANCE, R_STATUS, R_PERR_LOG, R_EPOCH_CNT0, R_EPOCH_CNT1, R_RCFG_STATUS, R_TBL_DATA0, R_TBL_DATA1,
-        R_SF_STATUS, R_SAN_STATUS, R_SAN_SENT, R_SAN_ACKED};
+        R_SF_STATUS, R_SAN_STATUS, R_SAN_SENT, R_SAN_ACKED, R_SCRUB_STATUS, R_SCRUB_READS, R_SCRUB_CORR,
+        R_SCRUB_UNCORR, R_ERRLOG_HOST, R_ERRLOG_FM + 16'h8};
   foreach (ro[i]) wr(ro[i], 32'hFFFF_FFFF, -1);
   rd_check(R_ID, 32'h5044_0001);
-  unmapped = '{16'h0030, 16'h00FC, 16'h0208, 16'h020C, 16'h0220, 16'h0310, 16'h0320, 16'h0340, 16'h03FC, 16'h1040,
+  unmapped = '{16'h0030, 16'h00FC, 16'h0208, 16'h020C, 16'h0220, 16'h0310, 16'h0338, 16'h0390, 16'h03FC, 16'h1040,
               16'h10AC, 16'h10D0, 16'h1400, 16'h14C0, 16'h2000, 16'hFFFC};
   foreach (unmapped[i]) begin
     rd(unmapped[i], d, 1);
