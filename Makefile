@@ -57,11 +57,10 @@ test-units-known:
 -include model/model.mk
 -include mk/syn.mk
 -include mk/mutants.mk
+-include mk/formal.mk
+-include mk/coverage.mk
 
 test: test-units test-top
-
-coverage formal:
-	@echo "make $@: not available in this release"; exit 1
 
 clean:
 	rm -rf $(BUILD)

@@ -6,3 +6,4 @@ rtl/bg/pd_bg_scrub.v
 rtl/bg/pd_bg.v
 dv/unit/pd_bg/log_model.sv
 dv/sva/pd_bg_sva.sv
+dv/sva/pd_fifo_fv_sva.sv

@@ -1,3 +1,4 @@
 -f rtl/common/common.f
 -f rtl/qos/qos.f
 dv/sva/pd_qos_sva.sv
+dv/sva/pd_qos_arb_fv_sva.sv

@@ -5,3 +5,4 @@ dv/sva/pd_sf_lane_sva.sv
 dv/sva/pd_sf_walk_sva.sv
 +incdir+dv/unit/pd_sf
 dv/unit/pd_sf/pd_sf_ref.sv
+dv/sva/pd_fifo_fv_sva.sv

@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top pd_fifo_fv -G DEPTH=3 -G WIDTH=4 pd_fifo.v pd_fifo_fv.sv
+prep -top pd_fifo_fv
+
+[files]
+../../rtl/common/pd_fifo.v
+pd_fifo_fv.sv

@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top pd_qos_arb_fv pd_qos_arb.v pd_qos_arb_fv.sv
+prep -top pd_qos_arb_fv
+
+[files]
+../../rtl/qos/pd_qos_arb.v
+pd_qos_arb_fv.sv

@@ -84,7 +84,7 @@ interrupt have no source.
 The test command:
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 CI (`.ci/run`) runs it and then `make mutants-ci`, the planted faults of every
@@ -95,6 +95,7 @@ unit whose own test passes.
 | `lint` | Verilator `-Wall` and slang on `pd_top`; every waiver carries its reason in the source |
 | `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
+| `formal` | SymbiYosys proofs of small configurations (free lists, FIFO order, bank and arbiter rules, hazard table lookup); each property also runs as a bound checker in simulation |
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
