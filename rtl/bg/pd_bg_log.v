@@ -632,7 +632,7 @@ module pd_bg_log (
       log_reg_done <= log_reg_req;
       log_reg_err  <= log_reg_req && (log_reg_we ? !reg_ctrl : (!reg_log_ok || reg_ctrl));
       if (log_reg_req) begin
-        log_reg_rdata <= (log_reg_we || !reg_log_ok || reg_ctrl) ? 32'd0 : read_data;
+        log_reg_rdata <= (log_reg_we || !reg_log_ok) ? 32'd0 : read_data;
       end
     end
   end
