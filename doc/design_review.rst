@@ -36,7 +36,10 @@ First review
        they must. Filter half in RTL: top-level ``sf_same_set_reads`` and
        ``sf_same_line_grants``, the ``unit-pd_sf`` set-bypass case, and the
        assertion that no two valid ways of a set hold one line in the pd_sf
-       lane checker.
+       lane checker. The partial write against a scrub read in both orders:
+       top-level ``scrub_pwr_first`` and ``scrub_pwr_second``. The hazard
+       table's view of lines in flight: the ``pd_haz_tbl`` proof of
+       ``make formal``.
    * - R2
      - A parked write re-injected below the hazard stage misses a pending
        eviction of its line and completes while a host holds the line.
@@ -72,9 +75,12 @@ First review
      - Scrub write-back is re-injected; park quotas sum to at most 64 and are
        compared with reservations held from grant to issue.
      - Top-level ``hammer`` (hosts hammer one line each; the other hosts keep
-       their throughput), ``unit-pd_qos`` (reservations against quotas),
-       assertion ``a_lane_bound`` in the pd_haz checker. The scrub half is not
-       covered, because scrub is not built yet.
+       their throughput) and ``scrub_hammer`` (every host hammers one line
+       while scrub corrects it; no watchdog fires and the other hosts keep
+       0.993 of their throughput), ``unit-pd_qos`` (reservations against
+       quotas), ``unit-pd_haz`` (eight write-backs issue while the park buffer
+       is full), assertions ``a_lane_bound`` and the write-back take rule in
+       the pd_haz checker.
    * - R6
      - A port reset during another host's shared write leaves a snoop
        unanswered and three requests waiting on each other; resetting counts
@@ -164,8 +170,7 @@ Second review
      - high
      - Block new requests of the host, drain the old epoch and sweep the
        host's filter entries through the old reverse translation before the
-       change.
-     - Remove sharer invalidates the host's entry at commit, drains the old
+       change. As built, remove sharer invalidates the host's entry at commit, drains the old
        epoch and sweeps that host's filter records (the whole block when the
        last sharer leaves) before the reverse entry changes. A commit that
        moves or disables a decoder whose range holds a mapped block of its

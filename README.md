@@ -6,8 +6,10 @@ two 512-bit AXI4 manager ports. Requests are decoded through per-host
 interleave decoders, checked against per-host block maps, shared among the
 hosts by weighted arbitration with per-host regulators, ordered per line, kept
 coherent for shared blocks by a back-invalidate snoop filter, and issued to
-memory. Blocks are sanitized before reuse, and per-host counters and a
-count-min hot-page tracker report the traffic. An APB4 subordinate carries all
+memory. Blocks are sanitized before reuse, a patrol scrub writes back
+corrected lines, error logs report memory errors to the hosts that hold the
+block and to the fabric manager, and per-host counters and a count-min
+hot-page tracker report the traffic. An APB4 subordinate carries all
 management. The RTL is
 Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 
@@ -17,7 +19,7 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
    |  write data -> pd_wds (shared store) -----------------------------------^      |
    |  snoops, snoop responses <----------------------------------- pd_sf            v
  port <----------------------------- pd_rsp (completions, credits) <----------- R / B
- pd_bg (sanitize) is requester 4 of pd_qos; pd_tel (telemetry) watches the path
+ pd_bg (sanitize, patrol scrub, error logs) is requester 4 of pd_qos; pd_tel (telemetry) watches the path
  pd_csr (APB4 registers) and pd_rcfg (commit, sharing, release, initialization, epochs) sit beside the path
 ```
 
@@ -32,6 +34,8 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 | `doc/design_review.rst` | review findings with their fixes and covering tests |
 | `doc/test_plan.rst` | testbench, tests, seeds and measurements |
 | `doc/mutants.rst` | the planted-fault table and its results |
+| `doc/formal.rst` | the formal proofs and their simulation twins |
+| `doc/coverage.rst` | how coverage is measured, its figures and exclusions |
 | `doc/physical.rst` | synthesis and layout flow and figures |
 | `sw/pd_regs.h` | C register header |
 
@@ -65,6 +69,17 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 * Block sanitize by the background requester: zero writes to every line of a
   block at the background requester's programmed share, with progress
   registers.
+* Patrol scrub of every owned and shared block, paced by its own interval and
+  the background requester's share, at most 8 reads per channel in flight. A
+  line returned corrected is written back with the corrected data on the
+  scrub read's hazard entry, with no grant and no park slot, so requests
+  queued behind the line cannot hold it up.
+* Error logs: one per host and one for the fabric manager, 8 entries each
+  with an overflow count. Scrub corrected and uncorrected errors, poisoned
+  host reads and write errors go to every host that owns or shares the block,
+  with the address in that host's own space, and to the fabric manager with
+  the pool address. Snoop time-outs go to the fabric manager. Each report
+  raises the host's or the fabric manager's interrupt.
 * Telemetry: per-host counters (requests by opcode, error and poisoned
   completions, lines returned, regulator-held cycles, read-latency sum and
   maximum) with a snapshot, and per channel a count-min sketch of 4 KB pages
@@ -72,12 +87,6 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 * AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
   read-return buffers and credit-limited completions.
 * Port reset with drain, and global reset with the initialization sweep.
-
-## Not built yet
-
-Patrol scrub and the error logs of the background unit are not built. No line
-is scrubbed, and the host interrupts and the fabric manager's error-log
-interrupt have no source.
 
 ## Running
 
@@ -96,6 +105,7 @@ unit whose own test passes.
 | `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
 | `formal` | SymbiYosys proofs of small configurations (free lists, FIFO order, bank and arbiter rules, hazard table lookup); each property also runs as a bound checker in simulation |
+| `coverage` | line, branch and cover-point coverage of the RTL over the unit benches and the top-level list, against 90% (outside CI) |
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
@@ -105,7 +115,7 @@ unit whose own test passes.
 (`dv/tests/known_tests.txt`) and does not fail the build. `make
 test-units-known` runs the unit benches listed in `dv/tests/known_units.txt`
 (none at present). `make test-sweep` runs the random tests on 24 further seeds
-each (outside CI). `coverage` and `formal` are not available in this release.
+each (outside CI).
 
 ## Measured results
 
@@ -124,6 +134,12 @@ line a cycle per channel and 120 cycles of base latency.
 | other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
 | pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.998 of two lines a cycle | none set |
 | sanitize rate while every host floods, over its programmed background share | `san_share` | 1.000 | none set (the test fails below 0.97) |
+| scrub read rate while every host floods, over its programmed interval (32 cycles) | `scrub_share` | 1.000 | none set (the test fails outside 0.97 to 1.03) |
+| throughput of host lines with scrub running at its reset interval | `throughput_scrub` | 0.990 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1 with scrub running | `share_scrub` | 0.008 | at most 0.03 |
+| idle device-added read latency with scrub running, private and shared block | `latency_scrub` | 22 and 24 cycles | at most 24 |
+| p99 read latency at 5% of a share while three flood, with scrub running | `p99_scrub` | 1.06 | at most 1.5 |
+| other hosts' throughput while all hosts hammer one line that scrub corrects, over without (R5) | `scrub_hammer` | 0.993 | at least 0.97 |
 | other hosts' throughput while one host streams at a 4 MB channel stride, over without it (C1) | `stride` (known issue) | 0.943 | at least 0.97 |
 | the same, over a run with that host on random lines at the same rate | `stride` (known issue) | 0.995 | at least 0.97 |
 
@@ -140,9 +156,8 @@ the specified three to four ticks.
 | A telemetry query, and the clear or halving walk of a sketch, use only cycles in which their channel counts no request. Under traffic that sends a request to one channel in every cycle, a `CM_EST` read waits until the channel has a free cycle, and a halving that the decay timer would start is held back while the walk of the last one runs. | The sketch rows are one-read-port arrays used by every counted request. A second read port (a copy of each row) is the fix and is not built. |
 | Sanitize and release need the background requester's QoS cap and park quota to be set, and the hosts' reset caps and quotas already use the whole of both sums, so the fabric manager must lower a host's first. An add of a dirty block waits until then, with `STATUS.RCFG_BUSY` set. | The background requester's QoS registers reset to cap 0 and quota 0, as the arbitration rules have it. |
 | No interrupt marks the end of an add of a dirty block; the fabric manager polls `STATUS.RCFG_BUSY`. | Not specified; the interrupt bits follow the commands that had them. |
-| Patrol scrub and the error logs are missing. | Not built yet. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
-| `coverage` and `formal` targets are not available. | Planned once every unit runs at the top level. |
+| `make coverage` runs outside CI. | It builds the top level and every unit bench again with coverage and runs the whole list, which adds about 20 minutes to the 30 that CI may take. |
 | `make synth` meets timing (worst setup slack +146.3 ps at WC, unplaced, 920,163 cells) on the design before patrol scrub and the error logs were added; those have not been through synthesis. | The run takes about an hour and was made before they landed. |
 | Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units have not been run. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
