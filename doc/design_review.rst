@@ -269,3 +269,62 @@ Findings from a read of the RTL after the first landing.
      - ``make mutants-ci`` time in the planted-fault document and the step
        times that ``.ci/run`` prints.
 
+
+Review of patrol scrub and the error logs
+-----------------------------------------
+
+Patrol scrub and the error logs were reviewed after they were built, by a
+reviewer who had no part in them and worked from the specification and the
+microarchitecture document, reading the RTL only to confirm a case. B1 was
+reproduced on the ``pd_haz`` RTL with a throwaway testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - With grants in every cycle, each check-stage request displaced by a
+       write-back is parked as ready and re-injected three cycles later,
+       where it displaces the next one. Three such chains fill every cycle
+       with re-injections, and a write-back that waits behind them is never
+       taken, so its line and every request to it stay held.
+     - high
+     - A write-back that was offered and not taken in the previous cycle
+       holds the park buffer's pick, so the re-injections already picked
+       drain and the write-back is taken within three cycles while
+       ``sf_stop`` is low.
+     - ``unit-pd_haz`` saturated-lane and ``sf_stop`` pulse cases, the
+       write-back wait assertion in the pd_haz checker, top-level
+       ``scrub_hammer``.
+   * - B2
+     - The error-log interrupt bit is set by each report. Software that
+       drains the log and then clears the bit loses the interrupt of a report
+       that arrives between its last read and the clear.
+     - medium
+     - The specification gives the order: clear the status bit, then drain
+       the log. A report after the clear sets the bit again.
+     - Specification only (Error logs, Interrupts). The top-level error-log
+       tests check that every report sets the bit when it is enabled.
+   * - B3
+     - A write-back takes no grant, so if every scrub read returned corrected
+       the memory traffic of scrub would be twice its programmed share.
+     - low
+     - Stated in the specification: the pacing and the share count scrub
+       reads, and write-backs add at most as many writes again. Corrected
+       errors are rare.
+     - ``scrub_share`` measures the read rate against the programmed
+       interval.
+   * - B4
+     - An error on a block whose owner or sharers change while the event
+       waits for routing may go to the old or the new holders, and no port
+       shows which, so a reference model cannot decide.
+     - low
+     - The specification allows either set of holders and never a host that
+       held the block at neither time.
+     - ``err_route`` checks the routing with no change in flight; the random
+       reconfiguration tests inject no errors.

@@ -945,7 +945,11 @@ sent at most once every ``INTERVAL`` cycles, counted from one scrub read to the
 next, and at most once every two cycles whatever ``INTERVAL`` is (an
 ``INTERVAL`` of 0, 1 or 2 gives that rate). The background requester's
 regulators, weight and cap apply on top. At the reset value of 64 the walk
-sends one read every 64 cycles while nothing else holds it back.
+sends one read every 64 cycles while nothing else holds it back. The pacing and
+the background requester's share count scrub reads only. A write-back takes
+no grant, so each line returned corrected adds one write that no regulator
+counts. Corrected errors are rare, and the memory traffic of scrub is at most
+twice its programmed share even if every line returned corrected.
 
 Scrub reads and write-backs take part in the same-line ordering of the Ordering
 section as requests of their own. A scrub read takes effect in grant order with
@@ -1038,7 +1042,12 @@ Routing
    Because the reverse entry is read when the event is routed, a block that is
    reassigned between the error and its routing is reported to the hosts that
    hold it at the routing. An event is routed within about 20 cycles when
-   nothing waits ahead of it and the reverse table is free.
+   nothing waits ahead of it and the reverse table is free, and within about
+   350 cycles behind full capture queues. The time at which a command changes
+   the reverse entry is not visible at the ports, so for an event on a block
+   whose owner or sharers change while the event waits, the report may go to
+   the hosts that held the block before the change or to those that hold it
+   after, and never to a host that held it at neither time.
 
 Logs
    A report goes to the tail of its log. A report that finds its log full is
@@ -1051,9 +1060,13 @@ Logs
 
 Interrupts
    Every report, kept or dropped, sets ``HOST_IRQ_STATUS.ERRLOG`` of its host
-   or ``FM_IRQ_STATUS.ERRLOG`` when the bit is enabled. Software reads the head
-   registers until ``VALID`` is 0, popping each entry, then clears the status
-   bit. A report that arrives after the last read sets the bit again.
+   or ``FM_IRQ_STATUS.ERRLOG`` when the bit is enabled. The bit marks reports,
+   not a non-empty log, so software must clear it before it reads the log:
+   clear the status bit, then read and pop the head until ``VALID`` is 0. A
+   report that arrives after the clear sets the bit again, so no report is
+   left in the log with the interrupt low. Clearing after the drain instead
+   can lose the interrupt of a report that lands between the last read and
+   the clear.
 
 A ``rst_n`` empties every log and the capture places and clears every
 ``OVERFLOW``.
