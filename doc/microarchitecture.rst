@@ -1266,11 +1266,22 @@ pd_haz
    either is parked as ready and uses its own park reservation. The
    write-back's B retires the entry like any write, so the requests to the
    line that arrived after the scrub read follow the write-back in grant
-   order. A full park buffer cannot hold the write-back up (R5), and it
-   waits only behind re-injections, which are bounded by the parked requests.
-   It issues in the cycle after it is taken, and the limit of three issues
-   after ``sf_stop`` rises still holds, because a write-back is taken only
-   while ``sf_stop`` is low.
+   order. A full park buffer cannot hold the write-back up (R5).
+
+   Re-injections alone can occupy the issue port on a saturated lane, because
+   every holder displaced from the check stage is re-parked as ready and
+   re-injected three cycles later, where it displaces the next holder. A
+   write-back that is offered and not taken therefore sets a flag
+   (``wb_wait_q``) which, from the next cycle until the write-back is taken,
+   stops the park buffer from picking ready slots (``pick_hold``), as
+   ``sf_stop`` does. Only the two re-injections already picked can still pass
+   it. A write-back is therefore taken after at most three cycles of waiting with ``sf_stop`` low,
+   counted from its first offer and over any ``sf_stop`` episodes in between,
+   and at most two cycles after ``sf_stop`` falls. Rechecks are not held,
+   because they reach the issue port only through the check stage, which the
+   write-back outranks. The write-back issues in the cycle after it is taken,
+   and the limit of three issues after ``sf_stop`` rises still holds, because
+   a write-back is taken only while ``sf_stop`` is low.
 
 pd_mem
    The read and write ID tables (256 entries each) sit in one-read-one-write

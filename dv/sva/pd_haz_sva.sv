@@ -34,6 +34,8 @@ module pd_haz_sva (
   `include "pd_params.vh"
   `include "pd_defs.vh"
 
+  localparam int WB_WAIT_BOUND = 3;
+
   input logic clk;
   input logic rst_n;
   input logic qos_gnt_vld;
@@ -73,6 +75,7 @@ module pd_haz_sva (
   logic [PD_HAZ_LINES-1:0] wb_in_memory;
   logic [     PD_LD_W-1:0] wb_desc_q;
   logic [    PD_HAZ_W-1:0] wb_hidx_q;
+  int                      wb_wait_cycles;
 
   // a write-back issues in the cycle after it is taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,6 +98,15 @@ module pd_haz_sva (
   always_ff @(posedge clk) begin
     wb_desc_q <= bg_wb_desc;
     wb_hidx_q <= bg_wb_hidx;
+  end
+
+  // write-back wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_wait_cycles <= 0;
+    end else begin
+      wb_wait_cycles <= bg_wb_vld && !haz_wb_take && !sf_stop ? wb_wait_cycles + 1 : 0;
+    end
   end
 
   // stop slack and lane occupancy
@@ -186,6 +198,12 @@ module pd_haz_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       bg_wb_vld && !sf_stop && !reinj_vld |-> haz_wb_take)
   else $error("pd_haz: write-back not taken on a free issue port");
+
+  // a waiting write-back holds the pick, so only the two re-injections
+  // already picked can pass it
+  a_wb_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_wait_cycles <= WB_WAIT_BOUND)
+  else $error("pd_haz: write-back waited %0d cycles with sf_stop low", wb_wait_cycles);
 
   // its entry is the one its scrub read still holds
   a_wb_entry_busy :

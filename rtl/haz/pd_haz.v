@@ -125,6 +125,8 @@ module pd_haz (
   wire [HAZ_SET_W-1:0] chk_set;
   wire [PD_PARK_W-1:0] chk_slot;
   wire [  PD_LD_W-1:0] nxt_desc;
+  reg                  wb_wait_q;
+  wire                 pick_hold;
 
   function [HAZ_SET_W-1:0] set_of;
     input [PD_CLINE_W-1:0] line;
@@ -300,7 +302,7 @@ module pd_haz (
       .wake_rd_set   (wake_rd_set_q),
       .wake_wr_vld   (wake_wr_q),
       .wake_wr_set   (wake_wr_set_q),
-      .sf_stop       (sf_stop),
+      .pick_hold     (pick_hold),
       .reinj_vld     (reinj_vld),
       .reinj_desc    (reinj_desc),
       .reinj_hidx    (reinj_hidx),
@@ -327,6 +329,21 @@ module pd_haz (
   // is issued on the entry its scrub read still holds, so it needs no lookup
   // and no park slot.
   assign haz_wb_take = bg_wb_vld && !sf_stop && !reinj_vld;
+
+  // a write-back that lost the issue port holds the pick of ready slots, so
+  // the two re-injections already picked drain and it goes within 3 cycles.
+  // Without this, displaced holders re-parked as ready keep re-injection busy
+  // every cycle of a saturated lane.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_wait_q <= 1'b0;
+    end else begin
+      wb_wait_q <= bg_wb_vld && !haz_wb_take;
+    end
+  end
+
+  assign pick_hold = sf_stop || wb_wait_q;
+
   assign nxt_desc = reinj_vld ? reinj_desc : haz_wb_take ? bg_wb_desc : req_desc_s2;
   assign haz_nxt_vld = reinj_vld || haz_wb_take || req_vld_s2;
   assign haz_nxt_shared = nxt_desc[PD_LD_SHARED];

@@ -25,7 +25,7 @@ module pd_haz_park (
     wake_rd_set,
     wake_wr_vld,
     wake_wr_set,
-    sf_stop,
+    pick_hold,
     reinj_vld,
     reinj_desc,
     reinj_hidx,
@@ -66,7 +66,7 @@ module pd_haz_park (
   input wire [HAZ_SET_W-1:0] wake_rd_set;
   input wire wake_wr_vld;
   input wire [HAZ_SET_W-1:0] wake_wr_set;
-  input wire sf_stop;
+  input wire pick_hold;
   output reg reinj_vld;
   output wire [PD_LD_W-1:0] reinj_desc;
   output reg [PD_HAZ_W-1:0] reinj_hidx;
@@ -317,7 +317,7 @@ module pd_haz_park (
   assign ready_above = slot_ready_q & pick_above_q;
   assign pick_onehot = (|ready_above) ? lowest_onehot(ready_above) : lowest_onehot(slot_ready_q);
   assign pick_slot = onehot_index(pick_onehot);
-  assign pick_vld = !sf_stop && !chk_pick_vld && (|slot_ready_q);
+  assign pick_vld = !pick_hold && !chk_pick_vld && (|slot_ready_q);
 
   assign pick_above_next = any_below(pick_onehot);
   assign ram_read = pick_vld || chk_pick_vld;

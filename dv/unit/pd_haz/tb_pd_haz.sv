@@ -8,7 +8,7 @@ module tb_pd_haz;
   localparam int HOT_LINES = 4;
   localparam int GROUP_LINES = 8;
   localparam int SETS = 256;
-  localparam int WB_WAIT_LIMIT = 100;
+  localparam int WB_WAIT_BOUND = 3;
 
   typedef logic [PD_LD_W-1:0] desc_t;
   typedef logic [PD_CLINE_W-1:0] line_t;
@@ -217,6 +217,10 @@ module tb_pd_haz;
   int                          seen_wb_behind_reinj;
   int                          seen_wb_stopped;
   int                          seen_wb_waiters;
+  longint                      wb_take_cycle;
+  int                          seen_reinj_busy;
+  longint                      stop_fall_cycle;
+  int                          wb_bound_takes;
 
   pd_haz u_dut (
       .clk           (clk),
@@ -261,6 +265,8 @@ module tb_pd_haz;
         model.issue(haz_iss_desc, int'(haz_iss_hidx), cycle);
       end
       if (haz_wb_take) begin
+        wb_take_cycle <= cycle;
+        if (wb_wait == WB_WAIT_BOUND) wb_bound_takes++;
         model.check(bg_wb_vld && !sf_stop, "write-back taken only when offered and sf_stop low");
         model.check(
             haz_nxt_vld && haz_nxt_shared == bg_wb_desc[PD_LD_SHARED] &&
@@ -268,7 +274,8 @@ module tb_pd_haz;
             "candidate names the write-back before it issues");
       end
       if (bg_wb_vld && !sf_stop && !haz_wb_take) begin
-        model.check(wb_wait < WB_WAIT_LIMIT, "write-back taken within the wait limit");
+        model.check(wb_wait < WB_WAIT_BOUND, $sformatf(
+                    "write-back taken within %0d cycles with sf_stop low", WB_WAIT_BOUND));
         wb_wait <= wb_wait + 1;
         if (wb_wait + 1 > wb_wait_peak) wb_wait_peak <= wb_wait + 1;
       end else if (haz_wb_take) begin
@@ -278,6 +285,7 @@ module tb_pd_haz;
         model.check(issues_after_stop < PD_STOP_SLACK - 1, "issue slack after sf_stop");
       end
       issues_after_stop <= !sf_stop ? 0 : issues_after_stop + int'(haz_iss_vld);
+      if (sf_stop) stop_fall_cycle <= cycle + 1;
     end else begin
       issues_after_stop <= 0;
       wb_wait <= 0;
@@ -303,6 +311,7 @@ module tb_pd_haz;
       seen_wb_behind_reinj <= 0;
       seen_wb_stopped <= 0;
       seen_wb_waiters <= 0;
+      seen_reinj_busy <= 0;
     end else begin
       seen_takeover <= seen_takeover + int'(u_dut.takeover_s2);
       seen_join_promoted <= seen_join_promoted +
@@ -323,6 +332,7 @@ module tb_pd_haz;
       seen_wb_behind_reinj <= seen_wb_behind_reinj + int'(bg_wb_vld && !sf_stop && u_dut.reinj_vld);
       seen_wb_stopped <= seen_wb_stopped + int'(bg_wb_vld && sf_stop);
       seen_wb_waiters <= seen_wb_waiters + int'(haz_wb_take && waiters_on(bg_wb_hidx) != 0);
+      seen_reinj_busy <= seen_reinj_busy + int'(u_dut.reinj_vld);
     end
   end
 
@@ -823,6 +833,76 @@ module tb_pd_haz;
     end
   endtask
 
+  // directed: a saturated lane, with a grant every cycle the reservations
+  // allow on distinct lines and reads retiring 120 cycles after issue. Each
+  // write-back displaces a check-stage holder, which re-injects three cycles
+  // later and displaces the next one, so re-injections alone could fill the
+  // issue port. Write-backs must still go within the bound, also after sf_stop
+  // pulses of 3 and 4 cycles.
+  task automatic flood(inout line_t line, input int cycles, input int scrub_every);
+    int seq;
+    for (int i = 0; i < cycles; i++) begin
+      if (!may_grant()) tick();
+      else if (scrub_every != 0 && i % scrub_every == 0) send_scrub(line++, 1, seq);
+      else send(line++, PD_LOP_RD, seq);
+    end
+  endtask
+
+  task automatic test_writeback_flood();
+    int scrub;
+    int held[2];
+    int takes;
+    int reinj_busy;
+    longint start;
+    longint after_fall;
+    line_t line = line_t'(32'h0070_0000);
+    delay_min = 120;
+    delay_max = 120;
+    foreach (held[k]) begin
+      send_scrub(line++, 1, held[k]);
+      hold[held[k]] = 1;
+    end
+
+    // write-backs one after another
+    takes = wb_takes;
+    reinj_busy = seen_reinj_busy;
+    start = cycle;
+    flood(line, 200, 0);
+    flood(line, 6000, 16);
+    flood(line, 200, 0);
+    model.check(wb_takes - takes > 300, $sformatf("flood: %0d write-backs", wb_takes - takes));
+    model.check(seen_reinj_busy - reinj_busy > 3000, $sformatf(
+                "flood: re-injection busy in %0d cycles only", seen_reinj_busy - reinj_busy));
+    $display("write-back flood: %0d cycles, re-injection in %0d, longest wait so far %0d",
+             cycle - start, seen_reinj_busy - reinj_busy, wb_wait_peak);
+
+    // sf_stop pulses under load, before a write-back and while one waits
+    for (int k = 0; k < 2; k++) begin
+      flood(line, 20, 0);
+      sf_stop_force = 1;
+      flood(line, 3 + k, 0);
+      sf_stop_force = 0;
+      flood(line, 300, 0);
+      send_scrub(line++, 1, scrub);
+      flood(line, 300, 0);
+      model.check(model.get(scrub).written_back, $sformatf(
+                  "write-back after a %0d-cycle sf_stop pulse issued", 3 + k));
+      sf_stop_force = 1;
+      hold.delete(held[k]);
+      flood(line, 3 + k, 0);
+      model.check(bg_wb_vld && !model.get(held[k]).written_back,
+                  "write-back offered while sf_stop is high");
+      sf_stop_force = 0;
+      flood(line, 20, 0);
+      after_fall = wb_take_cycle - stop_fall_cycle;
+      model.check(model.get(held[k]).written_back && after_fall >= 0 && after_fall < WB_WAIT_BOUND,
+                  $sformatf(
+                  "write-back taken %0d cycles after a %0d-cycle sf_stop pulse", after_fall, 3 + k
+                  ));
+    end
+    drain("write-back flood");
+  endtask
+
   // random traffic over hot, grouped and cold lines
   task automatic test_random(string phase, int cycles, int hot_pct, int group_pct, int grant_pct,
                              int min_delay, int max_delay, int stop_pct);
@@ -866,6 +946,7 @@ module tb_pd_haz;
     sf_stop_force = 0;
     scrub_pct = 0;
     corr_pct = 0;
+    stop_fall_cycle = 0;
     rst_n = 1'b0;
     qos_gnt_vld = 1'b0;
     qos_gnt_desc = '0;
@@ -891,6 +972,7 @@ module tb_pd_haz;
     test_writeback_collision();
     test_writeback_stop();
     test_writeback_full_park();
+    test_writeback_flood();
     scrub_pct = 20;
     corr_pct  = 50;
     test_random("scrub hot lines", 20000, 50, 10, 80, 1, 40, 5);
@@ -910,6 +992,7 @@ module tb_pd_haz;
         wb_takes, wb_full_takes, seen_wb_beats_holder, seen_wb_behind_reinj);
     $display("write-backs: %0d cycles held by sf_stop, %0d with waiters, longest wait %0d",
              seen_wb_stopped, seen_wb_waiters, wb_wait_peak);
+    $display("write-backs taken after waiting %0d cycles: %0d", WB_WAIT_BOUND, wb_bound_takes);
     model.check(seen_takeover > 0, "take-over of a retiring entry exercised");
     model.check(seen_join_promoted > 0, "append behind a promoted tail exercised");
     model.check(seen_set_full > 0, "full set exercised");
@@ -924,6 +1007,7 @@ module tb_pd_haz;
     model.check(seen_wb_behind_reinj > 0, "write-back behind a re-injection exercised");
     model.check(seen_wb_stopped > 0, "write-back held by sf_stop exercised");
     model.check(seen_wb_waiters > 0, "write-back with parked waiters exercised");
+    model.check(wb_bound_takes > 0, "write-back wait reaches the bound");
     $display("%0d passed, %0d failed", model.passed, model.failed);
     if (model.failed != 0) $fatal(1, "pd_haz unit test failed");
     $finish;
