@@ -1761,7 +1761,8 @@ only at commit. QoS registers take effect within three cycles of the write.
        such write (0); any write clears COUNT and leaves BLOCK
 
 Addresses 0x0310 to 0x031C, 0x0338 to 0x033C and 0x0390 to 0x03FF are
-unmapped. The background registers may insert wait states.
+unmapped. The background registers may insert wait states, and a read in the
+background region that is answered with ``PSLVERR`` returns zero read data.
 
 .. list-table:: Scrub registers
    :header-rows: 1

@@ -149,22 +149,24 @@ CI once its own test passes. At most two waivers are accepted.
 Results
 -------
 
-The table holds 57 rows, 27 control and 30 data. Thirty came from the first
+The table holds 64 rows, 31 control and 33 data. Thirty came from the first
 draw (M01 to M30), of which M05, M11 and M14 have since left the table for
 ``dropped.tsv``, because their units were rewritten and their lines are gone.
 Three draws of five control and five data rows each added the units that
 joined later: ``pd_tel`` (M31 to M40), ``pd_bg`` (M41 to M50) and ``pd_sf``
-(M51 to M60). By unit the rows are ``pd_csr`` (11, including ``pd_rcfg``),
-``pd_sf``, ``pd_bg`` and ``pd_tel`` (10 each), ``pd_hin`` (6), ``pd_dec`` (4),
+(M51 to M60). A fourth draw of the same size, made when patrol scrub and the
+error logs were added to ``pd_bg``, gave M61 to M70, every one of them in
+``pd_bg_log``. The same change rewrote the register answer and the buffer
+count of ``pd_bg``, so M44, M46 and M49 left the table for ``dropped.tsv``.
+By unit the rows are ``pd_bg`` (17), ``pd_csr`` (11, including ``pd_rcfg``),
+``pd_sf`` and ``pd_tel`` (10 each), ``pd_hin`` (6), ``pd_dec`` (4),
 ``pd_qos`` (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or
 ``pd_map`` was drawn. Every row names a unit test, and every named unit test
 passes on the unmutated tree, so every row runs in CI.
 
 The figures below are from ``make mutants-ci`` within ``.ci/run`` on a clean
-clone with an empty cache, on eight jobs. It took 569 s of wall time on a
-machine shared with other builds. The last baseline passed after 337 s. In 17
-rows the faulted line was found at a new number, because its file changed
-after the draw.
+clone with an empty cache, on eight jobs, on a machine shared with other
+builds.
 
 .. list-table:: Results of ``make mutants-ci``
    :header-rows: 1
@@ -174,8 +176,8 @@ after the draw.
      - Data
      - Rows
    * - killed
-     - 25
      - 29
+     - 32
      - every row but M01, M27 and M33
    * - equivalent
      - 0
@@ -186,8 +188,7 @@ after the draw.
      - 0
      - M01, M33
 
-In 23 of the 54 kills the first failure reported was a bound assertion, and
-in the other 31 a testbench check. M30 survived the first full run, which was
+M30 survived the first full run, which was
 made before the table was committed. The ``pd_hin`` unit test then gained a
 case that sends a snoop-response error every cycle while credit overflows and
 request errors arrive. It checks that neither of those sources is starved,
@@ -197,7 +198,12 @@ M51 sets the reset value of a valid flag in the snoop translation pipeline,
 which sends one translation result with no translation behind it right after
 reset. The tracker ignores a result for an idle entry, so it survived until
 the filter checker gained ``a_xlt_done_started``: every translation result
-must answer a translation in flight.
+must answer a translation in flight. M61 inverted the default arm of the error
+log's read-data select, which only the read of ``ERRLOG_CTRL`` reaches, and
+that answer was also forced to zero by a second mask, so the fault could not
+be seen. The redundant mask was removed. The read then answers zero with
+``PSLVERR`` through the default arm alone, and the unit test, which checks
+the read data of every refused read, kills M61.
 
 Equivalent
    M27 changes the default of ``link_addr`` in ``pd_hin_free_list``. That value

@@ -182,11 +182,13 @@ Results
 Synthesis
 ~~~~~~~~~
 
-The figures below are from ``make synth`` on the design with every unit but
-patrol scrub and the error logs (the background unit held only sanitize).
-Yosys took 40 minutes (about 40 minutes of processor time, ABC most of it) on
+The figures below are from ``make synth`` on the whole design, with patrol
+scrub and the error logs. Two later changes are not in this run: the hold of
+the park buffer's pick while a scrub write-back waits (one flop and one gate
+per lane) and the removal of a redundant read-data mask in ``pd_bg_log``.
+Yosys took 46 minutes (about 41 minutes of processor time, ABC most of it) on
 a machine shared with other builds and peaked at 2.6 GB. Timing is met at WC
-with 146.3 ps to spare.
+with 152.9 ps to spare.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
@@ -194,13 +196,13 @@ with 146.3 ps to spare.
    * - Result
      - Value
    * - cells, including RAM macros
-     - 920,163
+     - 994,545
    * - RAM macros
      - 262
    * - area
-     - 216,949 um2, of which about 90,100 um2 macros and 52,900 um2 flops
+     - 227,907 um2, of which about 90,100 um2 macros and 58,400 um2 flops
    * - worst setup slack (WC)
-     - 146.3 ps
+     - 152.9 ps
    * - total negative setup slack
      - 0
    * - worst hold slack (BC, ideal clock)
@@ -215,98 +217,105 @@ with 146.3 ps to spare.
      - Area (um2)
      - Worst slack
      - Worst path
-   * - ``pd_rsp``
-     - 1
-     - 90,626
-     - 22,435
-     - 146.3
-     - ``u_hin/hin_port_rst`` (host 1) to ``g_buf[1].u_rbuf/head_q[25]``
    * - ``pd_sf``
      - 1
-     - 136,130
-     - 38,352
-     - 227.2
-     - ``same_set_s2`` to ``u_park/slot_ready_q[34]`` (lane 0)
+     - 136,314
+     - 38,354
+     - 181.5
+     - lane 1 input-queue pointer to the read address of a filter RAM macro
+   * - ``pd_rsp``
+     - 1
+     - 90,823
+     - 22,484
+     - 210.9
+     - ``u_hin/hin_port_rst`` (host 2) to ``g_buf[1].u_rbuf/head_q[0]``
    * - ``pd_haz``
      - 2
-     - 63,413
-     - 13,932
-     - 305.4
-     - ``set_s2[4]`` to ``u_park/queue_head_q[12]`` (lane 0)
-   * - ``pd_csr``
-     - 1
-     - 18,678
-     - 2,422
-     - 456.0
-     - ``req_q[0]`` to ``wr_word_q[3]``
-   * - ``pd_tel``
-     - 1
-     - 31,177
-     - 24,475
-     - 472.3
-     - ``g_chan[0].u_cm/phase_q`` to ``wr1_word_q[50]``
+     - 63,255
+     - 13,961
+     - 314.3
+     - ``set_s2[6]`` to ``u_park/slot_next_q[0]`` (lane 0)
    * - ``pd_qos``
      - 1
-     - 111,916
-     - 19,657
-     - 473.5
-     - ``g_req[0].u_buf/rd_q[1]`` to ``g_req[4].u_guar/behind``
-   * - ``pd_rcfg``
+     - 111,356
+     - 19,601
+     - 374.9
+     - ``g_req[0].u_buf/rd_q[1]`` to ``g_req[1].u_guar/behind``
+   * - ``pd_tel``
      - 1
-     - 73,705
-     - 10,084
-     - 531.5
-     - ``job_pend_q[7]`` to ``u_dmov/mapped_q[6072]``
+     - 31,296
+     - 24,490
+     - 475.4
+     - ``g_chan[0].u_cm/phase_q`` to ``wr1_word_q[50]``
+   * - ``pd_csr``
+     - 1
+     - 18,632
+     - 2,411
+     - 509.3
+     - ``req_q[0]`` to ``last_err_q[2]``
    * - ``pd_hin``
      - 4
-     - 268,305
-     - 35,070
-     - 557.3
+     - 268,309
+     - 35,069
+     - 559.7
      - ``hin_port_rst`` to ``hin_perr_lost`` (host 0)
-   * - ``pd_mem``
-     - 2
-     - 96,078
-     - 15,986
-     - 764.7
-     - ``u_sf`` input-queue pointer (lane 1) to the read-ID free list
-   * - ``pd_dec``
-     - 4
-     - 9,526
-     - 1,378
-     - 771.5
-     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 0) to ``ways_s1[2]``
+   * - ``pd_rcfg``
+     - 1
+     - 73,866
+     - 10,094
+     - 561.2
+     - ``job_pend_q[4]`` to ``u_dmov/mapped_q[7992]``
    * - ``pd_map``
      - 1
-     - 544
-     - 20,518
-     - 749.1
-     - ``u_rcfg/job_pend_q[7]`` to the address of a forward-map macro
+     - 545
+     - 20,519
+     - 734.3
+     - ``u_rcfg/job_pend_q[4]`` to the address of a forward-map macro
+   * - ``pd_dec``
+     - 4
+     - 9,496
+     - 1,376
+     - 755.1
+     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 0) to ``off_hi_s1[0]``
+   * - ``pd_bg``
+     - 1
+     - 67,579
+     - 10,317
+     - 781.2
+     - ``u_scrub/pace_q[0]`` to ``u_scrub/scrub_passes[5]``
+   * - ``pd_mem``
+     - 2
+     - 100,408
+     - 16,325
+     - 796.2
+     - ``u_sf`` input-queue pointer (lane 1) to the read-ID free list
    * - ``pd_wds``
      - 1
      - 15,341
-     - 12,099
-     - 897.4
+     - 12,100
+     - 864.7
      - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 0) to ``g_bank[3].u_bank.array_rvld``
    * - ``pd_dec_rev``
+     - 2
+     - 6,640
+     - 745
+     - 1,023.4
+     - ``gran_s1[0]`` to ``way_quot_s2[30]``
+   * - ports and reset synchronizers
      - 1
-     - 3,335
-     - 372
-     - 1,037.3
-     - ``gran_s1[0]`` to ``way_quot_s2[24]``
-   * - ports, reset synchronizers and ``pd_bg``
-     - 1
-     - 1,379
-     - 166
-     - 252.8
+     - 685
+     - 62
+     - 152.9
      - ``u_csr/req_q[0]`` to ``apb_pslverr``
 
-The flow flattened the small ``pd_bg`` into the top level, so its cells are
-counted in the last row. The ``pd_rcfg`` count is mostly the valid-bit copy of
-the reverse table kept for the decoder-move check (8,192 flops). The four
-sketch rows per channel of ``pd_tel`` (1,024 x 17 bits each) are tiled onto
-``fakeregfile_128x64`` macros.
+The ``pd_bg`` count is mostly the two scrub data buffers (8 x 512 bits per
+channel, at the 4,096-bit limit, so they are flops) and the five error logs.
+The ``pd_rcfg`` count is mostly the valid-bit copy of the reverse table kept
+for the decoder-move check (8,192 flops). The four sketch rows per channel of
+``pd_tel`` (1,024 x 17 bits each) are tiled onto ``fakeregfile_128x64``
+macros.
 
-Four runs led here. The first, on the design before the snoop filter, missed
+Four earlier runs led here. The first, on the design before the snoop filter, missed
 by 358.9 ps over 919 endpoints, every one from the APB address through the
 register decode of ``pd_csr`` into the QoS setting registers and the
 read-data mux. The address is now decoded in the setup phase and writes are
@@ -317,10 +326,8 @@ data-credit check of the host select, the two round-robin picks of the
 buffers, the head of the chosen host's ready list and the 256-way read of the
 tracker-index table. The index is now read a cycle later, from the registered
 read ID. The third run, before the background and telemetry units, met with
-172.3 ps to spare (834,146 cells).
-
-Patrol scrub, the error logs and their changes to ``pd_haz``, ``pd_map``,
-``pd_mem`` and ``pd_rsp`` have not been through ``make synth``.
+172.3 ps to spare (834,146 cells), and the fourth, with every unit but scrub
+and the error logs, with 146.3 ps (920,163 cells).
 
 The worst hold slack at BC, -10.0 ps with an ideal clock, is on ``axi_bid``,
 which reaches the read address of the ``pd_mem`` write-ID table macros

@@ -158,6 +158,6 @@ the specified three to four ticks.
 | No interrupt marks the end of an add of a dirty block; the fabric manager polls `STATUS.RCFG_BUSY`. | Not specified; the interrupt bits follow the commands that had them. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `make coverage` runs outside CI. | It builds the top level and every unit bench again with coverage and runs the whole list, which adds about 20 minutes to the 30 that CI may take. |
-| `make synth` meets timing (worst setup slack +146.3 ps at WC, unplaced, 920,163 cells) on the design before patrol scrub and the error logs were added; those have not been through synthesis. | The run takes about an hour and was made before they landed. |
+| `make synth` meets timing (worst setup slack +152.9 ps at WC, unplaced, 994,545 cells), measured before the last two small changes (the pick hold of `pd_haz` and a removed read-data mask in `pd_bg_log`), which have not been synthesized. | The run takes about an hour. |
 | Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units have not been run. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
