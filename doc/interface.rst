@@ -663,6 +663,32 @@ to it is acknowledged by the block and never sent. The host's outstanding counts
 stay exact, and its regulators and deficit restart from their reset values when
 the port leaves reset.
 
+The assertion of ``host_rst_n[h]`` acts at once and does not wait for a clock
+edge, so the first cycle of the reset is the first cycle in which
+``host_rst_n[h]`` is low. In that cycle and in every later cycle of the reset,
+the port outputs below are held at zero, and a request, snoop response or
+credit that the host presents is ignored.
+
+.. list-table:: Port outputs while the port is in reset
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``host_ready``
+     - 0
+   * - ``host_ndc_vld``, ``host_dc_vld``, ``host_snp_vld``
+     - 0
+   * - ``pd_cdt_req``, ``pd_cdt_wd``, ``pd_cdt_snp_rsp``
+     - 0
+
+A completion or snoop that the block would have presented in one of these
+cycles is never presented, not even after the reset. The completion is dropped
+like the other completions of the port. Its request retires inside the block
+and leaves the host's outstanding counts in the same cycle as a sent completion
+would, and the completion counters do not count it. The snoop counts as
+acknowledged, like every snoop to a port in reset, so a write that waits for it
+goes on.
+
 The port leaves reset when ``host_rst_n[h]`` is high and its last request has
 retired. ``host_ready[h]`` then rises, ``STATUS.PORT_READY[h]`` reads 1 and the
 ``PORT_READY`` fabric-manager interrupt source is raised. Both sides start the

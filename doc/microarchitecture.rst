@@ -136,7 +136,8 @@ Unit boundaries
 pd_hin (one per host, parameter ``HOST``)
    From the top: the host's inbound port slice, its synchronized port reset
    ``port_rst_n`` and ``rcfg_init_done``. To the top: ``host_ready``, the three
-   block credit counts.
+   block credit counts. ``host_ready`` also goes to ``pd_rsp`` and ``pd_sf``,
+   which gate the port's completion and snoop valids with it.
 
    .. list-table::
       :header-rows: 1
@@ -404,7 +405,8 @@ pd_mem (one per channel)
 
 pd_rsp
    ``mem_r_*`` and ``mem_b_*`` of both channels, ``map_err_*`` of every host and
-   ``hin_*`` credit and tag signals in. Drives the host completion ports,
+   ``hin_*`` credit and tag signals and ``host_ready`` in. Drives the host
+   completion ports,
    ``rsp_dc_idx``, ``rsp_ndc_idx``, ``rsp_dc_free``, ``rsp_ndc_free``,
    ``rsp_dc_take``, ``rsp_ndc_take`` per host, ``rsp_rdid_free`` and
    ``rsp_rd_retire`` per channel. A read of source 4 (scrub) never enters the
@@ -997,15 +999,20 @@ Unit boundaries of pd_sf
       * - ``sf_snp_vld``, ``sf_snp_id``, ``sf_snp_line``
         - out
         - 1, 6, 46
-        - per host, registered, held low while ``hin_port_rst`` is 1, driven
-          straight to ``host_snp_*``
+        - per host, registered and ANDed with ``host_ready``, driven straight
+          to ``host_snp_*``
       * - ``sf_snp_take``
         - out
         - 1
         - per host, combinational: the snoop register loads this cycle, one
           snoop credit is used (``snp_take`` of ``pd_hin``); only while
           ``hin_snp_cdt_ok`` is 1 and ``hin_port_rst`` is 0; a snoop taken in
-          the cycle before ``hin_port_rst`` rises is dropped
+          the cycle before ``hin_port_rst`` rises is not presented, and its
+          sent state becomes idle when ``hin_port_rst`` rises
+      * - ``host_ready``
+        - in
+        - 1
+        - per host, from ``pd_hin``, gates ``sf_snp_vld`` only
       * - ``hin_snp_cdt_ok``
         - in
         - 1
@@ -1206,6 +1213,18 @@ pd_hin
    snoop-response error source, and when both come in one cycle the report of
    ``pd_sf`` is kept and the other is lost.
 
+   ``host_ready`` is ``port_rst_n`` and not ``port_rst_q``, both flops. The
+   synchronizer output falls together with ``host_rst_n``, so ``host_ready``
+   falls in the first cycle of a port reset, one cycle before ``port_rst_q``
+   and ``hin_port_rst`` rise. Requests, snoop responses and credits from the
+   host are taken only while ``host_ready`` is high, and the credit outputs
+   are ANDed with it, so nothing is taken or returned in that cycle. Every other
+   unit keys its port-reset handling on ``hin_port_rst``, so its first cycle of
+   reset handling is the second cycle of the reset. The three outbound valids
+   are gated with ``host_ready`` at the output, after their registers, so a
+   completion or snoop loaded before ``hin_port_rst`` rises cannot reach the
+   port in the first cycle. The gate is one AND of three flop outputs.
+
 pd_dec
    Stage 1 compares the address with each decoder's base and stored limit
    (a limit of zero stands for ``2^24``). Stage 2 forms the chunk number,
@@ -1313,7 +1332,12 @@ pd_rsp
    in the select cycle; the tracker free and the tag lookup follow two cycles
    later for a data completion and one cycle later for a no-data completion.
    A completion is dropped when its port is in reset at the select or at the
-   output register. A data completion leaves four cycles after ``mem_r_vld``
+   output register, and the output registers are ANDed with ``host_ready``, so
+   a completion loaded in the first cycle of a port reset, or in the cycle
+   before, is not presented either. Such a completion was released on the way
+   to the output register exactly like a dropped one (tracker index, read ID,
+   buffer entry and cap count), and the credit it took is cleared with the
+   port's other credits. A data completion leaves four cycles after ``mem_r_vld``
    and a no-data completion three cycles after ``mem_b_vld``.
 
    A scrub read passes beside the buffer through three registers per channel.
