@@ -1417,15 +1417,15 @@ made on ``CM_BUSY`` of cycle ``D - 1``, where ``D`` is the cycle in which the
 write completes. A halving of the decay timer due in cycle ``D - 1`` or ``D``
 of an accepted ``TEL_CMD`` operation is not done.
 
-The write-back walks the 1,024 counter addresses of each channel, one address
-of all four rows in each free cycle of that channel. A cycle is free when no
-counted request and no query takes it: a counted request that leaves the snoop
-filter in cycle ``t`` takes cycle ``t + 1``, and a waiting query takes the
-first free cycle before the walk does. The walk of an operation that starts at
-the end of cycle ``S`` can use cycles from ``S + 1`` on. ``CM_BUSY`` reads 0
-from the fourth cycle after the later channel's last walk cycle. On an idle
-block a walk therefore takes 1,024 cycles, and under traffic it takes longer,
-without changing any count.
+The write-back takes one cycle for every eight counters of a row, all four
+rows and both channels at once, so 128 cycles. Requests never delay it. It
+gives way only to a query, in the cycle that a ``CM_EST`` read takes (see
+Queries). The walk of an operation that starts at the end of cycle ``S`` uses
+the cycles from ``S + 1`` on, and ``CM_BUSY`` reads 0 from cycle
+``S + 132 + q``, where ``q`` is the number of ``CM_EST`` reads that took a
+cycle in the walk. A ``CM_EST`` read and its setup phase take at least nine
+cycles of the bus, so ``q`` is at most 16, and every clear or halving ends
+with ``CM_BUSY`` reading 0 by cycle ``S + 148``, whatever the traffic.
 
 A ``TEL_CMD`` write that completes with ``PREADY`` high in cycle ``D`` starts
 its operation at the end of cycle ``D``. It applies to every request that left
@@ -1436,25 +1436,21 @@ starts at the end of the ``CM_DECAY_INT``-th cycle without a clear or halving
 running after the timer restarted, and applies to the requests that left the
 snoop filter three or more cycles before that cycle.
 
-After ``rst_n``, the block clears both sketches with ``CM_BUSY`` set. The
-walk starts in the first cycle after the reset ends, takes 1,024 cycles and
-ends before the initialization sweep, so before any host port is ready.
-``TEL_CMD`` operations are refused until it has finished.
+``rst_n`` clears both sketches at once, so the clear after reset takes no
+cycle. No walk follows it, ``CM_BUSY`` is 0, and from the first cycle after
+the reset every request is counted and ``TEL_CMD`` operations are accepted.
 
 Queries
 ~~~~~~~
 
 Software writes a page number and a channel into ``CM_QUERY`` and reads
 ``CM_EST``, which returns the current estimate of that page in that channel's
-sketch. The read inserts wait states until the query has read the four
-counters. A query takes a free cycle of its channel (see Clear and halving),
-so under back-to-back traffic on that channel the read waits until the channel
-has a free cycle. A
-``CM_EST`` read that completes in cycle ``D`` took cycle ``D - 5``. It returns
-the estimate after every request that left the snoop filter by cycle ``D - 7``
-and after every clear or halving that started by the end of cycle ``D - 4``. A
-query made during the clear after ``rst_n`` returns zero without waiting for
-the clear to finish.
+sketch. A ``CM_EST`` read always completes in the eighth cycle of its access
+phase, with seven wait states, whatever the traffic and whether or not a clear
+or halving runs. A ``CM_EST`` read that completes in cycle ``D`` took cycle
+``D - 5``. It returns the estimate after every request that left the snoop
+filter by cycle ``D - 7`` and after every clear or halving that started by
+the end of cycle ``D - 4``.
 
 Registers
 ---------
@@ -1910,7 +1906,7 @@ change ``RCFG_STATUS.LAST_ERR``.
    * - 0x0404
      - ``TEL_STATUS``
      - RO
-     - [0] CM_BUSY (1 during the clear after ``rst_n``)
+     - [0] CM_BUSY (0)
    * - 0x0408
      - ``CM_THRESH``
      - RW
