@@ -831,10 +831,11 @@ Dirty add
    the new owner in the reverse entry. The block is sanitized as for a
    release, then the state becomes owned and the owner's forward entry becomes
    valid (holding the owner for a few cycles). Until then the owner's requests
-   to the block get an access error. No interrupt source marks the end, and the
-   fabric manager polls ``STATUS.RCFG_BUSY``. An add sharer of the block in
-   the same commit is refused with code 15, because the block is not yet
-   owned.
+   to the block get an access error. The ``DIRTY_ADD_DONE`` fabric-manager
+   interrupt source is raised when the forward entry has been written, once per
+   add of a dirty block. An add of a free block raises only ``COMMIT_DONE``.
+   An add sharer of the block in the same commit is refused with code 15,
+   because the block is not yet owned.
 
 A global reset during any of this work ends it. The initialization sweep marks
 every block dirty, including one that was being sanitized or released, and
@@ -913,13 +914,22 @@ share of memory bandwidth that a sanitize takes. A zero write counts against
 the background requester's cap on its channel from its grant until its AXI
 write response. The background requester gets at most one grant a cycle over
 both channels, so a sanitize takes at least 2,097,152 cycles (about 3.9 ms at
-533 MHz). Half of the writes go to each channel. The background cap and park
-quota reset to zero, and a sanitize makes no progress until the fabric manager
-has given the background requester a nonzero cap and park quota on both
-channels. Note that a dirty block that is added stays invalid until then.
-The host caps and park quotas reset to sums of 256 and 64 per channel, which
-the sum checks allow at most, so a host's cap and park quota must be lowered
-before the background requester's are raised.
+533 MHz). Half of the writes go to each channel.
+
+At reset the background requester is guaranteed one grant every 2.0 cycles
+(``QOS_GUAR_INT`` 0x200, ``QOS_GUAR_LIM`` 64 cycles), a quarter of the pool's
+two lines a cycle, whatever the hosts send. Its reset cap of 64 per channel
+carries that rate for write latencies up to 256 cycles, and its park quota of
+8 leaves the hosts 14 each. A sanitize therefore needs no programming, and
+with every QoS register at its reset value it ends within 4,400,000 cycles of
+its start. The same bound holds for a release and for an add of a dirty block,
+from the ``PREADY`` of the ``COMMIT`` write to the ``RELEASE_DONE`` or
+``DIRTY_ADD_DONE`` event, provided no work of an earlier command is left. The
+bound is two cycles for each of the 2,097,152 zero writes plus 5% for the
+drain, the filter sweep, the last write responses and any lateness beyond what
+the guarantee meter carries. When software lowers the background share or
+raises host guarantees, the bound no longer holds and a sanitize runs at the
+share programmed.
 
 A zero write answered with ``axi_bresp`` other than OKAY still counts as done
 for its line. It adds one to ``SAN_ERR.COUNT`` and records its pool block in
@@ -962,9 +972,7 @@ its 32-entry request buffer with the zero writes of a sanitize. When both have
 a request ready they take turns. They are arbitrated with host traffic under
 the background requester's QoS registers at 0x1480 to 0x14A0, and a scrub read
 counts against the background cap of its channel from its grant until shortly
-after its data has returned. A write-back does not count. As for a sanitize, scrub makes no progress until the fabric
-manager has given the background requester a nonzero cap and park quota on
-both channels, which means lowering a host's first.
+after its data has returned. A write-back does not count.
 
 At most 8 scrub reads per channel are in flight, 16 in all. A scrub read is
 sent at most once every ``INTERVAL`` cycles, counted from one scrub read to the
@@ -1495,7 +1503,7 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
      - W1C
      - [0] PROTO_ERR, [1] COMMIT_DONE, [2] INIT_DONE, [3] PORT_READY,
        [4] SNP_TIMEOUT, [5] SHARE_DONE, [6] RELEASE_DONE, [7] UNSHARE_DONE,
-       [8] ERRLOG (0 each)
+       [8] ERRLOG, [9] DIRTY_ADD_DONE (0 each)
    * - 0x0014
      - ``FM_IRQ_ENABLE``
      - RW
@@ -1579,6 +1587,8 @@ may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
 release. ``UNSHARE_DONE`` is raised when a remove sharer has changed the reverse
 entry (and, for the last sharer, the owner's entry), once per remove sharer.
 ``SHARE_DONE`` is raised when the last new sharer entry of a commit is written.
+``DIRTY_ADD_DONE`` is raised when an add owned of a dirty block has sanitized
+the block and written the owner's forward entry, once per such command.
 ``ERRLOG`` is raised by every report to the fabric manager's error log (see
 Error logs).
 
@@ -1724,11 +1734,11 @@ moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
    * - 0x9C
      - ``QOS_CAP``
      - RW
-     - [8:0] CH0 (64), [24:16] CH1 (64); sum check per channel
+     - [8:0] CH0 (48), [24:16] CH1 (48); sum check per channel
    * - 0xA0
      - ``QOS_PARK``
      - RW
-     - [6:0] CH0 (16), [22:16] CH1 (16); sum check per lane
+     - [6:0] CH0 (14), [22:16] CH1 (14); sum check per lane
    * - 0xA4
      - ``QOS_LOAD_THR``
      - RW
@@ -1747,8 +1757,12 @@ moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
      - [0] (0)
 
 The background requester has the QoS registers ``QOS_WEIGHT`` to ``QOS_PARK``
-at 0x1480 to 0x14A0, with reset values weight 1, cap 0 on both channels and
-park quota 0, so it is never eligible until it is programmed. The decoder
+at 0x1480 to 0x14A0. Their reset values differ from the hosts' in four
+fields: ``QOS_GUAR_INT`` 0x200 (2.0 cycles), ``QOS_GUAR_LIM`` 0x4000
+(64 cycles), cap 64 on both channels and park quota 8 on both lanes. With the
+host values the caps sum to 256 on each channel and the park quotas to 64 on
+each lane, the most the sum checks allow, so a host's cap or quota can be
+raised only after another requester's has been lowered. The decoder
 registers are shadows: reads return the value written, and the decoders change
 only at commit. QoS registers take effect within three cycles of the write.
 
