@@ -126,7 +126,8 @@ module pd_hin_sva (
   // no credit while the port is in reset
   a_rst_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_rst_q |-> pd_cdt_req == 2'd0 && pd_cdt_wd == 2'd0 && pd_cdt_snp_rsp == 2'd0);
+      !port_rst_n || port_rst_q |-> pd_cdt_req == 2'd0 && pd_cdt_wd == 2'd0 &&
+      pd_cdt_snp_rsp == 2'd0);
   a_rst_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       port_rst_q |-> hdr_cdt_q == '0 && wd_cdt_q == '0 && snp_cdt_q == '0);
@@ -160,8 +161,8 @@ module pd_hin_sva (
   // every credited snoop response goes to the filter; the rest are errors
   logic srsp_cdt;
   logic srsp_no_cdt;
-  assign srsp_cdt = host_snp_rsp_vld && !port_rst_q && snp_cdt_q != '0;
-  assign srsp_no_cdt = host_snp_rsp_vld && !port_rst_q && snp_cdt_q == '0;
+  assign srsp_cdt = host_snp_rsp_vld && port_rst_n && !port_rst_q && snp_cdt_q != '0;
+  assign srsp_no_cdt = host_snp_rsp_vld && port_rst_n && !port_rst_q && snp_cdt_q == '0;
 
   a_srsp_fwd :
   assert property (@(posedge clk) disable iff (!rst_n) srsp_cdt |=> hin_srsp_vld);

@@ -11,6 +11,7 @@ module pd_rsp_sva (
     input logic [ 3:0] hin_dc_cdt_ok,
     input logic [ 3:0] hin_ndc_cdt_ok,
     input logic [ 3:0] hin_port_rst,
+    input logic [ 3:0] host_ready,
     input logic [ 3:0] rsp_dc_take,
     input logic [ 3:0] rsp_ndc_take,
     input logic [ 3:0] rsp_dc_free,
@@ -100,6 +101,16 @@ module pd_rsp_sva (
     assert property (@(posedge clk) disable iff (!rst_n) host_ndc_vld[h] |-> !$past(
         hin_port_rst[h]
     ));
+
+    // the port's reset gate: a completion loaded for the port leaves exactly when it is ready
+    a_dc_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) host_dc_vld[h] |-> host_ready[h]);
+    a_ndc_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) host_ndc_vld[h] |-> host_ready[h]);
+    a_dc_gate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (serve0[h] && !out_drop[0] || serve1[h] && !out_drop[1]) && !hin_port_rst[h] |=>
+        host_dc_vld[h] == host_ready[h]);
   end
 
 endmodule
@@ -224,6 +235,7 @@ bind pd_rsp pd_rsp_sva u_pd_rsp_sva (
     .hin_dc_cdt_ok    (hin_dc_cdt_ok),
     .hin_ndc_cdt_ok   (hin_ndc_cdt_ok),
     .hin_port_rst     (hin_port_rst),
+    .host_ready       (host_ready),
     .rsp_dc_take      (rsp_dc_take),
     .rsp_ndc_take     (rsp_ndc_take),
     .rsp_dc_free      (rsp_dc_free),

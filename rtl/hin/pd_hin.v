@@ -114,9 +114,9 @@ module pd_hin (
   input wire [PD_CDT_W-1:0] host_cdt_snp;
 
   output wire host_ready;
-  output reg [PD_CDT_W-1:0] pd_cdt_req;
-  output reg [PD_CDT_W-1:0] pd_cdt_wd;
-  output reg [PD_CDT_W-1:0] pd_cdt_snp_rsp;
+  output wire [PD_CDT_W-1:0] pd_cdt_req;
+  output wire [PD_CDT_W-1:0] pd_cdt_wd;
+  output wire [PD_CDT_W-1:0] pd_cdt_snp_rsp;
 
   output wire hin_req_vld;
   output wire [PD_TRK_W-1:0] hin_req_idx;
@@ -178,7 +178,7 @@ module pd_hin (
   // port state
   reg  port_rst_q;
   wire port_rst_d;
-  assign host_ready   = !port_rst_q;
+  assign host_ready   = port_rst_n && !port_rst_q;
   assign hin_port_rst = port_rst_q;
 
   // inbound credits held by the host
@@ -359,6 +359,17 @@ module pd_hin (
   wire [PD_CDT_W-1:0] wd_ret = clip3(wd_room);
   wire [PD_CDT_W-1:0] snp_ret = clip3(snp_room);
 
+  // credit outputs
+  // the synchronized reset falls with host_rst_n, so the outputs close in the
+  // first cycle of a port reset, one cycle before port_rst_q rises
+  reg [PD_CDT_W-1:0] cdt_req_q;
+  reg [PD_CDT_W-1:0] cdt_wd_q;
+  reg [PD_CDT_W-1:0] cdt_snp_rsp_q;
+
+  assign pd_cdt_req     = host_ready ? cdt_req_q : {PD_CDT_W{1'b0}};
+  assign pd_cdt_wd      = host_ready ? cdt_wd_q : {PD_CDT_W{1'b0}};
+  assign pd_cdt_snp_rsp = host_ready ? cdt_snp_rsp_q : {PD_CDT_W{1'b0}};
+
   // port reset entry and exit
   wire port_idle = (trk_free_count == TRK_ALL) && (slot_free_count == SLOTS_ALL) && iq_empty &&
       !req_vld_s1;
@@ -366,22 +377,22 @@ module pd_hin (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_rst_q     <= 1'b1;
-      hdr_cdt_q      <= {HDR_CDT_W{1'b0}};
-      wd_cdt_q       <= {WD_CDT_W{1'b0}};
-      snp_cdt_q      <= {SNP_CDT_W{1'b0}};
-      pd_cdt_req     <= {PD_CDT_W{1'b0}};
-      pd_cdt_wd      <= {PD_CDT_W{1'b0}};
-      pd_cdt_snp_rsp <= {PD_CDT_W{1'b0}};
+      port_rst_q    <= 1'b1;
+      hdr_cdt_q     <= {HDR_CDT_W{1'b0}};
+      wd_cdt_q      <= {WD_CDT_W{1'b0}};
+      snp_cdt_q     <= {SNP_CDT_W{1'b0}};
+      cdt_req_q     <= {PD_CDT_W{1'b0}};
+      cdt_wd_q      <= {PD_CDT_W{1'b0}};
+      cdt_snp_rsp_q <= {PD_CDT_W{1'b0}};
     end else begin
       port_rst_q <= port_rst_d;
       if (port_rst_d) begin
-        hdr_cdt_q      <= {HDR_CDT_W{1'b0}};
-        wd_cdt_q       <= {WD_CDT_W{1'b0}};
-        snp_cdt_q      <= {SNP_CDT_W{1'b0}};
-        pd_cdt_req     <= {PD_CDT_W{1'b0}};
-        pd_cdt_wd      <= {PD_CDT_W{1'b0}};
-        pd_cdt_snp_rsp <= {PD_CDT_W{1'b0}};
+        hdr_cdt_q     <= {HDR_CDT_W{1'b0}};
+        wd_cdt_q      <= {WD_CDT_W{1'b0}};
+        snp_cdt_q     <= {SNP_CDT_W{1'b0}};
+        cdt_req_q     <= {PD_CDT_W{1'b0}};
+        cdt_wd_q      <= {PD_CDT_W{1'b0}};
+        cdt_snp_rsp_q <= {PD_CDT_W{1'b0}};
       end else begin
         hdr_cdt_q <= hdr_cdt_q + {{(HDR_CDT_W - PD_CDT_W) {1'b0}}, hdr_ret}
             - {{(HDR_CDT_W - 1) {1'b0}}, req_take};
@@ -389,9 +400,9 @@ module pd_hin (
             - {{(WD_CDT_W - 1) {1'b0}}, req_wd_take};
         snp_cdt_q <= snp_cdt_q + {{(SNP_CDT_W - PD_CDT_W) {1'b0}}, snp_ret}
             - {{(SNP_CDT_W - 1) {1'b0}}, srsp_take};
-        pd_cdt_req <= hdr_ret;
-        pd_cdt_wd <= wd_ret;
-        pd_cdt_snp_rsp <= snp_ret;
+        cdt_req_q <= hdr_ret;
+        cdt_wd_q <= wd_ret;
+        cdt_snp_rsp_q <= snp_ret;
       end
     end
   end

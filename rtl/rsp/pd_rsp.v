@@ -40,13 +40,14 @@ module pd_rsp (
     output wire [   4-1:0] rsp_dc_take,
     output wire [   4-1:0] rsp_ndc_take,
     input  wire [   4-1:0] hin_port_rst,
+    input  wire [   4-1:0] host_ready,
     input  wire [ 4*2-1:0] qos_load,
 
     // host completion ports
     output wire [    4-1:0] host_ndc_vld,
     output wire [ 4*16-1:0] host_ndc_tag,
     output wire [  4*2-1:0] host_ndc_status,
-    output reg  [    4-1:0] host_dc_vld,
+    output wire [    4-1:0] host_dc_vld,
     output reg  [ 4*16-1:0] host_dc_tag,
     output reg  [4*512-1:0] host_dc_data,
     output reg  [    4-1:0] host_dc_poison,
@@ -220,6 +221,12 @@ module pd_rsp (
   // data completion output per host
   wire [H-1:0] serve0;
   wire [H-1:0] serve1;
+  reg  [H-1:0] dc_vld_q;
+  wire [H-1:0] ndc_vld;
+
+  // a completion loaded before hin_port_rst rises must not reach a port whose reset has begun
+  assign host_dc_vld  = dc_vld_q & host_ready;
+  assign host_ndc_vld = ndc_vld & host_ready;
 
   generate
     for (h = 0; h < H; h = h + 1) begin : g_dc
@@ -234,9 +241,9 @@ module pd_rsp (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          host_dc_vld[h] <= 1'b0;
+          dc_vld_q[h] <= 1'b0;
         end else begin
-          host_dc_vld[h] <= ((serve0[h] && !out_drop[0]) || (serve1[h] && !out_drop[1])) &&
+          dc_vld_q[h] <= ((serve0[h] && !out_drop[0]) || (serve1[h] && !out_drop[1])) &&
               !hin_port_rst[h];
         end
       end
@@ -277,7 +284,7 @@ module pd_rsp (
           .free           (rsp_ndc_free[h]),
           .free_idx       (rsp_ndc_idx[h*PD_TRK_W+:PD_TRK_W]),
           .tag            (hin_ndc_tag[h*PD_TAG_W+:PD_TAG_W]),
-          .host_ndc_vld   (host_ndc_vld[h]),
+          .host_ndc_vld   (ndc_vld[h]),
           .host_ndc_tag   (host_ndc_tag[h*PD_TAG_W+:PD_TAG_W]),
           .host_ndc_status(host_ndc_status[h*PD_STATUS_W+:PD_STATUS_W])
       );

@@ -20,6 +20,7 @@ module pd_sf (
     sf_snp_take,
     hin_snp_cdt_ok,
     hin_port_rst,
+    host_ready,
     hin_srsp_vld,
     hin_srsp_id,
     sf_srsp_bad,
@@ -83,6 +84,7 @@ module pd_sf (
   output wire [H-1:0] sf_snp_take;
   input wire [H-1:0] hin_snp_cdt_ok;
   input wire [H-1:0] hin_port_rst;
+  input wire [H-1:0] host_ready;
   input wire [H-1:0] hin_srsp_vld;
   input wire [H*ID_W-1:0] hin_srsp_id;
   output wire [H-1:0] sf_srsp_bad;
@@ -298,6 +300,7 @@ module pd_sf (
       .dec_xlt_line      (dec_xlt_line),
       .hin_snp_cdt_ok    (hin_snp_cdt_ok),
       .hin_port_rst      (hin_port_rst),
+      .host_ready        (host_ready),
       .sf_snp_vld        (sf_snp_vld),
       .sf_snp_id         (sf_snp_id),
       .sf_snp_line       (sf_snp_line),

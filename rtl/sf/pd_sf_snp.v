@@ -29,6 +29,7 @@ module pd_sf_snp (
     dec_xlt_line,
     hin_snp_cdt_ok,
     hin_port_rst,
+    host_ready,
     sf_snp_vld,
     sf_snp_id,
     sf_snp_line,
@@ -83,6 +84,7 @@ module pd_sf_snp (
 
   input wire [H-1:0] hin_snp_cdt_ok;
   input wire [H-1:0] hin_port_rst;
+  input wire [H-1:0] host_ready;
   output wire [H-1:0] sf_snp_vld;
   output wire [H*ID_W-1:0] sf_snp_id;
   output wire [H*PD_HLINE_W-1:0] sf_snp_line;
@@ -386,8 +388,8 @@ module pd_sf_snp (
       assign snp_send[g] = send;
       assign snp_send_id[g*ID_W+:ID_W] = p2_id_q;
 
-      // a snoop loaded in the cycle before port reset is held back
-      assign sf_snp_vld[g] = snp_vld_q && !hin_port_rst[g];
+      // a snoop loaded before hin_port_rst rises is held back from the first cycle of the reset
+      assign sf_snp_vld[g] = snp_vld_q && host_ready[g];
       assign sf_snp_id[g*ID_W+:ID_W] = snp_id_q;
       assign sf_snp_line[g*PD_HLINE_W+:PD_HLINE_W] = snp_line_q;
     end

@@ -419,7 +419,8 @@ module tb_pd_hin;
 
   // inputs of the cycle
   task automatic drive_port(int p);
-    bit   rdy = ready[p];
+    // the synchronized reset closes the port in the cycle it falls
+    bit   rdy = ready[p] && rst_drive[p];
     bit   idle = (live_trk[p] == 0) && (live_slot[p] == 0);
     bit   ready_next = rst_drive[p] && (rdy || (init_done && idle));
     bit   send;
