@@ -18,8 +18,25 @@ sweep over sets holding three blocks (``sweep_block``), host sweeps
 (``sweep_host``), a port reset with requests in flight (``reset_clear``), a
 sweep meeting parked writes and evictions (``sweep_parked_write``) and a
 sweep on a full tracker (``sweep_full_tracker``); random runs mix them, with
-sweeps (``random_sweep``). Bench functions are kept out of line, so the bench
-builds in about a minute.
+sweeps (``random_sweep``). A port reset whose first cycle falls two cycles
+before to two cycles after the cycle in which a snoop would be presented, with
+the other hosts sending, checks that the snoop is presented only when the
+reset starts later and that the block answers it otherwise
+(``port_reset_offsets``). The bench closes ``host_ready`` one cycle before
+``hin_port_rst`` rises, as ``pd_hin`` does. Bench functions are kept out of
+line, so the bench builds in about a minute.
+
+The completion bench (``unit-pd_rsp``) stands in for ``pd_hin`` (tags,
+credits and the port state) and for the memory returns, and checks every
+completion against the tracker index freed a cycle before it. A completion
+freed in one cycle must be presented in the next exactly when ``host_ready``
+is high in it. Besides random
+traffic with credit gaps, scrub reads, a host that withholds credits, full
+rate and port resets in mid-traffic, it resets each port at every offset from
+two cycles before to two cycles after one data completion and one no-data
+completion while the other hosts are busy, and checks that only a completion
+before the reset is presented and that the port still leaves reset with
+nothing outstanding.
 
 The background bench (``unit-pd_bg``) drives ``pd_bg`` with a ``pd_qos``
 stand-in that grants with random pauses and a memory stand-in that answers

@@ -47,6 +47,7 @@ module tb_pd_rsp;
   logic [    H-1:0] rsp_dc_take;
   logic [    H-1:0] rsp_ndc_take;
   logic [    H-1:0] hin_port_rst;
+  logic [    H-1:0] host_ready;
   logic [  H*2-1:0] qos_load;
   logic [    H-1:0] host_ndc_vld;
   logic [ H*16-1:0] host_ndc_tag;
@@ -58,6 +59,14 @@ module tb_pd_rsp;
   logic [  H*2-1:0] host_dc_load;
 
   pd_rsp dut (.*);
+
+  // port state of pd_hin: the synchronized reset closes the port at once, hin_port_rst
+  // follows a cycle later and holds until the port has nothing outstanding
+  logic [    H-1:0] rst_cmd;
+  logic [    H-1:0] port_rst_n;
+  logic [    H-1:0] port_rst_d;
+  assign port_rst_n = ~rst_cmd;
+  assign host_ready = port_rst_n & ~hin_port_rst;
 
   // tracker model of pd_hin: tags by index, credits
   logic [15:0] tag_tbl[H][256];
@@ -106,7 +115,10 @@ module tb_pd_rsp;
   int             ndc_seen        [H];
   expect_t        exp_dc          [H];
   expect_t        exp_ndc         [H];
-  bit             rst_hist        [H] [          4];
+  int             dc_held         [H];
+  int             ndc_held        [H];
+  int             dc_held_first   [H];
+  int             ndc_held_first  [H];
   int             outstanding     [H];
   logic    [15:0] next_tag        [H];
 
@@ -125,6 +137,8 @@ module tb_pd_rsp;
   int             failed;
   int             completions;
   int             last_completion;
+  int             probe_rd        [H];
+  int             probe_wr        [H];
 
   task automatic fail(string msg);
     failed++;
@@ -169,7 +183,6 @@ module tb_pd_rsp;
 
   // one clock of model, checks and stimulus
   // variables of the clocked block are static, so none is declared with an initializer
-  bit           recent_rst;
   int           idx;
   int           id;
   int           h;
@@ -179,15 +192,21 @@ module tb_pd_rsp;
   logic [  1:0] st;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      hin_port_rst <= '0;
+    end else begin
       cycle++;
 
-      // completions registered last cycle
+      // port exit sees the tracker as it was before this cycle's frees
+      for (h = 0; h < H; h++)
+      port_rst_d[h] = !port_rst_n[h] || (hin_port_rst[h] && outstanding[h] != 0);
+
+      // a completion freed last cycle leaves exactly when its port is ready
       for (h = 0; h < H; h++) begin
-        recent_rst = hin_port_rst[h] || rst_hist[h][0] || rst_hist[h][1] || rst_hist[h][2];
         if (host_dc_vld[h]) begin
           dc_seen[h]++;
           check(exp_dc[h].vld, $sformatf("host %0d data completion with nothing freed", h));
+          check(host_ready[h], $sformatf("host %0d data completion while in reset", h));
           check(host_dc_tag[h*16+:16] == exp_dc[h].tag, $sformatf(
                 "host %0d data tag %h, expected %h", h, host_dc_tag[h*16+:16], exp_dc[h].tag));
           check(host_dc_data[h*512+:512] == exp_dc[h].data, $sformatf("host %0d data mismatch", h));
@@ -197,11 +216,14 @@ module tb_pd_rsp;
           completions++;
           last_completion = cycle;
         end else if (exp_dc[h].vld) begin
-          check(recent_rst, $sformatf("host %0d data completion %h lost", h, exp_dc[h].tag));
+          check(!host_ready[h], $sformatf("host %0d data completion %h lost", h, exp_dc[h].tag));
+          dc_held[h]++;
+          if (!hin_port_rst[h]) dc_held_first[h]++;
         end
         if (host_ndc_vld[h]) begin
           ndc_seen[h]++;
           check(exp_ndc[h].vld, $sformatf("host %0d no-data completion with nothing freed", h));
+          check(host_ready[h], $sformatf("host %0d no-data completion while in reset", h));
           check(host_ndc_tag[h*16+:16] == exp_ndc[h].tag, $sformatf(
                 "host %0d no-data tag %h, expected %h", h, host_ndc_tag[h*16+:16], exp_ndc[h].tag));
           check(host_ndc_status[h*2+:2] == exp_ndc[h].status, $sformatf(
@@ -211,7 +233,9 @@ module tb_pd_rsp;
           completions++;
           last_completion = cycle;
         end else if (exp_ndc[h].vld) begin
-          check(recent_rst, $sformatf("host %0d no-data completion %h lost", h, exp_ndc[h].tag));
+          check(!host_ready[h], $sformatf("host %0d no-data completion %h lost", h, exp_ndc[h].tag));
+          ndc_held[h]++;
+          if (!hin_port_rst[h]) ndc_held_first[h]++;
         end
         exp_dc[h].vld  = 0;
         exp_ndc[h].vld = 0;
@@ -289,10 +313,10 @@ module tb_pd_rsp;
           ndc_cdt[h]--;
           ndc_taken[h]++;
         end
-        if (hin_port_rst[h]) begin
+        if (port_rst_d[h]) begin
           dc_cdt[h]  = 0;
           ndc_cdt[h] = 0;
-        end else begin
+        end else if (host_ready[h]) begin
           if (!withhold_dc[h] && $urandom_range(99) < cdt_rate) dc_cdt[h] += $urandom_range(3);
           if ($urandom_range(99) < cdt_rate) ndc_cdt[h] += $urandom_range(3);
           if (dc_cdt[h] > 255) dc_cdt[h] = 255;
@@ -300,9 +324,7 @@ module tb_pd_rsp;
         end
         hin_dc_cdt_ok[h]  <= dc_cdt[h] != 0;
         hin_ndc_cdt_ok[h] <= ndc_cdt[h] != 0;
-        rst_hist[h][2] = rst_hist[h][1];
-        rst_hist[h][1] = rst_hist[h][0];
-        rst_hist[h][0] = hin_port_rst[h];
+        hin_port_rst[h] <= port_rst_d[h];
         qos_load[h*2+:2] <= 2'($urandom);
       end
 
@@ -318,7 +340,23 @@ module tb_pd_rsp;
         h   = pick_host();
         idx = -1;
         for (int s = SCRUB_SLOTS - 1; s >= 0; s--) if (!scrub_slot_busy[c][s]) idx = s;
-        if ($urandom_range(99) < scrub_rate && idx >= 0 && rdid_pool[c].size() != 0) begin
+        if (c == 0 && probe_rd[0] + probe_rd[1] + probe_rd[2] + probe_rd[3] != 0 &&
+            rdid_pool[c].size() != 0) begin
+          // one read of a probed host
+          for (int k = 0; k < H; k++) if (probe_rd[k] != 0) h = k;
+          probe_rd[h] = 0;
+          id = rdid_pool[c].pop_front();
+          d = rand_line();
+          idx = take_idx(h, 1, d, 0, 2'd0);
+          rd_busy[c][id] = 1;
+          rd_host[c][id] = h;
+          rd_idx[c][id] = idx;
+          mem_r_vld[c] <= 1'b1;
+          mem_r_rdid[c*8+:8] <= 8'(id);
+          mem_r_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
+          mem_r_data[c*512+:512] <= d;
+          mem_r_poison[c] <= 1'b0;
+        end else if ($urandom_range(99) < scrub_rate && idx >= 0 && rdid_pool[c].size() != 0) begin
           // scrub read: background request id with index bit 7 set and its slot below
           id = rdid_pool[c].pop_front();
           scrub_busy[c][id] = 1;
@@ -347,7 +385,15 @@ module tb_pd_rsp;
           mem_r_poison[c] <= p;
         end
         h = pick_host();
-        if ($urandom_range(99) < b_rate && h >= 0) begin
+        if (c == 0 && probe_wr[0] + probe_wr[1] + probe_wr[2] + probe_wr[3] != 0) begin
+          // one write response of a probed host
+          for (int k = 0; k < H; k++) if (probe_wr[k] != 0) h = k;
+          probe_wr[h] = 0;
+          idx = take_idx(h, 0, '0, 0, 2'd0);
+          mem_b_vld[c] <= 1'b1;
+          mem_b_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
+          mem_b_err[c] <= 1'b0;
+        end else if ($urandom_range(99) < b_rate && h >= 0) begin
           e   = ($urandom_range(7) == 0);
           idx = take_idx(h, 0, '0, 0, e ? 2'd1 : 2'd0);
           mem_b_vld[c] <= 1'b1;
@@ -440,6 +486,53 @@ module tb_pd_rsp;
     quiet = '{0, 0, 0, 0};
   endtask
 
+  // One completion of a quiet host, its port reset starting at an offset from the cycle
+  // the completion would leave. A data completion leaves three cycles after its credit
+  // is taken, a no-data completion three cycles after its write response.
+  task automatic reset_offsets(bit is_dc);
+    set_rates(50, 25, 5, 60);
+    scrub_rate = 5;
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int h = 0; h < H; h++) begin
+        int seen0;
+        int first0;
+        quiet[h] = 1;
+        while (outstanding[h] != 0) @(posedge clk);
+        dc_cdt[h]  = 255;
+        ndc_cdt[h] = 255;
+        run(2);
+        seen0  = is_dc ? dc_seen[h] : ndc_seen[h];
+        first0 = is_dc ? dc_held_first[h] : ndc_held_first[h];
+        if (is_dc) begin
+          probe_rd[h] = 1;
+          do @(posedge clk); while (!rsp_dc_take[h]);
+        end else begin
+          probe_wr[h] = 1;
+          do @(posedge clk); while (!(mem_b_vld[0] && mem_b_rid[8+:3] == 3'(h)));
+        end
+        repeat (offset + 2) @(posedge clk);
+        rst_cmd[h] <= 1'b1;
+        run(8);
+        check((is_dc ? dc_seen[h] : ndc_seen[h]) - seen0 == int'(offset > 0), $sformatf(
+              "%s completion of host %0d, reset at offset %0d: %0d presented",
+              is_dc ? "data" : "no-data",
+              h,
+              offset,
+              (is_dc ? dc_seen[h] : ndc_seen[h]) - seen0
+              ));
+        if (offset == 0)
+          check((is_dc ? dc_held_first[h] : ndc_held_first[h]) - first0 == 1, $sformatf(
+                "host %0d: completion not held back in the first cycle of the reset", h));
+        check(outstanding[h] == 0, $sformatf(
+              "host %0d: %0d requests not retired in the reset", h, outstanding[h]));
+        rst_cmd[h] <= 1'b0;
+        while (!host_ready[h]) @(posedge clk);
+        quiet[h] = 0;
+        run($urandom_range(5, 30));
+      end
+    end
+  endtask
+
   int seed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -447,7 +540,7 @@ module tb_pd_rsp;
     mem_r_vld = '0;
     mem_b_vld = '0;
     map_err_vld = '0;
-    hin_port_rst = '0;
+    rst_cmd = '0;
     hin_dc_cdt_ok = '0;
     hin_ndc_cdt_ok = '0;
     qos_load = '0;
@@ -473,7 +566,12 @@ module tb_pd_rsp;
       next_tag[h] = 16'(h * 16'h4000);
       exp_dc[h].vld = 0;
       exp_ndc[h].vld = 0;
-      rst_hist[h] = '{0, 0, 0, 0};
+      dc_held[h] = 0;
+      ndc_held[h] = 0;
+      dc_held_first[h] = 0;
+      ndc_held_first[h] = 0;
+      probe_rd[h] = 0;
+      probe_wr[h] = 0;
     end
     for (int c = 0; c < C; c++) begin
       for (int i = 0; i < 256; i++) begin
@@ -521,15 +619,21 @@ module tb_pd_rsp;
     for (int round = 0; round < 12; round++) begin
       int h = $urandom_range(H - 1);
       run($urandom_range(50, 300));
-      hin_port_rst[h] <= 1'b1;
+      rst_cmd[h] <= 1'b1;
       run($urandom_range(5, 40));
       quiet[h] = 1;
       while (outstanding[h] != 0) @(posedge clk);
       run($urandom_range(1, 20));
-      hin_port_rst[h] <= 1'b0;
+      rst_cmd[h] <= 1'b0;
+      while (!host_ready[h]) @(posedge clk);
       quiet[h] = 0;
     end
     drain("port reset", 5000);
+
+    // port reset from 2 cycles before to 2 cycles after a completion, the other hosts busy
+    reset_offsets(0);
+    reset_offsets(1);
+    drain("port reset offsets", 5000);
 
     // both channels at full rate with every credit given
     begin
@@ -573,6 +677,9 @@ module tb_pd_rsp;
                completions - n0, scrub_sent - s0, last_completion - t0);
     end
 
+    for (int h = 0; h < H; h++)
+    $display("host %0d: completions held back by a port reset %0d data %0d no-data, in its first cycle %0d %0d",
+             h, dc_held[h], ndc_held[h], dc_held_first[h], ndc_held_first[h]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_rsp unit test failed");
     $finish;

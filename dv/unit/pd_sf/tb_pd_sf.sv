@@ -113,6 +113,8 @@ module tb_pd_sf;
   logic [            HOSTS-1:0] sf_snp_take;
   logic [            HOSTS-1:0] hin_snp_cdt_ok;
   logic [            HOSTS-1:0] hin_port_rst;
+  logic [            HOSTS-1:0] port_rst_n;
+  logic [            HOSTS-1:0] host_ready;
   logic [            HOSTS-1:0] hin_srsp_vld;
   logic [HOSTS*PD_SNP_ID_W-1:0] hin_srsp_id;
   logic [            HOSTS-1:0] sf_srsp_bad;
@@ -161,6 +163,7 @@ module tb_pd_sf;
       .sf_snp_take      (sf_snp_take),
       .hin_snp_cdt_ok   (hin_snp_cdt_ok),
       .hin_port_rst     (hin_port_rst),
+      .host_ready       (host_ready),
       .hin_srsp_vld     (hin_srsp_vld),
       .hin_srsp_id      (hin_srsp_id),
       .sf_srsp_bad      (sf_srsp_bad),
@@ -252,6 +255,9 @@ module tb_pd_sf;
   int private_due[LANES][$];
   int shared_due[longint];
 
+  // pd_hin closes the port with the synchronized reset, a cycle before hin_port_rst
+  assign host_ready = port_rst_n & ~hin_port_rst;
+
   // hosts
   int credits[HOSTS];
   int credit_pct[HOSTS];
@@ -293,6 +299,9 @@ module tb_pd_sf;
   int n_idle_checks;
   int n_sweeps;
   int n_walk_blocked;
+  int n_snp_held;
+  int n_snp_held_first;
+  int snp_seen[HOSTS];
 
   // sweep in progress, as the bench started it
   bit sweep_on;
@@ -756,14 +765,21 @@ module tb_pd_sf;
         check(!hin_port_rst[h], $sformatf("host %0d: snoop taken while the port is in reset", h));
         credits[h]--;
       end
-      // a snoop taken in the cycle before a port reset may be dropped with the port
-      if (!hin_port_rst[h] || sf_snp_vld[h])
+      // a snoop taken before the reset is held back from its first cycle and answered by the block
+      if (port_rst_n[h] && !hin_port_rst[h]) begin
         check(sf_snp_vld[h] == take_d1[h], $sformatf(
               "host %0d: sf_snp_vld %0b, sf_snp_take a cycle earlier %0b",
               h,
               sf_snp_vld[h],
               take_d1[h]
               ));
+      end else begin
+        check(!sf_snp_vld[h], $sformatf("host %0d: snoop presented while the port is in reset", h));
+        if (take_d1[h]) begin
+          n_snp_held++;
+          if (!hin_port_rst[h]) n_snp_held_first++;
+        end
+      end
       take_d1[h] = take;
       if (sf_snp_vld[h]) receive_snoop(h);
     end
@@ -779,6 +795,7 @@ module tb_pd_sf;
     longint lk;
     snoop_t s;
     n_snoops++;
+    snp_seen[h]++;
     if (verbose > 0) $display("%0d host %0d snoop id %0d line %h", cycle, h, id, hline);
     if (!space.trace(h, hline, pool)) begin
       check(0, $sformatf(
@@ -1261,7 +1278,10 @@ module tb_pd_sf;
 
   function automatic void drive_ports();
     for (int h = 0; h < HOSTS; h++) begin
-      if (rst_req[h] && !hin_port_rst[h]) begin
+      if (rst_req[h] && port_rst_n[h]) begin
+        // first cycle of the reset, hin_port_rst follows in the next
+        port_rst_n[h] = 1'b0;
+      end else if (!port_rst_n[h] && !hin_port_rst[h]) begin
         rst_rise[h] = cycle;
         holds[h].delete();
         foreach (pend_rd[h][lk]) reqs[pend_rd[h][lk]].snooped = 1;
@@ -1275,8 +1295,11 @@ module tb_pd_sf;
           model_settle();
           for (int c = 0; c < LANES; c++) model.walk(c, WALK_CLEAR, '0, HOSTS'(1 << h), cycle);
         end
+        hin_port_rst[h] = 1'b1;
+      end else if (!rst_req[h]) begin
+        port_rst_n[h]   = 1'b1;
+        hin_port_rst[h] = 1'b0;
       end
-      hin_port_rst[h] = rst_req[h];
     end
     model.in_reset = hin_port_rst;
   endfunction
@@ -1293,7 +1316,8 @@ module tb_pd_sf;
       hin_srsp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W] = 6'($urandom);
 
       // credits
-      if (!hin_port_rst[h] && !withhold[h] && credits[h] < CREDIT_CAP && $urandom_range(
+      if (port_rst_n[h] && !hin_port_rst[h] && !withhold[h] && credits[h] < CREDIT_CAP &&
+          $urandom_range(
               99
           ) < credit_pct[h])
         credits[h] += $urandom_range(3, 1);
@@ -1527,6 +1551,7 @@ module tb_pd_sf;
     haz_iss_vld = '0;
     mem_stop = '0;
     hin_port_rst = '0;
+    port_rst_n = '1;
     hin_snp_cdt_ok = '0;
     hin_srsp_vld = '0;
     dec_xlt_vld = 1'b0;
@@ -1684,6 +1709,7 @@ module tb_pd_sf;
     haz_iss_hidx = '0;
     hin_snp_cdt_ok = '0;
     hin_port_rst = '0;
+    port_rst_n = '1;
     hin_srsp_vld = '0;
     hin_srsp_id = '0;
     rcfg_sw_vld = 1'b0;
@@ -1709,6 +1735,7 @@ module tb_pd_sf;
     if (run("owner_may_hold")) test_owner_may_hold();
     if (run("own_entry_wake")) test_own_entry_wake();
     if (run("port_reset")) test_port_reset();
+    if (run("port_reset_offsets")) test_port_reset_offsets();
     if (run("bad_responses")) test_bad_responses();
     if (run("sweep_block")) test_sweep_block();
     if (run("sweep_host")) test_sweep_host();
@@ -1728,6 +1755,8 @@ module tb_pd_sf;
         n_private_fast, n_private_late, n_shared_fast, n_idle_checks, n_evict, n_snoops, n_bad,
         n_timeouts, n_block_ack_xlt, n_full64, n_parked_write);
     $display("sweeps %0d, walk steps behind a pending write %0d", n_sweeps, n_walk_blocked);
+    $display("snoops held back by a port reset %0d, in its first cycle %0d", n_snp_held,
+             n_snp_held_first);
     if (only == "")
       check(n_private_fast > 0 && n_shared_fast > 0 && n_evict > 0 && n_bad > 0 && n_timeouts > 0,
             "every event class reached");

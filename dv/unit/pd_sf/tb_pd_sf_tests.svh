@@ -537,6 +537,80 @@
     drain("port reset");
   endtask
 
+  // directed: a port reset whose first cycle falls 2 cycles before to 2 cycles after the cycle
+  // in which a snoop to the port would be presented, with the other hosts under traffic
+  task automatic test_port_reset_offsets();
+    // verilator no_inline_task
+    localparam int CreditAt = 3;
+    int write_seq;
+    int seen0;
+    int held0;
+    int first0;
+    int n_traffic;
+    int traffic[$];
+    line_t line;
+    phase = "port reset offsets";
+    reset_dut(2, 0, 1);
+    for (int offset = -2; offset <= 2; offset++) begin
+      int rst_at = CreditAt + 1 + offset;
+      int lane = (offset + 2) % LANES;
+
+      // a line held by host 3 alone, whose snoop waits for a credit
+      host_mode(3, 0, 150, 200, 0, 0);
+      line = block_line(lane, BLK_PLAIN, rand_offset());
+      read_by(lane, line, 4'b1000);
+      write_seq = send(lane, 0, PD_LOP_WR, line);
+      idle(150);
+      check(reqs[write_seq].state == ST_SF, $sformatf(
+            "port reset offset %0d: the write does not wait for host 3", offset));
+      seen0  = snp_seen[3];
+      held0  = n_snp_held;
+      first0 = n_snp_held_first;
+
+      // one credit in cycle CreditAt, the reset from cycle rst_at
+      traffic.delete();
+      for (int i = 0; i < 12; i++) begin
+        if (i == CreditAt) credits[3] = 1;
+        if (i == rst_at) rst_req[3] = 1;
+        for (int c = 0; c < LANES; c++)
+        if ($urandom_range(99) < 70)
+          traffic.push_back(send(c, $urandom_range(2), random_op(), private_line(c)));
+        tick();
+      end
+      n_traffic = traffic.size();
+
+      // presented only when the reset starts after the snoop's cycle
+      check(snp_seen[3] - seen0 == int'(offset > 0), $sformatf(
+            "port reset offset %0d: %0d snoops presented to host 3, expected %0d",
+            offset,
+            snp_seen[3] - seen0,
+            int'(offset > 0)
+            ));
+      if (offset == -1 || offset == 0)
+        check(n_snp_held - held0 == 1, $sformatf(
+              "port reset offset %0d: the snoop taken for host 3 was not held back", offset));
+      if (offset == 0)
+        check(n_snp_held_first - first0 == 1, $sformatf(
+              "port reset offset %0d: the snoop was not held back in the first cycle", offset));
+
+      // answered by the block, so the write goes on while the port is still in reset
+      wait_done(write_seq, 400);
+      check(reqs[write_seq].state == ST_DONE, $sformatf(
+            "port reset offset %0d: the write still waits for host 3", offset));
+      check(outst[3].size() == 0, $sformatf(
+            "port reset offset %0d: host 3 still owes %0d answers", offset, outst[3].size()));
+      foreach (traffic[i]) wait_done(traffic[i], 2000);
+      foreach (traffic[i])
+      check(reqs[traffic[i]].state == ST_DONE, $sformatf(
+            "port reset offset %0d: request %0d of another host not done", offset, traffic[i]));
+      rst_req[3] = 0;
+      idle(4);
+      $display("port reset offset %0d: %0d snoops to host 3, %0d requests of other hosts",
+               offset, snp_seen[3] - seen0, n_traffic);
+    end
+    drain("port reset offsets");
+  endtask
+
   // directed: responses that match nothing
   task automatic test_bad_responses();
     // verilator no_inline_task
