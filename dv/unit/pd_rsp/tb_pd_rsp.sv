@@ -62,9 +62,9 @@ module tb_pd_rsp;
 
   // port state of pd_hin: the synchronized reset closes the port at once, hin_port_rst
   // follows a cycle later and holds until the port has nothing outstanding
-  logic [    H-1:0] rst_cmd;
-  logic [    H-1:0] port_rst_n;
-  logic [    H-1:0] port_rst_d;
+  logic [H-1:0] rst_cmd;
+  logic [H-1:0] port_rst_n;
+  logic [H-1:0] port_rst_d;
   assign port_rst_n = ~rst_cmd;
   assign host_ready = port_rst_n & ~hin_port_rst;
 
@@ -233,7 +233,7 @@ module tb_pd_rsp;
           completions++;
           last_completion = cycle;
         end else if (exp_ndc[h].vld) begin
-          check(!host_ready[h], $sformatf("host %0d no-data completion %h lost", h, exp_ndc[h].tag));
+          check(!host_ready[h], $sformatf("host %0d no-data %h lost", h, exp_ndc[h].tag));
           ndc_held[h]++;
           if (!hin_port_rst[h]) ndc_held_first[h]++;
         end
@@ -324,8 +324,8 @@ module tb_pd_rsp;
         end
         hin_dc_cdt_ok[h]  <= dc_cdt[h] != 0;
         hin_ndc_cdt_ok[h] <= ndc_cdt[h] != 0;
-        hin_port_rst[h] <= port_rst_d[h];
-        qos_load[h*2+:2] <= 2'($urandom);
+        hin_port_rst[h]   <= port_rst_d[h];
+        qos_load[h*2+:2]  <= 2'($urandom);
       end
 
       // returns from memory
@@ -486,9 +486,9 @@ module tb_pd_rsp;
     quiet = '{0, 0, 0, 0};
   endtask
 
-  // One completion of a quiet host, its port reset starting at an offset from the cycle
-  // the completion would leave. A data completion leaves three cycles after its credit
-  // is taken, a no-data completion three cycles after its write response.
+  // one completion of a quiet host, its port reset starting at an offset from the cycle the
+  // completion would leave: three cycles after the credit is taken for a data completion,
+  // three cycles after the write response for a no-data completion
   task automatic reset_offsets(bit is_dc);
     set_rates(50, 25, 5, 60);
     scrub_rate = 5;
@@ -617,7 +617,9 @@ module tb_pd_rsp;
     set_rates(60, 30, 10, 50);
     scrub_rate = 5;
     for (int round = 0; round < 12; round++) begin
-      int h = $urandom_range(H - 1);
+      // a static variable of the initial block, so assigned apart from its declaration
+      int h;
+      h = $urandom_range(H - 1);
       run($urandom_range(50, 300));
       rst_cmd[h] <= 1'b1;
       run($urandom_range(5, 40));
@@ -678,8 +680,14 @@ module tb_pd_rsp;
     end
 
     for (int h = 0; h < H; h++)
-    $display("host %0d: completions held back by a port reset %0d data %0d no-data, in its first cycle %0d %0d",
-             h, dc_held[h], ndc_held[h], dc_held_first[h], ndc_held_first[h]);
+    $display(
+        "host %0d held back %0d %0d, first cycle %0d %0d",
+        h,
+        dc_held[h],
+        ndc_held[h],
+        dc_held_first[h],
+        ndc_held_first[h]
+    );
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_rsp unit test failed");
     $finish;
