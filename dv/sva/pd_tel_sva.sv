@@ -30,46 +30,90 @@ module pd_tel_sva (
   a_query_waits :
   assert property (@(posedge clk) disable iff (!rst_n) qry_issue |=> qry_wait_q);
 
+  // a CM_EST read ends seven cycles after its request, whatever the traffic
+  a_query_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) qry_issue |-> ##6 tel_csr_done);
+
   // a walk never starts on top of another
   a_walk_idle :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !cm_busy);
 
+  // A walk that starts at the end of cycle S is over by S + 132 plus one
+  // cycle for every query that read the copies since.
+  logic [7:0] walk_age_q;
+  logic [7:0] walk_queries_q;
+  logic       qry_took_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_age_q     <= '0;
+      walk_queries_q <= '0;
+      qry_took_q     <= 1'b0;
+    end else begin
+      qry_took_q <= qry_issue;
+      if (walk_start) begin
+        walk_age_q     <= 8'd1;
+        walk_queries_q <= '0;
+      end else if (cm_busy) begin
+        if (walk_age_q != 8'hFF) walk_age_q <= walk_age_q + 8'd1;
+        if (qry_took_q && walk_queries_q != 8'hFF) walk_queries_q <= walk_queries_q + 8'd1;
+      end
+    end
+  end
+
+  a_walk_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cm_busy |-> 9'(walk_age_q) < 9'd132 + 9'(walk_queries_q) + 9'(qry_took_q));
+
 endmodule
 
 module pd_tel_cm_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        upd_s1,
-    input logic        init_q,
-    input logic        walk_q,
-    input logic        walk_start,
-    input logic [10:0] ptr_q,
-    input logic        qry_vld,
-    input logic        qry_pend_q,
-    input logic [ 1:0] kind_s1,
-    input logic [ 1:0] kind_s4,
-    input logic        qry_done
+    input logic       clk,
+    input logic       rst_n,
+    input logic       walk_q,
+    input logic       walk_start,
+    input logic       walk_s1,
+    input logic [7:0] ptr_q,
+    input logic       qry_vld,
+    input logic       qry_s1,
+    input logic       qry_s4,
+    input logic       qry_done
 );
-
-  // the clear after reset ends before any request can be counted
-  a_no_request_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_q |-> !upd_s1);
 
   // walk pointer and walk state
   a_ptr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ptr_q <= 11'd1024);
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_q <= 8'd128);
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !walk_q);
 
-  // a request always takes its slot
-  a_request_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_s1 |-> kind_s1 == 2'd1);
+  // a query takes the copies in the next cycle, ahead of the walk
+  a_query_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) qry_vld |=> qry_s1 && !walk_s1);
 
   // one query at a time, answered once
   a_one_query :
-  assert property (@(posedge clk) disable iff (!rst_n) qry_vld |-> !qry_pend_q);
+  assert property (@(posedge clk) disable iff (!rst_n) qry_vld |-> !qry_s1);
   a_query_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) kind_s4 == 2'd2 |=> qry_done);
+  assert property (@(posedge clk) disable iff (!rst_n) qry_s4 |=> qry_done);
+
+endmodule
+
+module pd_tel_row_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       walk_s2,
+    input logic       walk_s3,
+    input logic       walk_s4,
+    input logic [6:0] copy_addr_s2,
+    input logic [6:0] copy_addr_s3,
+    input logic [6:0] walk_addr_s4
+);
+
+  // the walk reads each word once, so it never needs its own writes forwarded
+  a_walk_no_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_s2 |-> !(walk_s3 && copy_addr_s3 == copy_addr_s2) &&
+          !(walk_s4 && walk_addr_s4 == copy_addr_s2));
 
 endmodule
 
@@ -122,16 +166,25 @@ bind pd_tel pd_tel_sva u_pd_tel_sva (
 bind pd_tel_cm pd_tel_cm_sva u_pd_tel_cm_sva (
     .clk       (clk),
     .rst_n     (rst_n),
-    .upd_s1    (upd_s1),
-    .init_q    (init_q),
     .walk_q    (walk_q),
     .walk_start(walk_start),
+    .walk_s1   (walk_s1),
     .ptr_q     (ptr_q),
     .qry_vld   (qry_vld),
-    .qry_pend_q(qry_pend_q),
-    .kind_s1   (kind_s1),
-    .kind_s4   (kind_s4),
+    .qry_s1    (qry_s1),
+    .qry_s4    (qry_s4),
     .qry_done  (qry_done)
+);
+
+bind pd_tel_row pd_tel_row_sva u_pd_tel_row_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .walk_s2     (walk_s2),
+    .walk_s3     (walk_s3),
+    .walk_s4     (walk_s4),
+    .copy_addr_s2(copy_addr_s2),
+    .copy_addr_s3(copy_addr_s3),
+    .walk_addr_s4(walk_addr_s4)
 );
 
 bind pd_tel_hot pd_tel_hot_sva u_pd_tel_hot_sva (

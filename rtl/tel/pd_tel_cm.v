@@ -32,21 +32,12 @@ module pd_tel_cm (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = 4;
-  localparam COUNTERS = 1024;
   localparam IDX_W = 10;
   localparam PAGE_W = 25;
   localparam PAGE_LSB = PD_LD_CLINE_LSB + 6;
   localparam CNT_W = 16;
-  localparam WORD_W = CNT_W + 1;
-  localparam PHASE = CNT_W;
-  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
-
-  // operation kinds in the pipeline
-  localparam KIND_W = 2;
-  localparam [KIND_W-1:0] KIND_NONE = 2'd0;
-  localparam [KIND_W-1:0] KIND_UPD = 2'd1;
-  localparam [KIND_W-1:0] KIND_QRY = 2'd2;
-  localparam [KIND_W-1:0] KIND_WALK = 2'd3;
+  localparam LANE_W = 3;
+  localparam ADDR_W = IDX_W - LANE_W;
 
   // hash constants, bit j of the page at [j*IDX_W +: IDX_W]
   localparam [PAGE_W*IDX_W-1:0] HASH_ROW0 = {
@@ -194,138 +185,143 @@ module pd_tel_cm (
     upd_page_s1 <= iss_desc[PAGE_LSB+:PAGE_W];
   end
 
-  // walk and query state
-  reg walk_q;
-  reg init_q;
-  reg halve_q;
-  reg phase_q;
-  reg [IDX_W:0] ptr_q;
-  reg qry_pend_q;
+  // a query reads the copies in the cycle after it arrives
+  reg qry_s1;
   reg [PAGE_W-1:0] qry_page_q;
-
-  // slot of this cycle: request, then query, then walk
-  // A query during the clear after reset reads zero, because every word
-  // counts as stale until that clear ends.
-  wire qry_go = !upd_s1 && qry_pend_q;
-  wire walk_go = !upd_s1 && !qry_go && walk_q && !ptr_q[IDX_W];
-  wire [KIND_W-1:0] kind_s1 = upd_s1 ? KIND_UPD : (qry_go ? KIND_QRY : (walk_go ? KIND_WALK :
-      KIND_NONE));
-  wire [PAGE_W-1:0] page_s1 = upd_s1 ? upd_page_s1 : qry_page_q;
-
-  wire [ROWS*IDX_W-1:0] idx_s1;
-
-  // pipeline registers
-  reg [KIND_W-1:0] kind_s2;
-  reg [KIND_W-1:0] kind_s3;
-  reg [KIND_W-1:0] kind_s4;
-  reg [ROWS*IDX_W-1:0] idx_s2;
-  reg [ROWS*IDX_W-1:0] idx_s3;
-  reg [PAGE_W-1:0] page_s2;
-  reg [PAGE_W-1:0] page_s3;
-  reg [PAGE_W-1:0] page_s4;
-  reg [ROWS-1:0] near_s3;
-  reg [ROWS-1:0] far_s3;
-  reg [ROWS*CNT_W-1:0] val_s4;
-
-  // writes a read of s1 misses, s3 now (near) and the one before (far)
-  reg wr1_vld_q;
-  reg [ROWS*IDX_W-1:0] wr1_idx_q;
-  reg [ROWS*WORD_W-1:0] wr1_word_q;
-  reg [ROWS*WORD_W-1:0] wr2_word_q;
-
-  wire s3_writes = (kind_s3 == KIND_UPD) || (kind_s3 == KIND_WALK);
-  wire walk_in_flight = (kind_s2 == KIND_WALK) || (kind_s3 == KIND_WALK);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_s2   <= KIND_NONE;
-      kind_s3   <= KIND_NONE;
-      kind_s4   <= KIND_NONE;
-      wr1_vld_q <= 1'b0;
+      qry_s1 <= 1'b0;
     end else begin
-      kind_s2   <= kind_s1;
-      kind_s3   <= kind_s2;
-      kind_s4   <= kind_s3;
-      wr1_vld_q <= s3_writes;
+      qry_s1 <= qry_vld;
     end
   end
 
+  always @(posedge clk) begin
+    if (qry_vld) begin
+      qry_page_q <= qry_page;
+    end
+  end
+
+  // walk state
+  reg walk_q;
+  reg halve_q;
+  reg phase_q;
+  reg [ADDR_W:0] ptr_q;
+  reg walk_s2;
+  reg walk_s3;
+
+  // the walk gives its cycle to a query
+  wire walk_s1 = walk_q && !ptr_q[ADDR_W] && !qry_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_s2 <= 1'b0;
+      walk_s3 <= 1'b0;
+    end else begin
+      walk_s2 <= walk_s1;
+      walk_s3 <= walk_s2;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q  <= 1'b0;
+      halve_q <= 1'b0;
+      phase_q <= 1'b0;
+      ptr_q   <= {(ADDR_W + 1) {1'b0}};
+    end else if (walk_start) begin
+      walk_q  <= 1'b1;
+      halve_q <= walk_halve;
+      phase_q <= !phase_q;
+      ptr_q   <= {(ADDR_W + 1) {1'b0}};
+    end else if (walk_s1) begin
+      ptr_q <= ptr_q + 1'b1;
+    end else if (walk_q && ptr_q[ADDR_W] && !walk_s2 && !walk_s3) begin
+      walk_q <= 1'b0;
+    end
+  end
+
+  assign busy = walk_q;
+
   // counter rows
-  wire [ROWS*WORD_W-1:0] wdata_s3;
+  wire [ROWS*CNT_W-1:0] upd_count_s4;
+  wire [ROWS*CNT_W-1:0] qry_val_s4;
 
   genvar g;
   generate
     for (g = 0; g < ROWS; g = g + 1) begin : g_row
-      wire [WORD_W-1:0] ram_rdata;
-      wire [WORD_W-1:0] word_s3;
-      reg  [ CNT_W-1:0] val_s3;
-      reg  [ CNT_W-1:0] count_s3;
+      wire [IDX_W-1:0] upd_idx = hash(g, upd_page_s1);
+      wire [IDX_W-1:0] qry_idx = hash(g, qry_page_q);
+      wire [IDX_W-1:0] copy_idx = qry_s1 ? qry_idx : {ptr_q[ADDR_W-1:0], {LANE_W{1'b0}}};
 
-      assign idx_s1[g*IDX_W+:IDX_W] = walk_go ? ptr_q[IDX_W-1:0] : hash(g, page_s1);
-
-      wire near_s2 = s3_writes && (idx_s3[g*IDX_W+:IDX_W] == idx_s2[g*IDX_W+:IDX_W]);
-      wire far_s2 = wr1_vld_q && (wr1_idx_q[g*IDX_W+:IDX_W] == idx_s2[g*IDX_W+:IDX_W]);
-
-      always @(posedge clk) begin
-        near_s3[g] <= near_s2;
-        far_s3[g]  <= far_s2;
-      end
-
-      pd_ram_1r1w #(
-          .DEPTH(COUNTERS),
-          .WIDTH(WORD_W)
-      ) u_row_ram (
-          .clk  (clk),
-          .we   (s3_writes),
-          .waddr(idx_s3[g*IDX_W+:IDX_W]),
-          .wdata(wdata_s3[g*WORD_W+:WORD_W]),
-          .re   (kind_s1 != KIND_NONE),
-          .raddr(idx_s1[g*IDX_W+:IDX_W]),
-          .rdata(ram_rdata)
+      pd_tel_row u_row (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .phase       (phase_q),
+          .halve       (halve_q),
+          .upd_s1      (upd_s1),
+          .upd_idx_s1  (upd_idx),
+          .upd_count_s4(upd_count_s4[g*CNT_W+:CNT_W]),
+          .copy_s1     (qry_s1 || walk_s1),
+          .copy_walk_s1(!qry_s1),
+          .copy_idx_s1 (copy_idx),
+          .copy_val_s4 (qry_val_s4[g*CNT_W+:CNT_W])
       );
-
-      // newest word, pending operation, increment
-      assign word_s3 = near_s3[g] ? wr1_word_q[g*WORD_W+:WORD_W] :
-          (far_s3[g] ? wr2_word_q[g*WORD_W+:WORD_W] : ram_rdata);
-
-      always @(*) begin
-        val_s3 = word_s3[CNT_W-1:0];
-        if (init_q || (word_s3[PHASE] != phase_q)) begin
-          val_s3 = (halve_q && !init_q) ? (val_s3 >> 1) : {CNT_W{1'b0}};
-        end
-        count_s3 = val_s3;
-        if ((kind_s3 == KIND_UPD) && (val_s3 != CNT_MAX)) begin
-          count_s3 = val_s3 + 1'b1;
-        end
-      end
-
-      assign wdata_s3[g*WORD_W+:WORD_W] = {phase_q, count_s3};
-
-      // estimate input: the new counter of a request, the current one of a query
-      always @(posedge clk) begin
-        val_s4[g*CNT_W+:CNT_W] <= (kind_s3 == KIND_UPD) ? count_s3 : val_s3;
-      end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    idx_s2     <= idx_s1;
-    idx_s3     <= idx_s2;
-    page_s2    <= page_s1;
-    page_s3    <= page_s2;
-    page_s4    <= page_s3;
-    wr1_idx_q  <= idx_s3;
-    wr1_word_q <= wdata_s3;
-    wr2_word_q <= wr1_word_q;
+  // kinds at s4
+  reg upd_s2;
+  reg upd_s3;
+  reg upd_s4;
+  reg qry_s2;
+  reg qry_s3;
+  reg qry_s4;
+  reg [PAGE_W-1:0] page_s2;
+  reg [PAGE_W-1:0] page_s3;
+  reg [PAGE_W-1:0] page_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_s2 <= 1'b0;
+      upd_s3 <= 1'b0;
+      upd_s4 <= 1'b0;
+      qry_s2 <= 1'b0;
+      qry_s3 <= 1'b0;
+      qry_s4 <= 1'b0;
+    end else begin
+      upd_s2 <= upd_s1;
+      upd_s3 <= upd_s2;
+      upd_s4 <= upd_s3;
+      qry_s2 <= qry_s1;
+      qry_s3 <= qry_s2;
+      qry_s4 <= qry_s3;
+    end
   end
 
-  wire [ CNT_W-1:0] val0 = val_s4[0*CNT_W+:CNT_W];
-  wire [ CNT_W-1:0] val1 = val_s4[1*CNT_W+:CNT_W];
-  wire [ CNT_W-1:0] val2 = val_s4[2*CNT_W+:CNT_W];
-  wire [ CNT_W-1:0] val3 = val_s4[3*CNT_W+:CNT_W];
-  wire [ CNT_W-1:0] low_min = (val1 < val0) ? val1 : val0;
-  wire [ CNT_W-1:0] high_min = (val3 < val2) ? val3 : val2;
-  wire [ CNT_W-1:0] est_s4 = (high_min < low_min) ? high_min : low_min;
+  always @(posedge clk) begin
+    page_s2 <= upd_page_s1;
+    page_s3 <= page_s2;
+    page_s4 <= page_s3;
+  end
+
+  // smallest of the four rows
+  function [CNT_W-1:0] least;
+    input [ROWS*CNT_W-1:0] values;
+    reg [CNT_W-1:0] low;
+    reg [CNT_W-1:0] high;
+    begin
+      low = (values[1*CNT_W+:CNT_W] < values[0*CNT_W+:CNT_W]) ? values[1*CNT_W+:CNT_W] :
+          values[0*CNT_W+:CNT_W];
+      high = (values[3*CNT_W+:CNT_W] < values[2*CNT_W+:CNT_W]) ? values[3*CNT_W+:CNT_W] :
+          values[2*CNT_W+:CNT_W];
+      least = (high < low) ? high : low;
+    end
+  endfunction
+
+  wire [ CNT_W-1:0] est_s4 = least(upd_count_s4);
+  wire [ CNT_W-1:0] qry_est_s4 = least(qry_val_s4);
 
   // hot-page candidate
   reg               cand_vld_s5;
@@ -337,16 +333,16 @@ module pd_tel_cm (
       cand_vld_s5 <= 1'b0;
       qry_done    <= 1'b0;
     end else begin
-      cand_vld_s5 <= (kind_s4 == KIND_UPD) && (thresh != {CNT_W{1'b0}}) && (est_s4 >= thresh);
-      qry_done    <= (kind_s4 == KIND_QRY);
+      cand_vld_s5 <= upd_s4 && (thresh != {CNT_W{1'b0}}) && (est_s4 >= thresh);
+      qry_done    <= qry_s4;
     end
   end
 
   always @(posedge clk) begin
     cand_page_s5 <= page_s4;
     cand_est_s5  <= est_s4;
-    if (kind_s4 == KIND_QRY) begin
-      qry_est <= est_s4;
+    if (qry_s4) begin
+      qry_est <= qry_est_s4;
     end
   end
 
@@ -382,45 +378,5 @@ module pd_tel_cm (
       .hot_page (hot_page),
       .hot_est  (hot_est)
   );
-
-  // walk: a clear of every word after reset, then one per start
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_q  <= 1'b1;
-      init_q  <= 1'b1;
-      halve_q <= 1'b0;
-      phase_q <= 1'b0;
-      ptr_q   <= {(IDX_W + 1) {1'b0}};
-    end else if (walk_start) begin
-      walk_q  <= 1'b1;
-      halve_q <= walk_halve;
-      phase_q <= !phase_q;
-      ptr_q   <= {(IDX_W + 1) {1'b0}};
-    end else if (walk_go) begin
-      ptr_q <= ptr_q + 1'b1;
-    end else if (walk_q && ptr_q[IDX_W] && !walk_in_flight) begin
-      walk_q <= 1'b0;
-      init_q <= 1'b0;
-    end
-  end
-
-  assign busy = walk_q;
-
-  // one query at a time
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qry_pend_q <= 1'b0;
-    end else if (qry_vld) begin
-      qry_pend_q <= 1'b1;
-    end else if (qry_go) begin
-      qry_pend_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (qry_vld) begin
-      qry_page_q <= qry_page;
-    end
-  end
 
 endmodule

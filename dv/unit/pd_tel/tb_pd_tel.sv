@@ -4,6 +4,8 @@ module tb_pd_tel;
   localparam int C = 2;
   localparam int ROWS = 4;
   localparam int CNTS = 1024;
+  localparam int WALK_WORDS = 128;
+  localparam int WALK_TAIL = 4;
   localparam int HOT = 4;
   localparam int WORDS = 11;
   localparam int RING = 1024;
@@ -197,6 +199,11 @@ module tb_pd_tel;
   int     walked        [   C];
   int     last_slot     [   C];
   bit     busy_hist     [RING];
+  bit     busy_dut      [RING];
+  int     walk_start_at;
+  int     walk_queries  [   C];
+  int     walks_checked;
+  int     walk_longest;
 
   // exact counts since the last clear, while no halving happened
   int     exact         [   C] [int];
@@ -284,6 +291,7 @@ module tb_pd_tel;
     for (int c = 0; c < C; c++) begin
       walked[c] = 0;
       last_slot[c] = -1;
+      walk_queries[c] = 0;
     end
   endfunction
 
@@ -307,7 +315,6 @@ module tb_pd_tel;
   function automatic void model_cycle(int t);
     int k = t % RING;
     int k3 = (t - 3 + RING) % RING;
-    int k1 = (t - 1 + RING) % RING;
     bit busy_t;
     bit sw;
     bit sw_halve;
@@ -339,16 +346,29 @@ module tb_pd_tel;
     // requests counted at this cycle
     for (int c = 0; c < C; c++) if (upd_v[k3][c]) model_update(c, upd_p[k3][c]);
 
-    // walk slots of this cycle
+    // walk slots of this cycle: every cycle but one a query of the channel takes
     busy_t = model_busy(t);
     busy_hist[k] = busy_t;
+    check(busy_dut[k] == busy_t, $sformatf(
+          "CM_BUSY %0d at cycle %0d, model %0d", busy_dut[k], t, busy_t));
     if (walking) begin
       for (int c = 0; c < C; c++)
-      if (walked[c] < CNTS && !upd_v[k1][c] && !q_inj[k][c]) begin
-        walked[c]++;
-        if (walked[c] == CNTS) last_slot[c] = t;
+      if (walked[c] < WALK_WORDS) begin
+        if (q_inj[k][c]) walk_queries[c]++;
+        else begin
+          walked[c]++;
+          if (walked[c] == WALK_WORDS) last_slot[c] = t;
+        end
       end
-      if (!busy_t) walking = 0;
+      if (!busy_t) begin
+        // the bound of the specification: S + 132 + q
+        int q = (walk_queries[0] > walk_queries[1]) ? walk_queries[0] : walk_queries[1];
+        check(t == walk_start_at + WALK_WORDS + WALK_TAIL + q, $sformatf(
+              "walk started at %0d ended at %0d with %0d queries", walk_start_at, t, q));
+        if (t - walk_start_at > walk_longest) walk_longest = t - walk_start_at;
+        walks_checked++;
+        walking = 0;
+      end
     end
 
     // an accepted command starts one cycle after its check, and the timer yields to it
@@ -365,9 +385,11 @@ module tb_pd_tel;
     fire = !busy_t && decay_left == 1 && !sw && !cmd_start;
     if (sw) begin
       model_op(sw_halve);
+      walk_start_at = t;
       ops_sw++;
     end else if (fire) begin
       model_op(1);
+      walk_start_at = t;
       ops_timer++;
     end
     if (cmd_start) begin
@@ -463,6 +485,7 @@ module tb_pd_tel;
 
   task automatic drive_cycle();
     int k = cycle % RING;
+    busy_dut[k]  = dut.cm_busy;
     hin_req_vld  = '0;
     host_dc_vld  = '0;
     host_ndc_vld = '0;
@@ -651,18 +674,31 @@ module tb_pd_tel;
     if (snap && !err) snap_at[(d-5)%RING] = 1;
   endtask
 
+  int query_chan;
+  int query_page;
+
   task automatic query(int c, int page);
+    wr(A_QUERY, {3'd0, 1'(c), 3'd0, 25'(page)});
+    query_chan = c;
+    query_page = page;
+    query_again();
+  endtask
+
+  // CM_EST read of the page last written to CM_QUERY
+  task automatic query_again();
     bit [31:0] data;
     bit err;
     int d;
-    wr(A_QUERY, {3'd0, 1'(c), 3'd0, 25'(page)});
+    int c = query_chan;
     csr(0, A_EST, 0, 0, data, err, d);
     check(!err, "query refused");
     check(data[31:16] == 0, "query upper bits");
+    check(d - req_cycle == 7, $sformatf(
+          "CM_EST answered %0d cycles after its request", d - req_cycle));
     q_inj[(d-5)%RING][c]  = 1;
     qchk_at[(d-4)%RING]   = 1;
     qchk_chan[(d-4)%RING] = c;
-    qchk_page[(d-4)%RING] = page;
+    qchk_page[(d-4)%RING] = query_page;
     qchk_val[(d-4)%RING]  = data[15:0];
   endtask
 
@@ -706,19 +742,68 @@ module tb_pd_tel;
     end
   endtask
 
-  bit [16:0] ram_word;
-  function automatic int backdoor(int c, int r, int i);
+  // one word of a row: the update RAM, the walk RAM, their copies and written bits
+  typedef struct {
+    bit [129:0] upd;
+    bit [129:0] walk;
+    bit [129:0] upd_copy;
+    bit [129:0] walk_copy;
+    bit has_upd;
+    bit has_walk;
+  } row_word_t;
+
+  `define PD_TEL_ROW_WORD(CH, ROW) \
+    w.upd = dut.g_chan[CH].u_cm.g_row[ROW].u_row.u_upd_ram.g_flop.mem_q[a]; \
+    w.walk = dut.g_chan[CH].u_cm.g_row[ROW].u_row.u_walk_ram.g_flop.mem_q[a]; \
+    w.upd_copy = dut.g_chan[CH].u_cm.g_row[ROW].u_row.u_upd_copy.g_flop.mem_q[a]; \
+    w.walk_copy = dut.g_chan[CH].u_cm.g_row[ROW].u_row.u_walk_copy.g_flop.mem_q[a]; \
+    w.has_upd = dut.g_chan[CH].u_cm.g_row[ROW].u_row.upd_written_q[a]; \
+    w.has_walk = dut.g_chan[CH].u_cm.g_row[ROW].u_row.walk_written_q[a];
+
+  function automatic row_word_t row_word(int c, int r, int a);
+    row_word_t w;
     case (c * 4 + r)
-      0: ram_word = dut.g_chan[0].u_cm.g_row[0].u_row_ram.g_flop.mem_q[i];
-      1: ram_word = dut.g_chan[0].u_cm.g_row[1].u_row_ram.g_flop.mem_q[i];
-      2: ram_word = dut.g_chan[0].u_cm.g_row[2].u_row_ram.g_flop.mem_q[i];
-      3: ram_word = dut.g_chan[0].u_cm.g_row[3].u_row_ram.g_flop.mem_q[i];
-      4: ram_word = dut.g_chan[1].u_cm.g_row[0].u_row_ram.g_flop.mem_q[i];
-      5: ram_word = dut.g_chan[1].u_cm.g_row[1].u_row_ram.g_flop.mem_q[i];
-      6: ram_word = dut.g_chan[1].u_cm.g_row[2].u_row_ram.g_flop.mem_q[i];
-      default: ram_word = dut.g_chan[1].u_cm.g_row[3].u_row_ram.g_flop.mem_q[i];
+      0: begin
+        `PD_TEL_ROW_WORD(0, 0)
+      end
+      1: begin
+        `PD_TEL_ROW_WORD(0, 1)
+      end
+      2: begin
+        `PD_TEL_ROW_WORD(0, 2)
+      end
+      3: begin
+        `PD_TEL_ROW_WORD(0, 3)
+      end
+      4: begin
+        `PD_TEL_ROW_WORD(1, 0)
+      end
+      5: begin
+        `PD_TEL_ROW_WORD(1, 1)
+      end
+      6: begin
+        `PD_TEL_ROW_WORD(1, 2)
+      end
+      default: begin
+        `PD_TEL_ROW_WORD(1, 3)
+      end
     endcase
-    return int'(ram_word[15:0]);
+    return w;
+  endfunction
+  `undef PD_TEL_ROW_WORD
+
+  // At rest after every walk, a counter sits in the RAM whose mark says so,
+  // in the current phase, and each copy equals its RAM. Returns -1 otherwise.
+  function automatic int backdoor(int c, int r, int i);
+    row_word_t w = row_word(c, r, i / 8);
+    bit [129:0] word;
+    bit phase = (c == 0) ? dut.g_chan[0].u_cm.phase_q : dut.g_chan[1].u_cm.phase_q;
+    if (!w.has_upd && !w.has_walk) return 0;
+    if (w.has_upd && w.upd_copy != w.upd) return -1;
+    if (w.has_walk && w.walk_copy != w.walk) return -1;
+    word = (w.has_upd && (!w.has_walk || w.upd[129] == w.walk[129])) ? w.upd : w.walk;
+    if (word[128] != phase) return -1;
+    return int'(word[(i%8)*16+:16]);
   endfunction
 
   // traffic off, walks finished: every counter and list entry against the model
@@ -864,26 +949,30 @@ module tb_pd_tel;
     rst_left = '{0, 0, 0, 0};
     hin_port_rst = '0;
 
-    // reset; the clear after reset starts walking in the first cycle
+    // reset with a counted request on both channels from the first cycle
+    // after it; no walk follows the reset, so a halving is taken at once
+    iss_rate = 100;
+    bg_rate = 0;
+    page_mode = 2;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
     model_start = cycle;
-    walking = 1;
-    walked = '{0, 0};
-    last_slot = '{-1, -1};
+    walking = 0;
     model_on = 1;
+    traffic_on = 1;
     // the first model cycle is the one in which reset ends
-    run(2);
     status();
-    // a query during the clear after reset takes the next cycle and reads zero
-    query(0, hot_pages[1]);
-    check(done_cycle - req_cycle == 7, $sformatf(
-          "query during the clear answered after %0d cycles", done_cycle - req_cycle));
-    query(1, 0);
+    query(0, pair_pages[0]);
+    query(1, pair_pages[1]);
+    command(0, 0, 1);
+    for (int n = 0; n < 12; n++) query_again();
     status();
-    run(1100);
-    status();
+    random_queries(4);
+    iss_rate  = 0;
+    bg_rate   = 10;
+    page_mode = 0;
+    run(200);
     quiet_check("after reset");
 
     // registers
@@ -936,7 +1025,7 @@ module tb_pd_tel;
     end
     quiet_check("random traffic");
 
-    // full rate: a request on both channels every cycle, queries wait for a gap
+    // full rate: a request on both channels every cycle
     iss_rate = 100;
     bg_rate  = 0;
     run(500);
@@ -950,6 +1039,35 @@ module tb_pd_tel;
     bg_rate  = 10;
     iss_rate = 70;
     quiet_check("full rate");
+
+    // saturation: a counted request on both channels in every cycle while
+    // back-to-back queries, clears, halvings and the decay timer run
+    iss_rate = 100;
+    bg_rate  = 0;
+    run(300);
+    for (int n = 0; n < 8; n++) begin
+      query(n % 2, hot_pages[$urandom_range(7)]);
+      command($urandom_range(1), n % 3 == 0, n % 3 != 0);
+      for (int q = 0; q < 22; q++) query_again();
+      status();
+      random_queries(2);
+    end
+    begin
+      int timer_before = ops_timer;
+      wr(A_DECAY, 250);
+      for (int n = 0; n < 10; n++) begin
+        query(n % 2, hot_pages[$urandom_range(7)]);
+        for (int q = 0; q < 30; q++) query_again();
+        status();
+      end
+      wr(A_DECAY, 0);
+      run(LAG + 8);
+      check(ops_timer - timer_before >= 4, $sformatf(
+            "only %0d halvings from the timer at saturation", ops_timer - timer_before));
+    end
+    bg_rate  = 10;
+    iss_rate = 70;
+    quiet_check("saturation");
 
     // back-to-back updates of one counter and of two pages sharing one
     page_mode = 2;
@@ -1035,6 +1153,9 @@ module tb_pd_tel;
 
     $display("%0d queries, %0d commands, %0d timer halvings, %0d refusals", queries, ops_sw,
              ops_timer, refusals);
+    $display("%0d walks checked against S + 132 + q, longest %0d cycles", walks_checked,
+             walk_longest);
+    check(walks_checked >= 20, "too few walks checked");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_tel unit test failed");
     $finish;
