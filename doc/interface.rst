@@ -1430,10 +1430,11 @@ rows and both channels at once, so 128 cycles. Requests never delay it. It
 gives way only to a query, in the cycle that a ``CM_EST`` read takes (see
 Queries). The walk of an operation that starts at the end of cycle ``S`` uses
 the cycles from ``S + 1`` on, and ``CM_BUSY`` reads 0 from cycle
-``S + 132 + q``, where ``q`` is the number of ``CM_EST`` reads that took a
-cycle in the walk. A ``CM_EST`` read and its setup phase take at least nine
-cycles of the bus, so ``q`` is at most 16, and every clear or halving ends
-with ``CM_BUSY`` reading 0 by cycle ``S + 148``, whatever the traffic.
+``S + 132 + q``, where ``q`` is the larger of the numbers of ``CM_EST`` reads
+of each channel that took a cycle in that channel's walk. A ``CM_EST`` read
+and its setup phase take at least nine cycles of the bus, so ``q`` is at most
+16, and every clear or halving ends with ``CM_BUSY`` reading 0 by cycle
+``S + 148``, whatever the traffic.
 
 A ``TEL_CMD`` write that completes with ``PREADY`` high in cycle ``D`` starts
 its operation at the end of cycle ``D``. It applies to every request that left

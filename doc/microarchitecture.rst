@@ -599,7 +599,8 @@ pd_tel
         - end of the access (``PREADY``), read data, ``PSLVERR``
 
    ``tel_csr_done`` comes two cycles after ``csr_tel_req`` for every access
-   except a ``CM_EST`` read, which ends five cycles after its query enters s1.
+   except a ``CM_EST`` read, which ends seven cycles after it, five cycles
+   after its query enters s1.
    ``pd_csr`` uses ``tel_csr_done`` as ``PREADY`` in the same cycle.
    ``pd_tel`` writes its registers and checks a command in the cycle before
    ``tel_csr_done``, and takes the snapshot or starts the operation at the end
@@ -1135,7 +1136,8 @@ Telemetry
 
 ``pd_tel`` holds the per-host counters (``pd_tel_host``, one per host), the
 sketch of each channel (``pd_tel_cm``, one per channel), which contains its
-hot-page list (``pd_tel_hot``), and the register access logic.
+four rows (``pd_tel_row``) and its hot-page list (``pd_tel_hot``), and the
+register access logic.
 
 Per-host counters
    Every tap is registered, and the request and completion events travel
@@ -1152,10 +1154,16 @@ Per-host counters
    the two never meet on one address.
 
 Sketch pipeline
-   Each row of a channel's sketch is a ``pd_ram_1r1w`` of 1,024 words of 17
-   bits: the 16-bit counter and a phase bit. One operation a cycle enters the
-   pipeline of each channel, in this priority: the request from ``sf_iss``, a
-   pending query, the next address of a running walk.
+   Each row of a channel's sketch (``pd_tel_row``) keeps its 1,024 counters
+   as 128 words of eight counters, with a phase bit and a mark bit, in four
+   ``pd_ram_1r1w`` of 128 x 130 bits. Requests write the update RAM and the
+   walk writes the walk RAM, so both can write every cycle. Each of the two
+   has a copy that takes the same writes. The update RAM and the walk RAM
+   are read only by requests, and the copies only by queries and the walk. A
+   request enters the request pipeline in the cycle after it leaves
+   ``pd_sf``, a query enters the copy pipeline in the cycle after its
+   ``CM_EST`` read is decoded, and the walk takes the copy pipeline in every
+   other cycle. Neither pipeline ever waits.
 
    .. list-table::
       :header-rows: 1
@@ -1163,40 +1171,52 @@ Sketch pipeline
       * - Stage
         - Work
       * - s1
-        - registered ``sf_iss`` page; hash of the four row indexes (an XOR tree
-          over the constants), or the walk address in every row; RAM reads
+        - registered ``sf_iss`` page, or the query page; hash of the four row
+          indexes (an XOR tree over the constants), or the walk address in
+          every row; RAM reads
       * - s2
-        - index compare with the write in s3 and with the write of the cycle
-          before
+        - word address compares with the writes of both RAMs in s3 and in
+          the cycle before; written bits
       * - s3
-        - RAM data, or the newer of the two writes it missed; pending operation
-          applied to a stale word; increment with saturation; RAM write
+        - RAM data, or the newer of the two writes it missed, for both RAMs;
+          the word that holds the counters; pending operation applied to a
+          stale word; increment with saturation; RAM writes
       * - s4
-        - minimum of the four new counters, threshold compare; query result
+        - minimum of the four new counters, threshold compare; minimum of the
+          four counters of a query
       * - s5
-        - hot-page list update
+        - hot-page list update; query result
 
-   The RAM read of s1 misses the writes of the two operations ahead of it, so
-   s2 compares its four indexes with theirs and s3 takes the newest matching
-   write instead of the RAM data, row by row.
+   The RAM read of s1 misses the writes of the two cycles before s3, so s2
+   compares the word address with theirs and s3 takes the newest matching
+   write instead of the RAM data, row by row and RAM by RAM. The walk reads
+   each word once and never needs its own writes forwarded.
+
+   A word is held by the update RAM when that RAM's mark equals the walk
+   RAM's, and by the walk RAM otherwise. A request writes the walk RAM's mark
+   with its word, and the walk writes the inverse of the update RAM's mark.
+   When a request and the walk write one word in the same cycle, the walk
+   writes the request's mark, so the request's word holds it. Two bits per
+   word in flops (``upd_written_q`` and ``walk_written_q``) record whether
+   each RAM has been written since ``rst_n``. A word that neither has
+   reads as zero, and a RAM that has not been written takes no part in the
+   mark compare, because the two copies of a RAM come out of reset with
+   different contents. That is the whole clear after ``rst_n``.
 
 Clear and halving
    A global phase bit toggles when a clear or halving starts, and the
    operation is recorded. A word whose phase bit differs from the global bit
-   is stale. A request or the walk that reaches it first applies the recorded
-   operation and writes the word back with the current phase, and a query
-   applies the operation to the value it returns. The
-   walk writes every address of every row once, one address of all four rows
-   in each cycle in which its channel has no request or query, so it takes
-   1,024 cycles on an idle channel and longer under traffic. ``CM_BUSY`` falls
-   when both channels' walks have written their last address. Because the
-   next operation is refused or deferred until then, a word is never more than
-   one operation behind. The clear after ``rst_n`` takes every word as stale
-   and writes zero whatever it reads, because the phase bits in the RAM are
-   unknown then, so a query during that clear reads zero. The list
-   applies the operation two cycles after the sketch, the delay from s3 to s5,
-   so the list entries of requests counted before the start are halved or
-   removed with the rest.
+   is stale. A request applies the recorded operation to every counter of the
+   word it writes, and a query applies it to the value it returns. The walk
+   reads every word of the four rows, one word of each in every cycle without
+   a query of its channel, and writes each back into the walk RAM in the
+   current phase. It takes 128 cycles and one more for each query.
+   ``CM_BUSY`` falls in the fourth cycle after both channels' walks have read
+   their last word. Because the next operation is refused or deferred until
+   then, a word is never more than one operation behind. The list applies the
+   operation two cycles after the sketch, the delay from s3 to s5, so the
+   list entries of requests counted before the start are halved or removed
+   with the rest.
 
 Units as built
 --------------

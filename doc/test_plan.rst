@@ -51,18 +51,24 @@ and holds its own model: the hash from the constant table, the four rows of
 both sketches, the hot-page lists, the decay timer, the walk slots, and the
 per-host counters with the snapshot boundary, all written from the
 specification. Every register read, query and snapshot is compared with the
-model, and at each quiet point every counter of every row is compared with the
-model through the RAM contents. It runs random traffic with snapshots and
-queries, both channels at full rate with a query waiting for a gap,
+model, ``CM_BUSY`` is compared in every cycle, every ``CM_EST`` read must end
+seven cycles after its request, and every walk must end exactly at
+``S + 132 + q``. At each quiet point every counter of every row is compared
+with the model through the RAM contents, and each RAM copy with its RAM. It
+starts with both channels saturated from the first cycle after reset, then
+runs random traffic with snapshots and queries, both channels at full rate,
+a counted request on both channels in every cycle while back-to-back
+``CM_EST`` reads, clears, halvings and the decay timer run,
 back-to-back updates of one counter and of two pages that share a row-0
 counter (both write bypasses), clears and halvings during traffic with
 refusals while a walk runs, periodic decay under traffic, the decay timer
 expiring at each cycle around a command's check, one page saturated on both
 channels and then halved twice, port resets in random windows (completions in
 them are not counted), and register refusals and strobes. The bound checkers
-cover the register handshake, walk overlap, the clear after reset, query
-answers, unique list pages and timestamp collisions. It builds in about 40
-seconds and runs in a few seconds (``make unit-pd_tel``).
+cover the register handshake, the ``CM_EST`` bound, walk overlap and the walk
+bound, query slots and answers, unique list pages and timestamp collisions.
+It builds in about two minutes and runs in a few seconds
+(``make unit-pd_tel``).
 
 Testbench
 ---------

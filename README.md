@@ -83,7 +83,9 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 * Telemetry: per-host counters (requests by opcode, error and poisoned
   completions, lines returned, regulator-held cycles, read-latency sum and
   maximum) with a snapshot, and per channel a count-min sketch of 4 KB pages
-  with queries, a hot-page list, clear and periodic halving.
+  with queries, a hot-page list, clear and periodic halving. A query answers
+  with seven wait states and a clear or halving ends within 148 cycles,
+  whatever the traffic.
 * AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
   read-return buffers and credit-limited completions.
 * Port reset with drain, and global reset with the initialization sweep.
@@ -155,7 +157,6 @@ the specified three to four ticks.
 |---|---|
 | With one host streaming at a 4 MB channel stride, the other hosts keep 0.943 of their throughput, short of 0.97 (test `stride`, known issue, two attempts). A host at the same rate on random lines costs them as much, so the hazard stall is gone. | The strider takes 0.056 of its channel. The other hosts spread their requests evenly over both channels in order, so in steady state they run at the same rate on both and keep at most 0.946, whatever the request buffers hold. |
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
-| A telemetry query, and the clear or halving walk of a sketch, use only cycles in which their channel counts no request. Under traffic that sends a request to one channel in every cycle, a `CM_EST` read waits until the channel has a free cycle, and a halving that the decay timer would start is held back while the walk of the last one runs. | The sketch rows are one-read-port arrays used by every counted request. A second read port (a copy of each row) is the fix and is not built. |
 | Sanitize and release need the background requester's QoS cap and park quota to be set, and the hosts' reset caps and quotas already use the whole of both sums, so the fabric manager must lower a host's first. An add of a dirty block waits until then, with `STATUS.RCFG_BUSY` set. | The background requester's QoS registers reset to cap 0 and quota 0, as the arbitration rules have it. |
 | No interrupt marks the end of an add of a dirty block; the fabric manager polls `STATUS.RCFG_BUSY`. | Not specified; the interrupt bits follow the commands that had them. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
