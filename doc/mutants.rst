@@ -149,7 +149,7 @@ CI once its own test passes. At most two waivers are accepted.
 Results
 -------
 
-The table holds 64 rows, 31 control and 33 data. Thirty came from the first
+The table holds 70 rows, 33 control and 37 data. Thirty came from the first
 draw (M01 to M30), of which M05, M11 and M14 have since left the table for
 ``dropped.tsv``, because their units were rewritten and their lines are gone.
 Three draws of five control and five data rows each added the units that
@@ -158,16 +158,25 @@ joined later: ``pd_tel`` (M31 to M40), ``pd_bg`` (M41 to M50) and ``pd_sf``
 error logs were added to ``pd_bg``, gave M61 to M70, every one of them in
 ``pd_bg_log``. The same change rewrote the register answer and the buffer
 count of ``pd_bg``, so M44, M46 and M49 left the table for ``dropped.tsv``.
-By unit the rows are ``pd_bg`` (17), ``pd_csr`` (11, including ``pd_rcfg``),
-``pd_sf`` and ``pd_tel`` (10 each), ``pd_hin`` (6), ``pd_dec`` (4),
-``pd_qos`` (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of ``pd_mem`` or
-``pd_map`` was drawn. Every row names a unit test, and every named unit test
-passes on the unmutated tree, so every row runs in CI.
+A fifth draw of the same size (``draw.sh --append 5 --unit pd_tel``), made
+when the sketch rows of ``pd_tel`` were rebuilt so that queries and walks
+finish within a bound, gave M71 to M80. That change removed the lines of
+M31, M32, M34 and M37, which left the table for ``dropped.tsv``. The draw
+takes lines from the whole unit, and none of its rows fell in the new
+``pd_tel_row``. By unit the rows are ``pd_bg`` (17), ``pd_tel`` (16),
+``pd_csr`` (11, including ``pd_rcfg``), ``pd_sf`` (10), ``pd_hin`` (6),
+``pd_dec`` (4), ``pd_qos`` (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of
+``pd_mem`` or ``pd_map`` was drawn. Every row names a unit test, and every
+named unit test passes on the unmutated tree, so every row runs in CI.
 
 The figures below are from ``make mutants-ci`` within ``.ci/run`` on a clean
 clone with an empty cache, on eight jobs. It took 436 s of wall time, and the
 last baseline passed after 257 s. The copies of the tree and their builds
-take about 13 GB of disk by the end of the run.
+take about 13 GB of disk by the end of the run. That run predates M71 to M80.
+After the sketch rows were rebuilt, the 16 ``pd_tel`` rows were run again
+with ``dv/mutants/run.sh --unit pd_tel --jobs 2`` (2,026 s), and their
+results replace the earlier ones in the table. The other rows were not run
+again.
 
 .. list-table:: Results of ``make mutants-ci``
    :header-rows: 1
@@ -177,8 +186,8 @@ take about 13 GB of disk by the end of the run.
      - Data
      - Rows
    * - killed
-     - 29
-     - 32
+     - 31
+     - 36
      - every row but M01, M27 and M33
    * - equivalent
      - 0
@@ -226,4 +235,5 @@ Waived
    cycle, and both versions load the same value there. A query return
    without a waiting query cannot happen, because a query waits from the
    cycle it is issued. The change is visible only on a bus value that no one
-   reads, and no equivalence proof was attempted.
+   reads, and no equivalence proof was attempted. The rebuilt sketch left
+   that line of ``pd_tel`` as it was, so the row and its waiver stay.
