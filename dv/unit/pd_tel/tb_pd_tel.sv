@@ -232,6 +232,8 @@ module tb_pd_tel;
   int     qchk_chan     [RING];
   int     qchk_page     [RING];
   int     qchk_val      [RING];
+  int     qchk_rows     [RING] [ ROWS];
+  int     qry_rows      [RING] [    C] [ROWS];
   bit     stchk_at      [RING];
   bit     stchk_val     [RING];
   int     ops_sw;
@@ -411,6 +413,18 @@ module tb_pd_tel;
       int e = model_est(qchk_chan[k], qchk_page[k]);
       check(qchk_val[k] == e, $sformatf(
             "query ch%0d page %h: %0d, model %0d", qchk_chan[k], qchk_page[k], qchk_val[k], e));
+      // each row the query read, seen inside the sketch
+      for (int r = 0; r < ROWS; r++) begin
+        int m = cm[qchk_chan[k]][r][hash(r, qchk_page[k])];
+        check(qchk_rows[k][r] == m, $sformatf(
+              "query ch%0d page %h row %0d: %0d, model %0d",
+              qchk_chan[k],
+              qchk_page[k],
+              r,
+              qchk_rows[k][r],
+              m
+              ));
+      end
       if (exact_ok && exact[qchk_chan[k]].exists(qchk_page[k]))
         check(
             e >= (exact[qchk_chan[k]][qchk_page[k]] > CNT_MAX ? CNT_MAX :
@@ -485,7 +499,11 @@ module tb_pd_tel;
 
   task automatic drive_cycle();
     int k = cycle % RING;
-    busy_dut[k]  = dut.cm_busy;
+    busy_dut[k] = dut.cm_busy;
+    for (int r = 0; r < ROWS; r++) begin
+      qry_rows[k][0][r] = int'(dut.g_chan[0].u_cm.qry_val_s4[r*16+:16]);
+      qry_rows[k][1][r] = int'(dut.g_chan[1].u_cm.qry_val_s4[r*16+:16]);
+    end
     hin_req_vld  = '0;
     host_dc_vld  = '0;
     host_ndc_vld = '0;
@@ -677,10 +695,14 @@ module tb_pd_tel;
   int query_chan;
   int query_page;
 
-  task automatic query(int c, int page);
+  task automatic set_query(int c, int page);
     wr(A_QUERY, {3'd0, 1'(c), 3'd0, 25'(page)});
     query_chan = c;
     query_page = page;
+  endtask
+
+  task automatic query(int c, int page);
+    set_query(c, page);
     query_again();
   endtask
 
@@ -700,6 +722,7 @@ module tb_pd_tel;
     qchk_chan[(d-4)%RING] = c;
     qchk_page[(d-4)%RING] = query_page;
     qchk_val[(d-4)%RING]  = data[15:0];
+    for (int r = 0; r < ROWS; r++) qchk_rows[(d-4)%RING][r] = qry_rows[(d-2)%RING][c][r];
   endtask
 
   task automatic status();
@@ -892,6 +915,23 @@ module tb_pd_tel;
     pair_pages = '{a, b};
   endtask
 
+  // A page whose counter word in every row is 2 modulo 8. CM_EST reads
+  // nine cycles apart from the start of a walk then read, in some row, the
+  // word the walk wrote in the cycle before, which the copy pipeline must
+  // forward from the walk RAM.
+  function automatic int find_probe();
+    int p;
+    bit ok;
+    do begin
+      p  = $urandom() & 32'h1FF_FFFF;
+      ok = 1;
+      for (int r = 0; r < ROWS; r++) if (((hash(r, p) >> 3) % 8) != 2) ok = 0;
+      for (int i = 0; i < 8; i++) if (p == hot_pages[i]) ok = 0;
+      if (p == pair_pages[0] || p == pair_pages[1]) ok = 0;
+    end while (!ok);
+    return p;
+  endfunction
+
   int seed;
   bit [31:0] data;
   initial begin
@@ -965,8 +1005,9 @@ module tb_pd_tel;
     status();
     query(0, pair_pages[0]);
     query(1, pair_pages[1]);
+    set_query(0, find_probe());
     command(0, 0, 1);
-    for (int n = 0; n < 12; n++) query_again();
+    for (int n = 0; n < 16; n++) query_again();
     status();
     random_queries(4);
     iss_rate  = 0;
