@@ -51,15 +51,17 @@ and holds its own model: the hash from the constant table, the four rows of
 both sketches, the hot-page lists, the decay timer, the walk slots, and the
 per-host counters with the snapshot boundary, all written from the
 specification. Every register read, query and snapshot is compared with the
-model, ``CM_BUSY`` is compared in every cycle, every ``CM_EST`` read must end
+model, and so is each of the four counters a query reads inside the sketch.
+``CM_BUSY`` is compared in every cycle, every ``CM_EST`` read must end
 seven cycles after its request, and every walk must end exactly at
 ``S + 132 + q``. At each quiet point every counter of every row is compared
 with the model through the RAM contents, and each RAM copy with its RAM. It
-starts with both channels saturated from the first cycle after reset, then
-runs random traffic with snapshots and queries, both channels at full rate,
-a counted request on both channels in every cycle while back-to-back
-``CM_EST`` reads, clears, halvings and the decay timer run,
-back-to-back updates of one counter and of two pages that share a row-0
+starts with both channels saturated from the first cycle after reset and
+reads, during the first walk, a page whose counter words the walk has just
+written. It then runs random traffic with snapshots and queries, both
+channels at full rate, a counted request on both channels in every cycle
+while back-to-back ``CM_EST`` reads, clears, halvings and the decay timer
+run, back-to-back updates of one counter and of two pages that share a row-0
 counter (both write bypasses), clears and halvings during traffic with
 refusals while a walk runs, periodic decay under traffic, the decay timer
 expiring at each cycle around a command's check, one page saturated on both
