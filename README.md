@@ -85,7 +85,8 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
   maximum) with a snapshot, and per channel a count-min sketch of 4 KB pages
   with queries, a hot-page list, clear and periodic halving. A query answers
   with seven wait states and a clear or halving ends within 148 cycles,
-  whatever the traffic.
+  whatever the traffic (`make unit-pd_tel` checks both bounds on every query
+  and walk, at up to a request a cycle on both channels).
 * AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
   read-return buffers and credit-limited completions.
 * Port reset with drain, and global reset with the initialization sweep.
