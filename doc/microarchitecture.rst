@@ -1162,8 +1162,8 @@ Sketch pipeline
    are read only by requests, and the copies only by queries and the walk. A
    request enters the request pipeline in the cycle after it leaves
    ``pd_sf``, a query enters the copy pipeline in the cycle after its
-   ``CM_EST`` read is decoded, and the walk takes the copy pipeline in every
-   other cycle. Neither pipeline ever waits.
+   ``CM_EST`` read is decoded, and the walk takes the copy pipeline in each
+   cycle without a query. Neither pipeline ever waits.
 
    .. list-table::
       :header-rows: 1
