@@ -174,9 +174,10 @@ clone with an empty cache, on eight jobs. It took 436 s of wall time, and the
 last baseline passed after 257 s. The copies of the tree and their builds
 take about 13 GB of disk by the end of the run. That run predates M71 to M80.
 After the sketch rows were rebuilt, the 16 ``pd_tel`` rows were run again
-with ``dv/mutants/run.sh --unit pd_tel --jobs 2`` (2,026 s), and their
-results replace the earlier ones in the table. The other rows were not run
-again.
+with ``dv/mutants/run.sh --unit pd_tel --jobs 2``, once with an empty cache
+(2,026 s) and once more after the bench gained its per-row query check
+(373 s), with the same results. They replace the earlier ones in the table.
+The other rows were not run again.
 
 .. list-table:: Results of ``make mutants-ci``
    :header-rows: 1
