@@ -328,3 +328,88 @@ reproduced on the ``pd_haz`` RTL with a throwaway testbench.
        held the block at neither time.
      - ``err_route`` checks the routing with no change in flight; the random
        reconfiguration tests inject no errors.
+
+Review of telemetry, background defaults and port reset
+--------------------------------------------------------
+
+A read of the landed RTL, tests and results, by a reviewer who had no part in
+the units concerned, found the cases below. Each was confirmed on the RTL or
+by recomputing the figure before it was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Both channels carry a counted request in every cycle, which the
+       throughput target allows. A ``CM_EST`` read and the clear or halving
+       walk used only cycles in which their channel counted nothing, so the
+       read held ``PREADY`` low without bound and with it the whole APB bus.
+       The fabric manager could not release a block or service an interrupt
+       until traffic paused.
+     - high
+     - Each sketch row is split into an update RAM and a walk RAM, each with
+       a copy that takes the same writes and is read only by queries and the
+       walk. A mark bit per word names the RAM holding the current value. A
+       ``CM_EST`` read ends in the eighth cycle of its access phase and a
+       clear or halving within 148 cycles, whatever the traffic. Two written
+       bits per word replace the clear after ``rst_n``.
+     - ``unit-pd_tel`` saturation case (both channels counted in every cycle
+       from reset, back-to-back queries during clears, halvings and the
+       decay timer), the query and walk bound assertions of the pd_tel
+       checker, top-level ``tel_saturate``.
+   * - T2
+     - The background requester reset to cap 0 and park quota 0, and the
+       hosts' reset caps and quotas filled both sum limits. A release, a
+       sanitize or an add of a dirty block on a freshly reset block waited
+       forever, until software lowered a host's settings.
+     - medium
+     - The background requester resets to a guarantee of one grant every
+       2.0 cycles, cap 64 and park quota 8, and the hosts to cap 48 and park
+       quota 14, so the sums stay at 256 and 64. A sanitize, release or dirty
+       add then ends within 4,400,000 cycles under any host traffic.
+     - ``unit-pd_csr`` reset values, top-level tests of a release, a sanitize
+       and a dirty add under a four-host flood at reset settings, and every
+       host target of the measured results.
+   * - T3
+     - A port reset asserted while a completion is loaded into the output
+       register. ``host_ready`` fell in the first cycle of the reset and the
+       completion was still presented in that cycle, so the port presented a
+       transfer while the logic behind it was in reset and telemetry did not
+       count it.
+     - medium
+     - ``host_ready`` is formed from the synchronized port reset and falls in
+       the first cycle of the reset. Completion valids of both kinds, snoop
+       valids and credit returns are ANDed with it. A completion held back
+       retires as the drain retires the port's other tags, and a held-back
+       snoop counts as acknowledged.
+     - ``unit-pd_rsp`` and ``unit-pd_sf`` port reset at offsets -2 to +2
+       around a completion and a snoop, the ``a_rst_no_out`` assertion of the
+       pd_top checker, top-level ``port_reset_cpl_offset`` and
+       ``port_reset_snp_offset``.
+   * - T4
+     - With one host streaming at a 4 MB channel stride, the other hosts send
+       their requests evenly over both channels in order, so in steady state
+       they run at the same rate on both and keep at most 0.946 of a run
+       without the strider, whatever any buffer holds. The stride test's 0.97
+       over that run could not be met by any design.
+     - low
+     - The test passes when the other hosts keep at least 0.97 of their
+       throughput over a run with the same host at the same rate on random
+       lines, which isolates the cost of the stride. The ratio over the run
+       without it is reported as a figure with its bound.
+     - Top-level ``stride``.
+   * - T5
+     - A release raised a fabric-manager interrupt when done and an add of a
+       dirty block did not, so software had to poll ``STATUS.RCFG_BUSY``
+       through a sanitize of up to several milliseconds.
+     - low
+     - The fabric-manager interrupt source ``DIRTY_ADD_DONE`` is raised once
+       the block is sanitized and the owner's forward entry written.
+     - ``unit-pd_csr`` and a top-level dirty-add test under a four-host
+       flood.
