@@ -673,11 +673,12 @@ pd_rcfg and pd_csr
         - 1, 1
         - a sanitize runs, and a one-cycle pulse ends it once every zero write
           has its AXI response
-      * - ``rcfg_release_done``, ``rcfg_unshare_done``
+      * - ``rcfg_release_done``, ``rcfg_unshare_done``,
+          ``rcfg_dirty_add_done``
         - out
-        - 1, 1
-        - one-cycle pulses to ``pd_csr`` at the end of a release and of a remove
-          sharer
+        - 1, 1, 1
+        - one-cycle pulses to ``pd_csr`` at the end of a release, of a remove
+          sharer and of an add owned of a dirty block
 
    ``rcfg_sw_vld`` and ``rcfg_san_vld`` are formed in the same cycle from the
    target's busy flag, so a walk that the filter starts on its own (a port-reset

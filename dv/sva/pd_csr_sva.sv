@@ -8,8 +8,8 @@ module pd_csr_sva (
     input logic       csr_rc_req,
     input logic       rcfg_rc_done,
     input logic       pend_q,
-    input logic [8:0] fm_status_q,
-    input logic [8:0] fm_mask_q,
+    input logic [9:0] fm_status_q,
+    input logic [9:0] fm_mask_q,
     input logic       irq_fm,
     input logic       wr_q,
     input logic [3:0] perr_count,
@@ -123,6 +123,7 @@ module pd_rcfg_sva (
     input logic          bg_san_busy,
     input logic          rcfg_release_done,
     input logic          rcfg_unshare_done,
+    input logic          rcfg_dirty_add_done,
     input logic          rcfg_rc_done,
     input logic          rcfg_rc_err,
     input logic [   3:0] rcfg_rc_code,
@@ -212,6 +213,14 @@ module pd_rcfg_sva (
   a_unshare_done :
   assert property (@(posedge clk) disable iff (!rst_n) rcfg_unshare_done |-> $past(job_end));
 
+  a_dirty_add_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_dirty_add_done |-> $past(job_end));
+
+  a_done_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {rcfg_release_done, rcfg_unshare_done, rcfg_dirty_add_done}
+  ));
+
   a_share_busy_ends :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rcfg_share_busy
@@ -270,38 +279,39 @@ bind pd_csr pd_csr_sva u_pd_csr_sva (
 );
 
 bind pd_rcfg pd_rcfg_sva u_pd_rcfg_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .rcfg_hold        (rcfg_hold),
-    .dec_busy         (dec_busy),
-    .map_busy         (map_busy),
-    .rcfg_fwd_en      (rcfg_fwd_en),
-    .rcfg_fwd_we      (rcfg_fwd_we),
-    .rcfg_rev_en      (rcfg_rev_en),
-    .rcfg_rev_we      (rcfg_rev_we),
-    .rcfg_init_done   (rcfg_init_done),
-    .rcfg_commit_busy (rcfg_commit_busy),
-    .rcfg_commit_done (rcfg_commit_done),
-    .rcfg_share_busy  (rcfg_share_busy),
-    .rcfg_share_done  (rcfg_share_done),
-    .rcfg_epoch       (rcfg_epoch),
-    .share_step       ((state_q == 4'd8) || (state_q == 4'd9)),
-    .job_rev          (state_q == 4'd11),
-    .job_end          (job_end),
-    .drain_q          (drain_q),
-    .rcfg_sw_vld      (rcfg_sw_vld),
-    .sf_sw_busy       (sf_sw_busy),
-    .rcfg_san_vld     (rcfg_san_vld),
-    .bg_san_busy      (bg_san_busy),
-    .rcfg_release_done(rcfg_release_done),
-    .rcfg_unshare_done(rcfg_unshare_done),
-    .rcfg_rc_done     (rcfg_rc_done),
-    .rcfg_rc_err      (rcfg_rc_err),
-    .rcfg_rc_code     (rcfg_rc_code),
-    .req_kind_q       (req_kind_q),
-    .req_pend_q       (req_pend_q),
-    .q_count          (q_count),
-    .rcfg_dcfg        (rcfg_dcfg),
-    .rcfg_epoch_cnt0  (rcfg_epoch_cnt0),
-    .rcfg_epoch_cnt1  (rcfg_epoch_cnt1)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rcfg_hold          (rcfg_hold),
+    .dec_busy           (dec_busy),
+    .map_busy           (map_busy),
+    .rcfg_fwd_en        (rcfg_fwd_en),
+    .rcfg_fwd_we        (rcfg_fwd_we),
+    .rcfg_rev_en        (rcfg_rev_en),
+    .rcfg_rev_we        (rcfg_rev_we),
+    .rcfg_init_done     (rcfg_init_done),
+    .rcfg_commit_busy   (rcfg_commit_busy),
+    .rcfg_commit_done   (rcfg_commit_done),
+    .rcfg_share_busy    (rcfg_share_busy),
+    .rcfg_share_done    (rcfg_share_done),
+    .rcfg_epoch         (rcfg_epoch),
+    .share_step         ((state_q == 4'd8) || (state_q == 4'd9)),
+    .job_rev            (state_q == 4'd11),
+    .job_end            (job_end),
+    .drain_q            (drain_q),
+    .rcfg_sw_vld        (rcfg_sw_vld),
+    .sf_sw_busy         (sf_sw_busy),
+    .rcfg_san_vld       (rcfg_san_vld),
+    .bg_san_busy        (bg_san_busy),
+    .rcfg_release_done  (rcfg_release_done),
+    .rcfg_unshare_done  (rcfg_unshare_done),
+    .rcfg_dirty_add_done(rcfg_dirty_add_done),
+    .rcfg_rc_done       (rcfg_rc_done),
+    .rcfg_rc_err        (rcfg_rc_err),
+    .rcfg_rc_code       (rcfg_rc_code),
+    .req_kind_q         (req_kind_q),
+    .req_pend_q         (req_pend_q),
+    .q_count            (q_count),
+    .rcfg_dcfg          (rcfg_dcfg),
+    .rcfg_epoch_cnt0    (rcfg_epoch_cnt0),
+    .rcfg_epoch_cnt1    (rcfg_epoch_cnt1)
 );

@@ -61,6 +61,7 @@ module pd_csr (
     rcfg_share_done,
     rcfg_release_done,
     rcfg_unshare_done,
+    rcfg_dirty_add_done,
     bg_fm_event,
     csr_bg_req,
     csr_bg_we,
@@ -177,6 +178,7 @@ module pd_csr (
   input wire rcfg_share_done;
   input wire rcfg_release_done;
   input wire rcfg_unshare_done;
+  input wire rcfg_dirty_add_done;
   input wire bg_fm_event;
   input wire [3:0] rcfg_queued;
   input wire rcfg_chan_lock;
@@ -257,7 +259,8 @@ module pd_csr (
   localparam FM_RELEASE_DONE = 6;
   localparam FM_UNSHARE_DONE = 7;
   localparam FM_ERRLOG = 8;
-  localparam FM_W = 9;
+  localparam FM_DIRTY_ADD_DONE = 9;
+  localparam FM_W = 10;
 
   localparam [PD_SF_TICK_W-1:0] SF_TICK_RESET = 16'h1000;
   localparam CNT_W = 16;
@@ -567,6 +570,7 @@ module pd_csr (
   assign fm_event[FM_RELEASE_DONE] = rcfg_release_done;
   assign fm_event[FM_UNSHARE_DONE] = rcfg_unshare_done;
   assign fm_event[FM_ERRLOG] = bg_fm_event;
+  assign fm_event[FM_DIRTY_ADD_DONE] = rcfg_dirty_add_done;
 
   wire wr_apply_fm_status = wr_q && (wr_sel_q == R_FM_STATUS);
   wire wr_apply_port_err = wr_q && (wr_sel_q == R_PORT_ERR);

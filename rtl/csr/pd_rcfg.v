@@ -27,6 +27,7 @@ module pd_rcfg (
     rcfg_share_done,
     rcfg_release_done,
     rcfg_unshare_done,
+    rcfg_dirty_add_done,
     rcfg_queued,
     rcfg_chan_lock,
     rcfg_commit_done,
@@ -163,6 +164,7 @@ module pd_rcfg (
   output reg rcfg_share_done;
   output reg rcfg_release_done;
   output reg rcfg_unshare_done;
+  output reg rcfg_dirty_add_done;
   output wire [QW-1:0] rcfg_queued;
   output reg rcfg_chan_lock;
   output reg rcfg_commit_done;
@@ -469,37 +471,39 @@ module pd_rcfg (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q           <= ST_INIT;
-      sweep_q           <= {PD_BLK_W{1'b0}};
-      rcfg_init_done    <= 1'b0;
-      rcfg_hold         <= {H{1'b1}};
-      rcfg_chan_lock    <= 1'b0;
-      rcfg_chan_gran    <= 3'd0;
-      rcfg_epoch        <= 1'b0;
-      rcfg_commit_done  <= 1'b0;
-      rcfg_share_done   <= 1'b0;
-      rcfg_rc_done      <= 1'b0;
-      rcfg_rc_err       <= 1'b0;
-      rcfg_rc_code      <= 4'd0;
-      rcfg_rc_index     <= 4'd0;
-      q_count           <= {QW{1'b0}};
-      cmd_q             <= {IW{1'b0}};
-      step_q            <= STEP_READ;
-      code_q            <= 4'd0;
-      wait_q            <= 1'b0;
-      job_pend_q        <= {PD_MAP_CMDS{1'b0}};
-      drain_q           <= 1'b0;
-      job_run_q         <= 1'b0;
-      job_wait_q        <= 1'b0;
-      job_step_q        <= STEP_SWEEP;
-      rcfg_release_done <= 1'b0;
-      rcfg_unshare_done <= 1'b0;
+      state_q             <= ST_INIT;
+      sweep_q             <= {PD_BLK_W{1'b0}};
+      rcfg_init_done      <= 1'b0;
+      rcfg_hold           <= {H{1'b1}};
+      rcfg_chan_lock      <= 1'b0;
+      rcfg_chan_gran      <= 3'd0;
+      rcfg_epoch          <= 1'b0;
+      rcfg_commit_done    <= 1'b0;
+      rcfg_share_done     <= 1'b0;
+      rcfg_rc_done        <= 1'b0;
+      rcfg_rc_err         <= 1'b0;
+      rcfg_rc_code        <= 4'd0;
+      rcfg_rc_index       <= 4'd0;
+      q_count             <= {QW{1'b0}};
+      cmd_q               <= {IW{1'b0}};
+      step_q              <= STEP_READ;
+      code_q              <= 4'd0;
+      wait_q              <= 1'b0;
+      job_pend_q          <= {PD_MAP_CMDS{1'b0}};
+      drain_q             <= 1'b0;
+      job_run_q           <= 1'b0;
+      job_wait_q          <= 1'b0;
+      job_step_q          <= STEP_SWEEP;
+      rcfg_release_done   <= 1'b0;
+      rcfg_unshare_done   <= 1'b0;
+      rcfg_dirty_add_done <= 1'b0;
     end else begin
-      rcfg_rc_done      <= 1'b0;
-      rcfg_commit_done  <= 1'b0;
-      rcfg_share_done   <= 1'b0;
-      rcfg_release_done <= 1'b0;
-      rcfg_unshare_done <= 1'b0;
+      rcfg_rc_done        <= 1'b0;
+      rcfg_commit_done    <= 1'b0;
+      rcfg_share_done     <= 1'b0;
+      rcfg_release_done   <= 1'b0;
+      rcfg_unshare_done   <= 1'b0;
+      rcfg_dirty_add_done <= 1'b0;
 
       // refusals that need no table access
       if (req_new && (state_q == ST_INIT)) begin
@@ -722,6 +726,7 @@ module pd_rcfg (
               ((job_pend_q & ~(BIT_ONE << job_idx) & sharers) == {PD_MAP_CMDS{1'b0}});
           rcfg_release_done <= (job_op == PD_CMD_RELEASE);
           rcfg_unshare_done <= (job_op == PD_CMD_REMOVE_SHARER);
+          rcfg_dirty_add_done <= (job_op == PD_CMD_ADD_OWNED);
         end
       end else if (rcfg_sw_vld || rcfg_san_vld) begin
         job_wait_q <= 1'b1;

@@ -313,6 +313,7 @@ module pd_top (
   wire                     sf_sw_done;
   wire                     rcfg_release_done;
   wire                     rcfg_unshare_done;
+  wire                     rcfg_dirty_add_done;
 
   // telemetry registers
   wire                     csr_tel_req;
@@ -798,6 +799,7 @@ module pd_top (
       .bg_fm_event     (bg_fm_event),
       .rcfg_release_done(rcfg_release_done),
       .rcfg_unshare_done(rcfg_unshare_done),
+      .rcfg_dirty_add_done(rcfg_dirty_add_done),
       .csr_tel_req     (csr_tel_req),
       .csr_tel_we      (csr_tel_we),
       .csr_tel_addr    (csr_tel_addr),
@@ -982,6 +984,7 @@ module pd_top (
       .sf_sw_done       (sf_sw_done),
       .rcfg_release_done(rcfg_release_done),
       .rcfg_unshare_done(rcfg_unshare_done),
+      .rcfg_dirty_add_done(rcfg_dirty_add_done),
       .rcfg_san_vld    (rcfg_san_vld),
       .rcfg_san_block  (rcfg_san_block),
       .bg_san_busy     (bg_san_busy),

@@ -52,7 +52,7 @@ module tb_pd_csr;
 
   // fabric-manager interrupt bits
   localparam int Fm_SnpTimeout = 16, Fm_ShareDone = 32, Fm_ReleaseDone = 64;
-  localparam int Fm_UnshareDone = 128, Fm_ErrLog = 256;
+  localparam int Fm_UnshareDone = 128, Fm_ErrLog = 256, Fm_DirtyAddDone = 512;
 
   // forwarded regions
   localparam logic [15:0] A_BG = 16'h0300;
@@ -176,6 +176,7 @@ module tb_pd_csr;
   logic                rcfg_share_done;
   logic                rcfg_release_done;
   logic                rcfg_unshare_done;
+  logic                rcfg_dirty_add_done;
   logic                bg_fm_event;
 
   // forwarding buses
@@ -209,159 +210,161 @@ module tb_pd_csr;
   logic                bg_san_done;
 
   pd_csr u_csr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .apb_psel         (psel),
-      .apb_penable      (penable),
-      .apb_pwrite       (pwrite),
-      .apb_paddr        (paddr),
-      .apb_pwdata       (pwdata),
-      .apb_pstrb        (pstrb),
-      .apb_pprot        (3'd0),
-      .apb_prdata       (prdata),
-      .apb_pready       (pready),
-      .apb_pslverr      (pslverr),
-      .instance_id      (instance_id),
-      .host_ready       (host_ready),
-      .hin_port_rst     (hin_port_rst),
-      .hin_perr_vld     (hin_perr_vld),
-      .hin_perr_kind    (hin_perr_kind),
-      .hin_perr_tag     (hin_perr_tag),
-      .hin_perr_lost    (hin_perr_lost),
-      .bg_err_event     (bg_err_event),
-      .sf_to_vld        (sf_to_vld),
-      .sf_to_hosts      (sf_to_hosts),
-      .sf_trk_count     (sf_trk_count),
-      .irq_host         (irq_host),
-      .irq_fm           (irq_fm),
-      .csr_qos_weight   (csr_qos_weight),
-      .csr_qos_peak_int (csr_qos_peak_int),
-      .csr_qos_peak_tol (csr_qos_peak_tol),
-      .csr_qos_sust_int (csr_qos_sust_int),
-      .csr_qos_sust_tol (csr_qos_sust_tol),
-      .csr_qos_guar_int (csr_qos_guar_int),
-      .csr_qos_guar_lim (csr_qos_guar_lim),
-      .csr_qos_cap      (csr_qos_cap),
-      .csr_qos_park     (csr_qos_park),
-      .csr_qos_load_thr (csr_qos_load_thr),
-      .csr_sf_tick      (csr_sf_tick),
-      .csr_dec_en       (csr_dec_en),
-      .csr_dec_ways     (csr_dec_ways),
-      .csr_dec_gran     (csr_dec_gran),
-      .csr_dec_pos      (csr_dec_pos),
-      .csr_dec_base     (csr_dec_base),
-      .csr_dec_size     (csr_dec_size),
-      .csr_dec_dbase    (csr_dec_dbase),
-      .csr_chan_gran    (csr_chan_gran),
-      .csr_rc_req       (csr_rc_req),
-      .csr_rc_kind      (csr_rc_kind),
-      .csr_rc_wdata     (csr_rc_wdata),
-      .csr_tbl_index    (csr_tbl_index),
-      .csr_tbl_host     (csr_tbl_host),
-      .csr_tbl_sel      (csr_tbl_sel),
-      .rcfg_rc_done     (rcfg_rc_done),
-      .rcfg_rc_err      (rcfg_rc_err),
-      .rcfg_rc_code     (rcfg_rc_code),
-      .rcfg_rc_index    (rcfg_rc_index),
-      .rcfg_rc_rdata    (rcfg_rc_rdata),
-      .rcfg_tbl_data1   (rcfg_tbl_data1),
-      .rcfg_init_done   (rcfg_init_done),
-      .rcfg_commit_busy (rcfg_commit_busy),
-      .rcfg_share_busy  (rcfg_share_busy),
-      .rcfg_share_done  (rcfg_share_done),
-      .rcfg_release_done(rcfg_release_done),
-      .rcfg_unshare_done(rcfg_unshare_done),
-      .bg_fm_event      (bg_fm_event),
-      .csr_bg_req       (csr_bg_req),
-      .csr_bg_we        (csr_bg_we),
-      .csr_bg_addr      (csr_bg_addr),
-      .csr_bg_wdata     (csr_bg_wdata),
-      .csr_bg_strb      (csr_bg_strb),
-      .bg_csr_done      (bg_csr_done),
-      .bg_csr_rdata     (bg_csr_rdata),
-      .bg_csr_err       (bg_csr_err),
-      .csr_tel_req      (csr_tel_req),
-      .csr_tel_we       (csr_tel_we),
-      .csr_tel_addr     (csr_tel_addr),
-      .csr_tel_wdata    (csr_tel_wdata),
-      .csr_tel_strb     (csr_tel_strb),
-      .tel_csr_done     (tel_csr_done),
-      .tel_csr_rdata    (tel_csr_rdata),
-      .tel_csr_err      (tel_csr_err),
-      .rcfg_queued      (rcfg_queued),
-      .rcfg_chan_lock   (rcfg_chan_lock),
-      .rcfg_commit_done (rcfg_commit_done),
-      .rcfg_epoch       (rcfg_epoch),
-      .rcfg_epoch_cnt0  (rcfg_epoch_cnt0),
-      .rcfg_epoch_cnt1  (rcfg_epoch_cnt1)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_psel           (psel),
+      .apb_penable        (penable),
+      .apb_pwrite         (pwrite),
+      .apb_paddr          (paddr),
+      .apb_pwdata         (pwdata),
+      .apb_pstrb          (pstrb),
+      .apb_pprot          (3'd0),
+      .apb_prdata         (prdata),
+      .apb_pready         (pready),
+      .apb_pslverr        (pslverr),
+      .instance_id        (instance_id),
+      .host_ready         (host_ready),
+      .hin_port_rst       (hin_port_rst),
+      .hin_perr_vld       (hin_perr_vld),
+      .hin_perr_kind      (hin_perr_kind),
+      .hin_perr_tag       (hin_perr_tag),
+      .hin_perr_lost      (hin_perr_lost),
+      .bg_err_event       (bg_err_event),
+      .sf_to_vld          (sf_to_vld),
+      .sf_to_hosts        (sf_to_hosts),
+      .sf_trk_count       (sf_trk_count),
+      .irq_host           (irq_host),
+      .irq_fm             (irq_fm),
+      .csr_qos_weight     (csr_qos_weight),
+      .csr_qos_peak_int   (csr_qos_peak_int),
+      .csr_qos_peak_tol   (csr_qos_peak_tol),
+      .csr_qos_sust_int   (csr_qos_sust_int),
+      .csr_qos_sust_tol   (csr_qos_sust_tol),
+      .csr_qos_guar_int   (csr_qos_guar_int),
+      .csr_qos_guar_lim   (csr_qos_guar_lim),
+      .csr_qos_cap        (csr_qos_cap),
+      .csr_qos_park       (csr_qos_park),
+      .csr_qos_load_thr   (csr_qos_load_thr),
+      .csr_sf_tick        (csr_sf_tick),
+      .csr_dec_en         (csr_dec_en),
+      .csr_dec_ways       (csr_dec_ways),
+      .csr_dec_gran       (csr_dec_gran),
+      .csr_dec_pos        (csr_dec_pos),
+      .csr_dec_base       (csr_dec_base),
+      .csr_dec_size       (csr_dec_size),
+      .csr_dec_dbase      (csr_dec_dbase),
+      .csr_chan_gran      (csr_chan_gran),
+      .csr_rc_req         (csr_rc_req),
+      .csr_rc_kind        (csr_rc_kind),
+      .csr_rc_wdata       (csr_rc_wdata),
+      .csr_tbl_index      (csr_tbl_index),
+      .csr_tbl_host       (csr_tbl_host),
+      .csr_tbl_sel        (csr_tbl_sel),
+      .rcfg_rc_done       (rcfg_rc_done),
+      .rcfg_rc_err        (rcfg_rc_err),
+      .rcfg_rc_code       (rcfg_rc_code),
+      .rcfg_rc_index      (rcfg_rc_index),
+      .rcfg_rc_rdata      (rcfg_rc_rdata),
+      .rcfg_tbl_data1     (rcfg_tbl_data1),
+      .rcfg_init_done     (rcfg_init_done),
+      .rcfg_commit_busy   (rcfg_commit_busy),
+      .rcfg_share_busy    (rcfg_share_busy),
+      .rcfg_share_done    (rcfg_share_done),
+      .rcfg_release_done  (rcfg_release_done),
+      .rcfg_unshare_done  (rcfg_unshare_done),
+      .rcfg_dirty_add_done(rcfg_dirty_add_done),
+      .bg_fm_event        (bg_fm_event),
+      .csr_bg_req         (csr_bg_req),
+      .csr_bg_we          (csr_bg_we),
+      .csr_bg_addr        (csr_bg_addr),
+      .csr_bg_wdata       (csr_bg_wdata),
+      .csr_bg_strb        (csr_bg_strb),
+      .bg_csr_done        (bg_csr_done),
+      .bg_csr_rdata       (bg_csr_rdata),
+      .bg_csr_err         (bg_csr_err),
+      .csr_tel_req        (csr_tel_req),
+      .csr_tel_we         (csr_tel_we),
+      .csr_tel_addr       (csr_tel_addr),
+      .csr_tel_wdata      (csr_tel_wdata),
+      .csr_tel_strb       (csr_tel_strb),
+      .tel_csr_done       (tel_csr_done),
+      .tel_csr_rdata      (tel_csr_rdata),
+      .tel_csr_err        (tel_csr_err),
+      .rcfg_queued        (rcfg_queued),
+      .rcfg_chan_lock     (rcfg_chan_lock),
+      .rcfg_commit_done   (rcfg_commit_done),
+      .rcfg_epoch         (rcfg_epoch),
+      .rcfg_epoch_cnt0    (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1    (rcfg_epoch_cnt1)
   );
 
   pd_rcfg u_rcfg (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .csr_rc_req       (csr_rc_req),
-      .csr_rc_kind      (csr_rc_kind),
-      .csr_rc_wdata     (csr_rc_wdata),
-      .csr_tbl_index    (csr_tbl_index),
-      .csr_tbl_host     (csr_tbl_host),
-      .csr_tbl_sel      (csr_tbl_sel),
-      .rcfg_rc_done     (rcfg_rc_done),
-      .rcfg_rc_err      (rcfg_rc_err),
-      .rcfg_rc_code     (rcfg_rc_code),
-      .rcfg_rc_index    (rcfg_rc_index),
-      .rcfg_rc_rdata    (rcfg_rc_rdata),
-      .rcfg_tbl_data1   (rcfg_tbl_data1),
-      .csr_dec_en       (csr_dec_en),
-      .csr_dec_ways     (csr_dec_ways),
-      .csr_dec_gran     (csr_dec_gran),
-      .csr_dec_pos      (csr_dec_pos),
-      .csr_dec_base     (csr_dec_base),
-      .csr_dec_size     (csr_dec_size),
-      .csr_dec_dbase    (csr_dec_dbase),
-      .csr_chan_gran    (csr_chan_gran),
-      .rcfg_init_done   (rcfg_init_done),
-      .rcfg_commit_busy (rcfg_commit_busy),
-      .rcfg_share_busy  (rcfg_share_busy),
-      .rcfg_share_done  (rcfg_share_done),
-      .rcfg_release_done(rcfg_release_done),
-      .rcfg_unshare_done(rcfg_unshare_done),
-      .rcfg_queued      (rcfg_queued),
-      .rcfg_chan_lock   (rcfg_chan_lock),
-      .rcfg_commit_done (rcfg_commit_done),
-      .rcfg_epoch_cnt0  (rcfg_epoch_cnt0),
-      .rcfg_epoch_cnt1  (rcfg_epoch_cnt1),
-      .rcfg_hold        (rcfg_hold),
-      .rcfg_dcfg        (rcfg_dcfg),
-      .rcfg_chan_gran   (rcfg_chan_gran),
-      .rcfg_epoch       (rcfg_epoch),
-      .dec_busy         (dec_busy),
-      .map_busy         (map_busy),
-      .map_req_vld      (map_req_vld),
-      .map_req_desc     (map_req_desc),
-      .mem_r_vld        (mem_r_vld),
-      .mem_r_epoch      (mem_r_epoch),
-      .mem_b_vld        (mem_b_vld),
-      .mem_b_epoch      (mem_b_epoch),
-      .rcfg_fwd_en      (rcfg_fwd_en),
-      .rcfg_fwd_we      (rcfg_fwd_we),
-      .rcfg_fwd_addr    (rcfg_fwd_addr),
-      .rcfg_fwd_wdata   (rcfg_fwd_wdata),
-      .map_fwd_rdata    (map_fwd_rdata),
-      .rcfg_rev_en      (rcfg_rev_en),
-      .rcfg_rev_we      (rcfg_rev_we),
-      .rcfg_rev_addr    (rcfg_rev_addr),
-      .rcfg_rev_wdata   (rcfg_rev_wdata),
-      .map_rev_rdata    (map_rev_rdata),
-      .rcfg_sw_vld      (rcfg_sw_vld),
-      .rcfg_sw_block    (rcfg_sw_block),
-      .rcfg_sw_host_only(rcfg_sw_host_only),
-      .rcfg_sw_host     (rcfg_sw_host),
-      .sf_sw_busy       (sf_sw_busy),
-      .sf_sw_done       (sf_sw_done),
-      .rcfg_san_vld     (rcfg_san_vld),
-      .rcfg_san_block   (rcfg_san_block),
-      .bg_san_busy      (bg_san_busy),
-      .bg_san_done      (bg_san_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_rc_req         (csr_rc_req),
+      .csr_rc_kind        (csr_rc_kind),
+      .csr_rc_wdata       (csr_rc_wdata),
+      .csr_tbl_index      (csr_tbl_index),
+      .csr_tbl_host       (csr_tbl_host),
+      .csr_tbl_sel        (csr_tbl_sel),
+      .rcfg_rc_done       (rcfg_rc_done),
+      .rcfg_rc_err        (rcfg_rc_err),
+      .rcfg_rc_code       (rcfg_rc_code),
+      .rcfg_rc_index      (rcfg_rc_index),
+      .rcfg_rc_rdata      (rcfg_rc_rdata),
+      .rcfg_tbl_data1     (rcfg_tbl_data1),
+      .csr_dec_en         (csr_dec_en),
+      .csr_dec_ways       (csr_dec_ways),
+      .csr_dec_gran       (csr_dec_gran),
+      .csr_dec_pos        (csr_dec_pos),
+      .csr_dec_base       (csr_dec_base),
+      .csr_dec_size       (csr_dec_size),
+      .csr_dec_dbase      (csr_dec_dbase),
+      .csr_chan_gran      (csr_chan_gran),
+      .rcfg_init_done     (rcfg_init_done),
+      .rcfg_commit_busy   (rcfg_commit_busy),
+      .rcfg_share_busy    (rcfg_share_busy),
+      .rcfg_share_done    (rcfg_share_done),
+      .rcfg_release_done  (rcfg_release_done),
+      .rcfg_unshare_done  (rcfg_unshare_done),
+      .rcfg_dirty_add_done(rcfg_dirty_add_done),
+      .rcfg_queued        (rcfg_queued),
+      .rcfg_chan_lock     (rcfg_chan_lock),
+      .rcfg_commit_done   (rcfg_commit_done),
+      .rcfg_epoch_cnt0    (rcfg_epoch_cnt0),
+      .rcfg_epoch_cnt1    (rcfg_epoch_cnt1),
+      .rcfg_hold          (rcfg_hold),
+      .rcfg_dcfg          (rcfg_dcfg),
+      .rcfg_chan_gran     (rcfg_chan_gran),
+      .rcfg_epoch         (rcfg_epoch),
+      .dec_busy           (dec_busy),
+      .map_busy           (map_busy),
+      .map_req_vld        (map_req_vld),
+      .map_req_desc       (map_req_desc),
+      .mem_r_vld          (mem_r_vld),
+      .mem_r_epoch        (mem_r_epoch),
+      .mem_b_vld          (mem_b_vld),
+      .mem_b_epoch        (mem_b_epoch),
+      .rcfg_fwd_en        (rcfg_fwd_en),
+      .rcfg_fwd_we        (rcfg_fwd_we),
+      .rcfg_fwd_addr      (rcfg_fwd_addr),
+      .rcfg_fwd_wdata     (rcfg_fwd_wdata),
+      .map_fwd_rdata      (map_fwd_rdata),
+      .rcfg_rev_en        (rcfg_rev_en),
+      .rcfg_rev_we        (rcfg_rev_we),
+      .rcfg_rev_addr      (rcfg_rev_addr),
+      .rcfg_rev_wdata     (rcfg_rev_wdata),
+      .map_rev_rdata      (map_rev_rdata),
+      .rcfg_sw_vld        (rcfg_sw_vld),
+      .rcfg_sw_block      (rcfg_sw_block),
+      .rcfg_sw_host_only  (rcfg_sw_host_only),
+      .rcfg_sw_host       (rcfg_sw_host),
+      .sf_sw_busy         (sf_sw_busy),
+      .sf_sw_done         (sf_sw_done),
+      .rcfg_san_vld       (rcfg_san_vld),
+      .rcfg_san_block     (rcfg_san_block),
+      .bg_san_busy        (bg_san_busy),
+      .bg_san_done        (bg_san_done)
   );
 
   pd_map u_map (
@@ -546,8 +549,12 @@ module tb_pd_csr;
     for (int r = 0; r < 5; r++) begin
       qos[r][0] = 1;
       for (int q = 1; q < 7; q++) qos[r][q] = 0;
-      qos[r][7] = (r == 4) ? 0 : (64 | (64 << 16));
-      qos[r][8] = (r == 4) ? 0 : (16 | (16 << 16));
+      if (r == 4) begin
+        qos[r][5] = 'h200;
+        qos[r][6] = 'h4000;
+      end
+      qos[r][7] = (r == 4) ? (64 | (64 << 16)) : (48 | (48 << 16));
+      qos[r][8] = (r == 4) ? (8 | (8 << 16)) : (14 | (14 << 16));
       qos[r][9] = (r == 4) ? 0 : (64 | (128 << 10) | (192 << 20));
     end
   endfunction
@@ -964,10 +971,12 @@ module tb_pd_csr;
   int share_done_seen;
   int release_done_seen;
   int unshare_done_seen;
+  int dirty_add_done_seen;
   always @(posedge clk) if (rcfg_commit_done) commit_done_seen++;
   always @(posedge clk) if (rcfg_share_done) share_done_seen++;
   always @(posedge clk) if (rcfg_release_done) release_done_seen++;
   always @(posedge clk) if (rcfg_unshare_done) unshare_done_seen++;
+  always @(posedge clk) if (rcfg_dirty_add_done) dirty_add_done_seen++;
 
   // after a commit that left jobs: busy until every job has ended, then the sweeps and
   // sanitizes seen are exactly those expected, in queue order
@@ -979,6 +988,7 @@ module tb_pd_csr;
     int polls = 0;
     int releases = count_jobs(Op_Release);
     int removes = count_jobs(Op_RemoveSharer);
+    int adds = count_jobs(Op_AddOwned);
     do begin
       rd(A_STATUS, d, err);
       polls++;
@@ -996,6 +1006,12 @@ module tb_pd_csr;
           what,
           unshare_done_seen - unshare_count,
           removes
+          ));
+    check(dirty_add_done_seen == dirty_add_count + adds, $sformatf(
+          "%s: %0d DIRTY_ADD_DONE events, expected %0d",
+          what,
+          dirty_add_done_seen - dirty_add_count,
+          adds
           ));
     check(ev_seen.size() == ev_exp.size(), $sformatf(
           "%s: %0d sweeps and sanitizes, expected %0d", what, ev_seen.size(), ev_exp.size()));
@@ -1019,6 +1035,7 @@ module tb_pd_csr;
     ev_exp.delete();
     if (releases > 0 && (exp_fm_enable & Fm_ReleaseDone)) exp_fm_status |= Fm_ReleaseDone;
     if (removes > 0 && (exp_fm_enable & Fm_UnshareDone)) exp_fm_status |= Fm_UnshareDone;
+    if (adds > 0 && (exp_fm_enable & Fm_DirtyAddDone)) exp_fm_status |= Fm_DirtyAddDone;
     model_jobs_done();
   endtask
 
@@ -1044,6 +1061,7 @@ module tb_pd_csr;
   int share_count;
   int release_count;
   int unshare_count;
+  int dirty_add_count;
 
   task automatic commit(input string what);
     // verilator no_inline_task
@@ -1062,6 +1080,7 @@ module tb_pd_csr;
     share_count   = share_done_seen;
     release_count = release_done_seen;
     unshare_count = unshare_done_seen;
+    dirty_add_count = dirty_add_done_seen;
     wr(A_COMMIT, 32'h1, err);
     check(err == (code != 0), $sformatf(
           "%s: commit err %0d, expected code %0d index %0d", what, err, code, index));
@@ -2062,20 +2081,20 @@ module tb_pd_csr;
   task automatic test_qos();
     // verilator no_inline_task
     bit err;
-    // sums at their limits after reset
-    expect_write(16'h109C, (65 << 16) | 64, E_Cap, 0, "cap 65");
-    expect_write(16'h149C, 32'd1, E_Cap, 4, "background cap 1");
+    // the reset values fill both sums exactly, the background requester included
+    expect_write(16'h109C, (49 << 16) | 48, E_Cap, 0, "cap 49 on channel 1");
+    expect_write(16'h149C, (64 << 16) | 65, E_Cap, 4, "background cap 65");
     expect_write(16'h109C, (32 << 16) | 32, 0, 0, "host 0 cap 32");
     qos[0][7] = (32 << 16) | 32;
-    expect_write(16'h119C, (96 << 16) | 96, 0, 0, "host 1 cap 96");
-    qos[1][7] = (96 << 16) | 96;
-    expect_write(16'h149C, (1 << 16) | 1, E_Cap, 4, "background cap after others");
-    expect_write(16'h12A0, 17, E_Park, 2, "park 17");
-    expect_write(16'h12A0, (16 << 16) | 8, 0, 0, "park 8");
-    qos[2][8] = (16 << 16) | 8;
-    expect_write(16'h14A0, 8, 0, 0, "background park 8");
-    qos[4][8] = 8;
-    expect_write(16'h14A0, 9, E_Park, 4, "background park 9");
+    expect_write(16'h119C, (64 << 16) | 64, 0, 0, "host 1 cap 64");
+    qos[1][7] = (64 << 16) | 64;
+    expect_write(16'h149C, (65 << 16) | 64, E_Cap, 4, "background cap after others");
+    expect_write(16'h12A0, (14 << 16) | 15, E_Park, 2, "park 15");
+    expect_write(16'h12A0, (14 << 16) | 8, 0, 0, "park 8");
+    qos[2][8] = (14 << 16) | 8;
+    expect_write(16'h14A0, (8 << 16) | 14, 0, 0, "background park 14");
+    qos[4][8] = (8 << 16) | 14;
+    expect_write(16'h14A0, (8 << 16) | 15, E_Park, 4, "background park 15");
     expect_write(16'h1380, 0, E_Weight, 3, "weight zero");
     expect_write(16'h1480, 0, E_Weight, 4, "background weight zero");
 
@@ -2623,11 +2642,11 @@ module tb_pd_csr;
 
     // time-outs count per host and raise SNP_TIMEOUT
     expect_write(A_FM_ENABLE, 32'hfff, 0, 0, "enable all, upper bits dropped");
-    expect_read(A_FM_ENABLE, 32'h1ff, "FM_IRQ_ENABLE nine bits");
-    exp_fm_enable = 9'h1ff;
+    expect_read(A_FM_ENABLE, 32'h3ff, "FM_IRQ_ENABLE ten bits");
+    exp_fm_enable = 10'h3ff;
     expect_write(A_FM_MASK, 32'hfef, 0, 0, "mask all but SNP_TIMEOUT");
-    expect_read(A_FM_MASK, 32'h1ef, "FM_IRQ_MASK nine bits");
-    exp_fm_mask = 9'h1ef;
+    expect_read(A_FM_MASK, 32'h3ef, "FM_IRQ_MASK ten bits");
+    exp_fm_mask = 10'h3ef;
     expect_read(A_FM_STATUS, 0, "no source yet");
     @(negedge clk);
     sf_to_hosts = 4'b1111;
@@ -2750,9 +2769,9 @@ module tb_pd_csr;
   // release: entries invalid at once, then sweep, sanitize, free and RELEASE_DONE
   task automatic test_release();
     // verilator no_inline_task
-    expect_write(A_FM_ENABLE, 32'h1ff, 0, 0, "enable every source");
-    exp_fm_enable = 9'h1ff;
-    expect_write(A_FM_STATUS, 32'h1ff, 0, 0, "clear every source");
+    expect_write(A_FM_ENABLE, 32'h3ff, 0, 0, "enable every source");
+    exp_fm_enable = 10'h3ff;
+    expect_write(A_FM_STATUS, 32'h3ff, 0, 0, "clear every source");
     exp_fm_status = 0;
 
     // refusals
@@ -2817,7 +2836,7 @@ module tb_pd_csr;
     traffic_on = 0;
     hot_hblk   = '{-1, -1, -1, -1};
     repeat (200) @(posedge clk);
-    expect_write(A_FM_STATUS, 32'h1ff, 0, 0, "clear");
+    expect_write(A_FM_STATUS, 32'h3ff, 0, 0, "clear");
     exp_fm_status = 0;
   endtask
 
@@ -2896,10 +2915,14 @@ module tb_pd_csr;
     commit("refused: sharer of a block being sanitized");
     discard();
 
-    hot_hblk   = '{-1, 1900, -1, -1};
+    expect_write(A_FM_ENABLE, 32'h3ff, 0, 0, "enable every source");
+    exp_fm_enable = 10'h3ff;
+    expect_write(A_FM_STATUS, 32'h3ff, 0, 0, "clear every source");
+    exp_fm_status = 0;
+    hot_hblk = '{-1, 1900, -1, -1};
     traffic_on = 1;
     launch_pct = 40;
-    san_stall  = 1;
+    san_stall = 1;
     push_cmd(1, 1900, 1900, "dirty block");
     push_cmd(3, 1901, 1901, "second dirty block");
     push_cmd(0, 1620, 1620, "a free block in the same commit");
@@ -2911,14 +2934,34 @@ module tb_pd_csr;
     expect_busy("dirty add");
     rd(A_STATUS, d, err);
     check(d[3] == 1'(epoch), "a dirty add leaves the epoch");
+    expect_read(A_FM_STATUS, 32'(exp_fm_status), "no DIRTY_ADD_DONE while sanitizing");
     repeat (300) @(posedge clk);
     san_stall = 0;
     commit_finish("two dirty blocks");
     check(model_epoch == epoch, "model: epoch kept");
     check_block(1900);
     check_block(1901);
+    expect_read(A_FM_STATUS, 32'(exp_fm_status), "DIRTY_ADD_DONE after the dirty adds");
+    check((exp_fm_status & Fm_DirtyAddDone) != 0, "model: DIRTY_ADD_DONE expected");
+    check(irq_fm, "irq_fm from DIRTY_ADD_DONE");
+    expect_write(A_FM_MASK, Fm_DirtyAddDone | 2, 0, 0, "mask DIRTY_ADD_DONE and COMMIT_DONE");
+    check(!irq_fm, "irq_fm masked");
+    expect_write(A_FM_MASK, 0, 0, 0, "unmask");
+    expect_write(A_FM_STATUS, 32'h3ff, 0, 0, "clear every source");
+    exp_fm_status = 0;
+    check(!irq_fm, "irq_fm cleared");
+
+    // with the source disabled the event sets nothing
+    expect_write(A_FM_ENABLE, 32'h3ff & ~Fm_DirtyAddDone, 0, 0, "disable DIRTY_ADD_DONE");
+    exp_fm_enable = 10'h3ff & ~Fm_DirtyAddDone;
+    push_cmd(2, 1902, 1902, "third dirty block");
+    commit("dirty add with the source disabled");
+    check_block(1902);
+    expect_read(A_FM_STATUS, 32'(exp_fm_status), "no DIRTY_ADD_DONE while disabled");
+    expect_write(A_FM_STATUS, 32'h3ff, 0, 0, "clear every source");
+    exp_fm_status = 0;
     traffic_on = 0;
-    hot_hblk   = '{-1, -1, -1, -1};
+    hot_hblk = '{-1, -1, -1, -1};
     repeat (200) @(posedge clk);
   endtask
 

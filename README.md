@@ -64,11 +64,13 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
   records, and a port entering reset has its presence bits cleared.
 * Map commands add sharer (with the epoch drain), remove sharer, release
   (drain, sweep, sanitize, free) and clear owner-may-hold. A dirty block is
-  sanitized before it is added, and a commit that moves a decoder range
-  holding mapped blocks is refused.
+  sanitized before it is added, which raises `DIRTY_ADD_DONE` when it ends,
+  and a commit that moves a decoder range holding mapped blocks is refused.
 * Block sanitize by the background requester: zero writes to every line of a
   block at the background requester's programmed share, with progress
-  registers.
+  registers. At reset the background requester is guaranteed a quarter of the
+  pool bandwidth, so a release or an add of a dirty block ends without any
+  QoS programming.
 * Patrol scrub of every owned and shared block, paced by its own interval and
   the background requester's share, at most 8 reads per channel in flight. A
   line returned corrected is written back with the corrected data on the
@@ -158,8 +160,6 @@ the specified three to four ticks.
 |---|---|
 | With one host streaming at a 4 MB channel stride, the other hosts keep 0.943 of their throughput, short of 0.97 (test `stride`, known issue, two attempts). A host at the same rate on random lines costs them as much, so the hazard stall is gone. | The strider takes 0.056 of its channel. The other hosts spread their requests evenly over both channels in order, so in steady state they run at the same rate on both and keep at most 0.946, whatever the request buffers hold. |
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
-| Sanitize and release need the background requester's QoS cap and park quota to be set, and the hosts' reset caps and quotas already use the whole of both sums, so the fabric manager must lower a host's first. An add of a dirty block waits until then, with `STATUS.RCFG_BUSY` set. | The background requester's QoS registers reset to cap 0 and quota 0, as the arbitration rules have it. |
-| No interrupt marks the end of an add of a dirty block; the fabric manager polls `STATUS.RCFG_BUSY`. | Not specified; the interrupt bits follow the commands that had them. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `make coverage` runs outside CI. | It builds the top level and every unit bench again with coverage and runs the whole list, which adds about 20 minutes to the 30 that CI may take. |
 | `make synth` meets timing (worst setup slack +152.9 ps at WC, unplaced, 994,545 cells), measured before the last two small changes (the pick hold of `pd_haz` and a removed read-data mask in `pd_bg_log`), which have not been synthesized. | The run takes about an hour. |
