@@ -44,7 +44,13 @@ out of order with random latency and errors. It checks that a sanitize writes
 every pool line of the block exactly once at every channel granularity, the
 whole descriptor, at most 32 entries in the background buffer, the busy and
 done timing, the sanitize registers, and ``rst_n`` in the middle of a
-sanitize.
+sanitize. To reach the saturation of ``SCRUB_STATUS.PASSES``, the bench skips
+every block and starts the walk on the last line of the pool 65,543 times, so
+each start wraps once, and checks that ``PASSES`` reads 0xFFFF and stays there.
+The error-log bench (``unit-pd_bg_log``) saturates ``OVERFLOW`` of the fabric
+manager's log with a flood of time-outs and then that of every host log with
+blocks that all four hosts share and no pops, and compares every head read with
+its model, which stops at 0xFFFF.
 
 The telemetry bench (``unit-pd_tel``) drives the taps and the register bus of ``pd_tel`` directly
 and holds its own model: the hash from the constant table, the four rows of

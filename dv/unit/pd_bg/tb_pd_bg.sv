@@ -1345,6 +1345,38 @@ module tb_pd_bg;
     check(err_model == 16'hFFFF, $sformatf("error count %0d, expected to saturate", err_model));
     write_rate = 10;
 
+    // PASSES saturates and holds: every block is skipped and the walk restarts on the last line
+    // of the pool, so each start wraps once within a few cycles
+    fill_blocks(0);
+    begin
+      int wraps = 0;
+      int stuck = 0;
+      int passes_before;
+      longint t0;
+      while (wraps < 65535 + 8 && stuck == 0) begin
+        passes_before = m_passes;
+        t0 = cycle;
+        reg_write(REG_SCRUB_POS, 32'hFFFF_FFFF);
+        reg_write(REG_SCRUB_CTRL, 32'd1);
+        while (m_pos[31:21] == 11'h7FF && cycle - t0 < 2000) @(posedge clk);
+        reg_write(REG_SCRUB_CTRL, 32'd0);
+        if (m_pos[31:21] == 11'h7FF) stuck = 1;
+        check(m_passes == ((passes_before == 16'hFFFF) ? passes_before : passes_before + 1),
+              $sformatf("pass %0d: PASSES model %0d after %0d", wraps, m_passes, passes_before));
+        wraps++;
+        if (wraps == 65534 || wraps == 65535 + 8) begin
+          reg_read(REG_SCRUB_STATUS, value);
+          check(value[31:16] == 16'(m_passes), $sformatf(
+                "SCRUB_STATUS.PASSES %0d after %0d wraps", value[31:16], wraps));
+        end
+      end
+      check(stuck == 0, "scrub walk did not leave block 2047");
+      check(value[31:16] == 16'hFFFF && m_passes == 16'hFFFF, $sformatf(
+            "PASSES %0d after %0d wraps, expected to hold at 0xFFFF", value[31:16], wraps));
+      $display("scrub passes: %0d wraps, PASSES 0x%04x", wraps, value[31:16]);
+    end
+    scrub_stop("passes saturated");
+
     // reset in the middle of a sanitize and a scrub, then a whole sanitize
     dones = done_count;
     knobs(100, 20, 160, 1, 20);

@@ -181,6 +181,7 @@ module tb_pd_bg_log;
   bit stall;
   bit inject;
   bit noise_only;
+  bit every_host;
 
   int cycle;
   int grant_edge;
@@ -237,6 +238,10 @@ module tb_pd_bg_log;
     if (pick < 40) e[2:0] = PD_BLK_OWNED;
     else if (pick < 75) e[2:0] = PD_BLK_SHARED;
     else e[2:0] = 3'($urandom_range(0, 7));
+    if (every_host) begin
+      e[2:0] = PD_BLK_SHARED;
+      e[8:5] = 4'hF;
+    end
     return e;
   endfunction
 
@@ -1007,6 +1012,7 @@ module tb_pd_bg_log;
     inject = 0;
     stall = 0;
     noise_only = 0;
+    every_host = 0;
     foreach (density[s]) density[s] = 0;
     phase = "reset";
 
@@ -1056,6 +1062,28 @@ module tb_pd_bg_log;
     check_burst("saturate", 0);
     check(ovf_model[LOG_FM] == OVF_MAX, "fabric manager overflow model did not saturate");
     burst("after saturate", 400, 10, 50, 0, 0, 1, 1);
+
+    // host logs: every block is shared by all four hosts and nothing is popped, so each routed
+    // event drops one report per host once its log is full; OVERFLOW must stop at 0xFFFF
+    every_host = 1;
+    begin
+      int rounds = 0;
+      int low = 0;
+      do begin
+        burst($sformatf("host saturate %0d", rounds), 12000, 8, 100, 0, 0, 0, 0);
+        low = OVF_MAX;
+        for (int h = 0; h < HOSTS; h++) if (ovf_model[h] < low) low = ovf_model[h];
+        rounds++;
+      end while (low < OVF_MAX && rounds < 200);
+      check(low == OVF_MAX, $sformatf("host OVERFLOW model at %0d after %0d bursts", low, rounds));
+      burst("host held", 12000, 8, 100, 0, 0, 0, 0);
+      for (int h = 0; h < HOSTS; h++)
+      check(ovf_model[h] == OVF_MAX && reports[h] > LOG_DEPTH, $sformatf(
+            "host %0d: OVERFLOW %0d with %0d reports after saturation", h, ovf_model[h], reports[h]
+            ));
+    end
+    every_host = 0;
+    burst("host clear", 400, 10, 50, 0, 0, 1, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_bg_log unit test failed");
