@@ -925,7 +925,7 @@ with every QoS register at its reset value it ends within 4,400,000 cycles of
 its start. The same bound holds for a release and for an add of a dirty block,
 from the ``PREADY`` of the ``COMMIT`` write to the ``RELEASE_DONE`` or
 ``DIRTY_ADD_DONE`` event, provided no work of an earlier command is left. The
-bound is two cycles for each of the 2,097,152 zero writes plus 5% for the
+bound is two cycles for each of the 2,097,152 zero writes plus about 5% for the
 drain, the filter sweep, the last write responses and any lateness beyond what
 the guarantee meter carries. When software lowers the background share or
 raises host guarantees, the bound no longer holds and a sanitize runs at the
