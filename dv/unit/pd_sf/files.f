@@ -1,6 +1,7 @@
 -f rtl/common/common.f
 -f rtl/sf/sf.f
 dv/sva/pd_sf_sva.sv
+dv/sva/pd_sf_trk_fv_sva.sv
 dv/sva/pd_sf_lane_sva.sv
 dv/sva/pd_sf_walk_sva.sv
 +incdir+dv/unit/pd_sf
