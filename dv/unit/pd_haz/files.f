@@ -3,3 +3,4 @@
 dv/sva/pd_haz_sva.sv
 dv/sva/pd_fifo_fv_sva.sv
 dv/sva/pd_haz_tbl_fv_sva.sv
+dv/sva/pd_haz_fv_sva.sv
