@@ -11,7 +11,7 @@ FORMAL_TIMEOUT ?= 300
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@printf '%-18s %-6s %-13s %-15s %-8s %s\n' proof mode engine bound result time \
+	@printf '%-18s %-6s %-16s %-15s %-8s %s\n' proof mode engine bound result time \
 		| tee $(FORMAL_DIR)/summary.txt
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
@@ -34,7 +34,7 @@ formal:
 		if [ -z "$$result" ]; then result=ERROR; fi; \
 		if grep -q 'returned FAIL' $(FORMAL_DIR)/$$proof.log; then result=FAIL; fi; \
 		if [ "$$result" != PASS ] || [ $$status -ne 0 ]; then failed=1; fi; \
-		printf '%-18s %-6s %-13s %-15s %-8s %d.%d s\n' $$proof $$mode "$$engine" "$$bound" $$result \
+		printf '%-18s %-6s %-16s %-15s %-8s %d.%d s\n' $$proof $$mode "$$engine" "$$bound" $$result \
 			$$((tenths / 10)) $$((tenths % 10)) \
 			| tee -a $(FORMAL_DIR)/summary.txt; \
 	done; \
