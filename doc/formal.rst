@@ -1,10 +1,11 @@
 Paide-PMC formal proofs
 =======================
 
-Six properties that random simulation reaches only rarely are proved with
+Eight properties that random simulation reaches only rarely are proved with
 SymbiYosys on the units that hold them: FIFO order, unique IDs and slots from
 the free lists, one grant per resource and cycle, bounded waits in two
-arbiters, and the hazard table's view of lines in flight. Each proof is a small
+arbiters, the hazard table's view of lines in flight, same-line order through
+``pd_haz``, and the life of an invalidation tracker entry. Each proof is a small
 harness in ``dv/formal`` that instantiates the unit at a reduced size where it
 has parameters or include constants, drives its inputs as its parent does, and
 states the property as immediate assertions. The harness starts in reset and
@@ -23,8 +24,10 @@ Running
 one line per proof (proof, mode, engine, bound, result, time) and writes the
 same lines to ``summary.txt`` there. The target fails if a proof fails, ends
 in an error, cannot decide, or runs past ``FORMAL_TIMEOUT`` (300 s per proof).
-All six proofs are unbounded: five close with ``abc pdr`` and one by
-k-induction in ``smtbmc`` with yices.
+Seven proofs are unbounded: six close with ``abc pdr`` and one by k-induction
+in ``smtbmc`` with yices. The same-line order proof of ``pd_haz`` is a bounded
+check of 11 cycles from reset, for the reason given under What the proofs
+leave out.
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
@@ -64,10 +67,86 @@ k-induction in ``smtbmc`` with yices.
      - hit exactly when the line is held, on its way, inserts in flight included
      - abc pdr
      - 2.6
+   * - ``pd_haz``
+     - ``pd_haz`` with its table and park buffer, 2 sets of 4 ways, 3-bit
+       tags, 2 park slots
+     - requests to one line leave in arrival order, write-backs included, and
+       at most one request per line is in memory
+     - smtbmc bitwuzla, bounded, depth 11
+     - 51.5
+   * - ``pd_sf_trk``
+     - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
+     - every entry handed out free and released once, by its own lane, within
+       4 ticks and 5 cycles, and no line held twice in a lane
+     - abc pdr
+     - 93.3
 
-All six proofs pass. Times are wall-clock seconds of ``make formal`` on two
-cores of the build machine (``taskset -c 0,1``), 35 s for the whole target. The
-time of ``pd_hin_free_list`` varies between runs from 16 s to 25 s.
+All eight proofs pass. The times of the first six proofs are wall-clock
+seconds of ``make formal`` on two cores of the build machine (``taskset -c
+0,1``), 35 s for those six. The time of ``pd_hin_free_list`` varies between
+runs from 16 s to 25 s. The times of ``pd_haz`` and ``pd_sf_trk`` come from the
+run below, made while the machine carried a load average above 30 on its 8
+cores, so every proof in it took two to ten times as long as on a quiet
+machine. That run took 317 s for all eight proofs. SymbiYosys counted 10 s of
+process time for ``pd_haz`` and 25 s for ``pd_sf_trk``.
+
+.. list-table:: Last run of ``make formal`` (``summary.txt``)
+   :header-rows: 1
+
+   * - Proof
+     - Mode
+     - Engine
+     - Bound
+     - Result
+     - Time (s)
+   * - ``pd_fifo``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 9.4
+   * - ``pd_haz``
+     - bmc
+     - smtbmc bitwuzla
+     - depth 11
+     - PASS
+     - 51.5
+   * - ``pd_haz_tbl``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 24.5
+   * - ``pd_hin_free_list``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 110.5
+   * - ``pd_mem_idlist``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 19.4
+   * - ``pd_qos_arb``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 4.2
+   * - ``pd_sf_trk``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 93.3
+   * - ``pd_wds``
+     - prove
+     - smtbmc yices
+     - k-induction 4
+     - PASS
+     - 4.0
 
 Properties
 ----------
@@ -123,6 +202,60 @@ Hazard table
    include with ``PD_HAZ_LINES`` 8 and ``PD_CLINE_W`` 3, so two requests to one
    line meet within a few cycles.
 
+Same-line order
+   The harness drives ``pd_haz`` as ``pd_qos``, ``pd_bg`` and the memory side
+   do and watches one line, chosen freely and fixed for the run. Each grant to
+   that line carries its arrival number (modulo 4) in the descriptor, which the
+   parameter include cuts down to that number, a 4-bit line and the shared
+   bit. A granted request to the watched line must leave on ``haz_iss_*`` with
+   the number its line's next issue expects, never ahead of its grants, and
+   only while no earlier request to the line is in memory. A request is in
+   memory from its issue to the ``mem_r_vld`` or ``mem_b_vld`` of its entry,
+   and no granted request may be issued on an entry in memory. A scrub
+   write-back must be issued in the cycle after it is taken, on the entry and
+   with the descriptor it was offered with.
+
+   The environment keeps at most 2 requests between grant and issue (the park
+   quota of the lane), offers a write-back only for an entry in memory, once,
+   with the line of the request that holds it, and holds the offer until it is
+   taken. It retires only entries in memory, and an entry with a write-back
+   only by its B after the write-back has issued. ``sf_stop`` is free. Because
+   the scrub read keeps its entry until the write-back's B, the assertions
+   also mean that a write-back takes effect after its scrub read and before
+   every request to the line granted after that read. Four ways and 4-bit
+   lines let a fifth line meet a full set, and two park slots are the fewest
+   at which two requests to one line wait together. The watched line can be
+   any line, so the proof covers every line.
+
+Invalidation tracker
+   The harness keeps a shadow of the entries from ``lane_alloc_*`` and
+   ``trk_rel_*`` and drives ``pd_sf_trk`` as the two lanes and the snoop path
+   do. Each lane allocates only the entry offered to it. An allocation for the
+   request in ``f2`` names the line that was in ``f1`` in the cycle before and
+   is made only when the compare missed and the lane did not allocate that line
+   in the cycle before. A hit on the entry released in the cycle before counts
+   as a miss, as in the lane. An eviction or a sweep names a line that no live
+   entry of the lane holds, which is the filter's own rule. Translations start
+   only for a state that needs one and are answered only while in flight, in
+   any order and after any delay. Snoops are sent only for queued states of
+   hosts not in reset. Host responses, port resets and ``csr_sf_tick`` are
+   free.
+
+   An offered entry is never held, the two lanes are never offered the same
+   entry, a release names an entry held by its own lane and never the same
+   entry twice in a cycle, and ``sf_trk_count`` equals the number of entries
+   held. ``trk_hit`` and ``trk_hit_id`` name exactly the live entries of the
+   lane that hold the ``f1`` line, leaving out one released in ``f2``, and
+   ``trk_way_pend`` names exactly the ways of the lane's write entries in the
+   ``f1`` set. No two held entries of one lane hold one line. While the tick
+   has not changed since an entry's allocation and is not zero, the entry is
+   released within ``PD_SF_TO_TICKS`` + 1 ticks and 5 cycles, not counting
+   the cycles in which a translation for it is in flight, because the reverse
+   table port can hold a translation back without limit. The 5 cycles are
+   tight: a bound of 4 fails when four idle entries of one lane wait for the
+   release pick together. With four entries both lanes allocate while others
+   are live, and two hosts let one answer while the other times out.
+
 Simulation checkers
 -------------------
 
@@ -155,14 +288,68 @@ Simulation checkers
      - the table of both ``pd_haz``
      - ``a_fv_check_timing``, ``a_fv_alloc_miss``, ``a_fv_free_held``,
        ``a_fv_hit``, ``a_fv_row``
+   * - ``pd_haz_fv_sva``
+     - both ``pd_haz``
+     - ``a_fv_arrival_room``, ``a_fv_order``, ``a_fv_line_single``,
+       ``a_fv_entry_idle``, ``a_fv_wb_held``, ``a_fv_wb_entry``,
+       ``a_fv_wb_retire``
+   * - ``pd_sf_trk_fv_sva``
+     - ``pd_sf_trk``
+     - ``a_fv_offer_free``, ``a_fv_offer_apart``, ``a_fv_release_held``,
+       ``a_fv_release_apart``, ``a_fv_count``, ``a_fv_hit``, ``a_fv_way_pend``,
+       ``a_fv_line_unique``, ``a_fv_retire``, ``a_fv_alloc_offered``,
+       ``a_fv_xlt_start``, ``a_fv_xlt_done``, ``a_fv_send_queued``
 
 In simulation the FIFO checker follows the next accepted entry each time the
-previous one has left, instead of a random one. The checkers were run against
-one planted fault per proof in the unit testbenches. Each fault that the
-testbench reached made the matching checker fail. A frozen guarantee pointer in
-``pd_qos_arb`` was not reached by the ``pd_qos`` testbench, which never keeps
-two requesters behind their guarantees together, and is caught by the proof
-only.
+previous one has left, instead of a random one. The checkers of the first six
+proofs were run against one planted fault per proof in the unit testbenches.
+Each fault that the testbench reached made the matching checker fail. A frozen
+guarantee pointer in ``pd_qos_arb`` was not reached by the ``pd_qos``
+testbench, which never keeps two requesters behind their guarantees together,
+and is caught by the proof only.
+
+The order checker keeps every request granted and not yet issued, in arrival
+order, and checks each issue against the oldest request to its line, so it
+follows every line at once. Both new checkers were run in the ``pd_haz`` and
+``pd_sf`` unit testbenches (``make unit-pd_haz`` and ``make unit-pd_sf``, seed
+1) and in 16 top-level tests from ``dv/tests/top_tests.txt`` with their listed
+seeds: ``hammer``, ``write_flood``, ``same_line``, ``port_reset``,
+``scrub_hammer``, ``scrub_pwr_first``, ``sf_same_line_grants``,
+``sf_timeout``, ``sf_withhold_snp``, ``sf_crossing_writes``,
+``sf_evict_parked_write``, ``sf_evict_own_write``, ``sf_park_quota`` and
+``sf_random`` with seeds 45, 46 and 47. Every run passed with no assertion
+failure. The top level was built with ``--coverage-user`` added, so that the
+cover properties were counted.
+
+.. list-table:: Cover properties of the new checkers in those top-level runs
+   :header-rows: 1
+
+   * - Cover
+     - Hits
+     - Reached in
+   * - ``c_fv_order_behind``
+     - 26,089
+     - all 16 tests
+   * - ``c_fv_handover``
+     - 24
+     - ``write_flood``, ``sf_park_quota``, ``sf_random``
+   * - ``c_fv_wb_behind``
+     - 5
+     - ``scrub_hammer``
+   * - ``c_fv_hit_release``
+     - 6
+     - ``sf_random``
+   * - ``c_fv_timeout_release``
+     - 1
+     - ``sf_timeout``
+   * - ``c_fv_alloc_after_release``
+     - 0
+     - none
+
+A request that allocates a tracker entry for its line in the cycle after the
+entry holding that line was released (``c_fv_alloc_after_release``) was not
+reached in these runs, so at full size that window rests on the proof at 4
+entries.
 
 What the proofs leave out
 -------------------------
@@ -175,6 +362,37 @@ covers one unit with its parent replaced by assumptions, and the assumptions
 are checked only as far as simulation reaches. The arbiter proof does not
 include the deficit counters and guarantee meters that decide ``behind`` and
 ``credit``, so it gives no bound for a requester without credit. The hazard
-table proof leaves out the park buffer, the waiter chains and the insertion of
-scrub write-backs in ``pd_haz``, whose order is covered by the lane model and
-by simulation. The invalidation tracker of ``pd_sf`` has no proof.
+table proof leaves out the rest of ``pd_haz``, which the same-line order proof
+includes.
+
+The same-line order proof is bounded. With ``abc pdr`` it did not close
+within 10 minutes with 4 park slots or within 15 minutes with 2, and shorter
+runs with 3-bit lines, with the ``scorr`` pass of ABC ahead of ``pdr``, and
+with the assertions joined into one did no better. K-induction would need
+invariants of the park lists, which have not been written. A bounded
+check with bitwuzla finishes 11 cycles in less than 30 s, but did not finish
+the twelfth in 18 minutes, and ``abc bmc3`` took about 150 s of CPU time for
+12 cycles. Cover checks at the same depth show that within 11 cycles from
+reset two requests to one line are in the lane together, a request is
+re-injected from the park buffer, a request queues on a full set, and a
+write-back issues while a request to its line waits. A queued request's recheck after a way frees is not reached,
+so that path, longer sequences and the full size rest on ``pd_haz_fv_sva``
+in simulation.
+
+The tracker proof holds at 4 entries. The release pick of each lane is fixed
+priority, so at 64 entries an idle entry waits behind every lower entry of its
+lane that is idle too, and lower entries that keep becoming idle could hold it
+longer. No release bound is proved at full size. The simulation checker
+allows ``PD_SF_TO_TICKS`` + 1 ticks and 5 + 64 cycles. The rule that an
+evicted or swept line has no live entry is assumed by the proof and asserted
+at every allocation in simulation (``a_fv_line_unique``). The lane's rule for a
+request's own allocation is not asserted as such, because the ports of
+``pd_sf_trk`` do not tell it from an eviction, but ``a_fv_line_unique``
+checks the outcome of both.
+
+Each new proof was run against a one-line fault in a copy of the RTL.
+Allocating a hazard entry on a hit (``alloc_s2`` without ``!hit_s2`` in
+``pd_haz``) makes the order proof fail at step 5, with a request issued on an
+entry in memory. Comparing the ``f1`` line with allocated instead of live
+entries (``alloc_q`` for ``live`` in the compare of ``pd_sf_trk``) makes the
+tracker proof fail at step 5 with a stale hit.
