@@ -395,4 +395,8 @@ Allocating a hazard entry on a hit (``alloc_s2`` without ``!hit_s2`` in
 ``pd_haz``) makes the order proof fail at step 5, with a request issued on an
 entry in memory. Comparing the ``f1`` line with allocated instead of live
 entries (``alloc_q`` for ``live`` in the compare of ``pd_sf_trk``) makes the
-tracker proof fail at step 5 with a stale hit.
+tracker proof fail at step 5 with a stale hit. The same two faults were run
+in the unit testbenches with seed 1. In ``unit-pd_haz`` the table checker
+stops the run first, and with ``+verilator+error+limit+200``
+``a_fv_order``, ``a_fv_line_single`` and ``a_fv_entry_idle`` fail as well. In
+``unit-pd_sf`` the first assertion to fail is ``a_fv_hit``.
