@@ -73,22 +73,21 @@ leave out.
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
      - smtbmc bitwuzla, bounded, depth 11
-     - 51.5
+     - 10.9
    * - ``pd_sf_trk``
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
        4 ticks and 5 cycles, and no line held twice in a lane
      - abc pdr
-     - 93.3
+     - 20.9
 
 All eight proofs pass. The times of the first six proofs are wall-clock
 seconds of ``make formal`` on two cores of the build machine (``taskset -c
 0,1``), 35 s for those six. The time of ``pd_hin_free_list`` varies between
 runs from 16 s to 25 s. The times of ``pd_haz`` and ``pd_sf_trk`` come from the
-run below, made while the machine carried a load average above 30 on its 8
-cores, so every proof in it took two to ten times as long as on a quiet
-machine. That run took 317 s for all eight proofs. SymbiYosys counted 10 s of
-process time for ``pd_haz`` and 25 s for ``pd_sf_trk``.
+run below, made while the machine carried a load average of about 20 on its 8
+cores, in which the first six proofs took up to twice as long. That run took
+71 s for all eight proofs.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
@@ -104,49 +103,49 @@ process time for ``pd_haz`` and 25 s for ``pd_sf_trk``.
      - abc pdr
      - unbounded
      - PASS
-     - 9.4
+     - 1.7
    * - ``pd_haz``
      - bmc
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 51.5
+     - 10.9
    * - ``pd_haz_tbl``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 24.5
+     - 4.7
    * - ``pd_hin_free_list``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 110.5
+     - 23.0
    * - ``pd_mem_idlist``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 19.4
+     - 6.3
    * - ``pd_qos_arb``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 4.2
+     - 1.5
    * - ``pd_sf_trk``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 93.3
+     - 20.9
    * - ``pd_wds``
      - prove
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 4.0
+     - 1.7
 
 Properties
 ----------
