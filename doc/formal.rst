@@ -378,11 +378,13 @@ write-back issues while a request to its line waits. A queued request's recheck 
 so that path, longer sequences and the full size rest on ``pd_haz_fv_sva``
 in simulation.
 
-The tracker proof holds at 4 entries. The release pick of each lane is fixed
-priority, so at 64 entries an idle entry waits behind every lower entry of its
-lane that is idle too, and lower entries that keep becoming idle could hold it
-longer. No release bound is proved at full size. The simulation checker
-allows ``PD_SF_TO_TICKS`` + 1 ticks and 5 + 64 cycles. The rule that an
+The tracker proof holds at 4 entries. At 64 entries no release bound is
+proved. The release pick of each lane rotates from the entry it released
+last, so an idle entry waits for at most 63 other releases of its lane, and
+the simulation checker allows ``PD_SF_TO_TICKS`` + 1 ticks and 5 + 64
+cycles. The pick was fixed priority when this proof was written, and lower
+entries that kept becoming idle could then have held a higher one without
+limit. The proof was run again on the rotating pick and passes. The rule that an
 evicted or swept line has no live entry is assumed by the proof and asserted
 at every allocation in simulation (``a_fv_line_unique``). The lane's rule for a
 request's own allocation is not asserted as such, because the ports of

@@ -846,7 +846,9 @@ Tracker
    completes every host state that is not idle and reports those hosts on
    ``sf_to_hosts``, except a host whose response is accepted in that cycle. An
    entry whose states are all idle, with no translation in flight, is released
-   at the earliest three cycles later.
+   at the earliest three cycles later. The release pick of each lane rotates
+   from the entry it released last, so an idle entry waits for at most 63
+   other releases of its lane.
 
 Snoop path
    An entry that needs translation is picked (rotating priority), the

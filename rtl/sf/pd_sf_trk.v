@@ -426,12 +426,17 @@ module pd_sf_trk (
   wire [E-1:0] rel_high_above;
   wire [E-1:0] rel_ready = done_q & ~rel_onehot_q;
 
+  // Release rotates from the last entry released in each lane, so an entry
+  // that is done cannot be passed over by lower entries that keep finishing.
+  reg [E-1:0] rel_low_ptr_q;
+  reg [E-1:0] rel_high_ptr_q;
+
   pd_sf_trk_pick #(
       .N   (E),
       .ID_W(ID_W)
   ) u_rel_lane0 (
       .req        (rel_ready & ~lane_q),
-      .above      ({E{1'b0}}),
+      .above      (rel_low_ptr_q),
       .grant      (rel_low_grant),
       .grant_id   (rel_low_id),
       .grant_vld  (rel_low_vld),
@@ -443,7 +448,7 @@ module pd_sf_trk (
       .ID_W(ID_W)
   ) u_rel_lane1 (
       .req        (rel_ready & lane_q),
-      .above      ({E{1'b0}}),
+      .above      (rel_high_ptr_q),
       .grant      (rel_high_grant),
       .grant_id   (rel_high_id),
       .grant_vld  (rel_high_vld),
@@ -451,12 +456,27 @@ module pd_sf_trk (
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // fixed-priority picks leave the rotation pointer unused
-  wire unused_above = |{low_above, high_above, rel_low_above, rel_high_above};
+  // fixed-priority allocation picks leave the rotation pointer unused
+  wire unused_above = |{low_above, high_above};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign trk_rel_vld = rel_vld_q;
   assign trk_rel_id  = rel_id_q;
+
+  // release rotation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_low_ptr_q  <= {E{1'b0}};
+      rel_high_ptr_q <= {E{1'b0}};
+    end else begin
+      if (rel_low_vld) begin
+        rel_low_ptr_q <= rel_low_above;
+      end
+      if (rel_high_vld) begin
+        rel_high_ptr_q <= rel_high_above;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin : entry_state
     integer e;
