@@ -1,0 +1,30 @@
+[options]
+mode bmc
+depth 34
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top pd_map_own_fv -I . pd_ram_1p.v pd_map_host.v pd_map.v pd_rcfg_cmd.v pd_rcfg_dchk_stub.sv pd_rcfg_dmov_stub.sv pd_rcfg_epoch_stub.sv pd_rcfg.v pd_map_own_fv.sv
+# undriven nets and x constants become free inputs before opt can fold them
+setundef -anyseq
+prep -top pd_map_own_fv
+flatten
+# the shifts of part-select writes leave x bits in unselected mux inputs
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+pd_params.vh pd_map_own_params.vh
+../../rtl/include/pd_defs.vh
+../../rtl/common/pd_ram_1p.v
+../../rtl/map/pd_map_host.v
+../../rtl/map/pd_map.v
+../../rtl/csr/pd_rcfg_cmd.v
+../../rtl/csr/pd_rcfg.v
+pd_rcfg_dchk_stub.sv
+pd_rcfg_dmov_stub.sv
+pd_rcfg_epoch_stub.sv
+pd_map_own_fv.sv
