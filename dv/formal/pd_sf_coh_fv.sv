@@ -1,0 +1,454 @@
+module pd_sf_coh_fv (
+    clk,
+    rst_n,
+    nxt_vld,
+    nxt_shared,
+    nxt_omh,
+    nxt_owner,
+    nxt_src,
+    nxt_op,
+    nxt_line,
+    iss_take,
+    mem_stop,
+    far_q_vld,
+    far_q_line,
+    far_q_set,
+    far_alloc_vld,
+    far_alloc_line,
+    far_alloc_set,
+    far_alloc_way,
+    far_alloc_wr,
+    far_alloc_mask,
+    far_alloc_sweep,
+    far_walk_done,
+    hin_port_rst,
+    hin_srsp_vld,
+    hin_srsp_id,
+    csr_sf_tick,
+    snp_xlt_start,
+    snp_xlt_start_id,
+    snp_xlt_start_host,
+    snp_xlt_done,
+    snp_xlt_done_id,
+    snp_xlt_done_host,
+    snp_xlt_done_hit,
+    snp_send,
+    snp_send_id,
+    snp_rd_id,
+    rcfg_sw_vld,
+    rcfg_sw_block,
+    rcfg_sw_host_only,
+    rcfg_sw_host,
+    line_w
+);
+
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+
+  localparam H = PD_HOSTS;
+  localparam C = PD_CHANS;
+  localparam E = PD_TRK_ENTRIES;
+  localparam ID_W = PD_TRK_ID_W;
+  localparam PAIRS = H * E;
+  localparam LINES = 1 << PD_CLINE_W;
+  localparam SET_W = PD_SF_SET_W;
+  localparam TAG_W = PD_SF_TAG_W;
+  localparam WAY_BITS = PD_SF_WAY_BITS;
+  localparam LOP_W = 3;
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam CNT_W = PD_CLINE_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+
+  // pd_haz candidate and issue
+  input logic nxt_vld;
+  input logic nxt_shared;
+  input logic nxt_omh;
+  input logic [PD_HOST_W-1:0] nxt_owner;
+  input logic [PD_SRC_W-1:0] nxt_src;
+  input logic [LOP_W-1:0] nxt_op;
+  input logic [PD_CLINE_W-1:0] nxt_line;
+  input logic iss_take;
+  input logic mem_stop;
+
+  // the other lane, seen by the tracker only
+  input logic far_q_vld;
+  input logic [PD_CLINE_W-1:0] far_q_line;
+  input logic [PD_SF_SET_W-1:0] far_q_set;
+  input logic far_alloc_vld;
+  input logic [PD_CLINE_W-1:0] far_alloc_line;
+  input logic [PD_SF_SET_W-1:0] far_alloc_set;
+  input logic [PD_SF_WAY_W-1:0] far_alloc_way;
+  input logic far_alloc_wr;
+  input logic [H-1:0] far_alloc_mask;
+  input logic far_alloc_sweep;
+  input logic far_walk_done;
+
+  // hosts and the snoop path
+  input logic [H-1:0] hin_port_rst;
+  input logic [H-1:0] hin_srsp_vld;
+  input logic [H*ID_W-1:0] hin_srsp_id;
+  input logic [PD_SF_TICK_W-1:0] csr_sf_tick;
+  input logic snp_xlt_start;
+  input logic [ID_W-1:0] snp_xlt_start_id;
+  input logic [PD_HOST_W-1:0] snp_xlt_start_host;
+  input logic snp_xlt_done;
+  input logic [ID_W-1:0] snp_xlt_done_id;
+  input logic [PD_HOST_W-1:0] snp_xlt_done_host;
+  input logic snp_xlt_done_hit;
+  input logic [H-1:0] snp_send;
+  input logic [H*ID_W-1:0] snp_send_id;
+  input logic [ID_W-1:0] snp_rd_id;
+
+  // sweeps from pd_rcfg
+  input logic rcfg_sw_vld;
+  input logic [PD_BLK_W-1:0] rcfg_sw_block;
+  input logic rcfg_sw_host_only;
+  input logic [PD_HOST_W-1:0] rcfg_sw_host;
+  input logic [PD_CLINE_W-1:0] line_w;
+
+  // candidate descriptor, issued from its register in the next cycle
+  logic [PD_LD_W-1:0] nxt_desc;
+  logic [PD_LD_W-1:0] iss_desc_q;
+  logic nxt_vld_q;
+  logic nxt_shared_q;
+  logic haz_iss_vld;
+
+  always @* begin
+    nxt_desc = '0;
+    nxt_desc[PD_LD_SRC_LSB+:PD_SRC_W] = nxt_src;
+    nxt_desc[PD_LD_OP_LSB+:LOP_W] = nxt_op;
+    nxt_desc[PD_LD_CLINE_LSB+:PD_CLINE_W] = nxt_line;
+    nxt_desc[PD_LD_SHARED] = nxt_shared;
+    nxt_desc[PD_LD_OMH] = nxt_omh;
+    nxt_desc[PD_LD_OWNER_LSB+:PD_HOST_W] = nxt_owner;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nxt_vld_q <= 1'b0;
+    else nxt_vld_q <= nxt_vld;
+  end
+
+  always @(posedge clk) begin
+    iss_desc_q   <= nxt_desc;
+    nxt_shared_q <= nxt_shared;
+  end
+
+  assign haz_iss_vld = nxt_vld_q && iss_take;
+
+  logic sf_stop;
+  logic sf_iss_vld;
+  logic [PD_LD_W-1:0] sf_iss_desc;
+  logic lane_q_vld;
+  logic [PD_CLINE_W-1:0] lane_q_line;
+  logic [PD_SF_SET_W-1:0] lane_q_set;
+  logic [C-1:0] trk_hit;
+  logic [C*ID_W-1:0] trk_hit_id;
+  logic [C*PD_SF_WAYS-1:0] trk_way_pend;
+  logic [C-1:0] trk_free_ok;
+  logic [C*ID_W-1:0] trk_free_id;
+  logic lane_alloc_vld;
+  logic [PD_CLINE_W-1:0] lane_alloc_line;
+  logic [PD_SF_SET_W-1:0] lane_alloc_set;
+  logic [PD_SF_WAY_W-1:0] lane_alloc_way;
+  logic lane_alloc_wr;
+  logic [H-1:0] lane_alloc_mask;
+  logic lane_alloc_sweep;
+  logic [C-1:0] trk_rel_vld;
+  logic [C*ID_W-1:0] trk_rel_id;
+  logic trk_sweep_live;
+  logic walk_go;
+  logic [PD_SF_WALK_W-1:0] walk_kind;
+  logic [PD_BLK_W-1:0] walk_block;
+  logic [H-1:0] walk_hosts;
+  logic walk_done;
+  logic sf_sw_busy;
+  logic [PAIRS-1:0] trk_need;
+  logic [PAIRS-1:0] trk_queued;
+  logic [PAIRS-1:0] trk_clear;
+
+  pd_sf_lane u_lane (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .haz_nxt_vld     (nxt_vld),
+      .haz_nxt_shared  (nxt_shared),
+      .haz_nxt_line    (nxt_line),
+      .haz_iss_vld     (haz_iss_vld),
+      .haz_iss_desc    (iss_desc_q),
+      .haz_iss_hidx    ('0),
+      .sf_stop         (sf_stop),
+      .sf_iss_vld      (sf_iss_vld),
+      .sf_iss_desc     (sf_iss_desc),
+      .sf_iss_hidx     (),
+      .mem_stop        (mem_stop),
+      .sf_pass_vld     (),
+      .sf_pass_src     (),
+      .lane_q_vld      (lane_q_vld),
+      .lane_q_line     (lane_q_line),
+      .lane_q_set      (lane_q_set),
+      .trk_hit         (trk_hit[0]),
+      .trk_hit_id      (trk_hit_id[0+:ID_W]),
+      .trk_way_pend    (trk_way_pend[0+:PD_SF_WAYS]),
+      .trk_free_ok     (trk_free_ok[0]),
+      .trk_free_id     (trk_free_id[0+:ID_W]),
+      .lane_alloc_vld  (lane_alloc_vld),
+      .lane_alloc_line (lane_alloc_line),
+      .lane_alloc_set  (lane_alloc_set),
+      .lane_alloc_way  (lane_alloc_way),
+      .lane_alloc_wr   (lane_alloc_wr),
+      .lane_alloc_mask (lane_alloc_mask),
+      .trk_rel_vld     (trk_rel_vld[0]),
+      .trk_rel_id      (trk_rel_id[0+:ID_W]),
+      .lane_alloc_sweep(lane_alloc_sweep),
+      .hin_port_rst    (hin_port_rst),
+      .walk_go         (walk_go),
+      .walk_kind       (walk_kind),
+      .walk_block      (walk_block),
+      .walk_hosts      (walk_hosts),
+      .walk_done       (walk_done)
+  );
+
+  pd_sf_trk u_trk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lane_q_vld        ({far_q_vld, lane_q_vld}),
+      .lane_q_line       ({far_q_line, lane_q_line}),
+      .lane_q_set        ({far_q_set, lane_q_set}),
+      .trk_hit           (trk_hit),
+      .trk_hit_id        (trk_hit_id),
+      .trk_way_pend      (trk_way_pend),
+      .trk_free_ok       (trk_free_ok),
+      .trk_free_id       (trk_free_id),
+      .lane_alloc_vld    ({far_alloc_vld, lane_alloc_vld}),
+      .lane_alloc_line   ({far_alloc_line, lane_alloc_line}),
+      .lane_alloc_set    ({far_alloc_set, lane_alloc_set}),
+      .lane_alloc_way    ({far_alloc_way, lane_alloc_way}),
+      .lane_alloc_wr     ({far_alloc_wr, lane_alloc_wr}),
+      .lane_alloc_mask   ({far_alloc_mask, lane_alloc_mask}),
+      .trk_rel_vld       (trk_rel_vld),
+      .trk_rel_id        (trk_rel_id),
+      .lane_alloc_sweep  ({far_alloc_sweep, lane_alloc_sweep}),
+      .trk_sweep_live    (trk_sweep_live),
+      .hin_port_rst      (hin_port_rst),
+      .hin_srsp_vld      (hin_srsp_vld),
+      .hin_srsp_id       (hin_srsp_id),
+      .sf_srsp_bad       (),
+      .sf_srsp_bad_id    (),
+      .csr_sf_tick       (csr_sf_tick),
+      .sf_to_vld         (),
+      .sf_to_hosts       (),
+      .sf_trk_count      (),
+      .trk_need          (trk_need),
+      .trk_queued        (trk_queued),
+      .trk_clear         (trk_clear),
+      .snp_xlt_start     (snp_xlt_start),
+      .snp_xlt_start_id  (snp_xlt_start_id),
+      .snp_xlt_start_host(snp_xlt_start_host),
+      .snp_xlt_done      (snp_xlt_done),
+      .snp_xlt_done_id   (snp_xlt_done_id),
+      .snp_xlt_done_host (snp_xlt_done_host),
+      .snp_xlt_done_hit  (snp_xlt_done_hit),
+      .snp_send          (snp_send),
+      .snp_send_id       (snp_send_id),
+      .snp_rd_id         (snp_rd_id),
+      .trk_rd_line       (),
+      .trk_rd_lane       ()
+  );
+
+  pd_sf_walk u_walk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rcfg_sw_vld      (rcfg_sw_vld),
+      .rcfg_sw_block    (rcfg_sw_block),
+      .rcfg_sw_host_only(rcfg_sw_host_only),
+      .rcfg_sw_host     (rcfg_sw_host),
+      .hin_port_rst     (hin_port_rst),
+      .walk_done        ({far_walk_done, walk_done}),
+      .trk_sweep_live   (trk_sweep_live),
+      .walk_go          (walk_go),
+      .walk_kind        (walk_kind),
+      .walk_block       (walk_block),
+      .walk_hosts       (walk_hosts),
+      .sf_sw_busy       (sf_sw_busy),
+      .sf_sw_done       ()
+  );
+
+  // requests of one line in the lane, and of each host
+  logic [LINES-1:0] line_busy_q;
+  logic [CNT_W-1:0] host_reqs_q[H];
+  logic [1:0] stop_issues_q;
+  logic [H-1:0] port_rst_q;
+  logic first_q = 1'b1;
+
+  wire [PD_CLINE_W-1:0] iss_line = iss_desc_q[PD_LD_CLINE_LSB+:PD_CLINE_W];
+  wire [PD_SRC_W-1:0] iss_src = iss_desc_q[PD_LD_SRC_LSB+:PD_SRC_W];
+  wire [PD_CLINE_W-1:0] out_line = sf_iss_desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
+  wire [PD_SRC_W-1:0] out_src = sf_iss_desc[PD_LD_SRC_LSB+:PD_SRC_W];
+  wire [LOP_W-1:0] out_op = sf_iss_desc[PD_LD_OP_LSB+:LOP_W];
+
+  always @(posedge clk) first_q <= 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_busy_q   <= '0;
+      stop_issues_q <= '0;
+      port_rst_q    <= '0;
+      for (int h = 0; h < H; h++) host_reqs_q[h] <= '0;
+    end else begin
+      if (sf_iss_vld) line_busy_q[out_line] <= 1'b0;
+      if (haz_iss_vld) line_busy_q[iss_line] <= 1'b1;
+      for (int h = 0; h < H; h++) begin
+        host_reqs_q[h] <= host_reqs_q[h] + CNT_W'(haz_iss_vld && iss_src == PD_SRC_W'(h)) -
+            CNT_W'(sf_iss_vld && out_src == PD_SRC_W'(h));
+      end
+      port_rst_q <= hin_port_rst;
+      if (!sf_stop) stop_issues_q <= '0;
+      else if (haz_iss_vld) stop_issues_q <= stop_issues_q + 2'd1;
+    end
+  end
+
+  // environment, as the lane and tracker interfaces allow it
+  always @* begin
+    if (first_q) assume (!rst_n);
+
+    // pd_haz: one request per line until it leaves, well-formed descriptors, three after a stop
+    if (haz_iss_vld) assume (!line_busy_q[iss_line]);
+    if (nxt_vld && nxt_src < PD_SRC_W'(H)) begin
+      assume (nxt_op == PD_LOP_RD || nxt_op == PD_LOP_WR || nxt_op == PD_LOP_PWR);
+    end
+    if (nxt_vld && nxt_src >= PD_SRC_W'(H)) begin
+      assume (nxt_src == PD_SRC_BG);
+      assume (nxt_op == PD_LOP_SCRUB_RD || nxt_op == PD_LOP_SAN_WR || nxt_op == PD_LOP_SCRUB_WB);
+    end
+    if (haz_iss_vld && sf_stop) assume (stop_issues_q != 2'd3);
+
+    // a port leaves reset only with none of its requests left
+    for (int h = 0; h < H; h++) begin
+      if (port_rst_q[h] && !hin_port_rst[h]) assume (host_reqs_q[h] == '0);
+    end
+
+    // the other lane allocates only an entry it is offered
+    if (far_alloc_vld) assume (trk_free_ok[1]);
+
+    // snoop path: translation of a pair that needs it, answer of one in translation, send of a
+    // queued one
+    if (snp_xlt_start) assume (trk_need[{snp_xlt_start_host, snp_xlt_start_id}]);
+    if (snp_xlt_done) assume (u_trk.xlt_q[{snp_xlt_done_host, snp_xlt_done_id}]);
+    for (int h = 0; h < H; h++) begin
+      logic [PD_HOST_W+ID_W-1:0] pair;
+      pair = {h[PD_HOST_W-1:0], snp_send_id[h*ID_W+:ID_W]};
+      if (snp_send[h]) assume (trk_queued[pair] && !trk_clear[pair] && !hin_port_rst[h]);
+    end
+
+    // sweeps start only when the last one is over
+    if (rcfg_sw_vld) assume (!sf_sw_busy);
+  end
+
+  // watched line, any value but the same in every cycle
+  logic [PD_CLINE_W-1:0] line_w_q;
+
+  always @(posedge clk) line_w_q <= line_w;
+  always @* if (!first_q) assume (line_w == line_w_q);
+
+  function automatic logic [SET_W-1:0] set_of(input logic [PD_CLINE_W-1:0] line);
+    logic [SET_W-1:0] set;
+    set = line[SET_W-1:0] ^ line[2*SET_W-1:SET_W] ^ line[3*SET_W-1:2*SET_W];
+    set[0] = set[0] ^ line[PD_CLINE_W-1];
+    return set;
+  endfunction
+
+  wire [SET_W-1:0] set_w = set_of(line_w);
+  wire [TAG_W-1:0] tag_w = line_w[PD_CLINE_W-1:SET_W];
+
+  // presence of the watched line in the filter RAM
+  logic [PD_SF_ROW_W-1:0] row_w;
+  logic [H-1:0] pres_w;
+  logic in_filter_w;
+
+  assign row_w = u_lane.u_filter.g_flop.mem_q[set_w];
+
+  always @* begin
+    pres_w = '0;
+    for (int w = 0; w < PD_SF_WAYS; w++) begin
+      if (row_w[w*WAY_BITS+:TAG_W] == tag_w) pres_w = pres_w | row_w[w*WAY_BITS+TAG_W+:H];
+    end
+    in_filter_w = (pres_w != '0);
+  end
+
+  // snoops of the watched line still owed, per host and entry
+  logic [H-1:0][E-1:0] owed;
+  logic [H-1:0][E-1:0] owed_q;
+  logic [E-1:0] inval_w;
+  logic [E-1:0] owed_entry;
+  logic [H-1:0] owed_host;
+  logic [H-1:0] answered;
+
+  always @* begin
+    for (int e = 0; e < E; e++) begin
+      inval_w[e] = u_trk.alloc_q[e] && !u_trk.lane_q[e] && (u_trk.line_q[e] == line_w);
+      for (int h = 0; h < H; h++) begin
+        owed[h][e] = inval_w[e] && (u_trk.st_q[h*E+e] != ST_IDLE);
+      end
+    end
+    owed_entry = '0;
+    for (int h = 0; h < H; h++) begin
+      owed_entry   = owed_entry | owed[h];
+      owed_host[h] = (owed[h] != '0);
+      answered[h]  = ((owed_q[h] & ~owed[h]) != '0);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed_q <= '0;
+    else owed_q <= owed;
+  end
+
+  // hosts that may keep the watched line: a read of theirs passed the filter, and no snoop of
+  // the line was answered since
+  wire rd_pass_w = u_lane.req_vld_s2 && u_lane.pass && u_lane.rd_s2 && (u_lane.line_s2 == line_w);
+  logic [H-1:0] keep_q;
+  logic [H-1:0] keep;
+
+  assign keep = keep_q & ~answered & ~hin_port_rst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) keep_q <= '0;
+    else keep_q <= (keep | (rd_pass_w ? u_lane.host_s2 : '0)) & ~hin_port_rst;
+  end
+
+  // a host that may keep the line is recorded, or a snoop of the line to it is owed
+  always @* begin
+    if (rst_n && !u_lane.sweep_q) begin
+      for (int h = 0; h < H; h++) begin
+        if (keep[h]) assert (pres_w[h] || owed_host[h]);
+      end
+    end
+  end
+
+  // a shared write of the line reaches memory only when no other host may keep it
+  wire wr_out_w = sf_iss_vld && sf_iss_desc[PD_LD_SHARED] && (out_line == line_w) &&
+      (out_src < PD_SRC_W'(H)) && (out_op == PD_LOP_WR || out_op == PD_LOP_PWR);
+
+  always @* begin
+    if (rst_n && wr_out_w) begin
+      for (int h = 0; h < H; h++) begin
+        if (out_src != PD_SRC_W'(h)) assert (!keep[h]);
+      end
+    end
+  end
+
+  // no request of the line passes the filter while a snoop of it is owed, and an evicted or
+  // swept line stays out of the filter until its snoops are answered
+  always @* begin
+    if (rst_n) begin
+      if (u_lane.req_vld_s2 && u_lane.pass && u_lane.line_s2 == line_w) assert (owed_host == '0);
+      for (int e = 0; e < E; e++) begin
+        if (inval_w[e] && !u_trk.wr_q[e] && owed_entry[e] && !u_lane.sweep_q) begin
+          assert (!in_filter_w);
+        end
+      end
+    end
+  end
+
+endmodule
