@@ -113,10 +113,12 @@ module pd_map_own_fv_sva (
   // and two hosts name one block only as sharers of it
   logic listed_ok;
   logic one_owner_ok;
+  logic shared_block;
 
   always_comb begin
     listed_ok    = 1'b1;
     one_owner_ok = 1'b1;
+    shared_block = 1'b0;
     for (int t = 0; t < TOUCH; t++) begin
       logic [PD_REV_W-1:0] rev;
       logic [PD_HOST_W-1:0] owner;
@@ -149,15 +151,20 @@ module pd_map_own_fv_sva (
         end
       end
       if (mappers > 1 && !all_shared) one_owner_ok = 1'b0;
+      if (mappers > 1) shared_block = 1'b1;
     end
   end
 
   // from the commit of a release or remove sharer, no entry of a dropped host names the block
   logic dropped_ok;
+  logic [N-1:0] release_pend;
+  logic [N-1:0] remove_pend;
 
   always_comb begin
     dropped_ok = 1'b1;
     for (int k = 0; k < N; k++) begin
+      release_pend[k] = job_pend[k] && (cmd_op[k] == PD_CMD_RELEASE);
+      remove_pend[k]  = job_pend[k] && (cmd_op[k] == PD_CMD_REMOVE_SHARER);
       if (job_pend[k] && (cmd_op[k] == PD_CMD_RELEASE || cmd_op[k] == PD_CMD_REMOVE_SHARER)) begin
         for (int h = 0; h < H; h++) begin
           if ((cmd_op[k] == PD_CMD_RELEASE || int'(cmd_host[k]) == h) &&
@@ -197,19 +204,34 @@ module pd_map_own_fv_sva (
         rev_q[req_blk][PD_REV_OWNER_LSB+:PD_HOST_W] != PD_HOST_W'(h));
   end
 
-  // the antecedents are reached
-  c_fv_two_mappers :
+  // the antecedents are reached; +fv_counts prints how often
+  int hits[4];
+
+  c_fv_shared_write :
   cover property (@(posedge clk) disable iff (!rst_n)
       rcfg_init_done && touch_vld_q[H] &&
-      rev_q[touch_blk_q[H]][PD_REV_STATE_LSB+:3] == PD_BLK_SHARED);
+      rev_q[touch_blk_q[H]][PD_REV_STATE_LSB+:3] == PD_BLK_SHARED)
+    hits[0]++;
+
+  c_fv_two_mappers :
+  cover property (@(posedge clk) disable iff (!rst_n) rcfg_init_done && shared_block) hits[1]++;
 
   c_fv_release_pending :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rcfg_init_done && !rcfg_commit_busy && job_pend[0] && cmd_op[0] == PD_CMD_RELEASE);
+      rcfg_init_done && !rcfg_commit_busy && (release_pend != '0))
+    hits[2]++;
 
   c_fv_remove_pending :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rcfg_init_done && !rcfg_commit_busy && job_pend[0] && cmd_op[0] == PD_CMD_REMOVE_SHARER);
+      rcfg_init_done && !rcfg_commit_busy && (remove_pend != '0))
+    hits[3]++;
+
+  final begin
+    if ($test$plusargs("fv_counts")) begin
+      $display("pd_map_own_fv_sva: shared entry written %0d, two hosts on a block %0d, ", hits[0],
+               hits[1], "release pending %0d, remove sharer pending %0d", hits[2], hits[3]);
+    end
+  end
 
 endmodule
 

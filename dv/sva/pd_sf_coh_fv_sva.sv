@@ -55,7 +55,12 @@ module pd_sf_coh_fv_sva #(
   input logic [1:0] trk_st[H*E];
 
   // The checker watches one line of the lane at a time: the line of a shared read that passes
-  // the filter while nothing is watched, until no host may keep it and no snoop of it is owed.
+  // the filter while nothing is watched, until no host may keep it and no snoop of it is owed,
+  // or until it has been watched for WATCH_MAX cycles with no snoop of it owed, so that lines
+  // read and never written do not hold the watch for a whole test.
+  localparam int WATCH_MAX = 1024;
+
+  int watch_age;
   logic watch_q;
   logic [PD_CLINE_W-1:0] line_w;
   logic [PD_SF_ROW_W-1:0] row_w;
@@ -100,17 +105,20 @@ module pd_sf_coh_fv_sva #(
 
   // hosts that may keep the watched line
   wire [H-1:0] keep = keep_q & ~answered & ~hin_port_rst;
-  wire watch_end = watch_q && (keep == '0) && (owed_entry == '0) && (inval_w == '0);
+  wire watch_end = watch_q && (owed_entry == '0) && (inval_w == '0) &&
+      ((keep == '0) || (watch_age >= WATCH_MAX));
   wire watch_start = (!watch_q || watch_end) && rd_pass && !sweep_q;
   wire rd_pass_w = watch_q && rd_pass && (line_s2 == line_w);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_q <= 1'b0;
-      keep_q  <= '0;
+      watch_q   <= 1'b0;
+      watch_age <= 0;
+      keep_q    <= '0;
       for (int e = 0; e < E; e++) owed_q[e] <= '0;
     end else begin
       for (int e = 0; e < E; e++) owed_q[e] <= watch_start ? '0 : owed[e];
+      watch_age <= watch_start ? 0 : watch_age + 1;
       if (watch_start) begin
         watch_q <= 1'b1;
         keep_q  <= host_s2 & ~hin_port_rst;
@@ -176,24 +184,46 @@ module pd_sf_coh_fv_sva #(
       (owed_entry & ~trk_wr) != '0 |-> !in_filter_w)
   else $error("pd_sf lane %0d: line %h back in the filter with eviction snoops owed", LANE, line_w);
 
-  // the antecedents are reached
-  c_fv_write_after_snoop :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_out_w && (answered & ~writer) != '0);
+  // the antecedents are reached; +fv_counts prints how often
+  logic snooped_q;
+  logic owed_seen_q;
+  int hits[5];
 
-  c_fv_write_waited :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_out_w && $past(owed_host != '0));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snooped_q   <= 1'b0;
+      owed_seen_q <= 1'b0;
+    end else begin
+      snooped_q   <= !watch_start && (snooped_q || (keep_q & answered) != '0);
+      owed_seen_q <= !watch_start && (owed_seen_q || owed_host != '0);
+    end
+  end
+
+  c_fv_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_out_w) hits[0]++;
+
+  c_fv_write_after_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_out_w && snooped_q) hits[1]++;
 
   c_fv_keep_owed :
-  cover property (@(posedge clk) disable iff (!rst_n) watch_q && (keep & ~pres_w) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) watch_q && (keep & ~pres_w & owed_host) != '0)
+    hits[2]++;
 
-  c_fv_pass :
+  c_fv_pass_after_owed :
   cover property (@(posedge clk) disable iff (!rst_n)
-      watch_q && req_vld_s2 && pass && (line_s2 == line_w) && $past(
-      owed_host != '0
-  ));
+      watch_q && req_vld_s2 && pass && (line_s2 == line_w) && owed_seen_q)
+    hits[3]++;
 
   c_fv_evicted :
-  cover property (@(posedge clk) disable iff (!rst_n) (owed_entry & ~trk_wr) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (owed_entry & ~trk_wr) != '0) hits[4]++;
+
+  final begin
+    if ($test$plusargs("fv_counts")) begin
+      $display("pd_sf_coh_fv_sva lane %0d: write %0d, write after snoop %0d, ", LANE, hits[0],
+               hits[1], "kept and owed %0d, pass after owed %0d, evicted %0d", hits[2], hits[3],
+               hits[4]);
+    end
+  end
 
 endmodule
 

@@ -3,3 +3,4 @@
 -f rtl/csr/csr.f
 dv/sva/pd_map_sva.sv
 dv/sva/pd_csr_sva.sv
+dv/sva/pd_map_own_fv_sva.sv
