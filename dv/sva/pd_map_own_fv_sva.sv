@@ -204,27 +204,32 @@ module pd_map_own_fv_sva (
         rev_q[req_blk][PD_REV_OWNER_LSB+:PD_HOST_W] != PD_HOST_W'(h));
   end
 
-  // the antecedents are reached; +fv_counts prints how often
-  int hits[4];
+  // the antecedents are reached, and +fv_counts prints how often
+  int hits[4] = '{default: 0};
+
+  wire [3:0] seen = {
+    rcfg_init_done && !rcfg_commit_busy && (remove_pend != '0),
+    rcfg_init_done && !rcfg_commit_busy && (release_pend != '0),
+    rcfg_init_done && shared_block,
+    rcfg_init_done && touch_vld_q[H] && rev_q[touch_blk_q[H]][PD_REV_STATE_LSB+:3] == PD_BLK_SHARED
+  };
 
   c_fv_shared_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rcfg_init_done && touch_vld_q[H] &&
-      rev_q[touch_blk_q[H]][PD_REV_STATE_LSB+:3] == PD_BLK_SHARED)
-    hits[0]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[0]);
 
   c_fv_two_mappers :
-  cover property (@(posedge clk) disable iff (!rst_n) rcfg_init_done && shared_block) hits[1]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[1]);
 
   c_fv_release_pending :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rcfg_init_done && !rcfg_commit_busy && (release_pend != '0))
-    hits[2]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[2]);
 
   c_fv_remove_pending :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rcfg_init_done && !rcfg_commit_busy && (remove_pend != '0))
-    hits[3]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[3]);
+
+  // counts over the whole run, resets included
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 4; i++) if (rst_n) hits[i] <= hits[i] + int'(seen[i]);
+  end
 
   final begin
     if ($test$plusargs("fv_counts")) begin

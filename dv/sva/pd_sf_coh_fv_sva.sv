@@ -184,10 +184,10 @@ module pd_sf_coh_fv_sva #(
       (owed_entry & ~trk_wr) != '0 |-> !in_filter_w)
   else $error("pd_sf lane %0d: line %h back in the filter with eviction snoops owed", LANE, line_w);
 
-  // the antecedents are reached; +fv_counts prints how often
+  // the antecedents are reached, and +fv_counts prints how often
   logic snooped_q;
   logic owed_seen_q;
-  int hits[5];
+  int hits[5] = '{default: 0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,23 +199,33 @@ module pd_sf_coh_fv_sva #(
     end
   end
 
+  wire [4:0] seen = {
+    (owed_entry & ~trk_wr) != '0,
+    watch_q && req_vld_s2 && pass && (line_s2 == line_w) && owed_seen_q,
+    watch_q && (keep & ~pres_w & owed_host) != '0,
+    wr_out_w && snooped_q,
+    wr_out_w
+  };
+
   c_fv_write :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_out_w) hits[0]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[0]);
 
   c_fv_write_after_snoop :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_out_w && snooped_q) hits[1]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[1]);
 
   c_fv_keep_owed :
-  cover property (@(posedge clk) disable iff (!rst_n) watch_q && (keep & ~pres_w & owed_host) != '0)
-    hits[2]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[2]);
 
   c_fv_pass_after_owed :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      watch_q && req_vld_s2 && pass && (line_s2 == line_w) && owed_seen_q)
-    hits[3]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[3]);
 
   c_fv_evicted :
-  cover property (@(posedge clk) disable iff (!rst_n) (owed_entry & ~trk_wr) != '0) hits[4]++;
+  cover property (@(posedge clk) disable iff (!rst_n) seen[4]);
+
+  // counts over the whole run, resets included
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 5; i++) if (rst_n) hits[i] <= hits[i] + int'(seen[i]);
+  end
 
   final begin
     if ($test$plusargs("fv_counts")) begin
