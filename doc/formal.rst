@@ -1,11 +1,12 @@
 Paide-PMC formal proofs
 =======================
 
-Eight properties that random simulation reaches only rarely are proved with
+Ten properties that random simulation reaches only rarely are proved with
 SymbiYosys on the units that hold them: FIFO order, unique IDs and slots from
 the free lists, one grant per resource and cycle, bounded waits in two
 arbiters, the hazard table's view of lines in flight, same-line order through
-``pd_haz``, and the life of an invalidation tracker entry. Each proof is a small
+``pd_haz``, the life of an invalidation tracker entry, coherence at the snoop
+filter and exclusive ownership of pool blocks. Each proof is a small
 harness in ``dv/formal`` that instantiates the unit at a reduced size where it
 has parameters or include constants, drives its inputs as its parent does, and
 states the property as immediate assertions. The harness starts in reset and
@@ -26,8 +27,9 @@ same lines to ``summary.txt`` there. The target fails if a proof fails, ends
 in an error, cannot decide, or runs past ``FORMAL_TIMEOUT`` (300 s per proof).
 Seven proofs are unbounded: six close with ``abc pdr`` and one by k-induction
 in ``smtbmc`` with yices. The same-line order proof of ``pd_haz`` is a bounded
-check of 11 cycles from reset, for the reason given under What the proofs
-leave out.
+check of 11 cycles from reset, and the coherence and ownership proofs are
+bounded checks of 10 and 34 cycles, for the reasons given under What the
+proofs leave out.
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
@@ -73,21 +75,35 @@ leave out.
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
      - smtbmc bitwuzla, bounded, depth 11
-     - 10.9
+     - 9.3
    * - ``pd_sf_trk``
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
        4 ticks and 5 cycles, and no line held twice in a lane
      - abc pdr
-     - 20.9
+     - 22.2
+   * - ``pd_sf_coh``
+     - ``pd_sf_lane`` with ``pd_sf_trk`` and ``pd_sf_walk``, 2 hosts, 2 sets
+       of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots
+     - a write waits for the snoops of every other holder, a holder stays
+       recorded until it answers, no request passes and no evicted line
+       returns while its snoops are owed
+     - abc bmc3, depth 10
+     - 21.7
+   * - ``pd_map_own``
+     - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
+     - one owner per block, forward entries listed in the reverse table, map
+       check only to a listing block, no entry of a released or removed host
+     - abc bmc3, depth 34
+     - 17.4
 
-All eight proofs pass. The times of the first six proofs are wall-clock
+All ten proofs pass. The times of the first six proofs are wall-clock
 seconds of ``make formal`` on two cores of the build machine (``taskset -c
 0,1``), 35 s for those six. The time of ``pd_hin_free_list`` varies between
-runs from 16 s to 25 s. The times of ``pd_haz`` and ``pd_sf_trk`` come from the
-run below, made while the machine carried a load average of about 20 on its 8
-cores, in which the first six proofs took up to twice as long. That run took
-71 s for all eight proofs.
+runs from 16 s to 25 s. The times of ``pd_haz``, ``pd_sf_trk``, ``pd_sf_coh``
+and ``pd_map_own`` come from the run below, made while the machine carried a
+load average of about 13 on its 8 cores. That run took 106 s for all ten
+proofs.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
@@ -103,49 +119,61 @@ cores, in which the first six proofs took up to twice as long. That run took
      - abc pdr
      - unbounded
      - PASS
-     - 1.7
+     - 1.5
    * - ``pd_haz``
      - bmc
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 10.9
+     - 9.3
    * - ``pd_haz_tbl``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 4.7
+     - 5.2
    * - ``pd_hin_free_list``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 23.0
+     - 22.0
+   * - ``pd_map_own``
+     - bmc
+     - abc bmc3
+     - depth 34
+     - PASS
+     - 17.4
    * - ``pd_mem_idlist``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 6.3
+     - 3.8
    * - ``pd_qos_arb``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 1.5
+     - 1.7
+   * - ``pd_sf_coh``
+     - bmc
+     - abc bmc3
+     - depth 10
+     - PASS
+     - 21.7
    * - ``pd_sf_trk``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 20.9
+     - 22.2
    * - ``pd_wds``
      - prove
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 1.7
+     - 1.1
 
 Properties
 ----------
@@ -255,6 +283,67 @@ Invalidation tracker
    release pick together. With four entries both lanes allocate while others
    are live, and two hosts let one answer while the other times out.
 
+Coherence at the filter
+   The harness holds lane 0 of ``pd_sf`` with the invalidation tracker and the
+   walk control, and watches one line chosen freely at reset. ``pd_haz`` is
+   replaced by inputs that present a candidate one cycle before its issue,
+   issue at most three requests after ``sf_stop`` rises, and keep at most one
+   request per line between ``pd_haz`` and ``pd_mem`` (the same-line ordering
+   of ``pd_haz``). The snoop path is replaced by inputs that start a
+   translation only for a host and entry that need one, answer only one in
+   translation, and send only a queued snoop of a port not in reset. Host
+   responses, ``mem_stop``, the tick, sweeps (one at a time) and the other
+   lane's use of the tracker are free. A port leaves reset only with none of
+   its requests in the lane. A host may keep the watched line from the cycle a
+   shared read of it passes the filter until a snoop of the line to that host
+   is answered by the host or the block, completed by the time-out or dropped
+   by a port reset of the host, so the host rule of the specification
+   (Back-invalidate and the host rule) covers a read whose data returns after
+   the snoop. The assertions are:
+
+   * A shared write of the line issues to ``pd_mem`` only when no other host
+     may keep it.
+   * A host that may keep the line has its presence bit set in the filter
+     RAM, or a snoop of the line to it is owed by a tracker entry.
+   * No request to the line passes ``f2`` while a snoop of it is owed.
+   * While an eviction or sweep entry of the line owes a snoop, the line is
+     in no way of its set.
+
+   The specification replaces an evicted way at once and keeps the evicted
+   line in the tracker (Back-invalidate and the host rule), so the way itself
+   is reused before its snoops are answered. What is proved instead is that
+   the evicted line does not come back and no request to it passes until they
+   are. Eight ways are used because the pseudo-LRU tree of
+   ``pd_sf_lane_row`` is written for eight, and 5-bit lines give 16 lines a
+   set, so a set can overflow.
+
+Exclusive ownership
+   The harness holds ``pd_map`` and ``pd_rcfg`` at 2 hosts, 4 blocks and a
+   queue of 2 map commands, so two commands of one commit can name one block.
+   The decoder and move checks of a commit (``pd_rcfg_dchk``,
+   ``pd_rcfg_dmov``) and the epoch counters (``pd_rcfg_epoch``) are replaced
+   by stubs with free outputs, so a commit may pass or be refused and a drain
+   may end in any cycle. Sweep and sanitize completions, register requests
+   (one at a time) and reverse-table reads of the filter and ``pd_bg`` are
+   free. Each decoder is a 5-stage pipeline that takes a request only while
+   its host is not held. After the initialization sweep:
+
+   * Two hosts that map one pool block both map it as sharers, with the same
+     owner.
+   * A valid forward entry is listed in the reverse entry of its block (state
+     owned or shared, the host's valid bit set, the host block index equal to
+     the entry's own index, the same owner), and a host other than the owner
+     maps a block only in state shared.
+   * A request passes the map check only to a block whose reverse entry lists
+     its host.
+   * From the end of the commit of a release or remove sharer until its work
+     is done, no forward entry of a released or removed host names the block.
+
+   After that work the reverse entry no longer lists the host, so the second
+   assertion carries the last one on. The harness reads the tables from the
+   RAM wrappers. Every block is dirty after reset, so the first forward entry
+   needs a dirty add with its sanitize and turns valid 32 cycles after reset.
+
 Simulation checkers
 -------------------
 
@@ -298,6 +387,18 @@ Simulation checkers
        ``a_fv_release_apart``, ``a_fv_count``, ``a_fv_hit``, ``a_fv_way_pend``,
        ``a_fv_line_unique``, ``a_fv_retire``, ``a_fv_alloc_offered``,
        ``a_fv_xlt_start``, ``a_fv_xlt_done``, ``a_fv_send_queued``
+   * - ``pd_sf_coh_fv_sva``
+     - each lane of ``pd_sf``
+     - ``a_fv_write_waits``, ``a_fv_keep_recorded``, ``a_fv_pass_not_owed``,
+       ``a_fv_evicted_out``
+   * - ``pd_sf_coh_env_fv_sva``
+     - ``pd_sf``
+     - ``a_fv_port_rst_empty``, ``a_fv_send_queued``, ``a_fv_xlt_start``,
+       ``a_fv_xlt_done``
+   * - ``pd_map_own_fv_sva``
+     - ``pd_rcfg``
+     - ``a_fv_fwd_listed``, ``a_fv_one_owner``, ``a_fv_req_listed``,
+       ``a_fv_dropped``
 
 In simulation the FIFO checker follows the next accepted entry each time the
 previous one has left, instead of a random one. The checkers of the first six
@@ -350,6 +451,73 @@ entry holding that line was released (``c_fv_alloc_after_release``) was not
 reached in these runs, so at full size that window rests on the proof at 4
 entries.
 
+Each lane's coherence checker watches the line of a shared read that passes the
+filter while no line is watched, and lets it go once no host may keep it and no
+snoop of it is owed, or after 1,024 cycles with no snoop of it owed, so that a
+line that is read and never written does not hold the watch for a whole test.
+It rebuilds the row of that line's set from the filter RAM writes. The
+ownership checker keeps a copy of both tables from their writes, with the
+number of valid forward entries of each host that name each block, and checks
+the blocks written in the previous cycle, so every change of the tables is
+checked. ``pd_sf_coh_env_fv_sva`` checks what the coherence proof assumes of
+``pd_sf_snp`` and of port reset. The coherence checkers are bound in the
+top-level build only, because the ``pd_sf`` unit testbench lets a port leave
+reset with requests of that host still in the lanes, which the specification
+(Port reset) does not allow and which ``a_fv_port_rst_empty`` reports. The
+other assumptions of the two proofs are assertions of existing checkers
+(``pd_haz_sva`` for one request per line, ``pd_sf_lane_sva`` for the issues
+after ``sf_stop``, ``pd_rcfg_sva`` and ``pd_csr_sva`` for sweeps and register
+requests).
+
+The coherence and ownership checkers ran in the top-level build (``make
+top-sim``) on the 25 tests of the test list whose names begin with ``sf_``,
+``release_``, ``unshare_`` and ``rcfg_random``, each with its seed from the
+list, and every test passed with no assertion failing. ``release_inflight``,
+which runs a whole sanitize of 2.1 million cycles, passed with an earlier build
+of the same assertions (before the watch limit and the counts). The ownership
+checker also passed the ``pd_csr`` unit testbench for seeds 1 and 2. These
+runs were made on the RTL before the release pick of the tracker was made
+rotating, and have not been repeated since. Run with
+``+fv_counts``, the checkers print how often each antecedent was reached. The
+sums over the 25 tests and both lanes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover property
+     - Cycles hit
+   * - ``pd_sf_coh_fv_sva``
+     - ``c_fv_write``, a shared write of the watched line issued
+     - 515
+   * - ``pd_sf_coh_fv_sva``
+     - ``c_fv_write_after_snoop``, the same after a host that may keep the
+       line answered a snoop
+     - 67
+   * - ``pd_sf_coh_fv_sva``
+     - ``c_fv_keep_owed``, a host may keep the line, is not recorded and is
+       owed a snoop
+     - 30,300
+   * - ``pd_sf_coh_fv_sva``
+     - ``c_fv_pass_after_owed``, a request passes after snoops of the line
+       were owed
+     - 148
+   * - ``pd_sf_coh_fv_sva``
+     - ``c_fv_evicted``, an eviction or sweep entry of the line owes a snoop
+     - 6,437
+   * - ``pd_map_own_fv_sva``
+     - ``c_fv_shared_write``, a reverse entry written in state shared
+     - 166
+   * - ``pd_map_own_fv_sva``
+     - ``c_fv_two_mappers``, two hosts map a changed block
+     - 220
+   * - ``pd_map_own_fv_sva``
+     - ``c_fv_release_pending``, a release pending after its commit
+     - 160,246
+   * - ``pd_map_own_fv_sva``
+     - ``c_fv_remove_pending``, a remove sharer pending after its commit
+     - 72,856
+
 What the proofs leave out
 -------------------------
 
@@ -401,3 +569,34 @@ in the unit testbenches with seed 1. In ``unit-pd_haz`` the table checker
 stops the run first, and with ``+verilator+error+limit+200``
 ``a_fv_order``, ``a_fv_line_single`` and ``a_fv_entry_idle`` fail as well. In
 ``unit-pd_sf`` the first assertion to fail is ``a_fv_hit``.
+
+The coherence and ownership proofs are bounded. With ``abc pdr`` the ownership
+harness ran 300 s at 4 blocks and 2 queued commands, and 900 s at 2 blocks or
+with 1 queued command, without a result, and the coherence harness reached
+frame 8 in 250 s. Neither has the strengthening invariants that an induction
+would need (the table state that each pending command's later steps rely on,
+and the agreement of the filter row, the park buffer and the tracker). The
+bounds are the depths that finish well inside the time limit on the loaded
+build machine. Depth 34 of the ownership proof covers the initialization sweep,
+a dirty add with its sanitize and the first forward entry turning valid (cycle
+32). The first request that can pass the map check does so at cycle 39, so the
+third assertion is not reached within the bound, and a second host, a release
+or a remove sharer need about 70 cycles. Depth 40 took between 183 s and 254 s,
+too close to the time limit. Depth 10 of the coherence proof covers reads
+recorded, a write that hits and takes a tracker entry (cycle 6) and a snoop
+answered by a host that may keep the line (cycle 9), but not the write that
+then goes to memory (about 24 cycles) or an eviction (9 reads of one set).
+Depth 11 did not finish within 300 s. Sharing, release, remove sharer, write
+snoops and evictions are covered by the simulation checkers at full size only.
+The coherence proof leaves out the snoop path (``pd_sf_snp``) and the second
+lane, and the ownership proof leaves out the decoder checks, the move check and
+the epoch counts, each replaced as described under Properties.
+
+Each bounded proof was shown to fail on a planted fault applied to a copy of
+the RTL. In the ownership proof, an add owned of a dirty block that writes the
+forward entry at commit (``&& !res_dirty[cmd]`` removed in ``pd_rcfg_cmd``)
+fails at cycle 21. In the coherence proof, a read miss that installs without
+the reader's presence bit (``f1_host |`` removed from ``install_s2`` in
+``pd_sf_lane``) fails at cycle 6, and a write hit that snoops only hosts in
+port reset (``~req_skip`` made ``req_skip`` in ``pd_sf_lane_row``) fails at
+cycle 9.
