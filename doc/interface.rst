@@ -916,20 +916,21 @@ write response. The background requester gets at most one grant a cycle over
 both channels, so a sanitize takes at least 2,097,152 cycles (about 3.9 ms at
 533 MHz). Half of the writes go to each channel.
 
-At reset the background requester is guaranteed one grant every 2.0 cycles
-(``QOS_GUAR_INT`` 0x200, ``QOS_GUAR_LIM`` 64 cycles), a quarter of the pool's
-two lines a cycle, whatever the hosts send. Its reset cap of 64 per channel
-carries that rate for write latencies up to 256 cycles, and its park quota of
-8 leaves the hosts 14 each. A sanitize therefore needs no programming, and
-with every QoS register at its reset value it ends within 4,400,000 cycles of
-its start. The same bound holds for a release and for an add of a dirty block,
-from the ``PREADY`` of the ``COMMIT`` write to the ``RELEASE_DONE`` or
-``DIRTY_ADD_DONE`` event, provided no work of an earlier command is left. The
-bound is two cycles for each of the 2,097,152 zero writes plus about 5% for the
-drain, the filter sweep, the last write responses and any lateness beyond what
-the guarantee meter carries. When software lowers the background share or
-raises host guarantees, the bound no longer holds and a sanitize runs at the
-share programmed.
+At reset every requester has weight 1, so while the background requester
+has a zero write for a channel it gets at least one of every five grants of
+that channel, whatever the hosts send. Its reset cap of 64 per channel carries
+that rate for write latencies up to 320 cycles, and its park quota of 8 leaves
+the hosts 14 each. A sanitize therefore needs no programming. With every QoS
+register at its reset value and the memory accepting a request on each channel
+in every cycle, a sanitize ends within 5,500,000 cycles of its start. The same
+bound holds for a release and for an add of a dirty block, from the ``PREADY``
+of the ``COMMIT`` write to the ``RELEASE_DONE`` or ``DIRTY_ADD_DONE`` event,
+provided no work of an earlier command is left. The bound is five cycles for
+every two of the 2,097,152 zero writes, plus about 5% for the drain, the
+filter sweep, the last write responses and rounds that find no zero write
+ready for a channel. When software lowers the background weight or cap, or
+gives the hosts guarantees or more weight, the bound no longer holds and a
+sanitize runs at the share programmed.
 
 A zero write answered with ``axi_bresp`` other than OKAY still counts as done
 for its line. It adds one to ``SAN_ERR.COUNT`` and records its pool block in
@@ -1758,9 +1759,8 @@ moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
      - [0] (0)
 
 The background requester has the QoS registers ``QOS_WEIGHT`` to ``QOS_PARK``
-at 0x1480 to 0x14A0. Their reset values differ from the hosts' in four
-fields: ``QOS_GUAR_INT`` 0x200 (2.0 cycles), ``QOS_GUAR_LIM`` 0x4000
-(64 cycles), cap 64 on both channels and park quota 8 on both lanes. With the
+at 0x1480 to 0x14A0. Their reset values differ from the hosts' in two fields,
+cap 64 on both channels and park quota 8 on both lanes. With the
 host values the caps sum to 256 on each channel and the park quotas to 64 on
 each lane, the most the sum checks allow, so a host's cap or quota can be
 raised only after another requester's has been lowered. The decoder

@@ -332,15 +332,13 @@
 #define PD_QOS_CAP_BG_RESET       64u
 #define PD_QOS_PARK_HOST_RESET    14u
 #define PD_QOS_PARK_BG_RESET      8u
-#define PD_QOS_GUAR_INT_BG_RESET  0x0200u
-#define PD_QOS_GUAR_LIM_BG_RESET  0x004000u
 #define PD_QOS_LOAD_THR_T1_RESET  64u
 #define PD_QOS_LOAD_THR_T2_RESET  128u
 #define PD_QOS_LOAD_THR_T3_RESET  192u
 
 /* cycles within which a sanitize, a release or an add of a dirty block ends while every
    QoS register holds its reset value, whatever the hosts send */
-#define PD_BG_RESET_BOUND_CYCLES  4400000u
+#define PD_BG_RESET_BOUND_CYCLES  5500000u
 
 /* HOST_IRQ_STATUS, HOST_IRQ_ENABLE and HOST_IRQ_MASK */
 #define PD_HOST_IRQ_ERRLOG (1u << 0)
