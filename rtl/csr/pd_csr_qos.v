@@ -84,8 +84,6 @@ module pd_csr_qos (
   localparam [PARK_W-1:0] HOST_PARK = 7'd14;
   localparam [PD_CAP_W-1:0] BG_CAP = 9'd64;
   localparam [PARK_W-1:0] BG_PARK = 7'd8;
-  localparam [15:0] BG_GUAR_INT = 16'h0200;
-  localparam [23:0] BG_GUAR_LIM = 24'h00_4000;
   localparam [PD_CAP_W-1:0] THR1 = 9'd64;
   localparam [PD_CAP_W-1:0] THR2 = 9'd128;
   localparam [PD_CAP_W-1:0] THR3 = 9'd192;
@@ -239,8 +237,8 @@ module pd_csr_qos (
         peak_tol_q[r] <= 24'd0;
         sust_int_q[r] <= 16'd0;
         sust_tol_q[r] <= 24'd0;
-        guar_int_q[r] <= (r == R - 1) ? BG_GUAR_INT : 16'd0;
-        guar_lim_q[r] <= (r == R - 1) ? BG_GUAR_LIM : 24'd0;
+        guar_int_q[r] <= 16'd0;
+        guar_lim_q[r] <= 24'd0;
         cap0_q[r]     <= (r == R - 1) ? BG_CAP : HOST_CAP;
         cap1_q[r]     <= (r == R - 1) ? BG_CAP : HOST_CAP;
         park0_q[r]    <= (r == R - 1) ? BG_PARK : HOST_PARK;
