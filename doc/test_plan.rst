@@ -1007,6 +1007,9 @@ Cover points
 ------------
 
 Each cover point is reached by the test named, which fails when it is not.
+The cover properties that stand for them, and the runs that hit them, are
+listed in the coverage document, and ``make coverage`` fails when one is never
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -1026,8 +1029,16 @@ Each cover point is reached by the test named, which fails when it is not.
        completion
    * - A write snoop that meets the holder's own write
      - ``sf_crossing_writes``: both hosts snooped
+   * - A 3-way decode of the first and of the last line of a granule
+     - ``decode``: addresses on both sides of chunk edges with 3-way and
+       12-way decoders, each checked against the reference decode
    * - A write held by a snoop to a port that is then reset
      - ``sf_port_reset_write``: write open until the reset, done after it
+   * - A port reset asserted as a completion or a snoop of that port leaves,
+       or within two cycles after
+     - ``port_reset`` and ``port_reset_commit`` for completions, and
+       ``sf_random`` (seed 46) for a snoop, by chance of their timing; the
+       offset test under Tests not yet written aims at both
    * - A snoop completed by the time-out, and a late answer
      - ``sf_timeout``: ``SF_TO_CNT``, ``SNP_TIMEOUT`` and ``PERR_LOG`` kind 4
    * - A snoop held for lack of a snoop credit
@@ -1091,3 +1102,10 @@ Tests not yet written
        on one channel in every cycle
      - The query waits for a free cycle by design (see the README known
        issues), so a test could only show the wait.
+   * - A port reset asserted at each offset of -2 to +2 cycles around a
+       completion and around a snoop of that port, with the other hosts under
+       traffic
+     - Written together with the gating of every outbound valid of a port in
+       reset. Until it is in the list, ``c_port_reset_cmp`` and
+       ``c_port_reset_snp`` rely on the port-reset tests that run under
+       traffic.

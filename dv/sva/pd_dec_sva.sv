@@ -13,7 +13,11 @@ module pd_dec_sva (
     input logic        dec_perr,
     input logic        dec_err,
     input logic        dec_busy,
+    input logic        vld_s2,
+    input logic        hit_s2,
     input logic        is3_s2,
+    input logic [ 7:0] gofs_s2,
+    input logic [ 2:0] gran_s2,
     input logic [33:0] q_s2,
     input logic        vld_s4,
     input logic        hit_s4,
@@ -67,6 +71,17 @@ module pd_dec_sva (
       q_s2, 2
   )));
 
+  // a 3-way decode of the first and of the last line of a granule
+  logic [7:0] gran_last;
+  assign gran_last = 8'((10'd4 << gran_s2) - 10'd1);
+
+  c_dec3_gran_first :
+  cover property (@(posedge clk) disable iff (!rst_n) vld_s2 && hit_s2 && is3_s2 && (gofs_s2 == 8'd0));
+
+  c_dec3_gran_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    vld_s2 && hit_s2 && is3_s2 && (gofs_s2 == gran_last));
+
   a_pow2_rem :
   assert property (@(posedge clk) disable iff (!rst_n) vld_s4 && !$past(
       is3_s2, 2
@@ -110,7 +125,11 @@ bind pd_dec pd_dec_sva u_pd_dec_sva (
     .dec_perr    (dec_perr),
     .dec_err     (dec_err),
     .dec_busy    (dec_busy),
+    .vld_s2      (vld_s2),
+    .hit_s2      (hit_s2),
     .is3_s2      (is3_s2),
+    .gofs_s2     (gofs_s2),
+    .gran_s2     (gran_s2),
     .q_s2        (q_s2),
     .vld_s4      (vld_s4),
     .hit_s4      (hit_s4),

@@ -12,6 +12,7 @@ module pd_sf_lane_cov_sva (
     input logic [ 5:0] match_id,
     input logic        any_free,
     input logic        rd_evict,
+    input logic [ 3:0] alloc_mask,
     input logic        rd_install,
     input logic        wr_owner,
     input logic        wr_alloc,
@@ -22,6 +23,7 @@ module pd_sf_lane_cov_sva (
 
   // tracker entries this lane took for an eviction
   logic [63:0] evict_q;
+  logic [ 3:0] evict_hosts_q[64];
   logic        read_q;
   logic [30:0] line_q;
 
@@ -38,6 +40,8 @@ module pd_sf_lane_cov_sva (
 
   always_ff @(posedge clk) line_q <= line_s2;
 
+  always_ff @(posedge clk) if (rd_evict) evict_hosts_q[trk_free_id] <= alloc_mask;
+
   logic same_set_reads;
   assign same_set_reads = req_vld_s2 && rd_s2 && same_set_s2 && read_q && (line_s2 != line_q);
 
@@ -50,6 +54,11 @@ module pd_sf_lane_cov_sva (
   // a write re-injected after its read finds the eviction of its line pending
   c_write_meets_evict :
   cover property (@(posedge clk) disable iff (!rst_n) req_vld_s2 && wr_s2 && match && evict_q[match_id]);
+
+  // the writer is one of the holders that the eviction snoops
+  c_evict_own_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    req_vld_s2 && wr_s2 && match && evict_q[match_id] && |(evict_hosts_q[match_id] & host_s2));
 
   c_owner_snooped :
   cover property (@(posedge clk) disable iff (!rst_n) wr_owner && wr_alloc);
@@ -168,6 +177,7 @@ bind pd_sf_lane pd_sf_lane_cov_sva u_pd_sf_lane_cov_sva (
     .match_id   (match_id),
     .any_free   (u_row.any_free),
     .rd_evict   (u_row.rd_evict),
+    .alloc_mask (u_row.alloc_mask),
     .rd_install (u_row.rd_install),
     .wr_owner   (u_row.wr_owner),
     .wr_alloc   (u_row.wr_alloc),
