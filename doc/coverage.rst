@@ -1,15 +1,24 @@
 Paide-PMC coverage
 ==================
 
-Coverage is measured by Verilator itself. ``make coverage`` builds the
-top-level testbench and every unit testbench with line and branch coverage
-(``--coverage-line``) and with the cover properties of the bound checkers
-(``--coverage-user``). It runs every unit testbench and every test of
-``dv/tests/top_tests.txt`` on its seed, each writing its own coverage database,
-merges the databases with ``verilator_coverage`` and sums the result per RTL
-file and per unit (``dv/coverage/cov_report.py``). The report is
-``$(BUILD)/cov/report.txt``, the merged database ``$(BUILD)/cov/merged.dat``
-and the logs of the top-level runs are in ``$(BUILD)/cov/log``.
+Coverage is measured by Verilator itself, and ``make coverage`` is the test
+step of the test command. It builds the top-level testbench and every unit
+testbench once with line and branch coverage (``--coverage-line``) and with the
+cover properties of the bound checkers (``--coverage-user``). It runs every
+unit testbench and every test of ``dv/tests/top_tests.txt`` once on its seed,
+with the same assertions, checks and figures as ``make test``, each run writing
+its own coverage database. The report is made from exactly those databases:
+``dv/coverage/cov_report.py`` reads each of them, sums the points and reports
+them per RTL file and per unit, and ``verilator_coverage`` merges them into
+``$(BUILD)/cov/merged.dat`` for annotation. The report is
+``$(BUILD)/cov/report.txt``. The verdict of each run is in ``$(BUILD)/cov/log``
+(``summary.txt`` for the top-level tests with their figures, ``unit-NAME.txt``
+for each bench), beside the logs of the top-level runs.
+
+A run passes when the simulation ends without an error, its closing line
+counts no failed check and no figure misses its target. Every run is made even
+when an earlier one fails, and the two longest tests (``dirty_reuse`` and
+``release_inflight``) are started first.
 
 Only the RTL under ``rtl/`` is measured. The testbench, the memory models and
 the checkers under ``dv/`` are left out by a Verilator configuration file
@@ -26,19 +35,31 @@ The target fails when any of the following holds:
 - lines or branches of the whole RTL, after the exclusions, are below 90%,
 - a cover point of ``dv/coverage/cover_points.txt`` is never hit or is
   missing from the database,
-- a unit testbench or a top-level test fails, or a performance figure misses
-  its target,
-- a run left no database, or a line of the database cannot be read,
+- a unit testbench or a top-level test fails or does not build, or a
+  performance figure misses its target,
+- a run left no database, or a database cannot be read, holds no point or has
+  a line that cannot be parsed,
 - an exclusion no longer matches exactly one line of its file or names no
   point there.
 
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` with the 14 unit testbenches and the 84 tests of
-the top-level list, on the design with patrol scrub and the error logs but
-before two later small changes (the pick hold of ``pd_haz`` and a removed
-read-data mask in ``pd_bg_log``). Every test passed.
+The figures below come from the coverage build of the design with the
+background reset values and ``DIRTY_ADD_DONE``, run as ``make coverage`` runs
+it, but not as one whole run. All 14 unit testbenches passed. Of the 84 tests
+of the top-level list, 82 were run three at a time and 75 passed. The two
+longest tests (``dirty_reuse`` and ``release_inflight``) were left out for
+time. Six tests failed because their programming assumes the old QoS reset
+values (``csr``, ``perf_share``, ``load_thr``, ``sf_park_quota``,
+``tel_saturate``, ``share_scrub``). ``latency_scrub`` failed with 25 cycles
+against 24, because the build still gave the background requester a guarantee
+at reset, which let a scrub read take the arbitration ahead of an idle host
+read. That guarantee was then removed from the reset values. A failed run
+leaves no database, so the report was made from the 89 databases of the runs
+that passed, with ``make cov-report`` on that list. The build still had the
+two lines of that guarantee in ``pd_csr_qos``, so its two exclusions did not
+match there and its two points count as missed below.
 
 .. list-table::
    :header-rows: 1
@@ -54,14 +75,14 @@ read-data mask in ``pd_bg_log``). Every test passed.
      - 9 of 9 (100%)
      - 30 of 30 (100%)
    * - ``csr`` (``pd_csr``, ``pd_rcfg``)
-     - 313 of 314 (99.7%)
-     - 241 of 241 (100%)
+     - 313 of 315 (99.4%)
+     - 245 of 246 (99.6%)
    * - ``pd_dec``
      - 42 of 42 (100%)
      - 26 of 26 (100%)
    * - ``pd_haz``
-     - 47 of 47 (100%)
-     - 107 of 108 (99.1%)
+     - 48 of 48 (100%)
+     - 109 of 110 (99.1%)
    * - ``pd_hin``
      - 29 of 29 (100%)
      - 65 of 66 (98.5%)
@@ -84,16 +105,19 @@ read-data mask in ``pd_bg_log``). Every test passed.
      - 57 of 57 (100%)
      - 119 of 120 (99.2%)
    * - Total
-     - 835 of 836 (99.9%)
-     - 1,168 of 1,171 (99.7%)
+     - 836 of 838 (99.8%)
+     - 1,174 of 1,178 (99.7%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
-Toggle and expression coverage are not collected.
+Toggle and expression coverage are not collected. Every listed cover point was
+hit except ``c_sf_status_busy``, whose test (``sf_park_quota``) was among the
+failed runs.
 
-On eight cores shared with a synthesis run and a CI run, the whole target
-took about 40 minutes with two compile jobs and three tests at a time, most
-of it in the top-level build and the two longest tests (``dirty_reuse`` and
-``release_inflight``).
+On eight cores shared with several layout and build runs, the instrumented
+top-level build took about 40 minutes and the 82 top-level runs about 17
+minutes, three at a time. Without the coverage build, ``dirty_reuse`` and
+``release_inflight`` each took about 45 minutes of wall time on the same
+loaded machine. The whole target has not been timed in one run.
 
 Cover points
 ~~~~~~~~~~~~
@@ -121,6 +145,12 @@ filter walk checker, a filter walk step that waits for the read port.
      - A write waiting in the lane while an eviction of its line starts
      - ``sf_evict_parked_write``, ``sf_random``
      - 575
+   * - ``c_evict_own_write`` (``pd_sf_lane``)
+     - A filter eviction crossing the same host's write to the line: the
+       write meets the eviction of its line, and the eviction snoops the
+       writer
+     - ``sf_random``
+     - 183
    * - ``c_owner_snooped``, ``c_owner_installed`` (``pd_sf_lane``)
      - Owner snooped by a sharer's write miss, owner recorded by an
        allocation
@@ -173,6 +203,21 @@ filter walk checker, a filter walk step that waits for the read port.
      - Poisoned read of a shared line
      - ``sf_poison``, ``sf_random``
      - 181
+   * - ``c_dec3_gran_first``, ``c_dec3_gran_last`` (``pd_dec``)
+     - A 3-way decode of the first and of the last line of a granule
+     - ``decode``
+     - 9,319, 9,183
+   * - ``c_pwr_meets_scrub``, ``c_scrub_meets_pwr`` (``pd_top``)
+     - Scrub meeting a partial write: a host partial write granted while the
+       scrub read of its line is at memory, and a scrub read granted while a
+       host partial write of its line is at memory
+     - ``scrub_pwr_second``, ``scrub_pwr_first``
+     - 10, 1
+   * - ``c_port_reset_cmp``, ``c_port_reset_snp`` (``pd_top``)
+     - A port reset asserted in the cycle a completion or a snoop of that port
+       leaves, or within two cycles after it
+     - ``port_reset``, ``port_reset_commit``, ``sf_random``
+     - 17, 1
    * - ``c_san_reset`` (``pd_bg_san``)
      - A sanitize cut short by ``rst_n``
      - ``san_rst``, ``san_share``
@@ -226,16 +271,16 @@ at AXI that ``scrub_basic`` counts.
 The following cover points of the test plan are not written as cover
 properties:
 
-- An eviction whose snoop meets the holder's read in flight, an eviction
-  snoop that meets the holder's own write, and a write snoop that meets the
-  holder's own write. The meeting happens at the host. Inside the block the
-  snoop and the host's request are independent and no unit holds both, so
-  only the host model of the testbench sees it.
-- A partial write granted while the scrub read of its line is at memory or
-  its write-back is open, a scrub read granted while a partial write of its
-  line is at memory, and a scrub write-back while the park buffer is full.
-  Each needs the order of two requests to one line in ``pd_haz`` or the park
-  buffer level, and no checker of ``pd_haz`` states them yet.
+- An eviction whose snoop meets the holder's read in flight, and a write
+  snoop that meets the holder's own write. The meeting happens at the host.
+  Inside the block the snoop and the host's request are independent and no
+  unit holds both, so only the host model of the testbench sees it. The
+  eviction that meets the holder's own write is covered inside the block by
+  ``c_evict_own_write``, once the write reaches the filter lane.
+- A partial write granted while the write-back of a scrub read of its line is
+  open, and a scrub write-back while the park buffer is full. Each needs the
+  park buffer level or the write-back state in ``pd_haz``, which no checker
+  states yet.
 
 The part "neither after clear owner-may-hold" of the owner-may-hold cover
 point is a check that something never happens, which a cover property cannot

@@ -10,10 +10,14 @@ RECORD = re.compile(r"^C '(.*)' (\d+)$")
 KINDS = ("line", "branch")
 
 
-def read_database(path, errors):
-    points = defaultdict(int)
-    covers = defaultdict(int)
-    with open(path, encoding="utf-8", errors="replace") as handle:
+def read_database(path, errors, points, covers):
+    records = 0
+    try:
+        handle = open(path, encoding="utf-8", errors="replace")
+    except OSError as error:
+        errors.append(f"{path}: cannot read ({error.strerror})")
+        return
+    with handle:
         for number, text in enumerate(handle, 1):
             text = text.rstrip("\n")
             if not text or text.startswith("#"):
@@ -28,6 +32,7 @@ def read_database(path, errors):
                     key, _, value = item.partition("\x02")
                     fields[key] = value
             count = int(match.group(2))
+            records += 1
             kind = fields.get("t", "")
             module = fields.get("page", "").partition("/")[2].split("__")[0]
             if kind == "user":
@@ -40,7 +45,8 @@ def read_database(path, errors):
                 points[key] += count
             else:
                 errors.append(f"{path}:{number}: unknown point type '{kind}'")
-    return points, covers
+    if not records:
+        errors.append(f"{path}: no coverage points")
 
 
 def read_blocks(path):
@@ -137,14 +143,16 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--filelist", required=True)
-    parser.add_argument("database")
+    parser.add_argument("databases", nargs="+")
     args = parser.parse_args()
 
+    # every run's database is read, so one that is missing or damaged fails here
     errors = []
-    if not os.path.isfile(args.database):
-        print(f"coverage: FAIL, no database {args.database}")
-        return 1
-    points, covers = read_database(args.database, errors)
+    points = defaultdict(int)
+    covers = defaultdict(int)
+    for path in args.databases:
+        read_database(path, errors, points, covers)
+    print(f"{len(args.databases)} databases read")
     points = {k: v for k, v in points.items() if k[0].startswith("rtl/")}
     excluded = apply_exclusions(points, args.exclude, errors)
 

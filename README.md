@@ -98,21 +98,34 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 The test command:
 
 ```
-make lint test elab formal
+make lint coverage elab formal
 ```
 
-CI (`.ci/run`) runs it and then `make mutants-ci`, the planted faults of every
-unit whose own test passes. On 8 cores the whole run took 1,095 s (test
-command 658 s, planted faults 436 s), and the planted faults need about 13 GB
-of free disk.
+The `coverage` target is the test step. It builds every unit testbench and
+the top-level testbench once with coverage, runs every unit testbench and every
+test of `dv/tests/top_tests.txt` on its seed once, with all their checks and
+figures, and merges the coverage of exactly those runs into
+`build/cov/report.txt`. It fails on a failed test or a missed figure, on a
+run that left no database or one that cannot be read, below 90% of line or
+branch points after the exclusions, and on a cover point of the test plan that
+no run hit. `make test` runs the same benches and tests without coverage, which
+is quicker while developing, and is not part of the test command.
+
+CI (`.ci/run`) runs the test command and then `make mutants-ci`, the planted
+faults of every unit whose own test passes, and ends with one line that counts
+the unit benches and top-level tests that passed and failed. The planted
+faults need about 13 GB of free disk. Before the test step carried coverage,
+the whole run took 1,095 s on 8 cores (test command 658 s, planted faults
+436 s). The run with the coverage step has not been timed on a machine of its
+own, and the coverage document gives what was measured on a shared host.
 
 | target | what it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on `pd_top`; every waiver carries its reason in the source |
-| `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed |
+| `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed, without coverage (not in the test command) |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
 | `formal` | SymbiYosys proofs of small configurations (free lists, FIFO order, bank and arbiter rules, hazard table lookup); each property also runs as a bound checker in simulation |
-| `coverage` | line, branch and cover-point coverage of the RTL over the unit benches and the top-level list, against 90% (outside CI) |
+| `coverage` | the unit benches and the top-level list built with coverage and run once, with line, branch and cover-point coverage of the RTL against 90% |
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
@@ -161,7 +174,6 @@ the specified three to four ticks.
 | With one host streaming at a 4 MB channel stride, the other hosts keep 0.943 of their throughput, short of 0.97 (test `stride`, known issue, two attempts). A host at the same rate on random lines costs them as much, so the hazard stall is gone. | The strider takes 0.056 of its channel. The other hosts spread their requests evenly over both channels in order, so in steady state they run at the same rate on both and keep at most 0.946, whatever the request buffers hold. |
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
 | The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
-| `make coverage` runs outside CI. | It builds the top level and every unit bench again with coverage and runs the whole list, which adds about 20 minutes to the 30 that CI may take. |
 | `make synth` meets timing (worst setup slack +152.9 ps at WC, unplaced, 994,545 cells), measured before the last two small changes (the pick hold of `pd_haz` and a removed read-data mask in `pd_bg_log`), which have not been synthesized. | The run takes about an hour. |
 | Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units have not been run. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
