@@ -916,19 +916,21 @@ write response. The background requester gets at most one grant a cycle over
 both channels, so a sanitize takes at least 2,097,152 cycles (about 3.9 ms at
 533 MHz). Half of the writes go to each channel.
 
-At reset every requester has weight 1, so while the background requester
-has a zero write for a channel it gets at least one of every five grants of
-that channel, whatever the hosts send. Its reset cap of 64 per channel carries
-that rate for write latencies up to 320 cycles, and its park quota of 8 leaves
-the hosts 14 each. A sanitize therefore needs no programming. With every QoS
-register at its reset value and the memory accepting a request on each channel
-in every cycle, a sanitize ends within 5,500,000 cycles of its start. The same
-bound holds for a release and for an add of a dirty block, from the ``PREADY``
-of the ``COMMIT`` write to the ``RELEASE_DONE`` or ``DIRTY_ADD_DONE`` event,
-provided no work of an earlier command is left. The bound is five cycles for
-every two of the 2,097,152 zero writes, plus about 5% for the drain, the
-filter sweep, the last write responses and rounds that find no zero write
-ready for a channel. When software lowers the background weight or cap, or
+At reset every requester has weight 1, so each channel grants the background
+requester once in a deficit round of five grants while it has a zero write
+for that channel. Because it takes at most one grant a cycle, a round on one
+channel can pass it over while the other channel grants it, so the share it
+can count on is one grant in every five cycles over both channels, whatever
+the hosts send. Its reset cap of 64 per channel carries that rate for write
+latencies up to 640 cycles, and its park quota of 8 leaves the hosts 14 each.
+A sanitize therefore needs no programming. With every QoS register at its
+reset value and the memory accepting a request on each channel in every cycle,
+a sanitize ends within 11,000,000 cycles of its start. The same bound holds
+for a release and for an add of a dirty block, from the ``PREADY`` of the
+``COMMIT`` write to the ``RELEASE_DONE`` or ``DIRTY_ADD_DONE`` event, provided
+no work of an earlier command is left. The bound is five cycles for each of
+the 2,097,152 zero writes plus about 5% for the drain, the filter sweep and the
+last write responses. When software lowers the background weight or cap, or
 gives the hosts guarantees or more weight, the bound no longer holds and a
 sanitize runs at the share programmed.
 

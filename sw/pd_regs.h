@@ -338,7 +338,7 @@
 
 /* cycles within which a sanitize, a release or an add of a dirty block ends while every
    QoS register holds its reset value, whatever the hosts send */
-#define PD_BG_RESET_BOUND_CYCLES  5500000u
+#define PD_BG_RESET_BOUND_CYCLES  11000000u
 
 /* HOST_IRQ_STATUS, HOST_IRQ_ENABLE and HOST_IRQ_MASK */
 #define PD_HOST_IRQ_ERRLOG (1u << 0)
