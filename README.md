@@ -68,9 +68,9 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
   and a commit that moves a decoder range holding mapped blocks is refused.
 * Block sanitize by the background requester: zero writes to every line of a
   block at the background requester's programmed share, with progress
-  registers. At reset the background requester takes one grant in five on
-  each channel however the hosts load it, so a release or an add of a dirty
-  block ends without any QoS programming.
+  registers. At reset the background requester can count on one grant in
+  every five cycles however the hosts load the channels, so a release or an
+  add of a dirty block ends without any QoS programming.
 * Patrol scrub of every owned and shared block, paced by its own interval and
   the background requester's share, at most 8 reads per channel in flight. A
   line returned corrected is written back with the corrected data on the
