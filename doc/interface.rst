@@ -922,7 +922,7 @@ for that channel. Because it takes at most one grant a cycle, a round on one
 channel can pass it over while the other channel grants it, so the share it
 can count on is one grant in every five cycles over both channels, whatever
 the hosts send. Its reset cap of 64 per channel carries that rate for write
-latencies up to 640 cycles, and its park quota of 8 leaves the hosts 14 each.
+latencies up to 320 cycles, and its park quota of 8 leaves the hosts 14 each.
 A sanitize therefore needs no programming. With every QoS register at its
 reset value and the memory accepting a request on each channel in every cycle,
 a sanitize ends within 11,000,000 cycles of its start. The same bound holds
