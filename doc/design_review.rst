@@ -369,10 +369,13 @@ by recomputing the figure before it was fixed.
        sanitize or an add of a dirty block on a freshly reset block waited
        forever, until software lowered a host's settings.
      - medium
-     - The background requester resets to a guarantee of one grant every
-       2.0 cycles, cap 64 and park quota 8, and the hosts to cap 48 and park
-       quota 14, so the sums stay at 256 and 64. A sanitize, release or dirty
-       add then ends within 4,400,000 cycles under any host traffic.
+     - The background requester resets to cap 64 and park quota 8, and the
+       hosts to cap 48 and park quota 14, so the sums stay at 256 and 64. At
+       the reset weights it can count on one grant in every five cycles, so a
+       sanitize, release or dirty add ends within 11,000,000 cycles under any
+       host traffic. A reset guarantee was tried first and dropped, because it
+       let scrub reads win over idle host reads (``latency_scrub`` measured 25
+       cycles against 24).
      - ``unit-pd_csr`` reset values, top-level tests of a release, a sanitize
        and a dirty add under a four-host flood at reset settings, and every
        host target of the measured results.
