@@ -335,6 +335,29 @@ must match a report in source order. ``irq_host[h]`` and the
 report since the last check, kept or dropped, and the monitor records every
 cycle in which an interrupt output is high.
 
+The tests of reconfiguration with errors (``rcfg_random_err``,
+``err_release``, ``err_unshare``, ``err_share``) route events later, because
+a report may go to the holders before or after a change of the block's
+reverse entry (review row B4). The model keeps every earlier view of a
+block's entry (state, valid bits, host block indices and the active
+decoders) with the cycles between which the design may have left it. A
+commit lies between its ``COMMIT`` write and ``STATUS.COMMIT_BUSY`` read as
+0, and the end of the work of a release, remove sharer or dirty add between
+that and ``RCFG_BUSY`` read as 0. ``err_unshare`` narrows the start of that
+window to the last AXI answer of a request mapped before the commit, because
+the drain waits for it. An event may be routed in any cycle from its AXI
+response up to the routing bound of 400 cycles later, which is the
+specification's 350 cycles behind full capture queues with some margin. Each
+view that may be current at some cycle of that span gives one allowed set of
+host reports. The logs are read as software reads them: a head read,
+the status bit (which must be set, with ``irq_host`` high, when the log held
+an entry), the status cleared, then every head read and popped. ``OVERFLOW``
+must stay 0. After the last read, at least 500 cycles after the last event,
+every entry read must be a report some allowed set gives, read after its
+event and in source order, the fabric manager must have an entry of every
+event, every event must have reached exactly the hosts of one allowed set,
+and every cleared status bit must stay clear.
+
 Checked invariants
 ------------------
 
@@ -699,6 +722,55 @@ Tests
        backpressure and errors, each an add owned, add sharer, remove sharer
        or clear owner-may-hold, then the release of a random block under
        traffic, watched until 20,000 cycles into its sanitize.
+   * - ``rcfg_random_err``
+     - 63
+     - ``rcfg_random`` with errors, where a drawn command with no block to
+       act on becomes an add owned. Before and after each command, up to two
+       hosts that map the block read a poisoned line of it, some also read a
+       corrected line or write a line that answers with SLVERR. Scrub walks
+       one of the shared blocks at ``INTERVAL`` 48 with a corrected or
+       poisoned line every 30 to 50 lines, and the release at the end has
+       errors of its block in flight. Every log is read as software reads it
+       every 400 cycles and after each command, and every entry is checked by
+       the routing check (see Scrub and error-log model).
+   * - ``err_release``
+     - 64
+     - A block of host 1 shared with hosts 0 and 2 is scrubbed at ``INTERVAL``
+       32 over corrected and poisoned lines, and released while reads of
+       two poisoned lines and failing writes wait at a 1,500-cycle memory.
+       The first zero write on each channel fails. Events more than the
+       routing bound before the commit reach the three hosts. Every event
+       after the commit reaches the fabric manager alone: the slow reads and
+       write, the scrub of the block, which goes on to the end of the block
+       because the walk entered it while it was shared, and the failed zero
+       writes. No host's ``ERRLOG`` bit or ``irq_host`` rises after the
+       commit, and ``SAN_ERR`` counts two.
+   * - ``err_unshare``
+     - 65
+     - Host 1 is removed from a block of host 0 shared with hosts 1 and 2,
+       while reads of poisoned lines and a failing write of the three hosts
+       wait at a 1,500-cycle memory and hold the drain open, and scrub walks
+       the block. Events of hosts 0 and 2 during the drain, up to the routing
+       bound before the last of those answers, reach all three hosts, events
+       after ``UNSHARE_DONE`` reach hosts 0 and 2 alone, and host 1's
+       ``ERRLOG`` bit stays clear after its removal.
+   * - ``err_share``
+     - 66
+     - Host 0 reads six poisoned lines of its private block, one every 16
+       cycles from 40 cycles before host 3 is added as a sharer, so their
+       answers come back around the commit, while scrub walks the block. Events more than the routing bound before the
+       commit reach host 0 alone, and every event after the commit reaches
+       hosts 0 and 3, although host 3 maps the block only after the drain.
+       Host 3's own poisoned reads then reach both, and corrected host reads
+       give no entry.
+   * - ``err_route_selfcheck``
+     - 67
+     - The routing check alone, on events and entries the test makes up: an
+       entry of each log that matches the model passes, and an event that
+       reached part of one allowed set, an entry for a host that held the
+       block at neither time, an event missing from every log it must reach
+       and entries of one source read out of order in three logs must each be
+       found, seven faults in all.
    * - ``dec_move``
      - 61
      - Host 1 shares a block through its second decoder and holds eight of

@@ -497,6 +497,14 @@ class pd_env;
     bit [10:0] blk = pool[37:27];
     string e;
     if (!ref_model.sanitizing(blk) || data != 0 || strb != '1) return 0;
+
+    // a corrected scrub read of a line already zeroed is written back as zeros
+    begin
+      bit [31:0] pl = ref_model.pool_line(c, addr);
+      int i = ref_model.line_of_key(k);
+      if (ref_model.pass_bits[blk][i/64][i%64] && scrub_ref.wb_wait.exists(pl) && scrub_ref.wb_wait[pl] > 0) return 0;
+    end
+
     if (!ref_model.san_started[blk]) check_drained(blk);
     e = ref_model.san_write(k);
     if (e != "") pd_log::err($sformatf("axi%0d: %s", c, e));

@@ -8,6 +8,16 @@ typedef struct packed {
   bit [9:0] dbase;
 } pd_dec_t;
 
+// what routing of an error report sees of one block, and the cycles in which the design may have left it
+class pd_route_view;
+  longint lo;
+  longint hi;
+  bit [2:0] state;
+  bit [3:0] hv;
+  bit [10:0] hb[HOSTS];
+  pd_dec_t dec[HOSTS][4];
+endclass
+
 // transaction-level model of decode, maps, ownership and memory contents
 class pd_ref;
   pd_dec_t shadow[HOSTS][4];
@@ -55,6 +65,14 @@ class pd_ref;
   bit [511:0] content[bit [34:0]];
   int writer_of[bit [34:0]];
 
+  // earlier routing views of blocks whose reverse entry changed, oldest first, and the cycles that
+  // bound each change: a commit lies between its write and COMMIT_BUSY seen clear, the work after it
+  // between that and RCFG_BUSY seen clear, unless a test knows a later start for a block
+  pd_route_view views[bit [10:0]][$];
+  longint commit_lo;
+  longint work_lo;
+  longint work_lo_blk[bit [10:0]];
+
   function new();
     global_reset();
   endfunction
@@ -94,6 +112,8 @@ class pd_ref;
     rcfg_wait.delete();
     rcfg_busy = 0;
     was_shared.delete();
+    views.delete();
+    work_lo_blk.delete();
   endfunction
 
   static function longint unsigned ways_n(bit [2:0] code);
@@ -276,6 +296,56 @@ class pd_ref;
 
   function bit may_access(int h, bit [10:0] blk);
     return (rev_state[blk] == BLK_OWNED || rev_state[blk] == BLK_SHARED) && rev_hvalid[blk][h];
+  endfunction
+
+  function pd_route_view view_of(bit [10:0] pb, longint lo, longint hi);
+    pd_route_view v = new();
+    v.lo = lo;
+    v.hi = hi;
+    v.state = rev_state[pb];
+    v.hv = rev_hvalid[pb];
+    for (int h = 0; h < HOSTS; h++) v.hb[h] = rev_hblk[pb][h];
+    v.dec = active;
+    return v;
+  endfunction
+
+  // the reverse entry of pb is about to change somewhere in cycles lo to hi
+  function void note_change(bit [10:0] pb, longint lo, longint hi);
+    views[pb].push_back(view_of(pb, lo, hi));
+  endfunction
+
+  // the work of a command on pb cannot have changed the entry before cycle t
+  function void change_not_before(bit [10:0] pb, longint t);
+    work_lo_blk[pb] = t;
+  endfunction
+
+  // views of pb that routing may have read at some cycle from t to t + bound
+  function void views_at(bit [10:0] pb, longint t, int bound, ref pd_route_view out[$]);
+    pd_route_view cur = view_of(pb, 0, 0);
+    int n = views.exists(pb) ? views[pb].size() : 0;
+    out.delete();
+    for (int k = 0; k <= n; k++) begin
+      bit starts_in_time = k == 0 || views[pb][k-1].lo <= t + bound;
+      bit ends_in_time = k == n || views[pb][k].hi >= t;
+      if (starts_in_time && ends_in_time) out.push_back(k == n ? cur : views[pb][k]);
+    end
+  endfunction
+
+  // host byte address of a pool line as one view translates it
+  static function bit [51:0] view_addr(pd_route_view v, int h, bit [31:0] pline, output bit hit);
+    bit [37:0] dpa = {v.hb[h], pline[20:0], 6'h0};
+    hit = 0;
+    for (int d = 0; d < 4; d++) begin
+      pd_dec_t c = v.dec[h][d];
+      longint unsigned off, g, w;
+      if (!c.en || longint'(dpa) < dpa_lo(c) || longint'(dpa) >= dpa_hi(c)) continue;
+      g = gran_bytes(c.gran);
+      w = ways_n(c.ways);
+      off = longint'(dpa) - dpa_lo(c);
+      hit = 1;
+      return 52'(hpa_lo(c) + ((off / g) * w + longint'(c.pos)) * g + off % g);
+    end
+    return 0;
   endfunction
 
   // pool line of a channel line, and the host address that reaches it through host h's map
@@ -498,6 +568,14 @@ class pd_ref;
   endfunction
 
   function void commit_apply();
+    bit noted[bit [10:0]];
+    foreach (cmd_q[i])
+      if (!noted.exists(cmd_q[i][10:0])) begin
+        noted[cmd_q[i][10:0]] = 1;
+        note_change(cmd_q[i][10:0], commit_lo, pd_log::cycle);
+      end
+    work_lo = pd_log::cycle;
+    work_lo_blk.delete();
     active = shadow;
     foreach (cmd_q[i]) begin
       bit [10:0] pb = cmd_q[i][10:0];
@@ -560,6 +638,7 @@ class pd_ref;
   // pool blocks a commit of the queued commands will sanitize, and the blocks and hosts whose
   // requests may meet the change (host mask per block)
   function void pending_effects(ref bit [10:0] san[$], ref bit [3:0] touched[bit [10:0]]);
+    commit_lo = pd_log::cycle;
     san.delete();
     touched.delete();
     foreach (cmd_q[i]) begin
@@ -583,6 +662,7 @@ class pd_ref;
       bit [10:0] pb = rcfg_wait[i][10:0];
       int hh = int'(rcfg_wait[i][25:24]);
       string e;
+      note_change(pb, work_lo_blk.exists(pb) ? work_lo_blk[pb] : work_lo, pd_log::cycle);
       case (rcfg_wait[i][30:28])
         MAP_ADD_OWNED: begin
           e = san_end(pb);
@@ -698,6 +778,32 @@ class pd_err_rec;
   endfunction
 endclass
 
+// one error event kept for the routing check, with the host reports each allowed view gives
+class pd_err_event;
+  longint seq;
+  longint cycle;
+  int kind;
+  int info;
+  int src;
+  bit [31:0] pline;
+  bit [3:0] cand_hosts[$];
+  bit cand_avalid[$][HOSTS];
+  bit [51:0] cand_addr[$][HOSTS];
+  bit [3:0] got;
+  bit got_avalid[HOSTS];
+  bit [51:0] got_addr[HOSTS];
+  bit fm_got;
+  bit checked;
+  int chosen = -1;
+endclass
+
+// an entry read from a log, with the cycle of its read
+class pd_err_seen;
+  pd_err_rec r;
+  longint cycle;
+  pd_err_event ev;
+endclass
+
 // error logs of the four hosts and the fabric manager (index LOG_FM)
 class pd_err_ref;
   pd_ref ref_model;
@@ -707,6 +813,13 @@ class pd_err_ref;
   pd_err_rec sent[5][$];
   longint events;
   longint by_kind[6];
+
+  // routing check for blocks whose holders change: events and the entries software read, matched
+  // once every event is old enough to have been routed
+  bit keep_events;
+  int route_bound = 400;
+  pd_err_event ev_list[$];
+  pd_err_seen seen[5][$];
 
   function new(pd_ref ref_model);
     this.ref_model = ref_model;
@@ -721,6 +834,8 @@ class pd_err_ref;
     end
     events = 0;
     foreach (by_kind[k]) by_kind[k] = 0;
+    ev_list.delete();
+    for (int g = 0; g < 5; g++) seen[g].delete();
   endfunction
 
   function void report(int g, pd_err_rec r);
@@ -746,6 +861,7 @@ class pd_err_ref;
     bit [10:0] pb = pline[31:21];
     events++;
     by_kind[kind]++;
+    if (keep_events) keep(kind, info, src, pline);
     if (ref_model.scrubbable(pb))
       for (int h = 0; h < HOSTS; h++)
         if (ref_model.rev_hvalid[pb][h]) begin
@@ -759,6 +875,7 @@ class pd_err_ref;
   function void timeout_event(bit [3:0] hosts);
     events++;
     by_kind[EK_SNP_TIMEOUT]++;
+    if (keep_events) keep(EK_SNP_TIMEOUT, int'(hosts), 4, 0);
     report(LOG_FM, make(EK_SNP_TIMEOUT, int'(hosts), 4, 0, '0));
   endfunction
 
@@ -789,6 +906,150 @@ class pd_err_ref;
         return "";
       end
     return $sformatf("log %0d: head %s matches no report of the model", g, r.show());
+  endfunction
+
+  function void keep(int kind, int info, int src, bit [31:0] pline);
+    pd_err_event e = new();
+    e.seq = events;
+    e.cycle = pd_log::cycle;
+    e.kind = kind;
+    e.info = info;
+    e.src = src;
+    e.pline = pline;
+    ev_list.push_back(e);
+  endfunction
+
+  function void seen_entry(int g, pd_err_rec r);
+    pd_err_seen s = new();
+    s.r = r;
+    s.cycle = pd_log::cycle;
+    seen[g].push_back(s);
+  endfunction
+
+  // the distinct host report sets the views allow; a time-out goes to no host
+  function void candidates(pd_err_event e);
+    pd_route_view vs[$];
+    e.cand_hosts.delete();
+    e.cand_avalid.delete();
+    e.cand_addr.delete();
+    if (e.kind == EK_SNP_TIMEOUT) begin
+      e.cand_hosts.push_back(0);
+      e.cand_avalid.push_back('{default: 0});
+      e.cand_addr.push_back('{default: 0});
+      return;
+    end
+    ref_model.views_at(e.pline[31:21], e.cycle, route_bound, vs);
+    foreach (vs[i]) begin
+      bit [3:0] hs = 0;
+      bit av[HOSTS];
+      bit [51:0] ad[HOSTS];
+      bit dup = 0;
+      for (int h = 0; h < HOSTS; h++) begin
+        av[h] = 0;
+        ad[h] = 0;
+        if ((vs[i].state == BLK_OWNED || vs[i].state == BLK_SHARED) && vs[i].hv[h]) begin
+          hs[h] = 1;
+          ad[h] = pd_ref::view_addr(vs[i], h, e.pline, av[h]);
+        end
+      end
+      foreach (e.cand_hosts[j])
+        if (e.cand_hosts[j] == hs && e.cand_avalid[j] == av && e.cand_addr[j] == ad) dup = 1;
+      if (dup) continue;
+      e.cand_hosts.push_back(hs);
+      e.cand_avalid.push_back(av);
+      e.cand_addr.push_back(ad);
+    end
+  endfunction
+
+  function bit allows(pd_err_event e, int g, pd_err_rec r);
+    if (r.kind != e.kind || r.info != e.info) return 0;
+    if (g == LOG_FM) return e.kind == EK_SNP_TIMEOUT ? !r.avalid : r.avalid && r.addr == {14'h0, e.pline, 6'h0};
+    foreach (e.cand_hosts[j])
+      if (e.cand_hosts[j][g] && e.cand_avalid[j][g] == r.avalid && (!r.avalid || e.cand_addr[j][g] == r.addr)) return 1;
+    return 0;
+  endfunction
+
+  function bit must(pd_err_event e, int g);
+    if (g == LOG_FM) return 1;
+    foreach (e.cand_hosts[j]) if (!e.cand_hosts[j][g]) return 0;
+    return 1;
+  endfunction
+
+  // every entry read is one report an allowed view gives, each event reaches exactly the hosts of one
+  // view, in source order within a log, and nothing is missing; events newer than the routing bound
+  // at the last read of a log are left for a later call. Returns the faults found.
+  function int route_check(ref string errs[$], input longint last_read);
+    int bad = 0;
+    foreach (ev_list[i]) candidates(ev_list[i]);
+    for (int g = 0; g < 5; g++) begin
+      longint last_seq[int];
+      foreach (seen[g][n]) begin
+        pd_err_seen s = seen[g][n];
+        pd_err_event pick = null;
+        if (s.ev != null) continue;
+
+        // the oldest event that must report here, else the oldest that may
+        foreach (ev_list[i]) begin
+          pd_err_event e = ev_list[i];
+          if (e.cycle > s.cycle || (g == LOG_FM ? e.fm_got : e.got[g % HOSTS]) || !allows(e, g, s.r)) continue;
+          if (must(e, g)) begin
+            pick = e;
+            break;
+          end
+          if (pick == null) pick = e;
+        end
+        if (pick == null) begin
+          errs.push_back($sformatf("log %0d: %s read in cycle %0d is no report any allowed routing gives", g, s.r.show(),
+                                   s.cycle));
+          bad++;
+          continue;
+        end
+        s.ev = pick;
+        if (g == LOG_FM) pick.fm_got = 1;
+        else begin
+          pick.got[g] = 1;
+          pick.got_avalid[g] = s.r.avalid;
+          pick.got_addr[g] = s.r.addr;
+        end
+        if (last_seq.exists(pick.src) && last_seq[pick.src] > pick.seq) begin
+          errs.push_back($sformatf("log %0d: event %0d of source %0d read after event %0d of the same source", g,
+                                   pick.seq, pick.src, last_seq[pick.src]));
+          bad++;
+        end
+        last_seq[pick.src] = pick.seq;
+      end
+    end
+
+    // events old enough at the last read: present in every log they must reach, and a set of one view
+    foreach (ev_list[i]) begin
+      pd_err_event e = ev_list[i];
+      bit one = 0;
+      if (e.checked || e.cycle + route_bound > last_read) continue;
+      e.checked = 1;
+      if (!e.fm_got) begin
+        errs.push_back($sformatf("fabric manager log: no entry of event %0d (kind %0d, pool line %h, cycle %0d)", e.seq,
+                                 e.kind, e.pline, e.cycle));
+        bad++;
+      end
+      foreach (e.cand_hosts[j]) begin
+        bit same = e.cand_hosts[j] == e.got;
+        for (int h = 0; h < HOSTS; h++)
+          if (e.got[h] && (e.got_avalid[h] != e.cand_avalid[j][h] || (e.got_avalid[h] && e.got_addr[h] != e.cand_addr[j][h])))
+            same = 0;
+        if (same) begin
+          one = 1;
+          e.chosen = j;
+        end
+      end
+      if (!one) begin
+        string sets = "";
+        foreach (e.cand_hosts[j]) sets = {sets, $sformatf(" %b", e.cand_hosts[j])};
+        errs.push_back($sformatf("event %0d (kind %0d, pool line %h, cycle %0d) reached hosts %b, allowed sets%s", e.seq,
+                                 e.kind, e.pline, e.cycle, e.got, sets));
+        bad++;
+      end
+    end
+    return bad;
   endfunction
 
   function void sync(int g);
@@ -825,11 +1086,16 @@ class pd_scrub_ref;
   int max_in_flight[CHANS];
   longint ar_at[$];
 
+  // blocks the walk entered while they were owned or shared, which it scrubs to their end even if
+  // they are released meanwhile
+  bit entered[bit [10:0]];
+
   function new(pd_ref ref_model);
     this.ref_model = ref_model;
   endfunction
 
   function void reset();
+    entered.delete();
     armed = 0;
     used = 0;
     obs_rd.delete();
@@ -860,12 +1126,18 @@ class pd_scrub_ref;
     used = 1;
     start = pos;
     this.interval = interval;
+    entered.delete();
+  endfunction
+
+  function bit walked(bit [10:0] pb);
+    return ref_model.scrubbable(pb) || entered.exists(pb);
   endfunction
 
   // a read belongs to the open run when its block is scrubbed and it lies less than half the pool ahead
   function string claim(int c, bit [31:0] pline, longint now);
     bit [31:0] ahead = pline - start;
-    if (!ref_model.scrubbable(pline[31:21]))
+    if (ref_model.scrubbable(pline[31:21])) entered[pline[31:21]] = 1;
+    if (!walked(pline[31:21]))
       return $sformatf("scrub read of pool line %h in block %0d, state %0d", pline, pline[31:21],
                        ref_model.rev_state[pline[31:21]]);
     if (ahead[31]) return $sformatf("scrub read of pool line %h behind the start %h of the walk", pline, start);
@@ -909,7 +1181,7 @@ class pd_scrub_ref;
         bit [32:0] blk_end = {cur[32:21] + 12'd1, 21'h0};
         bit [32:0] seg = blk_end < stop ? blk_end : stop;
         bit [31:0] l = cur[31:0];
-        if (ref_model.scrubbable(l[31:21])) begin
+        if (walked(l[31:21])) begin
           if (pass == 0) total += longint'(seg - cur);
           else
             for (bit [32:0] x = cur; x < seg; x++) begin

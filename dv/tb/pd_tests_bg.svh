@@ -169,13 +169,16 @@ function bit [15:0] log_base(int g);
   return g == LOG_FM ? R_ERRLOG_FM : R_ERRLOG_HOST + 16'(g) * 16'h10;
 endfunction
 
-task log_head(int g, output pd_err_rec r, output bit [31:0] head);
+// under traffic a report may land between the head read and the address reads, so a live read of an
+// empty head skips the address registers
+task log_head(int g, output pd_err_rec r, output bit [31:0] head, input bit live = 0);
   bit [31:0] lo, hi;
   bit [15:0] b = log_base(g);
   rd(b, head);
+  r = new();
+  if (live && !head[0]) return;
   rd(b + 16'h4, lo);
   rd(b + 16'h8, hi);
-  r = new();
   r.kind = int'(head[3:1]);
   r.info = int'(head[7:4]);
   r.avalid = head[8];
@@ -1033,3 +1036,4 @@ task t_bg_selfcheck();
   env.scrub_ref.reset();
   drain();
 endtask
+

@@ -689,3 +689,574 @@ task t_san_share();
   wait_init(0);
   check_rev_state(pb, BLK_DIRTY);
 endtask
+
+// error logs read as software reads them: the status bit is cleared, then each head is read and popped.
+// A log that held entries before the clear must have had its status bit and, for a host, irq_host set.
+task log_read_all(int g, output int n);
+  pd_err_rec r;
+  bit [31:0] head;
+  bit [31:0] st;
+  bit [15:0] st_addr = g == LOG_FM ? R_FM_IRQ_STATUS : hreg(g, O_HOST_IRQ_STATUS);
+  bit [31:0] st_bit = g == LOG_FM ? 32'h1 << FM_ERRLOG : 32'h1;
+  bit line;
+  int held;
+  n = 0;
+  log_head(g, r, head, 1);
+  held = int'(head[15:12]);
+  pd_log::check(head[31:16] == 0, $sformatf("log %0d: OVERFLOW %0d, the test drains too rarely", g, head[31:16]));
+  if (head[31:16] != 0) wr(log_base(g) + 16'hC, 32'h2);
+  rd(st_addr, st);
+  line = g == LOG_FM ? 1'b1 : vif.irq_host[g];
+  if (held != 0)
+    pd_log::check((st & st_bit) != 0 && line,
+                  $sformatf("log %0d: %0d entries held with the ERRLOG status %0d and interrupt %0d", g, held,
+                            (st & st_bit) != 0, line));
+  wr(st_addr, st_bit);
+  for (int i = 0; i < 64; i++) begin
+    log_head(g, r, head, 1);
+    if (!head[0]) break;
+    env.err_ref.seen_entry(g, r);
+    wr(log_base(g) + 16'hC, 32'h1);
+    n++;
+  end
+  pd_log::check(!head[0] && head[15:12] == 0, $sformatf("log %0d: head %h after every entry was popped", g, head));
+endtask
+
+longint drained_at;
+
+task logs_read_all(output int n);
+  longint from = env.now;
+  n = 0;
+  for (int g = 0; g <= LOG_FM; g++) begin
+    int k;
+    log_read_all(g, k);
+    n += k;
+  end
+  drained_at = from;
+endtask
+
+// cycles spent reading the logs every few hundred cycles
+task cycles_draining(int n, int every = 400);
+  longint stop_at = env.now + longint'(n);
+  while (env.now < stop_at) begin
+    int k;
+    cycles(every);
+    logs_read_all(k);
+  end
+endtask
+
+// everything routed and read, then every entry and event against the routing model
+task route_verdict(string what, int min_events);
+  string errs[$];
+  int bad;
+  int n;
+  int amb = 0;
+  int to_hosts = 0;
+  cycles(env.err_ref.route_bound + 100);
+  logs_read_all(n);
+  bad = env.err_ref.route_check(errs, drained_at);
+  foreach (errs[i]) if (i < 30) pd_log::err(errs[i]);
+  foreach (env.err_ref.ev_list[i]) begin
+    pd_err_event e = env.err_ref.ev_list[i];
+    if (e.cand_hosts.size() > 1) amb++;
+    if (e.got != 0) to_hosts++;
+    if (!e.checked) pd_log::err($sformatf("%s: event %0d of cycle %0d left unchecked", what, e.seq, e.cycle));
+  end
+  pd_log::check(bad == 0, $sformatf("%s: %0d routing faults", what, bad));
+  pd_log::check(env.err_ref.ev_list.size() >= min_events,
+                $sformatf("%s: %0d error events, at least %0d expected", what, env.err_ref.ev_list.size(), min_events));
+  $display("%s: %0d error events checked, %0d reached hosts, %0d with more than one allowed set of hosts", what,
+           env.err_ref.ev_list.size(), to_hosts, amb);
+
+  // nothing is left to report, so a cleared status stays clear
+  for (int g = 0; g <= LOG_FM; g++) begin
+    bit [31:0] d;
+    if (g == LOG_FM) begin
+      rd(R_FM_IRQ_STATUS, d);
+      pd_log::check(!d[FM_ERRLOG], $sformatf("%s: FM ERRLOG set with no report left", what));
+    end else begin
+      rd(hreg(g, O_HOST_IRQ_STATUS), d);
+      pd_log::check(!d[0] && !vif.irq_host[g], $sformatf("%s: host%0d ERRLOG set with no report left", what, g));
+    end
+  end
+endtask
+
+// events on pool block pb from cycle lo to hi, and how many reached exactly the hosts given
+function void events_on(bit [10:0] pb, longint lo, longint hi, bit [3:0] hosts, output int n, output int hit);
+  n = 0;
+  hit = 0;
+  foreach (env.err_ref.ev_list[i]) begin
+    pd_err_event e = env.err_ref.ev_list[i];
+    if (e.kind == EK_SNP_TIMEOUT || e.pline[31:21] != pb || e.cycle < lo || e.cycle > hi) continue;
+    n++;
+    if (e.got == hosts) hit++;
+  end
+endfunction
+
+task expect_events(string what, bit [10:0] pb, longint lo, longint hi, bit [3:0] hosts, int min_n);
+  int n, hit;
+  events_on(pb, lo, hi, hosts, n, hit);
+  $display("%s: %0d events on pool block %0d in cycles %0d to %0d, %0d to hosts %b", what, n, pb, lo, hi, hit, hosts);
+  pd_log::check(n >= min_n && hit == n,
+                $sformatf("%s: %0d of %0d events reached hosts %b, at least %0d expected and all", what, hit, n, hosts,
+                          min_n));
+endtask
+
+// a fresh line of pool block pb marked poisoned, corrected or failing and accessed by host h
+function pd_txn bad_read(int h, bit [10:0] pb, bit corrected = 0);
+  bit [31:0] pl = {pb, 21'(rng.below(BLOCK_LINES))};
+  if (corrected) mark_corr(pl);
+  else mark_poison(pl);
+  return req(h, OP_RD, haddr(h, key_of_pool_line(pl)));
+endfunction
+
+function pd_txn bad_write(int h, bit [10:0] pb);
+  bit [31:0] pl = {pb, 21'(rng.below(BLOCK_LINES))};
+  mark_fail(pl);
+  return req(h, OP_WR, haddr(h, key_of_pool_line(pl)), rng.line());
+endfunction
+
+// hosts that reach pool block pb through a valid forward entry
+function bit [3:0] mappers(bit [10:0] pb);
+  bit [3:0] m = 0;
+  for (int h = 0; h < HOSTS; h++)
+    if (env.ref_model.may_access(h, pb) && env.ref_model.fwd_valid[h][hblk_of(h, pb)] &&
+        env.ref_model.fwd_blk[h][hblk_of(h, pb)] == pb)
+      m[h] = 1;
+  return m;
+endfunction
+
+// up to two hosts that map pb read a poisoned line of it, and sometimes a corrected one or a write of
+// a failing line; few enough that no log fills between two reads of the logs
+function void errors_on(bit [10:0] pb, ref pd_txn ts[$], input int hosts = 2);
+  bit [3:0] m = mappers(pb);
+  int picked = 0;
+  int first = int'(rng.below(HOSTS));
+  for (int i = 0; i < HOSTS && picked < hosts; i++) begin
+    int h = (first + i) % HOSTS;
+    if (!m[h]) continue;
+    picked++;
+    ts.push_back(bad_read(h, pb));
+    if (rng.chance(300)) ts.push_back(bad_read(h, pb, 1));
+    if (rng.chance(250)) ts.push_back(bad_write(h, pb));
+  end
+endfunction
+
+// scrub walks a block from a random line, with corrected and poisoned lines every 30 to 50 lines
+task scrub_errors(bit [10:0] pb, int lines, int interval, output bit [31:0] from);
+  bit [31:0] pl;
+  from = {pb, 21'(rng.below(BLOCK_LINES / 2))};
+  pl = from;
+  while (pl < from + 32'(lines)) begin
+    pl += 32'(rng.range(30, 50));
+    if (rng.chance(300)) mark_poison(pl);
+    else mark_corr(pl);
+  end
+  scrub_start(from, interval);
+endtask
+
+// blocks added, shared, unshared and released under random traffic, with poisoned, corrected and
+// failing lines read and written around every change and scrub walking a shared block
+task t_rcfg_random_err();
+  bit [31:0] from;
+  pd_txn ts[$];
+  int n;
+  start();
+  sf_setup(2, 2);
+  bg_enable();
+  backpressure(100, 10);
+  irq_setup(32'h1 << FM_ERRLOG | 32'h1 << FM_RELEASE_DONE | 32'h1 << FM_UNSHARE_DONE | 32'h1 << FM_SHARE_DONE);
+  env.err_ref.keep_events = 1;
+  for (int h = 0; h < HOSTS; h++) begin
+    traffic(h, 600, 300, 10, 300, 700);
+    env.gen[h].shr_pm = 500;
+    env.host[h].delay_max = 8;
+    snoop_delay(h, 0, 60);
+  end
+  scrub_errors(sh_pool[rng.below(sh_pool.size())], 600, 48, from);
+  for (int phase = 0; phase < 12; phase++) begin
+    int h = int'(rng.below(HOSTS));
+    bit [2:0] op;
+    bit [10:0] pb;
+    bit [10:0] cands[$];
+    cycles_draining(800 + int'(rng.below(1200)));
+    case (rng.below(4))
+      0: op = MAP_ADD_OWNED;
+      1: op = MAP_ADD_SHARER;
+      2: op = MAP_REMOVE_SHARER;
+      default: op = MAP_CLEAR_OMH;
+    endcase
+    for (int b = 0; b < 2048; b++) begin
+      bit [2:0] st = env.ref_model.rev_state[b];
+      bit hv = env.ref_model.rev_hvalid[b][h];
+      int o = int'(env.ref_model.rev_owner[b]);
+      if ((op == MAP_ADD_SHARER && st inside {BLK_OWNED, BLK_SHARED} && !hv) ||
+          (op == MAP_REMOVE_SHARER && st == BLK_SHARED && hv && o != h) ||
+          (op == MAP_CLEAR_OMH && st == BLK_SHARED && env.ref_model.fwd_omh[o][hblk_of(o, 11'(b))]))
+        cands.push_back(11'(b));
+    end
+    if (cands.size() == 0) op = MAP_ADD_OWNED;
+
+    // errors in flight across the commit, and more right after it
+    if (op != MAP_ADD_OWNED) begin
+      pb = cands[rng.below(cands.size())];
+      errors_on(pb, ts);
+      cycles(int'(rng.below(160)));
+    end
+    case (op)
+      MAP_ADD_OWNED: add_owned(h, pb);
+      MAP_ADD_SHARER: begin
+        map_cmd(map_word(h, next_hblk(h), pb, MAP_ADD_SHARER));
+        commit();
+      end
+      MAP_REMOVE_SHARER: remove_sharer(h, pb);
+      default: clear_omh(pb);
+    endcase
+    $display("[%0d] phase %0d: op %0d host %0d pool block %0d", env.now, phase, op, h, pb);
+    for (int k = 0; k < HOSTS; k++) std_traffic(k);
+    logs_read_all(n);
+    errors_on(pb, ts);
+  end
+  cycles_draining(1500);
+  stop_traffic();
+  scrub_stop();
+  drain();
+  scrub_check("scrub under reconfiguration", 100);
+
+  // a release with errors of its block in flight
+  begin
+    bit [10:0] cands[$];
+    bit [10:0] pb;
+    for (int b = 0; b < 2048; b++) if (env.ref_model.rev_state[b] inside {BLK_OWNED, BLK_SHARED}) cands.push_back(11'(b));
+    pb = cands[rng.below(cands.size())];
+    for (int k = 0; k < HOSTS; k++) traffic(k, 600, 300, 10, 300, 700);
+    cycles(500);
+    errors_on(pb, ts);
+    cycles(int'(rng.below(160)));
+    $display("[%0d] release of pool block %0d (state %0d)", env.now, pb, env.ref_model.rev_state[pb]);
+    release_block(pb, 0);
+    cycles_draining(3000);
+    wait_san_start(pb, 10000);
+  end
+  drain();
+  route_verdict("random reconfiguration", 40);
+  $display("requests cut off by a commit %0d, of which refused %0d", env.n_either_done, env.n_either_refused);
+  sf_quiet_check();
+endtask
+
+// reads of poisoned lines and a failing write of pool block pb, each at memory before the task returns
+task slow_errors(bit [10:0] pb, int latency, ref pd_txn ts[$], output longint last_ar);
+  pd_txn mine[$];
+  for (int c = 0; c < CHANS; c++) env.mem[c].latency = latency;
+  errors_on(pb, mine, 2);
+  mine.push_back(bad_write(int'(env.ref_model.rev_owner[pb]), pb));
+  last_ar = 0;
+  foreach (mine[i]) begin
+    int n = 0;
+    while (!mine[i].axi_seen && n < 2000) begin
+      cycles(1);
+      n++;
+    end
+    pd_log::check(mine[i].axi_seen, $sformatf("host%0d tag %h never reached memory", mine[i].host, mine[i].tag));
+    if (mine[i].ar_cycle > last_ar) last_ar = mine[i].ar_cycle;
+    ts.push_back(mine[i]);
+  end
+  for (int c = 0; c < CHANS; c++) env.mem[c].latency = 120;
+endtask
+
+// a shared block is released while reads of poisoned lines, a failing write and scrub of the block are
+// in flight, and its first zero write on each channel fails: once the block is releasing, every report
+// goes to the fabric manager alone
+task t_err_release();
+  bit [10:0] pb;
+  bit [31:0] from;
+  bit [31:0] d;
+  pd_txn ts[$];
+  longint last_ar;
+  longint t_commit;
+  longint t_quiet;
+  int n;
+  start();
+  std_setup(2);
+  bg_enable();
+  irq_setup(32'h1 << FM_ERRLOG | 32'h1 << FM_RELEASE_DONE);
+  env.err_ref.keep_events = 1;
+  share_block(1, 0, 4'b0111, 0, pb);
+  for (int h = 0; h < HOSTS; h++) begin
+    std_traffic(h);
+    traffic(h, 600, 250, 0, 300, 300);
+  end
+  scrub_errors(pb, 1200, 32, from);
+
+  // errors while the block is shared reach its three hosts
+  cycles_draining(2000, 500);
+  errors_on(pb, ts, 3);
+  cycles_draining(2000, 500);
+
+  // reads of poisoned lines and a failing write wait at a 1,500-cycle memory across the commit
+  for (int c = 0; c < CHANS; c++) env.mem[c].fail_san = 1;
+  slow_errors(pb, 1500, ts, last_ar);
+  t_commit = env.now;
+  release_block(pb, 0);
+  $display("[%0d] release committed, slow accesses at memory since cycle %0d", env.now, last_ar);
+
+  // reports routed before the change have landed 50 cycles after the commit
+  cycles(50);
+  logs_read_all(n);
+  t_quiet = env.now;
+  for (int h = 0; h < HOSTS; h++) env.irq_host_seen[h] = 0;
+  cycles_draining(2500, 400);
+  wait_san_start(pb, 0);
+  cycles_draining(3000, 400);
+  scrub_stop();
+  drain();
+  foreach (ts[i]) pd_log::check(ts[i].done_cycle >= 0, $sformatf("host%0d tag %h never completed", ts[i].host, ts[i].tag));
+  rd(R_SAN_ERR, d);
+  pd_log::check(d[15:0] == 2 && d[26:16] == pb, $sformatf("SAN_ERR %h, expected two errors in block %0d", d, pb));
+  scrub_check("scrub of a released block", 100);
+
+  // no host heard of the block once it was releasing
+  for (int h = 0; h < HOSTS; h++) begin
+    rd(hreg(h, O_HOST_IRQ_STATUS), d);
+    pd_log::check(!d[0] && !env.irq_host_seen[h],
+                  $sformatf("host%0d ERRLOG status %0d, irq_host seen %0d after the release took effect", h, d[0],
+                            env.irq_host_seen[h]));
+  end
+  route_verdict("release", 20);
+  expect_events("before the release", pb, 0, t_commit - env.err_ref.route_bound, 4'b0111, 4);
+  expect_events("during the release", pb, t_quiet, env.now, 4'b0000, 8);
+endtask
+
+// host 1 leaves a block of host 0 shared with hosts 1 and 2, with reads of poisoned lines at memory
+// that hold the drain open: until the drain has ended every report still reaches host 1, and once
+// UNSHARE_DONE has risen only hosts 0 and 2 hear of the block
+task t_err_unshare();
+  bit [10:0] pb;
+  bit [31:0] from;
+  bit [31:0] d;
+  pd_txn ts[$];
+  pd_txn held[$];
+  longint last_ar;
+  longint last_r = 0;
+  longint t_commit;
+  longint t_done;
+  int n;
+  start();
+  std_setup(2);
+  irq_setup(32'h1 << FM_ERRLOG | 32'h1 << FM_UNSHARE_DONE);
+  bg_enable();
+  env.err_ref.keep_events = 1;
+  share_block(0, 0, 4'b0111, 0, pb);
+  for (int h = 0; h < HOSTS; h++) begin
+    std_traffic(h);
+    traffic(h, 600, 250, 0, 300, 300);
+  end
+  scrub_errors(pb, 1200, 32, from);
+  cycles_draining(2000, 500);
+  errors_on(pb, ts, 3);
+  cycles_draining(1500, 500);
+
+  // host 1's reads and writes of the block, and some of the others, are at memory at the commit
+  slow_errors(pb, 1500, held, last_ar);
+  for (int i = 0; i < 2; i++) begin
+    held.push_back(bad_read(1, pb));
+    cycles(4);
+  end
+  begin
+    int k = 0;
+    while (!(held[held.size()-1].axi_seen && held[held.size()-2].axi_seen) && k < 1000) begin
+      cycles(1);
+      k++;
+    end
+  end
+  t_commit = env.now;
+  remove_sharer(1, pb, 0);
+  $display("[%0d] remove sharer committed", env.now);
+
+  // requests of hosts 0 and 2 sent during the drain come back before it ends
+  for (int i = 0; i < 4; i++) begin
+    cycles(200);
+    errors_on(pb, ts, 2);
+    logs_read_all(n);
+  end
+  for (int k = 0; k < 10; k++) begin
+    bit all_done = 1;
+    foreach (held[i]) if (held[i].done_cycle < 0) all_done = 0;
+    if (all_done) break;
+    cycles_draining(400, 200);
+  end
+  foreach (held[i]) begin
+    wait_done(held[i], 4000);
+    if (held[i].r_cycle > last_r) last_r = held[i].r_cycle;
+    if (held[i].b_cycle > last_r) last_r = held[i].b_cycle;
+  end
+  env.ref_model.change_not_before(pb, last_r);
+  $display("[%0d] accesses mapped before the commit all answered by cycle %0d", env.now, last_r);
+  wait_rcfg_done();
+  t_done = env.now;
+  check_irq(FM_UNSHARE_DONE);
+  check_tables(pb);
+
+  // after the change host 1 gets nothing
+  cycles(50);
+  logs_read_all(n);
+  for (int h = 0; h < HOSTS; h++) env.irq_host_seen[h] = 0;
+  for (int i = 0; i < 3; i++) begin
+    errors_on(pb, ts, 2);
+    cycles_draining(1200, 400);
+  end
+  scrub_stop();
+  drain();
+  scrub_check("scrub of a block losing a sharer", 100);
+  rd(hreg(1, O_HOST_IRQ_STATUS), d);
+  pd_log::check(!d[0] && !env.irq_host_seen[1],
+                $sformatf("host1 ERRLOG status %0d, irq_host seen %0d after it left the block", d[0], env.irq_host_seen[1]));
+  route_verdict("remove sharer", 20);
+  expect_events("before the commit", pb, 0, t_commit - env.err_ref.route_bound, 4'b0111, 3);
+  expect_events("during the drain", pb, env.ref_model.work_lo + 1, last_r - env.err_ref.route_bound, 4'b0111, 6);
+  expect_events("after the removal", pb, t_done + env.err_ref.route_bound, env.now, 4'b0101, 4);
+endtask
+
+// host 3 is added as a sharer of host 0's private block while reads of poisoned lines, one every 16
+// cycles from 40 cycles before the commit, return around it: a report routed after the commit reaches host 3 even before its forward entry is valid
+task t_err_share();
+  bit [10:0] pb;
+  bit [31:0] from;
+  pd_txn ts[$];
+  longint t_commit;
+  longint t_done;
+  int n;
+  start();
+  std_setup(2);
+  irq_setup(32'h1 << FM_ERRLOG | 32'h1 << FM_SHARE_DONE);
+  bg_enable();
+  env.err_ref.keep_events = 1;
+  pb = pool_of(0, 1);
+  for (int h = 0; h < HOSTS; h++) traffic(h, 600, 250, 0, 300, 300);
+  scrub_errors(pb, 1200, 32, from);
+  for (int i = 0; i < 2; i++) begin
+    errors_on(pb, ts, 1);
+    cycles_draining(1500, 500);
+  end
+
+  // reads of poisoned lines every 8 cycles from 80 cycles before the commit to well after it
+  fork
+    for (int i = 0; i < 6; i++) begin
+      ts.push_back(bad_read(0, pb));
+      cycles(16);
+    end
+    begin
+      cycles(40);
+      t_commit = env.now;
+      map_cmd(map_word(3, sh_hblk(3, 0), pb, MAP_ADD_SHARER));
+      commit(0);
+      t_done = env.now;
+      $display("[%0d] add sharer committed", env.now);
+    end
+  join
+  cycles(100);
+  logs_read_all(n);
+  wait_rcfg_done();
+  check_irq(FM_SHARE_DONE);
+  check_tables(pb);
+  clear_omh(pb);
+
+  // the new sharer reads poisoned lines too
+  for (int i = 0; i < 3; i++) begin
+    ts.push_back(bad_read(3, pb));
+    ts.push_back(bad_read(0, pb, 1));
+    cycles_draining(1200, 400);
+  end
+  scrub_stop();
+  drain();
+  scrub_check("scrub of a block gaining a sharer", 100);
+  route_verdict("add sharer", 16);
+  expect_events("before the commit", pb, 0, t_commit - env.err_ref.route_bound, 4'b0001, 2);
+  expect_events("right after the commit", pb, t_done, t_done + 400, 4'b1001, 3);
+  expect_events("after the sharer's entry", pb, t_done + 400, env.now, 4'b1001, 4);
+endtask
+
+function void seen_as(int g, int kind, int info, bit [51:0] addr);
+  pd_err_rec r = new();
+  r.kind = kind;
+  r.info = info;
+  r.avalid = 1;
+  r.addr = addr;
+  env.err_ref.seen_entry(g, r);
+endfunction
+
+function int faults_like(string errs[$], string what);
+  int n = 0;
+  foreach (errs[i])
+    for (int j = 0; j + what.len() <= errs[i].len(); j++)
+      if (errs[i].substr(j, j + what.len() - 1) == what) begin
+        n++;
+        break;
+      end
+  return n;
+endfunction
+
+// the routing check alone: a report to a host that held the block at neither time, an event that
+// reached part of a set, an event missing from the fabric manager's log and two entries of one
+// source out of order must each be found, and reads that match the model must not
+task t_err_route_selfcheck();
+  bit [10:0] pb;
+  bit hit;
+  string errs[$];
+  bit [51:0] a;
+  start();
+  std_setup(1);
+  pb = pool_of(1, 0);
+  env.err_ref.keep_events = 1;
+
+  // host 1's block: its own entry and the fabric manager's
+  env.err_ref.line_event(EK_READ_POISON, 1, 0, {pb, 21'h5});
+  cycles(5);
+  seen_as(1, EK_READ_POISON, 1, env.ref_model.host_addr_of_line(1, {pb, 21'h5}, hit));
+  seen_as(LOG_FM, EK_READ_POISON, 1, {14'h0, pb, 21'h5, 6'h0});
+  pd_log::check(env.err_ref.route_check(errs, env.now + 100000) == 0 && errs.size() == 0,
+                $sformatf("a matching read is reported: %p", errs));
+
+  // host 2 joins 100 cycles after an event, which may reach host 1 or hosts 1 and 2, but not host 2 alone
+  env.err_ref.line_event(EK_SCRUB_CORR, 4, 1, {pb, 21'h9});
+  cycles(100);
+  env.ref_model.note_change(pb, env.now - 10, env.now);
+  env.ref_model.rev_state[pb] = BLK_SHARED;
+  env.ref_model.rev_hvalid[pb][2] = 1;
+  env.ref_model.rev_hblk[pb][2] = std_hblk(2, 1);
+  a = env.ref_model.host_addr_of_line(2, {pb, 21'h9}, hit);
+  pd_log::check(hit, "host 2 has no address for the test line");
+  seen_as(2, EK_SCRUB_CORR, 4, a);
+  seen_as(LOG_FM, EK_SCRUB_CORR, 4, {14'h0, pb, 21'h9, 6'h0});
+
+  // host 3 never held the block, and the fabric manager misses an event
+  env.err_ref.line_event(EK_READ_POISON, 2, 1, {pb, 21'h11});
+  cycles(5);
+  seen_as(3, EK_READ_POISON, 2, 52'h1234_5678_0040);
+
+  // two events of channel 0 read in reverse order
+  env.err_ref.line_event(EK_READ_POISON, 1, 0, {pb, 21'h21});
+  cycles(1);
+  env.err_ref.line_event(EK_READ_POISON, 1, 0, {pb, 21'h22});
+  cycles(5);
+  for (int i = 0; i < 2; i++) begin
+    bit [20:0] l = i == 0 ? 21'h22 : 21'h21;
+    seen_as(1, EK_READ_POISON, 1, env.ref_model.host_addr_of_line(1, {pb, l}, hit));
+    seen_as(2, EK_READ_POISON, 1, env.ref_model.host_addr_of_line(2, {pb, l}, hit));
+    seen_as(LOG_FM, EK_READ_POISON, 1, {14'h0, pb, l, 6'h0});
+  end
+  void'(env.err_ref.route_check(errs, env.now + 100000));
+  foreach (errs[i]) $display("found: %s", errs[i]);
+  pd_log::check(faults_like(errs, "reached hosts 0100") == 1, "a report to part of an allowed set not found");
+  pd_log::check(faults_like(errs, "log 3:") == 1, "a report to a host that never held the block not found");
+  pd_log::check(faults_like(errs, "fabric manager log: no entry") == 1 && faults_like(errs, "reached hosts 0000") == 1,
+                "an event missing from the fabric manager's log and its hosts' logs not found");
+  pd_log::check(faults_like(errs, "of the same source") == 3, "entries of one source out of order not found in each log");
+  pd_log::check(errs.size() == 7, $sformatf("%0d faults found, expected 7", errs.size()));
+
+  // the block as the design holds it again
+  env.ref_model.rev_state[pb] = BLK_OWNED;
+  env.ref_model.rev_hvalid[pb][2] = 0;
+  env.ref_model.rev_hblk[pb][2] = 0;
+  env.err_ref.keep_events = 0;
+endtask
