@@ -396,7 +396,8 @@ target. ``make test-top-known`` runs the tests of
 ``$(BUILD)/top/sim +test=NAME +seed=N +verilator+seed+N
 +verilator+rand+reset+2``. Every run starts from random initial state.
 ``+debug`` prints the port activity, ``+windows=N`` sets the number of
-share windows, and ``+no_zero_mask`` keeps the generated partial-write masks
+share windows, ``+long_cycles=N`` runs ``perf_share`` or ``perf_guarantee``
+for N cycles after warmup (see Performance measurements), and ``+no_zero_mask`` keeps the generated partial-write masks
 nonzero, which only serves to tell failures apart. The log of each run is ``$(BUILD)/top/NAME-SEED.log``.
 
 The scrub and error-log tests each run between 2,000 and 30,000 cycles, a
@@ -1039,7 +1040,14 @@ with every host backlogged at 2:1 reads to writes and half of each host's
 traffic on four shared blocks, over 10,000 cycles after 3,000 of warmup.
 
 The share target is checked in four windows only, to keep the test list under
-its run-time budget. The regulator tests hold the limit exactly, but only ask
+its run-time budget. ``make share-long`` runs ``perf_share`` and
+``perf_guarantee`` on their seeds with ``+long_cycles=1000000`` (set by
+``SHARE_LONG_CYCLES``), outside CI. Each test then counts the lines of every
+requester in 10,000-cycle steps after the same warmup and checks every
+20,000-cycle window that starts on a step, which gives every consecutive
+window and every window offset by 10,000 cycles, against the same target. It
+prints the worst figure of each kind of window and fails on any window that
+misses. The logs go to ``$(BUILD)/top/share-long``. The regulator tests hold the limit exactly, but only ask
 for half the regulated rate as a floor, because deficit round robin need not
 grant a requester in the first cycle it conforms.
 

@@ -19,35 +19,112 @@ endtask
 task t_perf_share();
   int weight[4] = '{4, 2, 1, 1};
   int windows = 4;
+  longint long_cycles = 0;
   void'($value$plusargs("windows=%d", windows));
+  void'($value$plusargs("long_cycles=%d", long_cycles));
   start();
   std_setup(8);
   set_caps(128, 64, 32, 32);
   for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), 32'(weight[h]));
   for (int h = 0; h < HOSTS; h++) flood(h);
   cycles(5000);
+  if (long_cycles > 0) begin
+    share_long(long_cycles, weight, 0);
+    return;
+  end
   for (int w = 0; w < windows; w++) begin
     longint d[5];
     longint tot;
-    real worst = 0.0;
-    string shares = "";
+    real worst;
+    string shares;
     count_lines(20000, d, tot);
-    for (int h = 0; h < HOSTS; h++) begin
-      real share = tot == 0 ? 0.0 : real'(d[h]) / real'(tot);
-      real target = real'(weight[h]) / 8.0;
-      real dev = share / target - 1.0;
-      if (dev < 0) dev = -dev;
-      if (dev > worst) worst = dev;
-      shares = {shares, $sformatf(" %0.4f", share)};
-    end
+    worst = share_dev(d, tot, weight, shares);
     $display("window %0d shares%s, %0.4f lines a cycle", w, shares, real'(tot) / 20000.0);
     perf($sformatf("share_window%0d_max_rel_dev", w), worst, 0.03, worst <= 0.03);
   end
 endtask
 
+// worst relative deviation of a host's share from its weighted share
+function real share_dev(longint d[5], longint tot, int weight[4], output string shares);
+  real worst = 0.0;
+  shares = "";
+  for (int h = 0; h < HOSTS; h++) begin
+    real share = tot == 0 ? 0.0 : real'(d[h]) / real'(tot);
+    real target = real'(weight[h]) / 8.0;
+    real dev = share / target - 1.0;
+    if (dev < 0) dev = -dev;
+    if (dev > worst) worst = dev;
+    shares = {shares, $sformatf(" %0.4f", share)};
+  end
+  return worst;
+endfunction
+
+// lines counted in 10,000-cycle steps, then every 20,000-cycle window that starts on a step: the
+// even steps give the consecutive windows and the odd ones the windows offset by 10,000 cycles
+task share_long(longint n, int weight[4], bit guarantee);
+  longint step[$];
+  longint prev[5];
+  int steps = int'(n / 10000);
+  real worst[2] = '{guarantee ? 1.0 : 0.0, guarantee ? 1.0 : 0.0};
+  int at[2] = '{-1, -1};
+  int missed[2] = '{0, 0};
+  int count[2] = '{0, 0};
+  prev = env.lines_by_host;
+  for (int i = 0; i < steps; i++) begin
+    cycles(10000);
+    for (int r = 0; r < 5; r++) begin
+      step.push_back(env.lines_by_host[r] - prev[r]);
+      prev[r] = env.lines_by_host[r];
+    end
+  end
+  for (int k = 0; k + 1 < steps; k++) begin
+    longint d[5];
+    longint tot = 0;
+    string shares;
+    real fig;
+    bit pass;
+    int kind = k % 2;
+    for (int r = 0; r < 5; r++) begin
+      d[r] = step[5*k+r] + step[5*(k+1)+r];
+      tot += d[r];
+    end
+    if (guarantee) begin
+      fig = tot == 0 ? 0.0 : real'(d[0]) / real'(tot);
+      pass = fig >= 0.25;
+      shares = $sformatf(" %0.4f", fig);
+      if (fig < worst[kind]) begin
+        worst[kind] = fig;
+        at[kind] = k;
+      end
+    end else begin
+      fig = share_dev(d, tot, weight, shares);
+      pass = fig <= 0.03;
+      if (fig > worst[kind]) begin
+        worst[kind] = fig;
+        at[kind] = k;
+      end
+    end
+    count[kind]++;
+    if (!pass) begin
+      missed[kind]++;
+      $display("window from cycle %0d after warmup misses, shares%s", 10000 * k, shares);
+    end
+    pd_log::check(pass, $sformatf("20,000-cycle window from cycle %0d after warmup: %0.4f", 10000 * k, fig));
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    string what = kind == 0 ? "consecutive" : "offset";
+    $display("%0d %s windows over %0d cycles, %0d missed, worst %0.4f from cycle %0d after warmup", count[kind], what,
+             10000 * steps, missed[kind], worst[kind], 10000 * at[kind]);
+    if (guarantee) perf($sformatf("guarantee_share_host0_worst_%s", what), worst[kind], 0.25, worst[kind] >= 0.25);
+    else perf($sformatf("share_max_rel_dev_worst_%s", what), worst[kind], 0.03, worst[kind] <= 0.03);
+  end
+  pd_log::check(steps >= 3, "a long run needs at least 30,000 cycles");
+endtask
+
 task t_perf_guarantee();
   longint d[5];
   longint tot;
+  longint long_cycles = 0;
   real share;
   start();
   std_setup(8);
@@ -60,6 +137,10 @@ task t_perf_guarantee();
   wr(hreg(0, O_QOS_GUAR_LIM), 32'h4000);
   for (int h = 0; h < HOSTS; h++) flood(h);
   cycles(5000);
+  if ($value$plusargs("long_cycles=%d", long_cycles) && long_cycles > 0) begin
+    share_long(long_cycles, '{1, 4, 4, 4}, 1);
+    return;
+  end
   count_lines(20000, d, tot);
   share = real'(d[0]) / real'(tot);
   $display("guaranteed host share %0.4f, %0.4f lines a cycle in total", share, real'(tot) / 20000.0);

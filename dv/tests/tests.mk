@@ -32,3 +32,20 @@ test-sweep: $(TOP_SIM)
 	@mkdir -p $(SWEEP_DIR)
 	@for t in $(SWEEP_TESTS); do for s in $(SWEEP_SEEDS); do echo "$$t $$s"; done; done > $(SWEEP_DIR)/list.txt
 	$(TOP_RUN) $(TOP_SIM) $(SWEEP_DIR)/list.txt $(SWEEP_DIR) $(TOP_JOBS)
+
+# the share and guarantee targets in every 20,000-cycle window of a long run, outside CI
+SHARE_LONG_CYCLES ?= 1000000
+SHARE_LONG_DIR := $(TOP_DIR)/share-long
+
+.PHONY: share-long
+
+share-long: $(TOP_SIM)
+	@mkdir -p $(SHARE_LONG_DIR)
+	@for t in "perf_share 14" "perf_guarantee 15"; do \
+		set -- $$t; \
+		( $(TOP_SIM) +test=$$1 +seed=$$2 +verilator+seed+$$2 +verilator+rand+reset+2 +long_cycles=$(SHARE_LONG_CYCLES) \
+			> $(SHARE_LONG_DIR)/$$1.log 2>&1; echo $$? > $(SHARE_LONG_DIR)/$$1.rc ) & \
+	done; wait
+	@grep -h -E '^(PERF|[0-9]+ (consecutive|offset) windows|window from)' $(SHARE_LONG_DIR)/perf_share.log \
+		$(SHARE_LONG_DIR)/perf_guarantee.log
+	@test "$$(cat $(SHARE_LONG_DIR)/perf_share.rc $(SHARE_LONG_DIR)/perf_guarantee.rc)" = "$$(printf '0\n0')"

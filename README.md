@@ -127,6 +127,7 @@ own, and the coverage document gives what was measured on a shared host.
 | `formal` | SymbiYosys proofs of small configurations (free lists, FIFO order, bank and arbiter rules, hazard table lookup); each property also runs as a bound checker in simulation |
 | `coverage` | the unit benches and the top-level list built with coverage and run once, with line, branch and cover-point coverage of the RTL against 90% |
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
+| `share-long` | the share and guarantee tests over 1,000,000 cycles, every 20,000-cycle window checked (outside CI) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
 | `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`, `pd_bg`, `pd_tel`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
@@ -147,6 +148,8 @@ line a cycle per channel and 120 cycles of base latency.
 | throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.998 of two lines a cycle | at least 0.92 |
 | worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.019 | at most 0.03 |
 | share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.2504 | at least 0.25 |
+| worst share deviation at weights 4:2:1:1, every 20,000-cycle window of 1,000,000 cycles, consecutive and offset by 10,000 | `perf_share` in `make share-long` | 0.0193 and 0.0148 | at most 0.03 |
+| worst share of a host guaranteed 25%, every 20,000-cycle window of 1,000,000 cycles, consecutive and offset by 10,000 | `perf_guarantee` in `make share-long` | 0.2503 and 0.2503 | at least 0.25 |
 | idle device-added read latency, worst of 200, private block | `perf_latency` | 22 cycles | at most 24 |
 | idle device-added read latency, worst of 200, shared block | `perf_latency` | 24 cycles | at most 24 |
 | p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.06 | at most 1.5 |
@@ -173,7 +176,6 @@ the specified three to four ticks.
 |---|---|
 | With one host streaming at a 4 MB channel stride, the other hosts keep 0.943 of their throughput, short of 0.97 (test `stride`, known issue, two attempts). A host at the same rate on random lines costs them as much, so the hazard stall is gone. | The strider takes 0.056 of its channel. The other hosts spread their requests evenly over both channels in order, so in steady state they run at the same rate on both and keep at most 0.946, whatever the request buffers hold. |
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
-| The share target is checked in four 20,000-cycle windows, not over a long run. | Run-time budget of CI. |
 | `make synth` meets timing (worst setup slack +152.9 ps at WC, unplaced, 994,545 cells), measured before the last two small changes (the pick hold of `pd_haz` and a removed read-data mask in `pd_bg_log`), which have not been synthesized. | The run takes about an hour. |
 | Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units have not been run. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
