@@ -764,6 +764,27 @@ Tests
        hosts 0 and 3, although host 3 maps the block only after the drain.
        Host 3's own poisoned reads then reach both, and corrected host reads
        give no entry.
+   * - ``bg_reset_release``
+     - 68
+     - Every QoS register of the hosts and the background requester must read
+       its reset value, and is left there. Host 1 writes 16 lines of a block,
+       all hosts flood at 2:1 reads to writes and the block is released. From
+       the commit on, the zero writes acknowledged at AXI must never fall
+       behind one every 2.0 cycles by more than the bound's allowance (see
+       below). After 200,000 cycles the hosts drop to 2% of cycles
+       (``+flood_to_end`` keeps the flood, ``+flood_cycles=N`` sets the span),
+       the sanitize must end, ``RELEASE_DONE`` must rise after the last zero
+       write's answer and within 4,400,000 cycles of the commit write, without
+       ``DIRTY_ADD_DONE``, and a new owner reads zeros at host 1's lines.
+   * - ``bg_reset_dirty_add``
+     - 69
+     - The same for an add of a dirty block under the flood. An add of a free
+       block first must leave ``DIRTY_ADD_DONE`` clear. The bit must never
+       read 1 while a later read of ``STATUS.RCFG_BUSY`` still reads 1, and
+       ``irq_fm`` (the only enabled source) must rise after the last zero
+       write's answer and within the bound. A write of every other bit leaves
+       it set, a write of 1 clears it and ``irq_fm`` falls, and the owner then
+       reads zeros.
    * - ``err_route_selfcheck``
      - 67
      - The routing check alone, on events and entries the test makes up: an
@@ -1034,6 +1055,15 @@ checks each target separately. ``scrub_hammer`` (seed 84) also measures the
 throughput of hosts 2 and 3 while hosts 0 and 1 hammer a shared line that
 scrub corrects, over their throughput alone, against the 0.97 of
 ``hammer``.
+
+``bg_reset_release`` (seed 68) and ``bg_reset_dirty_add`` (69) check the
+bound of a sanitize with every QoS register at its reset value: the
+background requester's reset guarantee of one grant every 2.0 cycles gives
+one zero write every 2 cycles whatever the hosts send, and the bound of
+4,400,000 cycles adds 5% to the 4,194,304 cycles of the 2,097,152 writes.
+Every 10,000 cycles the zero writes acknowledged since the commit must be at
+least half the cycles elapsed beyond those 205,696 spare cycles. Each
+reports the cycles from the commit to the interrupt over the bound.
 
 ``perf_shared_mix`` (seed 49) reports, without a target, the pool throughput
 with every host backlogged at 2:1 reads to writes and half of each host's

@@ -84,6 +84,8 @@ class pd_tests;
       "err_unshare": t_err_unshare();
       "err_share": t_err_share();
       "err_route_selfcheck": t_err_route_selfcheck();
+      "bg_reset_release": t_bg_reset_release();
+      "bg_reset_dirty_add": t_bg_reset_dirty_add();
       "rcfg_selfcheck": t_rcfg_selfcheck();
       "dec_move": t_dec_move();
       "san_share": t_san_share();

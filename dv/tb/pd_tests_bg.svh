@@ -626,6 +626,7 @@ task t_share_scrub();
   std_setup(8);
 
   // host 0 gives up 16 of its cap of 128 and 8 of its park quota to the background requester
+  wr(R_BG_BASE + O_QOS_CAP, 0);
   set_caps(112, 64, 32, 32);
   scrub_bg_on(0, 128);
   for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), 32'(weight[h]));
@@ -1037,3 +1038,187 @@ task t_bg_selfcheck();
   drain();
 endtask
 
+// reset values of the QoS registers from QOS_WEIGHT to QOS_PARK, of the hosts and of the background
+// requester, and the bound on a sanitize, release or dirty add with every one of them at reset
+localparam bit [31:0] QOS_RESET_HOST[9] = '{32'h1, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0030_0030, 32'h000E_000E};
+localparam bit [31:0] QOS_RESET_BG[9] = '{32'h1, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0200, 32'h4000, 32'h0040_0040,
+                                          32'h0008_0008};
+localparam bit [31:0] QOS_LOAD_THR_RESET = 32'h0C02_0040;
+localparam int FM_DIRTY_ADD_DONE = 9;
+localparam longint BG_RESET_BOUND = 4_400_000;
+
+task qos_reset_check();
+  bit [15:0] regs[9] = '{O_QOS_WEIGHT, O_QOS_PEAK_INT, O_QOS_PEAK_TOL, O_QOS_SUST_INT, O_QOS_SUST_TOL,
+                         O_QOS_GUAR_INT, O_QOS_GUAR_LIM, O_QOS_CAP, O_QOS_PARK};
+  for (int i = 0; i < 9; i++) begin
+    for (int h = 0; h < HOSTS; h++) rd_check(hreg(h, regs[i]), QOS_RESET_HOST[i]);
+    rd_check(R_BG_BASE + regs[i], QOS_RESET_BG[i]);
+  end
+  for (int h = 0; h < HOSTS; h++) rd_check(hreg(h, O_QOS_LOAD_THR), QOS_LOAD_THR_RESET);
+endtask
+
+// the guarantee gives a zero write every 2.0 cycles, and the bound leaves the rest of its 4,400,000
+// cycles for the drain, the sweep and lateness, so a sanitize may never be further behind than that
+function longint san_due(longint elapsed);
+  longint spare = BG_RESET_BOUND - 2 * longint'(BLOCK_LINES);
+  return elapsed <= spare ? 0 : (elapsed - spare) / 2;
+endfunction
+
+// a sanitize of pb started at cycle t0 is watched until RCFG_BUSY falls: the hosts flood for the first
+// flood_cycles (all of it with +flood_to_end) and then send 2% of cycles, and at every look the zero
+// writes acknowledged must keep up with the bound
+task san_watch(bit [10:0] pb, longint t0, string what, output longint done_at, input int irq_bit = -1);
+  int flood_cycles = 200000;
+  bit thinned = 0;
+  bit [31:0] d;
+  bit [31:0] irq;
+  done_at = -1;
+  void'($value$plusargs("flood_cycles=%d", flood_cycles));
+  if ($test$plusargs("flood_to_end")) flood_cycles = 1 << 30;
+  forever begin
+    longint acked;
+    for (int i = 0; i < 100 && done_at < 0; i++) begin
+      cycles(100);
+      if (env.ref_model.pass_acked.exists(pb) && env.ref_model.pass_acked[pb] == BLOCK_LINES) done_at = env.now;
+    end
+    if (done_at < 0) begin
+      acked = env.ref_model.pass_acked.exists(pb) ? longint'(env.ref_model.pass_acked[pb]) : 0;
+      san_progress();
+      if (acked < san_due(env.now - t0)) begin
+        pd_log::err($sformatf("%s: %0d zero writes acknowledged %0d cycles after the commit, %0d are due", what, acked,
+                              env.now - t0, san_due(env.now - t0)));
+        finish_test();
+      end
+      pd_log::ok();
+    end
+    if (!thinned && env.now - t0 >= flood_cycles) begin
+      thinned = 1;
+      $display("[%0d] %s: %0d zero writes under the flood", env.now, what, env.n_san_w);
+      thin_traffic();
+    end
+    if (irq_bit >= 0) rd(R_FM_IRQ_STATUS, irq);
+    rd(R_STATUS, d);
+    if (irq_bit >= 0)
+      pd_log::check(!irq[irq_bit] || !d[ST_RCFG_BUSY], $sformatf("%s: interrupt bit %0d set while RCFG_BUSY is", what,
+                                                                 irq_bit));
+    if (!d[ST_RCFG_BUSY] || env.hung || env.now - t0 > BG_RESET_BOUND + 100000) break;
+  end
+  pd_log::check(done_at >= 0, $sformatf("%s: the sanitize did not end", what));
+  wait_rcfg_done();
+endtask
+
+// the event ends the work: it must come after the last zero write's answer and within the bound
+task bound_check(string what, longint t0, longint done_at, longint irq_at);
+  longint took = irq_at - t0;
+  $display("%s: last zero write answered after %0d cycles, interrupt after %0d, bound %0d", what, done_at - t0, took,
+           BG_RESET_BOUND);
+  pd_log::check(irq_at >= done_at && done_at >= 0,
+                $sformatf("%s: interrupt in cycle %0d, last zero write answered in cycle %0d", what, irq_at, done_at));
+  perf($sformatf("%s_at_reset_qos_cycles_over_bound", what), real'(took) / real'(BG_RESET_BOUND), 1.0,
+       irq_at >= 0 && took <= BG_RESET_BOUND);
+endtask
+
+// cycle of the next rise of irq_fm
+longint irq_fm_rose;
+
+task watch_irq_fm();
+  irq_fm_rose = -1;
+  fork
+    begin
+      @(posedge vif.irq_fm);
+      irq_fm_rose = env.now;
+    end
+  join_none
+endtask
+
+// with every QoS register at its reset value, a release under a four-host flood frees its block
+// within the bound, raising RELEASE_DONE and not DIRTY_ADD_DONE, and the next owner reads zeros
+task t_bg_reset_release();
+  bit [10:0] pb;
+  bit [51:0] a[$];
+  bit [51:0] b[$];
+  bit [31:0] d;
+  longint t0;
+  longint done_at;
+  start();
+  std_setup(4);
+  qos_reset_check();
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE | 32'h1 << FM_DIRTY_ADD_DONE);
+  pb = pool_of(1, 0);
+  fill_block(1, pb, 16, a);
+  for (int h = 0; h < HOSTS; h++) flood(h);
+  cycles(3000);
+  watch_irq_fm();
+  t0 = env.now;
+  release_block(pb, 0);
+  san_watch(pb, t0, "release", done_at);
+  bound_check("release", t0, done_at, irq_fm_rose);
+  rd(R_FM_IRQ_STATUS, d);
+  pd_log::check(d[FM_RELEASE_DONE] && !d[FM_DIRTY_ADD_DONE],
+                $sformatf("FM_IRQ_STATUS %h after a release, expected RELEASE_DONE alone", d));
+  check_irq(FM_RELEASE_DONE);
+  check_tables(pb);
+
+  // the next owner reads zeros where host 1 wrote
+  map_cmd(map_word(2, next_hblk(2), pb));
+  commit();
+  std_traffic(2);
+  foreach (a[i]) begin
+    bit [37:0] x;
+    void'(env.ref_model.decode(1, a[i], x));
+    b.push_back(block_addr(2, pb, int'(x[26:6])));
+  end
+  read_zeros(2, pb, b);
+endtask
+
+// with every QoS register at its reset value, a dirty block added under a four-host flood is
+// sanitized within the bound, and DIRTY_ADD_DONE rises once its forward entry is valid and at no
+// other time: not for an add of a free block, not while RCFG_BUSY is set
+task t_bg_reset_dirty_add();
+  bit [10:0] pb;
+  bit [10:0] clean;
+  bit [31:0] d;
+  longint t0;
+  longint done_at;
+  keep_clean = 0;
+  start();
+  pb = alloc_pool();
+  backdoor_free(~(2048'(1) << pb));
+  std_setup(4);
+  qos_reset_check();
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_DIRTY_ADD_DONE);
+
+  // an add of a free block raises nothing
+  clean = alloc_pool();
+  map_cmd(map_word(2, next_hblk(2), clean));
+  commit();
+  cycles(20);
+  rd_check(R_FM_IRQ_STATUS, 0, 32'h1 << FM_DIRTY_ADD_DONE);
+  pd_log::check(!vif.irq_fm, "irq_fm high after an add of a free block");
+
+  for (int h = 0; h < HOSTS; h++) flood(h);
+  cycles(3000);
+  watch_irq_fm();
+  t0 = env.now;
+  map_cmd(map_word(0, next_hblk(0), pb));
+  commit(0);
+  check_rev_state(pb, BLK_SANITIZING);
+  san_watch(pb, t0, "dirty_add", done_at, FM_DIRTY_ADD_DONE);
+  bound_check("dirty_add", t0, done_at, irq_fm_rose);
+
+  // the bit is W1C: a write of the other bits leaves it, a write of 1 clears it and irq_fm falls
+  rd(R_FM_IRQ_STATUS, d);
+  pd_log::check(d[FM_DIRTY_ADD_DONE] && vif.irq_fm,
+                $sformatf("FM_IRQ_STATUS %h and irq_fm %0d after the dirty add", d, vif.irq_fm));
+  wr(R_FM_IRQ_STATUS, ~(32'h1 << FM_DIRTY_ADD_DONE));
+  rd_check(R_FM_IRQ_STATUS, 32'h1 << FM_DIRTY_ADD_DONE, 32'h1 << FM_DIRTY_ADD_DONE);
+  check_irq(FM_DIRTY_ADD_DONE);
+  cycles(4);
+  pd_log::check(!vif.irq_fm, "irq_fm high after DIRTY_ADD_DONE was cleared");
+  check_tables(pb);
+  std_traffic(0);
+  begin
+    bit [51:0] none[$];
+    read_zeros(0, pb, none);
+  end
+endtask

@@ -24,6 +24,9 @@ task t_perf_share();
   void'($value$plusargs("long_cycles=%d", long_cycles));
   start();
   std_setup(8);
+
+  // the hosts' caps take the whole channel, so the background requester gives up its reset cap
+  wr(R_BG_BASE + O_QOS_CAP, 0);
   set_caps(128, 64, 32, 32);
   for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), 32'(weight[h]));
   for (int h = 0; h < HOSTS; h++) flood(h);
