@@ -407,6 +407,10 @@ under a minute each. Scrub runs are pointed at the lines of interest through
 ``SCRUB_POS`` and stopped after the few dozen to few hundred lines each test
 needs, because a whole block holds 2,097,152 lines.
 
+The tests of errors around reconfiguration run 13,000 to 19,000 cycles each,
+and ``rcfg_random_err`` about 75,000 cycles, which took 75 seconds on a loaded
+host.
+
 Two tests run a whole sanitize of 2,097,152 lines: ``dirty_reuse`` and
 ``release_inflight``. In ``dirty_reuse`` the sanitize took about 2.1 million
 cycles, close to its floor of one zero write a cycle, and the run of 2.1
