@@ -55,6 +55,7 @@ class pd_ref;
   bit [63:0] pass_bits[bit [10:0]][];
   int pass_sent[bit [10:0]];
   int pass_acked[bit [10:0]];
+  longint san_ack_cycle;
   bit san_started[bit [10:0]];
 
   // commands waiting for their drain, sweep or sanitize, in the order they were committed
@@ -417,6 +418,7 @@ class pd_ref;
   function void san_ack(bit [34:0] key);
     bit [10:0] pb = block_of_key(key);
     if (pass_acked.exists(pb)) pass_acked[pb]++;
+    san_ack_cycle = pd_log::cycle;
   endfunction
 
   // the sanitize has ended: every line written and acknowledged

@@ -1079,7 +1079,8 @@ task san_watch(bit [10:0] pb, longint t0, string what, output longint done_at, i
     longint acked;
     for (int i = 0; i < 100 && done_at < 0; i++) begin
       cycles(100);
-      if (env.ref_model.pass_acked.exists(pb) && env.ref_model.pass_acked[pb] == BLOCK_LINES) done_at = env.now;
+      if (env.ref_model.pass_acked.exists(pb) && env.ref_model.pass_acked[pb] == BLOCK_LINES)
+        done_at = env.ref_model.san_ack_cycle;
     end
     if (done_at < 0) begin
       acked = env.ref_model.pass_acked.exists(pb) ? longint'(env.ref_model.pass_acked[pb]) : 0;
