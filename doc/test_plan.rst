@@ -417,6 +417,9 @@ cycles, close to its floor of one zero write a cycle, and the run of 2.1
 million cycles took 618 seconds on a loaded host, which is most of the run
 time of the list. The other release tests stop some 20,000 cycles into the sanitize,
 after every check that precedes it.
+``bg_reset_release`` and ``bg_reset_dirty_add`` each run a whole sanitize as
+well, about 2.3 million cycles with the flood over the first 200,000, which
+took about 7 minutes of processor time each (11 minutes on a loaded host).
 
 ``make test-sweep`` runs the random tests on further seeds, outside CI. The
 tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
@@ -1067,7 +1070,11 @@ one zero write every 2 cycles whatever the hosts send, and the bound of
 4,400,000 cycles adds 5% to the 4,194,304 cycles of the 2,097,152 writes.
 Every 10,000 cycles the zero writes acknowledged since the commit must be at
 least half the cycles elapsed beyond those 205,696 spare cycles. Each
-reports the cycles from the commit to the interrupt over the bound.
+reports the cycles from the commit to the interrupt over the bound. In the
+last runs the flood's 200,000 cycles carried 98,363 and 100,176 zero writes,
+and ``RELEASE_DONE`` and ``DIRTY_ADD_DONE`` rose 8 and 14 cycles after the
+last zero write's answer, 2,293,017 and 2,294,508 cycles after the commit
+(0.521 and 0.522 of the bound).
 
 ``perf_shared_mix`` (seed 49) reports, without a target, the pool throughput
 with every host backlogged at 2:1 reads to writes and half of each host's
