@@ -691,7 +691,8 @@ task t_san_share();
 endtask
 
 // error logs read as software reads them: the status bit is cleared, then each head is read and popped.
-// A log that held entries before the clear must have had its status bit and, for a host, irq_host set.
+// A log that held entries before the clear must have had its status bit and interrupt output set, and
+// no interrupt source is masked.
 task log_read_all(int g, output int n);
   pd_err_rec r;
   bit [31:0] head;
@@ -706,7 +707,7 @@ task log_read_all(int g, output int n);
   pd_log::check(head[31:16] == 0, $sformatf("log %0d: OVERFLOW %0d, the test drains too rarely", g, head[31:16]));
   if (head[31:16] != 0) wr(log_base(g) + 16'hC, 32'h2);
   rd(st_addr, st);
-  line = g == LOG_FM ? 1'b1 : vif.irq_host[g];
+  line = g == LOG_FM ? vif.irq_fm : vif.irq_host[g];
   if (held != 0)
     pd_log::check((st & st_bit) != 0 && line,
                   $sformatf("log %0d: %0d entries held with the ERRLOG status %0d and interrupt %0d", g, held,
@@ -1117,8 +1118,8 @@ task t_err_unshare();
   expect_events("after the removal", pb, t_done + env.err_ref.route_bound, env.now, 4'b0101, 4);
 endtask
 
-// host 3 is added as a sharer of host 0's private block while reads of poisoned lines, one every 16
-// cycles from 40 cycles before the commit, return around it: a report routed after the commit reaches host 3 even before its forward entry is valid
+// host 3 is added as a sharer of host 0's private block while reads of poisoned lines return around
+// the commit: a report routed after the commit reaches host 3 even before its forward entry is valid
 task t_err_share();
   bit [10:0] pb;
   bit [31:0] from;
@@ -1139,7 +1140,7 @@ task t_err_share();
     cycles_draining(1500, 500);
   end
 
-  // reads of poisoned lines every 8 cycles from 80 cycles before the commit to well after it
+  // six reads of poisoned lines 16 cycles apart, the commit 40 cycles in
   fork
     for (int i = 0; i < 6; i++) begin
       ts.push_back(bad_read(0, pb));
