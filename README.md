@@ -148,7 +148,7 @@ line a cycle per channel and 120 cycles of base latency.
 | throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.998 of two lines a cycle | at least 0.92 |
 | worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.019 | at most 0.03 |
 | share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.2504 | at least 0.25 |
-| worst share deviation at weights 4:2:1:1, every 20,000-cycle window of 1,000,000 cycles, consecutive and offset by 10,000 | `perf_share` in `make share-long` | 0.0193 and 0.0148 | at most 0.03 |
+| worst share deviation at weights 4:2:1:1, every 20,000-cycle window of 1,000,000 cycles, consecutive and offset by 10,000 | `perf_share` in `make share-long` | 0.0193 and 0.0159 | at most 0.03 |
 | worst share of a host guaranteed 25%, every 20,000-cycle window of 1,000,000 cycles, consecutive and offset by 10,000 | `perf_guarantee` in `make share-long` | 0.2503 and 0.2503 | at least 0.25 |
 | idle device-added read latency, worst of 200, private block | `perf_latency` | 22 cycles | at most 24 |
 | idle device-added read latency, worst of 200, shared block | `perf_latency` | 24 cycles | at most 24 |
