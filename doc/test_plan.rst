@@ -756,9 +756,9 @@ Tests
    * - ``err_unshare``
      - 65
      - Host 1 is removed from a block of host 0 shared with hosts 1 and 2,
-       while reads of poisoned lines and a failing write of the three hosts
-       wait at a 1,500-cycle memory and hold the drain open, and scrub walks
-       the block. Events of hosts 0 and 2 during the drain, up to the routing
+       while reads of poisoned lines and failing writes of the block wait at
+       a 1,500-cycle memory and hold the drain open, two more reads of host 1
+       are at memory, and scrub walks the block. Events of hosts 0 and 2 during the drain, up to the routing
        bound before the last of those answers, reach all three hosts, events
        after ``UNSHARE_DONE`` reach hosts 0 and 2 alone, and host 1's
        ``ERRLOG`` bit stays clear after its removal.
