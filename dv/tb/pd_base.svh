@@ -56,6 +56,9 @@ localparam bit [15:0] O_DEC_BASE = 16'h00;
 localparam bit [15:0] O_DEC_SIZE = 16'h04;
 localparam bit [15:0] O_DEC_CTRL = 16'h08;
 localparam bit [15:0] O_DEC_DPA = 16'h0C;
+// reset cap and park quota of a host
+localparam int QOS_CAP_RESET = 48;
+localparam int QOS_PARK_RESET = 14;
 localparam bit [15:0] O_QOS_WEIGHT = 16'h80;
 localparam bit [15:0] O_QOS_PEAK_INT = 16'h84;
 localparam bit [15:0] O_QOS_PEAK_TOL = 16'h88;

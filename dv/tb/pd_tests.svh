@@ -507,9 +507,11 @@ class pd_tests;
 
   task set_caps(int c0, int c1, int c2, int c3);
     int caps[4] = '{c0, c1, c2, c3};
-    // lower first so the per-channel sum stays legal throughout
-    for (int h = 0; h < HOSTS; h++) if (caps[h] < 64) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
-    for (int h = 0; h < HOSTS; h++) if (caps[h] >= 64) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
+    // the background cap goes to zero and the hosts are lowered first, so the per-channel sum stays
+    // legal throughout; a test that wants background traffic gives it a cap afterwards
+    wr(R_BG_BASE + O_QOS_CAP, 0);
+    for (int h = 0; h < HOSTS; h++) if (caps[h] < QOS_CAP_RESET) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
+    for (int h = 0; h < HOSTS; h++) if (caps[h] >= QOS_CAP_RESET) wr(hreg(h, O_QOS_CAP), {7'h0, 9'(caps[h]), 7'h0, 9'(caps[h])});
   endtask
 
   // sharing, release, remove sharer and the sanitize of a dirty block end when RCFG_BUSY falls,

@@ -1,5 +1,5 @@
-// the background requester gets a cap and park quota that host h gives up on each channel, because
-// the host caps and quotas reset to the largest sums the checks allow
+// the background requester gets a cap and park quota of its own and host h the rest of what it is
+// given, on each channel
 task bg_room(int h = 3, int host_cap = 64, int host_park = 16, int cap = 16, int park = 8);
   wr(hreg(h, O_QOS_CAP), {7'h0, 9'(host_cap - cap), 7'h0, 9'(host_cap - cap)});
   wr(hreg(h, O_QOS_PARK), {9'h0, 7'(host_park - park), 9'h0, 7'(host_park - park)});
@@ -1041,11 +1041,11 @@ endtask
 // reset values of the QoS registers from QOS_WEIGHT to QOS_PARK, of the hosts and of the background
 // requester, and the bound on a sanitize, release or dirty add with every one of them at reset
 localparam bit [31:0] QOS_RESET_HOST[9] = '{32'h1, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0030_0030, 32'h000E_000E};
-localparam bit [31:0] QOS_RESET_BG[9] = '{32'h1, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0200, 32'h4000, 32'h0040_0040,
+localparam bit [31:0] QOS_RESET_BG[9] = '{32'h1, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0040_0040,
                                           32'h0008_0008};
 localparam bit [31:0] QOS_LOAD_THR_RESET = 32'h0C02_0040;
 localparam int FM_DIRTY_ADD_DONE = 9;
-localparam longint BG_RESET_BOUND = 4_400_000;
+localparam longint BG_RESET_BOUND = 11_000_000;
 
 task qos_reset_check();
   bit [15:0] regs[9] = '{O_QOS_WEIGHT, O_QOS_PEAK_INT, O_QOS_PEAK_TOL, O_QOS_SUST_INT, O_QOS_SUST_TOL,
@@ -1057,11 +1057,13 @@ task qos_reset_check();
   for (int h = 0; h < HOSTS; h++) rd_check(hreg(h, O_QOS_LOAD_THR), QOS_LOAD_THR_RESET);
 endtask
 
-// the guarantee gives a zero write every 2.0 cycles, and the bound leaves the rest of its 4,400,000
-// cycles for the drain, the sweep and lateness, so a sanitize may never be further behind than that
+// the reset weights give a zero write every 5 cycles over both channels, and the bound leaves the
+// rest of its 11,000,000 cycles for the drain, the sweep and the last answers, so a sanitize may
+// never be further behind than that
+localparam longint BG_RESET_CYCLES_PER_WRITE = 5;
 function longint san_due(longint elapsed);
-  longint spare = BG_RESET_BOUND - 2 * longint'(BLOCK_LINES);
-  return elapsed <= spare ? 0 : (elapsed - spare) / 2;
+  longint spare = BG_RESET_BOUND - BG_RESET_CYCLES_PER_WRITE * longint'(BLOCK_LINES);
+  return elapsed <= spare ? 0 : (elapsed - spare) / BG_RESET_CYCLES_PER_WRITE;
 endfunction
 
 // a sanitize of pb started at cycle t0 is watched until RCFG_BUSY falls: the hosts flood for the first

@@ -398,16 +398,16 @@ task t_csr();
     rd_check(hreg(h, O_QOS_SUST_TOL), 0, 32'hFF_FFFF);
     rd_check(hreg(h, O_QOS_GUAR_INT), 0, 32'hFFFF);
     rd_check(hreg(h, O_QOS_GUAR_LIM), 0, 32'hFF_FFFF);
-    rd_check(hreg(h, O_QOS_CAP), 32'h0040_0040, 32'h01FF_01FF);
-    rd_check(hreg(h, O_QOS_PARK), 32'h0010_0010, 32'h007F_007F);
+    rd_check(hreg(h, O_QOS_CAP), 32'h0030_0030, 32'h01FF_01FF);
+    rd_check(hreg(h, O_QOS_PARK), 32'h000E_000E, 32'h007F_007F);
     rd_check(hreg(h, O_QOS_LOAD_THR), 32'h0C02_0040, 32'h1FF7_FDFF);
     rd_check(hreg(h, O_HOST_IRQ_STATUS), 0, 32'h1);
     rd_check(hreg(h, O_HOST_IRQ_ENABLE), 0, 32'h1);
     rd_check(hreg(h, O_HOST_IRQ_MASK), 0, 32'h1);
   end
   rd_check(R_BG_BASE + O_QOS_WEIGHT, 1, 32'hFF);
-  rd_check(R_BG_BASE + O_QOS_CAP, 0, 32'h01FF_01FF);
-  rd_check(R_BG_BASE + O_QOS_PARK, 0, 32'h007F_007F);
+  rd_check(R_BG_BASE + O_QOS_CAP, 32'h0040_0040, 32'h01FF_01FF);
+  rd_check(R_BG_BASE + O_QOS_PARK, 32'h0008_0008, 32'h007F_007F);
   pd_log::check(vif.irq_host == 0 && vif.irq_fm == 0, "interrupts raised out of reset");
 
   // read-write fields
@@ -463,17 +463,17 @@ task t_csr();
   wr(hreg(0, O_QOS_WEIGHT), 32'd200);
   rd_check(hreg(0, O_QOS_WEIGHT), 200, 32'hFF);
   wr(hreg(0, O_QOS_WEIGHT), 1);
-  wr(hreg(0, O_QOS_CAP), 32'h0040_0041, E_CAP_SUM);
-  wr(hreg(1, O_QOS_CAP), 32'h0041_0040, E_CAP_SUM);
-  wr(R_BG_BASE + O_QOS_CAP, 32'h0000_0001, E_CAP_SUM);
+  wr(hreg(0, O_QOS_CAP), 32'h0030_0031, E_CAP_SUM);
+  wr(hreg(1, O_QOS_CAP), 32'h0031_0030, E_CAP_SUM);
+  wr(R_BG_BASE + O_QOS_CAP, 32'h0040_0041, E_CAP_SUM);
   wr(hreg(2, O_QOS_CAP), 32'h0020_0020);
-  wr(hreg(3, O_QOS_CAP), 32'h0060_0060);
-  rd_check(hreg(3, O_QOS_CAP), 32'h0060_0060, 32'h01FF_01FF);
   wr(hreg(3, O_QOS_CAP), 32'h0040_0040);
-  wr(hreg(2, O_QOS_CAP), 32'h0040_0040);
-  wr(hreg(0, O_QOS_PARK), 32'h0010_0011, E_PARK_SUM);
-  wr(R_BG_BASE + O_QOS_PARK, 32'h0001_0000, E_PARK_SUM);
-  rd_check(hreg(0, O_QOS_PARK), 32'h0010_0010, 32'h007F_007F);
+  rd_check(hreg(3, O_QOS_CAP), 32'h0040_0040, 32'h01FF_01FF);
+  wr(hreg(3, O_QOS_CAP), 32'h0030_0030);
+  wr(hreg(2, O_QOS_CAP), 32'h0030_0030);
+  wr(hreg(0, O_QOS_PARK), 32'h000E_000F, E_PARK_SUM);
+  wr(R_BG_BASE + O_QOS_PARK, 32'h0009_0008, E_PARK_SUM);
+  rd_check(hreg(0, O_QOS_PARK), 32'h000E_000E, 32'h007F_007F);
 
   // channel granularity is writable until the first commit
   wr(R_CTRL, 32'h5, E_CHAN_GRAN);

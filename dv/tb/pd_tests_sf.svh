@@ -329,6 +329,7 @@ task t_sf_park_quota();
   int peak = 0;
   start();
   sf_setup(2);
+  wr(R_BG_BASE + O_QOS_PARK, 0);
   for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_PARK), 32'h0010_0010);
   for (int h = 0; h < HOSTS; h++) begin
     env.gen[h].clear();
