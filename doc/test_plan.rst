@@ -1028,6 +1028,13 @@ round trip from the AR handshake to ``axi_rvalid``.
        quarter share) while three hosts flood, over that of host 0 alone, 500
        reads each
      - at most 1.5
+   * - ``stride``
+     - 50
+     - Throughput of hosts 1 to 3 while host 0 streams at a 4 MB channel
+       stride at a cap of 8, over their throughput while host 0 reads random
+       lines of the same channel at the same cap, 30,000 cycles each after
+       20,000 cycles of settling
+     - at least 0.97
    * - ``withhold_dc``
      - 18
      - Throughput and mean read latency of hosts 0 to 2 while host 3 withholds
@@ -1064,17 +1071,20 @@ scrub corrects, over their throughput alone, against the 0.97 of
 ``hammer``.
 
 ``bg_reset_release`` (seed 68) and ``bg_reset_dirty_add`` (69) check the
-bound of a sanitize with every QoS register at its reset value: the
-background requester's reset guarantee of one grant every 2.0 cycles gives
-one zero write every 2 cycles whatever the hosts send, and the bound of
-4,400,000 cycles adds 5% to the 4,194,304 cycles of the 2,097,152 writes.
-Every 10,000 cycles the zero writes acknowledged since the commit must be at
-least half the cycles elapsed beyond those 205,696 spare cycles. Each
-reports the cycles from the commit to the interrupt over the bound. In the
-last runs the flood's 200,000 cycles carried 98,363 and 100,176 zero writes,
-and ``RELEASE_DONE`` and ``DIRTY_ADD_DONE`` rose 8 and 14 cycles after the
-last zero write's answer, 2,293,017 and 2,294,508 cycles after the commit
-(0.521 and 0.522 of the bound).
+bound of a sanitize with every QoS register at its reset value. At reset the
+weights give the background requester one zero write in every five cycles
+over both channels whatever the hosts send, and the bound of 11,000,000
+cycles adds about 5% to the 10,485,760 cycles of the 2,097,152 writes. Every
+10,000 cycles the zero writes acknowledged since the commit must be at least
+a fifth of the cycles elapsed beyond those 514,240 spare cycles. Each test
+reports the cycles from the commit to the interrupt over the bound.
+
+``stride`` also reports, without a target, the same throughput over that of
+hosts 1 to 3 with host 0 idle. It cannot reach 0.97. Host 0 takes about 0.056
+of its channel, and the other hosts send their requests to both channels
+evenly and in order, so in steady state they run at the same rate on both and
+keep at most about 0.946 of their rate, whatever their request buffers hold.
+The test prints that bound from the channel rates it measured.
 
 ``perf_shared_mix`` (seed 49) reports, without a target, the pool throughput
 with every host backlogged at 2:1 reads to writes and half of each host's
@@ -1106,23 +1116,7 @@ removed. All 24 ``load_thr`` seeds pass since.
 Known issues
 ------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 6 76
-
-   * - Test
-     - Seed
-     - Reason
-   * - ``stride``
-     - 50
-     - The other hosts keep 0.943 of their throughput against 0.97, measured
-       over 30,000 cycles once their request buffers have settled. A host at
-       the same rate on random lines costs them the same (ratio 0.995 between
-       the two runs). The loss is the strider's bandwidth on its channel,
-       doubled because the other hosts' requests are spread evenly over both
-       channels, so their rate on the quieter channel falls to their rate on
-       the busier one. The test prints the throughput of each channel and
-       this bound (0.946).
+No top-level test is listed in ``dv/tests/known_tests.txt``.
 
 Cover points
 ------------

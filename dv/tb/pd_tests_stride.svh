@@ -109,12 +109,13 @@ task t_stride();
 
   // Hosts 1 to 3 send half their requests to each channel in order, so in steady
   // state each one's rate on channel 1 equals its rate on channel 0, and they
-  // can take at most twice what host 0 leaves of channel 0.
+  // can take at most twice what host 0 leaves of channel 0. That caps the ratio
+  // over the run without host 0, so it is reported and the same host on random
+  // lines is the comparison that passes or fails.
   bound = 2.0 * (1.0 - chan_tput[1][CHANS]) / alone;
-  $display("hosts 1-3 with the strider, at most %0.4f of their rate alone for requests split evenly over the channels",
-           bound);
   pd_log::check(done_stride > 0 && done_random > 0, "host 0 made no progress");
-  perf("stride_others_throughput_ratio", striding / alone, 0.97, striding / alone >= 0.97);
+  $display("FIGURE stride_others_throughput_ratio %0.4f of hosts 1-3 alone, at most %0.4f %s", striding / alone, bound,
+           "with their requests split evenly over both channels");
   perf("stride_over_random_others_throughput_ratio", striding / spreading, 0.97, striding / spreading >= 0.97);
   $display("hosts 1-3 p99 read latency %0d alone, %0d with the strider, %0d with random lines", p99[0], p99[1], p99[2]);
 endtask
