@@ -259,8 +259,23 @@ it. AXI requests wait 40 cycles in the model before they are applied, so a
 halving that the decay timer started, found from ``TEL_STATUS.CM_BUSY``
 rising, can still claim them.
 
+Every ``CM_EST`` read must have exactly seven wait states. Every
+``TEL_STATUS`` read after a clear or halving written by the test, while the
+decay timer is off, must show ``CM_BUSY`` set exactly until cycle
+``S + 132 + q``, where ``S`` is the ``PREADY`` cycle of the ``TEL_CMD`` write
+and ``q`` counts the ``CM_EST`` reads whose cycle (``PREADY`` less five) fell
+in the walk, which each lengthen it by one cycle.
+
 An estimate read under traffic must lie between the model's lower bound when
-the query starts and its upper bound 68 cycles after the read. An estimate
+the query starts and its upper bound 68 cycles after the read. In
+``tel_full_rate`` the model checks each estimate when it has passed the
+read's cycles. A ``CM_EST`` read that completes in cycle ``D`` may not be
+below the model after every request on AXI by cycle ``D - 7``, and may not be
+above each row's counter at cycle ``D`` plus one for each request on that
+counter that reaches AXI within 64 cycles after it. A clear or halving only
+lowers a counter, so the upper bound holds whatever starts after the read. A
+read near the start of a halving of the decay timer, which the test places
+only from ``CM_BUSY`` rising, is held to the lower bound alone. An estimate
 read at rest must equal the model wherever the model holds one value, and is
 never below the page's true count since the last clear, unless a halving has
 run since. The checks at rest take every page counted since the last clear,
@@ -817,19 +832,17 @@ Tests
        a line kept after a release must each be reported.
    * - ``tel_regs``
      - 71
-     - The first APB access after ``rst_n`` finds ``CM_BUSY`` set by the clear
-       of the sketches, a halving written then is refused, and a query returns
-       0 at once, within 200 cycles of ``rst_n`` rising and with ``CM_BUSY``
-       still set. Then the reset
+     - The first APB access after ``rst_n`` finds ``CM_BUSY`` clear, a query
+       returns 0 and a halving written then is accepted. Then the reset
        values of every telemetry register, ``PSLVERR`` for a read of
        ``TEL_CMD``, writes to read-only registers and accesses to seven
        unmapped addresses of the region, with ``RCFG_STATUS.LAST_ERR``
        unchanged. ``CM_THRESH``, ``CM_DECAY_INT`` and ``CM_QUERY`` read back
-       their fields with ``PSTRB``. A halving on an idle device keeps
-       ``CM_BUSY`` for 1,024 to 1,100 cycles, and ``TEL_CMD`` writes of a
-       clear or halving meanwhile are refused. A ``TEL_CMD`` write without
-       ``PSTRB[0]`` does nothing. After light traffic every estimate and
-       counter is exact, and a second snapshot reads zero.
+       their fields with ``PSTRB``. During a halving on an idle device,
+       ``TEL_CMD`` writes of a clear or halving are refused and a query is
+       answered. A ``TEL_CMD`` write without ``PSTRB[0]`` does nothing. After
+       light traffic every estimate and counter is exact, and a second
+       snapshot reads zero.
    * - ``tel_random``
      - 72
      - All hosts at 2:1 reads to writes with partial writes, error
@@ -856,6 +869,20 @@ Tests
      - One host reads one page with a memory latency of 16 cycles until the
        page has been counted 67,535 times. Its estimate must read 0xFFFF,
        0x7FFF after a halving, and count on from there.
+   * - ``tel_full_rate``
+     - 80
+     - Every host reads random lines of its blocks and two pages of 32 lines
+       at one request a cycle, so both channels take a request at AXI in every
+       cycle of the measured run, which the test checks cycle by cycle. During
+       the run over 300 estimates are read, each checked against the model as
+       described under Telemetry model, a halving and a clear are written, and
+       the decay timer at an interval of 3,000 must start at least two
+       halvings in 7,000 cycles, the first within 3,040 cycles of the write and
+       the next within 3,188 cycles of the first. Every ``CM_EST`` read must
+       have seven wait states. ``CM_BUSY`` must follow the walk of each
+       written operation cycle by cycle, and must read 0 within 148 cycles of
+       the start of every operation. Then every estimate and both lists at
+       rest.
    * - ``tel_decay_clear``
      - 76
      - A halving and a clear (both command bits set) under traffic, each

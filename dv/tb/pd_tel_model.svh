@@ -173,6 +173,18 @@ class pd_tel_sketch;
     end
   endfunction
 
+  // range of one row's counter of a page now, with a running operation as finished
+  function void row_bounds(int c, bit [24:0] page, int r, output int unsigned l, output int unsigned h);
+    int i = int'(index(r, page));
+    l = lo[c][r][i];
+    h = hi[c][r][i];
+    if (walking) begin
+      longint w = during[c][r][i];
+      l = walk_decay ? tel_sat(longint'(l) + w) >> 1 : 0;
+      h = walk_decay ? tel_sat(longint'(h >> 1) + w) : tel_sat(w);
+    end
+  endfunction
+
   function longint true_count(int c, bit [24:0] page);
     return count.exists({1'(c), page}) ? count[{1'(c), page}] : 0;
   endfunction
@@ -290,6 +302,31 @@ class pd_tel_model;
   longint decay_int_cycle = -1;
   bit [31:0] decay_int;
 
+  // Queries read under traffic are checked as the model passes them. The estimate
+  // must not be below the model at cycle from, and must not be above each row's
+  // counter at cycle to plus one for every request on that counter that reaches
+  // AXI within axi_slack after it. Clears and halvings only lower counters, so
+  // that bound holds whatever starts later.
+  int lq_chan[$];
+  bit [24:0] lq_page[$];
+  longint lq_from[$];
+  longint lq_to[$];
+  int unsigned lq_est[$];
+  int unsigned lq_lo[$];
+  bit lq_lo_set[$];
+  bit lq_hi_set[$];
+  bit lq_no_hi[$];
+  bit [TEL_ROWS-1:0][16:0] lq_hi[$];
+  longint processed_to = -1;
+  int n_live_checked;
+  int n_live_no_lo;
+  int n_live_no_hi;
+
+  // cycles in which a channel took no request at AXI while watched
+  bit watch_idle;
+  longint watched;
+  longint idle_cycles[CHANS][$];
+
   function new(virtual pd_top_if vif, pd_env env);
     this.vif = vif;
     this.env = env;
@@ -323,9 +360,18 @@ class pd_tel_model;
     end
     for (int h = 0; h < HOSTS; h++) sample_host(h);
     for (int c = 0; c < CHANS; c++) begin
-      if (vif.axi_arvalid[c] && vif.axi_arready[c]) axi_request(c, vif.axi_araddr[c*40+:40], 0);
-      if (vif.axi_awvalid[c] && vif.axi_awready[c]) axi_request(c, vif.axi_awaddr[c*40+:40], 1);
+      bit took = 0;
+      if (vif.axi_arvalid[c] && vif.axi_arready[c]) begin
+        axi_request(c, vif.axi_araddr[c*40+:40], 0);
+        took = 1;
+      end
+      if (vif.axi_awvalid[c] && vif.axi_awready[c]) begin
+        axi_request(c, vif.axi_awaddr[c*40+:40], 1);
+        took = 1;
+      end
+      if (watch_idle && !took) idle_cycles[c].push_back(now);
     end
+    if (watch_idle) watched++;
     for (int h = 0; h < HOSTS; h++) begin
       if (env.peak_int[h] != 0) peak_on_cycle[h] = now;
       if (env.sust_int[h] != 0) sust_on_cycle[h] = now;
@@ -410,14 +456,108 @@ class pd_tel_model;
   // apply every AXI request up to cycle t, opening and closing operation windows on the way
   function void process(longint t);
     while (ev_cycle.size() != 0 && ev_cycle[0] <= t) begin
+      settle_queries(ev_cycle[0]);
       step_ops(ev_cycle[0]);
+      query_hits(ev_cycle[0], ev_chan[0], ev_page[0]);
       apply(ev_chan[0], ev_page[0], ev_write[0]);
       void'(ev_cycle.pop_front());
       void'(ev_chan.pop_front());
       void'(ev_page.pop_front());
       void'(ev_write.pop_front());
     end
+    settle_queries(t + 1);
     step_ops(t);
+    if (t > processed_to) processed_to = t;
+  endfunction
+
+  // an estimate read under traffic; the model has not yet passed its cycles unless it is late
+  function void add_query(int c, bit [24:0] page, longint from, longint to, int unsigned est, bit no_hi = 0);
+    lq_chan.push_back(c);
+    lq_page.push_back(page);
+    lq_from.push_back(from);
+    lq_to.push_back(to);
+    lq_est.push_back(est);
+    lq_lo.push_back(0);
+    lq_lo_set.push_back(from <= processed_to);
+    lq_hi_set.push_back(to <= processed_to);
+    lq_no_hi.push_back(no_hi || to <= processed_to);
+    lq_hi.push_back({TEL_ROWS{17'(TEL_CMAX)}});
+    if (from <= processed_to) n_live_no_lo++;
+  endfunction
+
+  // a clear or halving that may have started after queries answered from cycle t on
+  function void no_hi_from(longint t);
+    foreach (lq_to[i]) if (lq_to[i] >= t) lq_no_hi[i] = 1;
+  endfunction
+
+  // lower bounds before the first request at or after a query's cycle, row counters at its
+  // end, and the check once its slack has passed; requests come in cycle order
+  function void settle_queries(longint e);
+    foreach (lq_chan[i]) begin
+      if (!lq_lo_set[i] && lq_from[i] < e) begin
+        int unsigned h;
+        step_ops(lq_from[i]);
+        bounds(lq_chan[i], lq_page[i], lq_lo[i], h);
+        lq_lo_set[i] = 1;
+      end
+      if (!lq_hi_set[i] && lq_to[i] < e) begin
+        step_ops(lq_to[i]);
+        for (int r = 0; r < TEL_ROWS; r++) begin
+          int unsigned l, h;
+          sketch.row_bounds(lq_chan[i], lq_page[i], r, l, h);
+          lq_hi[i][r] = 17'(h);
+        end
+        lq_hi_set[i] = 1;
+      end
+    end
+    while (lq_chan.size() != 0 && lq_hi_set[0] && lq_to[0] + axi_slack < e) begin
+      int unsigned h = TEL_CMAX;
+      for (int r = 0; r < TEL_ROWS; r++) if (int'(lq_hi[0][r]) < h) h = lq_hi[0][r];
+      if (lq_est[0] < lq_lo[0])
+        pd_log::err($sformatf(
+                    "channel %0d page %h read at cycle %0d: estimate %0d below the model's %0d",
+                    lq_chan[0],
+                    lq_page[0],
+                    lq_to[0],
+                    lq_est[0],
+                    lq_lo[0]
+                    ));
+      else if (!lq_no_hi[0] && lq_est[0] > h)
+        pd_log::err($sformatf(
+                    "channel %0d page %h read at cycle %0d: estimate %0d above the model's %0d",
+                    lq_chan[0],
+                    lq_page[0],
+                    lq_to[0],
+                    lq_est[0],
+                    h
+                    ));
+      else pd_log::ok();
+      n_live_checked++;
+      if (lq_no_hi[0]) n_live_no_hi++;
+      void'(lq_chan.pop_front());
+      void'(lq_page.pop_front());
+      void'(lq_from.pop_front());
+      void'(lq_to.pop_front());
+      void'(lq_est.pop_front());
+      void'(lq_lo.pop_front());
+      void'(lq_lo_set.pop_front());
+      void'(lq_hi_set.pop_front());
+      void'(lq_no_hi.pop_front());
+      void'(lq_hi.pop_front());
+    end
+  endfunction
+
+  // a request within a query's slack adds at most one to each row counter it hits
+  function void query_hits(longint e, int c, bit [24:0] page);
+    foreach (lq_chan[i])
+    if (lq_hi_set[i] && lq_chan[i] == c && e <= lq_to[i] + axi_slack)
+      for (int r = 0; r < TEL_ROWS; r++)
+      if (pd_tel_sketch::index(r, page) == pd_tel_sketch::index(r, lq_page[i]) && lq_hi[i][r] < TEL_CMAX)
+        lq_hi[i][r] = lq_hi[i][r] + 17'd1;
+  endfunction
+
+  function void bounds(int c, bit [24:0] page, output int unsigned l, output int unsigned h);
+    sketch.bounds(c, page, l, h);
   endfunction
 
   function void step_ops(longint t);

@@ -95,6 +95,7 @@ class pd_tests;
       "tel_snapshot": t_tel_snapshot();
       "tel_hammer": t_tel_hammer();
       "tel_saturate": t_tel_saturate();
+      "tel_full_rate": t_tel_full_rate();
       "tel_decay_clear": t_tel_decay_clear();
       "tel_hot": t_tel_hot();
       "tel_port_reset": t_tel_port_reset();

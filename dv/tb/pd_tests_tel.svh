@@ -6,9 +6,22 @@ longint tel_last_snap = -1;
 int tel_queries;
 int tel_exact_queries;
 int tel_query_wait_max;
+int tel_est_waits_max;
+longint tel_est_took[$];
 
 // a request waits in the ingress queue at most this long under the heaviest traffic of these tests
 localparam int TEL_QUEUE_WAIT = 2000;
+
+// A CM_EST read has seven wait states. One that completes in cycle D took cycle
+// D - 5 and reflects every request on AXI by cycle D - 7. A clear or halving that
+// starts at the end of cycle S walks 128 cycles and one more for each CM_EST read
+// that takes a cycle in the walk, and CM_BUSY reads 0 four cycles after the walk.
+localparam int TEL_EST_WAITS = 7;
+localparam int TEL_EST_TAKES = 5;
+localparam int TEL_EST_SEEN = 7;
+localparam int TEL_WALK = 128;
+localparam int TEL_BUSY_TAIL = 4;
+localparam int TEL_WALK_MAX = 148;
 
 // zero-mask writes may or may not reach AXI, so they are left out
 task tel_start(bit with_tel = 1, bit first_access = 0);
@@ -17,9 +30,6 @@ task tel_start(bit with_tel = 1, bit first_access = 0);
     tel.run();
   join_none
   for (int h = 0; h < HOSTS; h++) env.gen[h].no_zero_mask = 1;
-
-  // a query waits for a cycle in which its channel counts no request
-  env.apb.max_wait = 20000;
   if (first_access) begin
     cycles(10);
     env.rst_release_req = 1;
@@ -30,20 +40,19 @@ task tel_start(bit with_tel = 1, bit first_access = 0);
   if (with_tel) rd_check(R_TEL_STATUS, 32'h0, 32'h1);
 endtask
 
-// the sketches are cleared after rst_n with CM_BUSY set, and a query then reads zero at once
+// rst_n clears the sketches at once, so CM_BUSY reads 0 at the first access, a query
+// reads zero and a halving is accepted
 task tel_after_reset();
-  bit [31:0] d;
   int unsigned e;
+  int n;
   rd_check(R_CM_QUERY, 32'h0);
-  rd(R_TEL_STATUS, d);
-  pd_log::check(d[0], $sformatf(
-                "TEL_STATUS reads %h %0d cycles after rst_n, CM_BUSY expected", d, env.now - env.rst_release_cycle));
-  tel_cmd(3'b100, 1);
+  rd_check(R_TEL_STATUS, 32'h0);
   tel_query(1, 25'(rng.next()), e);
-  pd_log::check(e == 0, $sformatf("a query during the clear after rst_n returned %0d", e));
-  pd_log::check(env.now - env.rst_release_cycle < 200, $sformatf(
-                "a query during the clear after rst_n completed %0d cycles after it", env.now - env.rst_release_cycle));
-  rd_check(R_TEL_STATUS, 32'h1, 32'h1);
+  pd_log::check(e == 0, $sformatf("a query right after rst_n returned %0d", e));
+  tel_cmd(3'b100);
+  tel_wait_idle(n);
+  $display("first APB access %0d cycles after rst_n, halving then done in %0d cycles",
+           tel.cmd_cycle[0] - env.rst_release_cycle, n);
 endtask
 
 function bit [15:0] tel_host_reg(int h, int i);
@@ -85,6 +94,11 @@ task tel_query(int c, bit [24:0] page, output int unsigned est);
   t0 = env.now;
   rd(R_CM_EST, d);
   if (int'(env.now - t0) > tel_query_wait_max) tel_query_wait_max = int'(env.now - t0);
+  if (env.apb.waits > tel_est_waits_max) tel_est_waits_max = env.apb.waits;
+  pd_log::check(
+      env.apb.waits == TEL_EST_WAITS, $sformatf(
+      "CM_EST read of channel %0d page %h had %0d wait states, expected %0d", c, page, env.apb.waits, TEL_EST_WAITS));
+  tel_est_took.push_back(env.now - 1 - TEL_EST_TAKES);
   pd_log::check(d[31:16] == 0, $sformatf("CM_EST reads %h, bits [31:16] set", d));
   est = d[15:0];
   tel_queries++;
@@ -335,12 +349,55 @@ task tel_cmd(bit [2:0] bits, bit exp_err = 0);
   pd_log::check(e == exp_err, $sformatf("TEL_CMD write %b: PSLVERR %0d, expected %0d", bits, e, exp_err));
 endtask
 
+// start of the last clear or halving written, while the decay timer has been off since
+// before it, or -1
+function longint tel_op_start();
+  for (int i = tel.cmd_cycle.size() - 1; i >= 0; i--)
+  if (tel.cmd_bits[i][2:1] != 0) begin
+    if (tel.decay_int != 0 || tel.decay_int_cycle >= tel.cmd_cycle[i] - 2) return -1;
+    return tel.cmd_cycle[i];
+  end
+  return -1;
+endfunction
+
+// first cycle in which CM_BUSY reads 0 after an operation that starts at the end of cycle s
+function longint tel_walk_fall(longint s);
+  longint last = s + TEL_WALK;
+  int q = 0;
+  foreach (tel_est_took[i])
+  if (tel_est_took[i] > s && tel_est_took[i] <= last) begin
+    q++;
+    last++;
+  end
+  return last + TEL_BUSY_TAIL;
+endfunction
+
+// a TEL_STATUS read, checked cycle by cycle against the walk of a known operation
+task tel_status(output bit busy);
+  bit [31:0] d;
+  longint s;
+  rd(R_TEL_STATUS, d);
+  busy = d[0];
+  pd_log::check(d[31:1] == 0, $sformatf("TEL_STATUS reads %h", d));
+  s = tel_op_start();
+  if (s >= 0) begin
+    longint fall = tel_walk_fall(s);
+    pd_log::check(busy == (env.now - 1 < fall), $sformatf(
+                  "TEL_STATUS read in cycle %0d: CM_BUSY %0d, expected 0 from cycle %0d (operation started at cycle %0d)",
+                  env.now - 1,
+                  busy,
+                  fall,
+                  s
+                  ));
+  end
+endtask
+
 // cycles from the last TEL_CMD write until CM_BUSY reads 0
 task tel_wait_idle(output int n, input int limit = 40000);
-  bit [31:0] d;
+  bit busy;
   longint t0 = env.now;
-  do rd(R_TEL_STATUS, d); while (d[0] && env.now - t0 < limit);
-  pd_log::check(!d[0], "TEL_STATUS.CM_BUSY never fell");
+  do tel_status(busy); while (busy && env.now - t0 < limit);
+  pd_log::check(!busy, "TEL_STATUS.CM_BUSY never fell");
   n = tel.cmd_cycle.size() != 0 ? int'(env.now - 1 - tel.cmd_cycle[$]) : 0;
 endtask
 
@@ -400,14 +457,18 @@ task t_tel_regs();
   wr(R_CM_QUERY, 32'hFFFF_FFFF);
   rd_check(R_CM_QUERY, 32'h11FF_FFFF);
 
-  // a halving on an idle device walks 1,024 addresses, and a second operation meanwhile is refused
+  // a halving on an idle device, with a query and refused operations while it runs
   tel_cmd(3'b100);
   rd_check(R_TEL_STATUS, 32'h1, 32'h1);
   tel_cmd(3'b011, 1);
   tel_cmd(3'b100, 1);
+  begin
+    int unsigned e;
+    tel_query(0, 25'(rng.next()), e);
+  end
   tel_wait_idle(n);
   $display("CM_BUSY fell %0d cycles after an idle halving", n);
-  pd_log::check(n >= 1024 && n <= 1100, $sformatf("an idle halving kept CM_BUSY for %0d cycles", n));
+  pd_log::check(n <= TEL_WALK_MAX + 8, $sformatf("an idle halving kept CM_BUSY for %0d cycles", n));
 
   // a command byte without its strobe does nothing
   begin
@@ -560,7 +621,7 @@ task t_tel_hammer();
   end
   cycles(4000);
 
-  // queries take the channel's free cycles, so the hammer eases to leave some
+  // estimates under a lighter hammer
   for (int h = 0; h < HOSTS; h++) env.gen[h].rate_pm = 200;
   for (int phase = 0; phase < 3; phase++) begin
     cycles(500);
@@ -789,6 +850,151 @@ task t_tel_port_reset();
   cycles(20);
   tel_snapshot(1, got);
   tel_check_all();
+endtask
+
+// a query under traffic, which the model checks once it has passed the query's cycles
+task tel_query_live(bit [34:0] k);
+  int unsigned e;
+  tel_query(int'(k[34]), tel_page_of(k), e);
+  tel.add_query(int'(k[34]), tel_page_of(k), env.now - 1 - TEL_EST_SEEN, env.now - 1, e);
+  if (env.apb.waits > TEL_EST_WAITS + 100) begin
+    pd_log::err("CM_EST reads no longer complete in time, test stopped");
+    finish_test();
+  end
+endtask
+
+// a clear or halving under traffic with queries between polls of CM_BUSY, each poll
+// checked against the walk
+task tel_walk_live(bit [2:0] bits, bit [34:0] keys[$]);
+  bit busy;
+  longint s;
+  int i = 0;
+  tel_cmd(bits);
+  s = tel.cmd_cycle[$];
+  do begin
+    tel_query_live(keys[(i++)%keys.size()]);
+    tel_status(busy);
+  end while (busy && env.now - s <= TEL_WALK_MAX + 100);
+  $display("%s at full rate: CM_BUSY read 0 from cycle %0d at the latest, %0d after the start, %0d queries meanwhile",
+           bits[1] ? "clear" : "halving", tel_walk_fall(s), tel_walk_fall(s) - s, i);
+  pd_log::check(!busy && tel_walk_fall(s) - s <= TEL_WALK_MAX, $sformatf(
+                "%s at full rate still busy %0d cycles after its start", bits[1] ? "clear" : "halving", env.now - 1 - s
+                ));
+  if (busy) finish_test();
+endtask
+
+// Every host reads random lines of its blocks and two hot pages at one request a
+// cycle, which keeps both channels counting a request in every cycle. Estimates
+// are read throughout, and a halving, a clear and halvings of the decay timer run
+// meanwhile, each within its bound.
+task t_tel_full_rate();
+  bit [34:0] keys[$];
+  bit [31:0] d;
+  longint t_begin, t_end;
+  int idle[CHANS];
+  tel_start();
+  std_setup(4);
+  backpressure(0, 0);
+  wr(R_CM_THRESH, 32'd40);
+  for (int h = 0; h < HOSTS; h++) begin
+    bit [51:0] lines[$];
+    bit [34:0] hot  [$];
+    env.gen[h].lines.delete();
+    tel_page_lines(h, 2, 32, lines, hot);
+    env.gen[h].hot_lines = lines;
+    env.gen[h].hot_pm = 60;
+    keys.push_back(hot[0]);
+    keys.push_back(hot[32]);
+    for (int i = 0; i < 16; i++) begin
+      int c;
+      bit [24:0] page;
+      tel_route(h, env.gen[h].pick_addr(), c, page);
+      keys.push_back(tel_key(c, page, 0));
+    end
+    traffic(h, 1000, 0, 0, 0, 1000);
+  end
+  for (int i = 0; i < 16; i++) keys.push_back(tel_key(i % CHANS, 25'(rng.next()), 0));
+  for (int i = keys.size() - 1; i > 0; i--) begin
+    int j = int'(rng.below(i + 1));
+    bit [34:0] x = keys[i];
+    keys[i] = keys[j];
+    keys[j] = x;
+  end
+  cycles(3000);
+
+  // no checks of the model run late from here, and every cycle is watched for traffic
+  env.apb.max_wait = 2000;
+  tel.watch_idle = 1;
+  t_begin = env.now;
+  for (int i = 0; i < 60; i++) tel_query_live(keys[i%keys.size()]);
+  tel_walk_live(3'b100, keys);
+  for (int i = 0; i < 40; i++) tel_query_live(keys[(i+7)%keys.size()]);
+  tel_walk_live(3'b010, keys);
+  for (int i = 0; i < 40; i++) tel_query_live(keys[(i+13)%keys.size()]);
+
+  // halvings of the decay timer, each placed from CM_BUSY rising
+  begin
+    longint t_write, t_prev, t_first, t_last;
+    longint rises[$];
+    bit busy = 0;
+    int i = 0;
+    wr(R_CM_DECAY_INT, 32'd3000);
+    t_write = tel.decay_int_cycle;
+    t_prev  = env.now - 1;
+    t_first = -1;
+    t_last  = -1;
+    while (env.now < t_write + 7000 || busy) begin
+      if (env.now >= t_write + 7000 && tel.decay_int != 0) wr(R_CM_DECAY_INT, 32'd0);
+      tel_query_live(keys[(i++)%keys.size()]);
+      rd(R_TEL_STATUS, d);
+      if (d[0] && !busy) begin
+        tel.add_op(t_prev - 8, env.now + tel.axi_slack, 1);
+        tel.no_hi_from(t_prev - 8);
+        t_first = env.now - 1;
+        rises.push_back(t_first);
+      end
+      if (d[0]) t_last = env.now - 1;
+      if (d[0] && t_last - t_first >= TEL_WALK_MAX) begin
+        pd_log::err($sformatf("decay halving at full rate: CM_BUSY read 1 for %0d cycles", t_last - t_first));
+        finish_test();
+      end
+      busy   = d[0];
+      t_prev = env.now - 1;
+    end
+    if (tel.decay_int != 0) wr(R_CM_DECAY_INT, 32'd0);
+    rd(R_TEL_STATUS, d);
+    if (d[0] && !busy) begin
+      tel.add_op(t_prev - 8, env.now + tel.axi_slack, 1);
+      tel.no_hi_from(t_prev - 8);
+    end
+    $display("decay timer at full rate: CM_DECAY_INT written in cycle %0d, halvings seen at %p", t_write, rises);
+    pd_log::check(rises.size() >= 2, $sformatf("decay timer at full rate: %0d halvings in 7,000 cycles", rises.size()));
+    if (rises.size() >= 2)
+      pd_log::check(
+          rises[0] - t_write <= 3000 + 40 && rises[1] - rises[0] <= 3000 + TEL_WALK_MAX + 40, $sformatf(
+          "decay timer at full rate: halvings seen %0d and %0d cycles apart", rises[0] - t_write, rises[1] - rises[0]));
+  end
+  t_end = env.now;
+  tel.watch_idle = 0;
+
+  // every cycle of the run took a request at AXI on both channels
+  for (int c = 0; c < CHANS; c++) begin
+    idle[c] = 0;
+    foreach (tel.idle_cycles[c][i]) if (tel.idle_cycles[c][i] >= t_begin && tel.idle_cycles[c][i] <= t_end) idle[c]++;
+  end
+  $display("full rate from cycle %0d to %0d: cycles without a request at AXI %0d on channel 0, %0d on channel 1",
+           t_begin, t_end, idle[0], idle[1]);
+  pd_log::check(idle[0] == 0 && idle[1] == 0 && t_end - t_begin > 8000,
+                "the channels did not take a request in every cycle of the run");
+
+  drain();
+  tel_check_all(300, 20);
+  tel_check_hot();
+  $display("queries %0d, checked under traffic %0d (%0d against the lower bound only)", tel_queries,
+           tel.n_live_checked, tel.n_live_no_hi);
+  pd_log::check(tel.n_live_no_lo == 0, $sformatf(
+                "%0d queries under traffic ended too late for the model to check", tel.n_live_no_lo));
+  pd_log::check(tel.n_live_checked >= 300, "too few queries checked under traffic");
 endtask
 
 // the model alone: hash properties, the sketch against a second computation, the list
