@@ -107,8 +107,8 @@ Verilator.
        completion arrives without a credit and that the block never returns more
        than 32 header, 128 write-data and 64 snoop-response credits. A test can
        make the host return data-completion credits one at a time at a fixed
-       period, and checks after ``host_rst_n`` falls that the port sends and
-       returns nothing two cycles later.
+       period, and checks from the first rising edge after ``host_rst_n`` falls
+       that the port sends and returns nothing and ``host_ready`` is low.
    * - Host cache (x4)
      - Keeps the lines the host read from shared blocks, with the version of
        each, and drops a random copy now and then (a dropped copy keeps its
@@ -517,6 +517,40 @@ Tests
      - A port reset with 256 requests in flight (completion credits withheld).
        Credits start from zero on both sides when ``host_ready`` rises, and a
        read leaves in the cycle after the first header credit.
+   * - ``port_reset_cpl_offset``
+     - 63
+     - Three hosts flood random lines at 2:1 reads to writes while a fourth,
+       chosen by the seed, gets its data completions only from credits the
+       test hands out one at a time, so a completion whose data has returned
+       waits for that credit alone. The
+       other hosts' reads are kept off the channel of that read, so its
+       read-return buffer serves the one host. On seven tries without a
+       reset, the cycles from the credit to the completion at the port must
+       not vary. Between those tries the port reset is asserted two, one and
+       zero cycles before the completion would be taken and one and two
+       cycles after. A completion taken before the reset must be seen once, at
+       its cycle, and one due at or after it never. At every rising edge at
+       which a port's ``host_rst_n`` or ``host_ready`` is low, no completion,
+       snoop or credit may be presented, and ``host_ready`` must be low while
+       ``host_rst_n`` is. Each reset ends with a write in the first cycle
+       after the header credit, which must complete. The same is done for a
+       no-data completion of a write whose response has returned. The other
+       hosts must complete every accepted tag exactly once, and over the
+       2,000 cycles from each credit they must keep at least 0.97 of their
+       throughput through the resets against the tries without one. The
+       memory runs without backpressure, so their throughput varies little
+       from window to window.
+   * - ``port_reset_snp_offset``
+     - 64
+     - As ``port_reset_cpl_offset`` for a snoop. The reset host reads a line
+       of a block shared with a second host, which then writes the line. The
+       write must still wait after 400 cycles, because the snoop waits for a
+       credit that the test hands out. The write must complete whatever the
+       offset, the snoop must be seen only when the reset came after it, and
+       the filter must end with no invalidation open and no time-out. Where
+       the snoop leaves fewer than three cycles after its credit, the earliest
+       offsets put the reset in the cycle of the credit or before it, and the
+       credit, presented while the port is in reset, must be ignored.
    * - ``write_flood``
      - 11
      - All four ports flood full and partial writes over 512 lines each (every

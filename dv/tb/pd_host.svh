@@ -24,6 +24,7 @@ class pd_gen;
   bit [51:0] hot_lines[$];
   int hot_pm;
   bit no_zero_mask;
+  int rd_avoid_chan = -1;
 
   function new(int h, pd_ref ref_model, bit [63:0] seed);
     this.h = h;
@@ -89,6 +90,16 @@ class pd_gen;
     if (rng.chance(rsvd_pm)) t.op = OP_RSVD;
     else if (rng.chance(rd_pm)) t.op = OP_RD;
     else t.op = rng.chance(pwr_pm) ? OP_PWR : OP_WR;
+
+    // reads kept off one channel, so its read-return buffer serves other hosts only
+    if (t.op == OP_RD && rd_avoid_chan >= 0)
+      for (int i = 0; i < 64; i++) begin
+        int c;
+        bit [39:0] a;
+        bit [10:0] pb;
+        if (ref_model.route(h, t.addr, c, a, pb) != ST_OK || c != rd_avoid_chan) break;
+        t.addr = pick_addr() | 52'(rng.below(64));
+      end
     t.data = rng.line();
     case (rng.below(8))
       0: t.mask = 64'h0;
@@ -137,6 +148,12 @@ class pd_host;
   bit hold_snp;
   int dc_period;
   longint dc_next;
+
+  // credits a test hands out one a cycle while the kind is held, and the cycle of the last
+  int give_ndc;
+  int give_dc;
+  int give_snp;
+  longint give_cycle;
   int delay_min;
   int delay_max;
   longint ret_due[$];
@@ -301,9 +318,9 @@ class pd_host;
     int c_wd = int'(vif.pd_cdt_wd[h*2+:2]);
     int c_srsp = int'(vif.pd_cdt_snp_rsp[h*2+:2]);
 
-    // the synchronizer and output registers get two cycles after assertion
+    // the outputs seen in the cycle host_rst_n falls were launched before it
     if (in_reset) begin
-      if (now > rst_assert_cycle + 2) begin
+      if (now > rst_assert_cycle) begin
         if (rdy) pd_log::err($sformatf("host%0d: host_ready high while host_rst_n is low", h));
         if (ndc_v || dc_v || snp_v || c_req != 0 || c_wd != 0 || c_srsp != 0)
           pd_log::err($sformatf("host%0d: transfer or credit while host_rst_n is low", h));
@@ -454,6 +471,24 @@ class pd_host;
       owe_snp -= g;
       blk_snp += g;
       vif.host_cdt_snp[h*2+:2] = 2'(g);
+    end
+    if (hold_ndc && give_ndc > 0) begin
+      give_ndc--;
+      blk_ndc++;
+      give_cycle = now;
+      vif.host_cdt_ndc[h*2+:2] = 2'd1;
+    end
+    if (hold_dc && give_dc > 0) begin
+      give_dc--;
+      blk_dc++;
+      give_cycle = now;
+      vif.host_cdt_dc[h*2+:2] = 2'd1;
+    end
+    if (hold_snp && give_snp > 0) begin
+      give_snp--;
+      blk_snp++;
+      give_cycle = now;
+      vif.host_cdt_snp[h*2+:2] = 2'd1;
     end
 
     // snoop responses

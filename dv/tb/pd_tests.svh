@@ -38,6 +38,8 @@ class pd_tests;
       "rst_global": t_rst_global();
       "port_reset": t_port_reset();
       "port_reset_inflight": t_port_reset_inflight();
+      "port_reset_cpl_offset": t_port_reset_cpl_offset();
+      "port_reset_snp_offset": t_port_reset_snp_offset();
       "write_flood": t_write_flood();
       "init_busy": t_init_busy();
       "perf_throughput": t_perf_throughput();
@@ -749,4 +751,5 @@ class pd_tests;
   `include "pd_tests_stride.svh"
   `include "pd_tests_tel.svh"
   `include "pd_tests_bg.svh"
+  `include "pd_tests_reset.svh"
 endclass
