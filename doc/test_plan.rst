@@ -905,18 +905,21 @@ Tests
        0x7FFF after a halving, and count on from there.
    * - ``tel_full_rate``
      - 80
-     - Every host reads random lines of its blocks and two pages of 32 lines
-       at one request a cycle, so both channels take a request at AXI in every
-       cycle of the measured run, which the test checks cycle by cycle. During
-       the run over 300 estimates are read, each checked against the model as
-       described under Telemetry model, a halving and a clear are written, and
-       the decay timer at an interval of 3,000 must start at least two
-       halvings in 7,000 cycles, the first within 3,040 cycles of the write and
-       the next within 3,188 cycles of the first. Every ``CM_EST`` read must
-       have seven wait states. ``CM_BUSY`` must follow the walk of each
-       written operation cycle by cycle, and must read 0 within 148 cycles of
-       the start of every operation. Then every estimate and both lists at
-       rest.
+     - Every host reads random lines of its blocks at one request a cycle,
+       6% of them on two hot pages of its own, one on each channel, so that
+       neither channel gets more requests than the other. The test counts
+       the requests at AXI cycle by cycle, and each channel must take one in
+       all but at most one in 200 cycles of the measured run (the block
+       leaves about one cycle in 500 empty at full load by itself, as in
+       ``perf_throughput``). During the run over 300 estimates are read, each
+       checked against the model as described under Telemetry model, a
+       halving and a clear are written, and the decay timer at an interval of
+       3,000 must start at least two halvings in 7,000 cycles, the first
+       within 3,040 cycles of the write and the next within 3,188 cycles of
+       the first. Every ``CM_EST`` read must have seven wait states.
+       ``CM_BUSY`` must follow the walk of each written operation cycle by
+       cycle, and must read 0 within 148 cycles of the start of every
+       operation. Then every estimate and both lists at rest.
    * - ``tel_decay_clear``
      - 76
      - A halving and a clear (both command bits set) under traffic, each
