@@ -74,7 +74,9 @@ task t_stride();
   start();
   std_setup(8);
 
-  // eight lines in flight per channel fill a set of the old fold twice over
+  // eight lines in flight per channel fill a set of the old fold twice over, and the
+  // background requester, idle here, gives up its cap to leave room for the hosts'
+  wr(R_BG_BASE + O_QOS_CAP, 32'h0);
   set_caps(8, 64, 64, 64);
   stride_lines(0, lines);
   foreach (lines[i]) begin

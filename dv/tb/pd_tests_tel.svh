@@ -652,6 +652,7 @@ task t_tel_saturate();
   std_setup(2);
   backpressure(0, 0);
   for (int c = 0; c < CHANS; c++) env.mem[c].latency = 16;
+  wr(R_BG_BASE + O_QOS_CAP, 32'h0);
   set_caps(192, 16, 16, 16);
   a = env.gen[0].pick_addr();
   tel_route(0, a, c, page);

@@ -165,7 +165,7 @@ line a cycle per channel and 120 cycles of base latency.
 | idle device-added read latency with scrub running, private and shared block | `latency_scrub` | 22 and 24 cycles | at most 24 |
 | p99 read latency at 5% of a share while three flood, with scrub running | `p99_scrub` | 1.06 | at most 1.5 |
 | other hosts' throughput while all hosts hammer one line that scrub corrects, over without (R5) | `scrub_hammer` | 0.993 | at least 0.97 |
-| other hosts' throughput while one host streams at a 4 MB channel stride, over a run with that host on random lines at the same rate (C1) | `stride` | 0.995 | at least 0.97 |
+| other hosts' throughput while one host streams at a 4 MB channel stride, over a run with that host on random lines at the same rate (C1) | `stride` | 0.996 | at least 0.97 |
 | the same, over a run without that host, which cannot pass about 0.946 because the other hosts send half their requests to each channel | `stride` | 0.943 | none set |
 
 The snoop time-out, measured in `sf_timeout` with a tick of 64 cycles, let the
