@@ -326,8 +326,13 @@ reproduced on the ``pd_haz`` RTL with a throwaway testbench.
      - low
      - The specification allows either set of holders and never a host that
        held the block at neither time.
-     - ``err_route`` checks the routing with no change in flight; the random
-       reconfiguration tests inject no errors.
+     - ``err_route`` checks the routing with no change in flight.
+       ``rcfg_random_err`` injects poisoned and corrected lines into random
+       reconfiguration, and ``err_release``, ``err_unshare`` and
+       ``err_share`` place an error during a release, during a remove
+       sharer and right after an add sharer. The reference model accepts
+       either set of holders for an event while a change is in flight and
+       never a mix of the two.
 
 Review of telemetry, background defaults and port reset
 --------------------------------------------------------
@@ -362,7 +367,7 @@ by recomputing the figure before it was fixed.
      - ``unit-pd_tel`` saturation case (both channels counted in every cycle
        from reset, back-to-back queries during clears, halvings and the
        decay timer), the query and walk bound assertions of the pd_tel
-       checker, top-level ``tel_saturate``.
+       checker, top-level ``tel_full_rate``.
    * - T2
      - The background requester reset to cap 0 and park quota 0, and the
        hosts' reset caps and quotas filled both sum limits. A release, a
@@ -376,15 +381,19 @@ by recomputing the figure before it was fixed.
        host traffic. A reset guarantee was tried first and dropped, because it
        let scrub reads win over idle host reads (``latency_scrub`` measured 25
        cycles against 24).
-     - ``unit-pd_csr`` reset values, top-level tests of a release, a sanitize
-       and a dirty add under a four-host flood at reset settings, and every
-       host target of the measured results.
+     - ``unit-pd_csr`` reset values, top-level ``bg_reset_release`` and
+       ``bg_reset_dirty_add`` (a release and a dirty add, each with its
+       sanitize, under a four-host flood at reset settings, checked against
+       the bound as they run), and every host target of the measured
+       results.
    * - T3
-     - A port reset asserted while a completion is loaded into the output
-       register. ``host_ready`` fell in the first cycle of the reset and the
-       completion was still presented in that cycle, so the port presented a
-       transfer while the logic behind it was in reset and telemetry did not
-       count it.
+     - A port reset asserted as a completion or snoop leaves. With the reset
+       one cycle before the completion, the completion was presented while
+       ``host_ready`` was already low. With the reset in the completion's own
+       cycle, ``host_ready`` was still high and the completion or snoop was
+       presented at the first edge of the reset. The port presented transfers
+       while the logic behind it was in reset, and telemetry did not count
+       them.
      - medium
      - ``host_ready`` is formed from the synchronized port reset and falls in
        the first cycle of the reset. Completion valids of both kinds, snoop
@@ -414,5 +423,4 @@ by recomputing the figure before it was fixed.
      - low
      - The fabric-manager interrupt source ``DIRTY_ADD_DONE`` is raised once
        the block is sanitized and the owner's forward entry written.
-     - ``unit-pd_csr`` and a top-level dirty-add test under a four-host
-       flood.
+     - ``unit-pd_csr`` and top-level ``bg_reset_dirty_add``.
