@@ -265,6 +265,7 @@ module tb_pd_hin;
   bit junk_sends[P];
   bit relaxed_perr[P];
   bit loose_srsp[P];
+  bit loose_cdt[P];
   bit [2:0] shot[P];
   bit rst_drive[P];
   bit mem_stall;
@@ -341,7 +342,8 @@ module tb_pd_hin;
     if (perr_vld[p]) match_perr(p);
     if (perr_lost[p]) lost_seen[p]++;
     if (!relaxed_perr[p]) begin
-      if (!loose_srsp[p]) `CHK(!perr_lost[p], $sformatf("port %0d protocol error lost", p));
+      if (!loose_srsp[p] && !loose_cdt[p])
+        `CHK(!perr_lost[p], $sformatf("port %0d protocol error lost", p));
       if (exp_req_cyc[p].size() != 0)
         `CHK(cyc - exp_req_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d request error late", p));
       if (exp_srsp_cyc[p].size() != 0)
@@ -381,6 +383,7 @@ module tb_pd_hin;
         void'(exp_srsp_id[p].pop_front());
       end
     end else if (k == 5) begin
+      if (loose_cdt[p]) return;
       `CHK(exp_cdt_cyc[p].size() != 0, $sformatf("port %0d unexpected credit error", p));
       if (exp_cdt_cyc[p].size() != 0) void'(exp_cdt_cyc[p].pop_front());
     end else begin
@@ -639,7 +642,7 @@ module tb_pd_hin;
     end
     if (ovf) begin
       made_kind[p][5]++;
-      if (!relaxed_perr[p]) exp_cdt_cyc[p].push_back(cyc);
+      if (!relaxed_perr[p] && !loose_cdt[p]) exp_cdt_cyc[p].push_back(cyc);
     end
     shot[p] = 0;
   endtask
@@ -987,6 +990,31 @@ module tb_pd_hin;
     `CHK(seen_kind[1][4] - mark_kind[4] > 100 && seen_kind[1][4] <= made_kind[1][4],
          "snoop errors not reported during the overflow case");
     loose_srsp[1] = 0;
+
+    // requests among credit overflows sent every cycle
+    loose_cdt[1]  = 1;
+    cdt_flood[1]  = 1;
+    for (int k = 0; k < 8; k++) begin
+      mark_kind[k]  = seen_kind[1][k];
+      made_shots[k] = made_kind[1][k];
+    end
+    wait_cycles(6);
+    for (int i = 0; i < 8; i++) begin
+      shot[1] = 3'b001;
+      wait_cycles($urandom_range(16, 10));
+    end
+    cdt_flood[1] = 0;
+    wait_cycles(PERR_LATENCY + 4);
+    `CHK(made_kind[1][1] - made_shots[1] == 8 && made_kind[1][5] - made_shots[5] > 80,
+         "request turn stimulus wrong");
+    `CHK(seen_kind[1][1] - mark_kind[1] == 8, $sformatf(
+         "%0d of 8 request errors reported among overflows", seen_kind[1][1] - mark_kind[1]));
+    `CHK(seen_kind[1][5] - mark_kind[5] >= made_kind[1][5] - made_shots[5] - 8, $sformatf(
+         "%0d of %0d overflows reported among request errors",
+         seen_kind[1][5] - mark_kind[5],
+         made_kind[1][5] - made_shots[5]
+         ));
+    loose_cdt[1] = 0;
     allow_no_hdr[1] = 0;
     hold_mode[1] = 0;
     comp_stall[1] = 0;
