@@ -149,7 +149,7 @@ CI once its own test passes. At most two waivers are accepted.
 Results
 -------
 
-The table holds 70 rows, 33 control and 37 data. Thirty came from the first
+The table holds 98 rows, 47 control and 51 data. Thirty came from the first
 draw (M01 to M30), of which M05, M11 and M14 have since left the table for
 ``dropped.tsv``, because their units were rewritten and their lines are gone.
 Three draws of five control and five data rows each added the units that
@@ -161,23 +161,66 @@ count of ``pd_bg``, so M44, M46 and M49 left the table for ``dropped.tsv``.
 A fifth draw of the same size (``draw.sh --append 5 --unit pd_tel``), made
 when the sketch rows of ``pd_tel`` were rebuilt so that queries and walks
 finish within a bound, gave M71 to M80. That change removed the lines of
-M31, M32, M34 and M37, which left the table for ``dropped.tsv``. The draw
-takes lines from the whole unit, and none of its rows fell in the new
-``pd_tel_row``. By unit the rows are ``pd_bg`` (17), ``pd_tel`` (16),
-``pd_csr`` (11, including ``pd_rcfg``), ``pd_sf`` (10), ``pd_hin`` (6),
-``pd_dec`` (4), ``pd_qos`` (3), ``pd_haz`` (2) and ``pd_rsp`` (1). No line of
-``pd_mem`` or ``pd_map`` was drawn. Every row names a unit test, and every
-named unit test passes on the unmutated tree, so every row runs in CI.
+M31, M32, M34 and M37, which left the table for ``dropped.tsv``.
 
-The figures below are from ``make mutants-ci`` within ``.ci/run`` on a clean
-clone with an empty cache, on eight jobs. It took 436 s of wall time, and the
-last baseline passed after 257 s. The copies of the tree and their builds
-take about 13 GB of disk by the end of the run. That run predates M71 to M80.
-After the sketch rows were rebuilt, the 16 ``pd_tel`` rows were run again
-with ``dv/mutants/run.sh --unit pd_tel --jobs 2``, once with an empty cache
-(2,026 s) and once more after the bench gained its per-row query check
-(373 s), with the same results. They replace the earlier ones in the table.
-The other rows were not run again.
+Four more draws followed the port-reset gating, the background reset values
+and the tracker's release rotation. ``draw.sh --append 3 --unit`` gave three
+control and three data rows each to ``pd_hin`` (M81 to M86), ``pd_rsp`` (M87
+to M92) and ``pd_sf`` (M93 to M98) once the gating had landed, and to
+``pd_csr`` (M99 to M104) once the reset values and ``DIRTY_ADD_DONE`` had
+landed. ``draw.sh --append 2 --unit pd_sf`` gave M105 to M108 after the
+release rotation of ``pd_sf_trk``. A draw takes lines from the whole unit,
+and only M89 fell on a line that these changes wrote. They removed no drawn
+line. Every row's line was followed through the history of its file
+from the commit that drew it, and each lands on an unchanged line with the
+row's old text, at the number the table now gives. An exact search does not
+find the text of M09, M12 and M17, because Verible aligns their columns with
+runs of blanks, which the runner compares as one. By unit the rows are
+``pd_sf`` (20), ``pd_bg`` (17), ``pd_csr`` (17, including ``pd_rcfg``),
+``pd_tel`` (16), ``pd_hin`` (12), ``pd_rsp`` (7), ``pd_dec`` (4), ``pd_qos``
+(3) and ``pd_haz`` (2). No line of ``pd_mem`` or ``pd_map`` was drawn. Every
+row names a unit test.
+
+Rows leave the table only for ``dropped.tsv``, which also lists the drawn
+lines that were passed over: eight where no operator applies and four whose
+faulted file fails lint. The rows that left are these.
+
+.. list-table:: Rows moved to ``dropped.tsv``
+   :header-rows: 1
+
+   * - Rows
+     - File
+     - Reason
+   * - M05
+     - ``rtl/csr/pd_rcfg.v``
+     - line gone after the unit was rewritten
+   * - M11
+     - ``rtl/csr/pd_csr_qos.v``
+     - line gone after the unit was rewritten
+   * - M14
+     - ``rtl/hin/pd_hin.v``
+     - line gone after the unit was rewritten
+   * - M44, M46
+     - ``rtl/bg/pd_bg.v``
+     - line gone after scrub and the error logs were added
+   * - M49
+     - ``rtl/bg/pd_bg_san.v``
+     - line gone after scrub and the error logs were added
+   * - M31, M32, M34, M37
+     - ``rtl/tel/pd_tel_cm.v``
+     - line gone after the sketch rows were rebuilt
+
+The figures below are from one run of ``make mutants-ci BUILD=build
+MUTANT_JOBS=4`` on the whole table. It took 1,648 s of wall time on four
+jobs, and the last baseline passed after 637 s. The machine was shared with
+other builds and layout runs, at a load average near 20 on eight cores, and
+the compiler cache was warm from earlier runs of single rows of every unit
+test in the same tree. The time is therefore not comparable with the earlier
+figure of 436 s on eight jobs with an empty cache. The ``pd_sf`` bench is the
+slowest. Its unmutated run took 604 s of simulation here and 208 s in an
+earlier run on a quieter machine.
+Every baseline passed, so every row ran. The run ended with 94 passed and 4
+failed, and the target fails on M98 and M100.
 
 .. list-table:: Results of ``make mutants-ci``
    :header-rows: 1
@@ -187,17 +230,21 @@ The other rows were not run again.
      - Data
      - Rows
    * - killed
-     - 31
-     - 36
-     - every row but M01, M27 and M33
+     - 44
+     - 48
+     - every row but M01, M27, M33, M92, M98 and M100
    * - equivalent
      - 0
-     - 1
-     - M27
+     - 2
+     - M27, M92
    * - survived, waived
      - 2
      - 0
      - M01, M33
+   * - survived
+     - 1
+     - 1
+     - M98, M100
 
 M30 survived the first full run, which was
 made before the table was committed. The ``pd_hin`` unit test then gained a
@@ -216,10 +263,24 @@ be seen. The redundant mask was removed. The read then answers zero with
 ``PSLVERR`` through the default arm alone, and the unit test, which checks
 the read data of every refused read, kills M61.
 
+M81 keeps the error-report turn of ``pd_hin`` where it is after a credit
+overflow is reported, instead of handing it to request errors. It survived
+its first run. With an overflow pending in every cycle, a request error then
+waits without limit once the turn has passed it. The ``pd_hin`` unit test
+gained a case that returns too many credits in every cycle while eight
+request errors arrive, and checks each request error within the
+protocol-error latency of 8 cycles. Overflows lost in the cycles a request
+error is reported are allowed. That case kills M81.
+
 Equivalent
    M27 changes the default of ``link_addr`` in ``pd_hin_free_list``. That value
    is read only where ``link_we`` is set, and the row is proved equivalent by
    ``dv/mutants/eqy/M27.eqy`` (every partition proved).
+
+   M92 changes one reduction in ``unused_rsp`` of ``pd_rsp``, a wire that only
+   collects signals the unit does not read and drives nothing.
+   ``dv/mutants/eqy/M92.eqy`` proves ``pd_rsp`` equivalent, with its two
+   submodules as black boxes because the fault is outside them.
 
 Waived
    M01 sends the reconfiguration state machine to an unused state code for one
@@ -238,3 +299,26 @@ Waived
    cycle it is issued. The change is visible only on a bus value that no one
    reads, and no equivalence proof was attempted. The rebuilt sketch left
    that line of ``pd_tel`` as it was, so the row and its waiver stay.
+
+Survived
+   M98 inverts ``grant_above`` in ``pd_sf_trk_pick``. Only the release picks
+   of the tracker read it, as the pointer their rotation starts from, and
+   with the fault every release pick takes the lowest done entry of its lane.
+   That is the fixed-priority pick that the rotation replaced, under which a
+   done entry waits for as long as lower entries of its lane keep finishing.
+   The unit test passes with it, so no done entry of its traffic waited past
+   the tracker checker's bound of 5 + 64 cycles. A case that holds one high
+   entry done while lower entries of the same lane finish in every cycle
+   would kill it. The row is open.
+
+   M100 changes ``!=`` to ``==`` in the clear of ``rcfg_rc_rdata`` in
+   ``pd_rcfg``, so the register is cleared after a table read and keeps its
+   value after every other command. ``TBL_DATA0`` is answered in the cycle
+   ``rcfg_rc_done`` is set, and the register is loaded with the table entry
+   at the same clock edge, so both versions answer the same value. The only
+   refused ``TBL_DATA0`` read is one during the initialization sweep after
+   reset, and both versions answer zero there. The fault changes ``PRDATA``
+   only in the wait states of a ``TBL_DATA0`` read, where APB leaves it
+   undefined, so no test can kill it. A proof would have to be made at the
+   APB ports with ``PRDATA`` masked by ``PREADY``, and none was attempted.
+   Both waivers are taken, so the row is open.
