@@ -149,7 +149,7 @@ CI once its own test passes. At most two waivers are accepted.
 Results
 -------
 
-The table holds 98 rows, 47 control and 51 data. Thirty came from the first
+The table holds 102 rows, 49 control and 53 data. Thirty came from the first
 draw (M01 to M30), of which M05, M11 and M14 have since left the table for
 ``dropped.tsv``, because their units were rewritten and their lines are gone.
 Three draws of five control and five data rows each added the units that
@@ -163,20 +163,22 @@ when the sketch rows of ``pd_tel`` were rebuilt so that queries and walks
 finish within a bound, gave M71 to M80. That change removed the lines of
 M31, M32, M34 and M37, which left the table for ``dropped.tsv``.
 
-Four more draws followed the port-reset gating, the background reset values
-and the tracker's release rotation. ``draw.sh --append 3 --unit`` gave three
+Five more draws followed the port-reset gating, the background reset values,
+the tracker's release rotation and the removal of the background requester's
+reset guarantee. ``draw.sh --append 3 --unit`` gave three
 control and three data rows each to ``pd_hin`` (M81 to M86), ``pd_rsp`` (M87
 to M92) and ``pd_sf`` (M93 to M98) once the gating had landed, and to
 ``pd_csr`` (M99 to M104) once the reset values and ``DIRTY_ADD_DONE`` had
 landed. ``draw.sh --append 2 --unit pd_sf`` gave M105 to M108 after the
-release rotation of ``pd_sf_trk``. A draw takes lines from the whole unit,
+release rotation of ``pd_sf_trk``, and ``draw.sh --append 2 --unit pd_csr``
+gave M109 to M112 after the change to ``pd_csr_qos``. A draw takes lines from the whole unit,
 and only M89 fell on a line that these changes wrote. They removed no drawn
 line. Every row's line was followed through the history of its file
 from the commit that drew it, and each lands on an unchanged line with the
 row's old text, at the number the table now gives. An exact search does not
 find the text of M09, M12 and M17, because Verible aligns their columns with
 runs of blanks, which the runner compares as one. By unit the rows are
-``pd_sf`` (20), ``pd_bg`` (17), ``pd_csr`` (17, including ``pd_rcfg``),
+``pd_csr`` (21, including ``pd_rcfg``), ``pd_sf`` (20), ``pd_bg`` (17),
 ``pd_tel`` (16), ``pd_hin`` (12), ``pd_rsp`` (7), ``pd_dec`` (4), ``pd_qos``
 (3) and ``pd_haz`` (2). No line of ``pd_mem`` or ``pd_map`` was drawn. Every
 row names a unit test.
@@ -211,7 +213,7 @@ faulted file fails lint. The rows that left are these.
      - line gone after the sketch rows were rebuilt
 
 The figures below are from one run of ``make mutants-ci BUILD=build
-MUTANT_JOBS=4`` on the whole table. It took 1,648 s of wall time on four
+MUTANT_JOBS=4`` on the table as it then stood. It took 1,648 s of wall time on four
 jobs, and the last baseline passed after 637 s. The machine was shared with
 other builds and layout runs, at a load average near 20 on eight cores, and
 the compiler cache was warm from earlier runs of single rows of every unit
@@ -219,10 +221,19 @@ test in the same tree. The time is therefore not comparable with the earlier
 figure of 436 s on eight jobs with an empty cache. The ``pd_sf`` bench is the
 slowest. Its unmutated run took 604 s of simulation here and 208 s in an
 earlier run on a quieter machine.
-Every baseline passed, so every row ran. The run ended with 94 passed and 4
-failed, and the target fails on M98 and M100.
 
-.. list-table:: Results of ``make mutants-ci``
+That run covered M01 to M108. Every baseline passed, so every row ran. The
+run ended with 94 passed and 4 failed, and the target fails on M98 and M100.
+The reset guarantee of the background requester was removed from
+``pd_csr_qos`` after the run, and checkers of the ownership and coherence
+proofs were bound in the ``pd_csr`` and ``pd_sf`` benches. On that tree
+``dv/mutants/run.sh --jobs 3`` was run on the rows of ``pd_csr`` that did not
+end killed and on the new ones: M109 to M112 were killed, M01 survived and is
+waived, and M100 survived. The other rows were not run again. No row lies in
+``pd_csr_qos``. The table below gives the result of every row, from
+``make mutants-ci`` for M01 to M108 and from the later run for M109 to M112.
+
+.. list-table:: Results of the whole table
    :header-rows: 1
 
    * - Result
@@ -230,8 +241,8 @@ failed, and the target fails on M98 and M100.
      - Data
      - Rows
    * - killed
-     - 44
-     - 48
+     - 46
+     - 50
      - every row but M01, M27, M33, M92, M98 and M100
    * - equivalent
      - 0
