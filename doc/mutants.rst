@@ -225,8 +225,8 @@ earlier run on a quieter machine.
 That run covered M01 to M108. Every baseline passed, so every row ran. The
 run ended with 94 passed and 4 failed, and the target fails on M98 and M100.
 The reset guarantee of the background requester was removed from
-``pd_csr_qos`` after the run, and checkers of the ownership and coherence
-proofs were bound in the ``pd_csr`` and ``pd_sf`` benches. On that tree
+``pd_csr_qos`` after the run, the checker of the ownership proof was bound in
+the ``pd_csr`` bench, and the ``pd_dec`` checker gained assertions. On that tree
 ``dv/mutants/run.sh --jobs 3`` was run on the rows of ``pd_csr`` that did not
 end killed and on the new ones: M109 to M112 were killed, M01 survived and is
 waived, and M100 survived. The other rows were not run again. No row lies in
