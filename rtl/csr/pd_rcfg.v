@@ -756,8 +756,6 @@ module pd_rcfg (
         rcfg_rc_rdata  <= {{(32 - PD_FWD_W) {1'b0}}, map_fwd_rdata[tbl_host_q*PD_FWD_W+:PD_FWD_W]};
         rcfg_tbl_data1 <= {DATA1_W{1'b0}};
       end
-    end else if (rcfg_rc_done && (req_kind_q != KIND_TBL_READ)) begin
-      rcfg_rc_rdata <= 32'd0;
     end
   end
 

@@ -1,0 +1,1 @@
+rtl/sf/pd_sf_trk_pick.v
