@@ -231,7 +231,9 @@ the ``pd_csr`` bench, and the ``pd_dec`` checker gained assertions. On that tree
 end killed and on the new ones: M109 to M112 were killed, M01 survived and is
 waived, and M100 survived. The other rows were not run again. No row lies in
 ``pd_csr_qos``. The table below gives the result of every row, from
-``make mutants-ci`` for M01 to M108 and from the later run for M109 to M112.
+``make mutants-ci`` for M01 to M108 and from the later run for M109 to M112,
+with M98 killed by a new unit test after both runs and M100 dropped (see
+below).
 
 .. list-table:: Results of the whole table
    :header-rows: 1
@@ -242,8 +244,8 @@ waived, and M100 survived. The other rows were not run again. No row lies in
      - Rows
    * - killed
      - 46
-     - 50
-     - every row but M01, M27, M33, M92, M98 and M100
+     - 51
+     - every row but M01, M27, M33 and M92
    * - equivalent
      - 0
      - 2
@@ -252,10 +254,6 @@ waived, and M100 survived. The other rows were not run again. No row lies in
      - 2
      - 0
      - M01, M33
-   * - survived
-     - 1
-     - 1
-     - M98, M100
 
 M30 survived the first full run, which was
 made before the table was committed. The ``pd_hin`` unit test then gained a
@@ -311,25 +309,27 @@ Waived
    reads, and no equivalence proof was attempted. The rebuilt sketch left
    that line of ``pd_tel`` as it was, so the row and its waiver stay.
 
-Survived
+Killed after the runs
    M98 inverts ``grant_above`` in ``pd_sf_trk_pick``. Only the release picks
    of the tracker read it, as the pointer their rotation starts from, and
    with the fault every release pick takes the lowest done entry of its lane.
    That is the fixed-priority pick that the rotation replaced, under which a
    done entry waits for as long as lower entries of its lane keep finishing.
-   The unit test passes with it, so no done entry of its traffic waited past
-   the tracker checker's bound of 5 + 64 cycles. A case that holds one high
-   entry done while lower entries of the same lane finish in every cycle
-   would kill it. The row is open.
+   The ``pd_sf`` unit test passes with it, because no done entry of its
+   traffic waited past the tracker checker's bound of 5 + 64 cycles. The new
+   ``unit-pd_sf_trk_pick`` checks the pick, wired with its pointer register
+   as the tracker wires it, against a model of its own over 200,000 picks,
+   with dense phases in which a high entry requests in every pick while lower
+   ones keep requesting. It checks every grant, its index and the pointer,
+   and that no request is passed over 64 times in a row. It fails on M98 with
+   501,370 of its checks, and the row now names that test.
 
-   M100 changes ``!=`` to ``==`` in the clear of ``rcfg_rc_rdata`` in
-   ``pd_rcfg``, so the register is cleared after a table read and keeps its
-   value after every other command. ``TBL_DATA0`` is answered in the cycle
-   ``rcfg_rc_done`` is set, and the register is loaded with the table entry
-   at the same clock edge, so both versions answer the same value. The only
-   refused ``TBL_DATA0`` read is one during the initialization sweep after
-   reset, and both versions answer zero there. The fault changes ``PRDATA``
-   only in the wait states of a ``TBL_DATA0`` read, where APB leaves it
-   undefined, so no test can kill it. A proof would have to be made at the
-   APB ports with ``PRDATA`` masked by ``PREADY``, and none was attempted.
-   Both waivers are taken, so the row is open.
+Dropped
+   M100 changed ``!=`` to ``==`` in the clear of ``rcfg_rc_rdata`` in
+   ``pd_rcfg`` after commands other than a table read. ``TBL_DATA0`` is
+   answered in the cycle ``rcfg_rc_done`` is set, and the register is loaded
+   with the table entry at the same clock edge, so the clear could change
+   ``PRDATA`` only in the wait states of a ``TBL_DATA0`` read, where APB
+   leaves it undefined. The clear was redundant and was removed, as the
+   second mask of the error log was for M61, so the row moved to
+   ``dropped.tsv`` with its line gone.
