@@ -91,7 +91,10 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
   and walk, at up to a request a cycle on both channels).
 * AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
   read-return buffers and credit-limited completions.
-* Port reset with drain, and global reset with the initialization sweep.
+* Port reset with drain, and global reset with the initialization sweep. A
+  port presents no completion, snoop or credit return from the first cycle
+  of its reset, and what was about to leave retires as the drain retires the
+  port's other tags.
 
 ## Running
 
@@ -124,7 +127,7 @@ own, and the coverage document gives what was measured on a shared host.
 | `lint` | Verilator `-Wall` and slang on `pd_top`; every waiver carries its reason in the source |
 | `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed, without coverage (not in the test command) |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
-| `formal` | SymbiYosys proofs of small configurations (free lists, FIFO order, bank and arbiter rules, hazard table lookup); each property also runs as a bound checker in simulation |
+| `formal` | SymbiYosys proofs of small configurations: free lists, FIFO order, bank and arbiter rules, hazard table lookup and the invalidation tracker unbounded, same-line order through the hazard stage, coherence at the filter and exclusive block ownership as bounded checks of stated depth (`doc/formal.rst`); each property also runs as a bound checker in simulation |
 | `coverage` | the unit benches and the top-level list built with coverage and run once, with line, branch and cover-point coverage of the RTL against 90% |
 | `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
 | `share-long` | the share and guarantee tests over 1,000,000 cycles, every 20,000-cycle window checked (outside CI) |
