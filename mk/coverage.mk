@@ -4,6 +4,9 @@
 
 COV_DIR := $(BUILD)/cov
 COV_MIN ?= 90
+# The top-level build is the longest step, and Verilator splits its C++ into
+# as many compile units as it has build jobs, so it gets the test jobs.
+COV_TOP_BUILD_JOBS ?= $(TOP_JOBS)
 COV_UNITS ?= $(UNITS)
 COV_TOP_LIST ?= $(TOP_LIST)
 COV_VLT := dv/coverage/coverage.vlt
@@ -13,7 +16,7 @@ COV_REPORT := dv/coverage/cov_report.py
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # the longest runs start first, so they do not finish alone at the end
-COV_FIRST ?= dirty_reuse release_inflight
+COV_FIRST ?= bg_reset_release bg_reset_dirty_add dirty_reuse release_inflight
 
 COV_FLAGS = --coverage-line --coverage-user $(COV_VLT)
 COV_FILE = +verilator+coverage+file+
@@ -41,7 +44,8 @@ $(COV_DIR)/top/sim: rtl/pd_top.f $(COV_VLT) $(wildcard rtl/*/*.f rtl/*/*.v rtl/*
 		dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
 	@mkdir -p $(COV_DIR)/top $(COV_DIR)/log
 	@rm -f $@
-	$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) --top-module tb_top -Mdir $(COV_DIR)/top -f rtl/pd_top.f \
+	$(VERILATOR) $(VFLAGS_SIM) -j $(COV_TOP_BUILD_JOBS) --build-jobs $(COV_TOP_BUILD_JOBS) $(COV_FLAGS) \
+		--top-module tb_top -Mdir $(COV_DIR)/top -f rtl/pd_top.f \
 		$(TOP_SVA) -f dv/tb/files.f -o sim > $(COV_DIR)/top/build.log 2>&1 \
 		|| { tail -40 $(COV_DIR)/top/build.log; echo "FAIL top-level build (log $(COV_DIR)/top/build.log)" \
 		>> $(COV_DIR)/log/summary.txt; exit 1; }
