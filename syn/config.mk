@@ -6,11 +6,16 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 PD_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PD_ROOT ?= $(abspath $(PD_SYN_DIR)/..)
 
+# Units past about 50,000 cells are laid out with the smaller tables of
+# pd_params.vh (PD_REDUCED). Synthesis of pd_top keeps the release sizes.
+PD_REDUCED_UNITS ?= pd_hin pd_mem pd_rsp pd_sf pd_bg
+
 # sources from the macro and release file lists, one level of nesting
 PD_F_LINES := $(shell cd $(PD_ROOT) && cat rtl/common/asap7/asap7.f rtl/pd_top.f $$(sed -n 's/^-f //p' rtl/pd_top.f))
 export VERILOG_FILES = $(addprefix $(PD_ROOT)/,$(filter %.v,$(PD_F_LINES)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(PD_ROOT)/,$(sort $(patsubst +incdir+%,%,$(filter +incdir+%,$(PD_F_LINES)))))
-export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(PD_F_LINES)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(PD_F_LINES))) \
+	$(if $(filter $(DESIGN_NAME),$(PD_REDUCED_UNITS)),-D PD_REDUCED)
 export SDC_FILE = $(PD_SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
