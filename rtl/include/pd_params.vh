@@ -76,16 +76,8 @@ localparam PD_STOP_SLACK = 4;
 
 // memory side
 localparam PD_AXI_ID_W = 8;
-`ifdef PD_REDUCED
-localparam PD_RD_IDS = 64;
-`else
 localparam PD_RD_IDS = 256;
-`endif
-`ifdef PD_REDUCED
-localparam PD_WR_IDS = 64;
-`else
 localparam PD_WR_IDS = 256;
-`endif
 
 // map tables
 localparam PD_FWD_W = 16;
@@ -117,10 +109,6 @@ localparam PD_SF_WALK_WAIT = 15;
 localparam PD_SCRUB_SLOTS = 8;
 localparam PD_SCRUB_SLOT_W = 3;
 localparam PD_SCRUB_INTERVAL_RST = 64;
-`ifdef PD_REDUCED
-localparam PD_ERRLOG_DEPTH = 4;
-`else
 localparam PD_ERRLOG_DEPTH = 8;
-`endif
 localparam PD_ERRLOG_CAPQ_DEPTH = 4;
 /* verilator lint_on UNUSEDPARAM */
