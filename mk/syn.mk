@@ -62,7 +62,7 @@ GATE_VFLAGS = $(VFLAGS_SIM) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD +define+PD_GATE \
 IVERILOG ?= iverilog
 VVP ?= vvp
 
-.PHONY: gate gate-netlist gate-sim gate-reset
+.PHONY: gate gate-netlist gate-sim gate-reset gate-reset-rtl
 
 gate: gate-sim gate-reset
 
@@ -92,3 +92,17 @@ gate-reset: gate-netlist
 		|| { tail -40 $(GATE_BUILD)/reset/run.log; exit 1; }
 	@tail -4 $(GATE_BUILD)/reset/run.log
 	@grep -q "^GATE RESET PASS" $(GATE_BUILD)/reset/run.log
+
+# the same harness on the RTL, to show the check itself passes on a known-good design
+GATE_RTL_F = $(shell cat $(TOP_F) $$(sed -n 's/^-f //p' $(TOP_F)))
+
+gate-reset-rtl:
+	@mkdir -p $(GATE_BUILD)/reset-rtl
+	$(IVERILOG) -g2005 -s tb_gate_reset -o $(GATE_BUILD)/reset-rtl/sim.vvp \
+		$(patsubst +incdir+%,-I %,$(sort $(filter +incdir+%,$(GATE_RTL_F)))) dv/gate/tb_gate_reset.v \
+		$(filter %.v,$(GATE_RTL_F)) > $(GATE_BUILD)/reset-rtl/build.log 2>&1 \
+		|| { tail -40 $(GATE_BUILD)/reset-rtl/build.log; exit 1; }
+	$(VVP) -n $(GATE_BUILD)/reset-rtl/sim.vvp +cycles=$(GATE_CYCLES) > $(GATE_BUILD)/reset-rtl/run.log 2>&1 \
+		|| { tail -40 $(GATE_BUILD)/reset-rtl/run.log; exit 1; }
+	@tail -4 $(GATE_BUILD)/reset-rtl/run.log
+	@grep -q "^GATE RESET PASS" $(GATE_BUILD)/reset-rtl/run.log
