@@ -149,12 +149,83 @@ Layout
 
 ``make pnr`` runs the flow to the end for each of ``pd_dec``, ``pd_qos``,
 ``pd_haz``, ``pd_sf``, ``pd_hin``, ``pd_rsp``, ``pd_mem``, ``pd_map``,
-``pd_csr``, ``pd_rcfg``, ``pd_bg`` and ``pd_tel``, each as its own design (``DESIGN_NAME``) in
-``build/pnr/<unit>``. ``PNR_UNITS`` selects a subset and ``FLOW_CORES`` the
-number of cores. After the final report the flow records the worst slack of
-each path group at both corners in ``6_corners.rpt``. ``syn/pnr_summary.sh``
-then prints one line per unit and fails if a unit has no final report, a
-router DRC violation, or a negative slack at either corner.
+``pd_csr``, ``pd_rcfg``, ``pd_bg`` and ``pd_tel``, each as its own design
+(``DESIGN_NAME``) in ``build/pnr/<unit>``. ``PNR_UNITS`` selects a subset and
+``FLOW_CORES`` the number of cores. Each run keeps its defines
+(``defines.txt``) and its cores and wall-clock time (``run.txt``). After the
+final report the flow records the worst slack of each path group at both
+corners in ``6_corners.rpt``. ``syn/pnr_summary.sh`` then prints one line per
+unit (size, cells, macros, router DRC, the four slacks, minutes and cores) and
+fails if a unit has no final report or run record, a router DRC violation, or
+a negative slack at either corner.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A unit of more than about 50,000 cells after synthesis is laid out with the
+smaller tables that ``rtl/include/pd_params.vh`` gives when ``PD_REDUCED`` is
+defined. The flow configuration adds the define for the units named in
+``PD_REDUCED_UNITS`` (``syn/config.mk``, at present ``pd_hin`` and
+``pd_rsp``) and for nothing else, so ``make synth``, lint and every simulation
+keep the release sizes.
+
+.. list-table:: Sizes under ``PD_REDUCED``
+   :header-rows: 1
+
+   * - Parameter
+     - Release
+     - Reduced
+     - Units affected
+   * - ``PD_TRK_DEPTH`` (tag trackers per port)
+     - 256
+     - 64
+     - ``pd_hin``, ``pd_rsp``, ``pd_tel``
+
+The tracker index keeps its release width (``PD_TRK_W``), because the request
+ID and the lane descriptor place their fields at fixed positions
+(``pd_defs.vh``). The reduced build uses the low six bits of each index, and
+Verilator lint with ``-Wall`` reports the narrower table addresses as width
+warnings (5 in ``pd_hin``, 10 in ``pd_rsp``, none of another kind). A port
+with 64 trackers still grants all 32 request credits, because it grants the
+smaller of its free queue entries and its free trackers. The reduced
+``pd_top`` passes the ``smoke`` (seed 1), ``all_hosts`` (2), ``random_bp``
+(3), ``port_reset`` (9) and ``write_flood`` (11) tests with the testbench
+built with ``+define+PD_REDUCED`` and without the bound checkers, several of
+which count 256 trackers.
+
+Other sizes were tried and left at release:
+
+* ``PD_RD_IDS`` and ``PD_WR_IDS`` at 64: completions reached the wrong tag
+  within a few hundred cycles of traffic from several hosts (``all_hosts``
+  seed 2, ``write_flood`` seed 11), so some part of the design or testbench
+  assumes 256 AXI IDs. The ID tables of ``pd_mem`` also fall under the
+  4,096-bit macro limit at that depth and become flops, which took one
+  ``pd_mem`` to 69,530 cells.
+* ``PD_ERRLOG_DEPTH`` at 4: ``pd_bg`` only fell to 61,324 cells.
+
+The remaining large units cannot be brought near 25,000 cells through the
+include alone:
+
+* ``pd_qos`` (111,759 cells): each host buffer is 12,631 cells and the
+  background buffer with its two 32 x 68 flop arrays 30,037. Host buffers
+  below 64 entries fall under the macro limit and become flops, and the
+  regulators (about 26,000 cells) scale with ``PD_REQS``.
+* ``pd_bg``: the two scrub data buffers are 21,993 cells each
+  (``PD_SCRUB_SLOTS``), but ``pd_bg`` fixes the width of its in-flight count
+  at 5 bits, so fewer slots leave bits of that status field undriven.
+* ``pd_rcfg``: the valid-bit copy holds one flop per pool block
+  (``PD_BLOCKS``), and the block number width is fixed by the address map.
+* ``pd_haz`` (31,371 cells): ``pd_csr_qos`` resets each host's park
+  reservation to 16, so ``PD_PARK_DEPTH`` cannot drop below 64. The unit is
+  laid out at release size.
+* ``pd_sf``: the bound checkers of the filter count 64 tracker entries and
+  64 park slots, so ``PD_TRK_ENTRIES`` and ``PD_SF_PARK_DEPTH`` cannot be cut
+  without failing them.
+* ``pd_mem`` (about 50,000 cells per instance) has no size that shrinks it,
+  for the reason above.
+
+Timing and repair
+~~~~~~~~~~~~~~~~~
 
 The core utilization is 40% with a placement density of 0.55 and a macro halo
 of 2 um.
@@ -175,6 +246,40 @@ wires of about 110 um, and two neighbouring leaves differed by about 115 ps at
 BC. A 40 ps margin on that tree left 27 ps of hold unrepaired on a ``low_s1``
 to ``low_s2`` register pair, and its hold buffers could not be legally placed
 in the channel.
+
+Gate-level checks
+-----------------
+
+``make gate`` runs two checks on ``pd_top`` synthesized with ``PD_REDUCED``
+through the same flow step as ``make synth`` (``make gate-netlist``, netlist
+in ``build/gate/flow``). The release netlist has about a million cells and
+its synthesis alone took 46 minutes, so the checks use the reduced
+configuration. Neither check is part of CI.
+
+``make gate-sim`` builds the top-level testbench in Verilator around the
+netlist, with the same scoreboard, reference model and AXI memory as the RTL
+tests, and runs one test (``GATE_TEST``, default ``smoke`` with seed 1). The
+combinational cells come from the platform's Verilog models. Their flops are
+UDP tables, which Verilator does not build, so ``dv/gate/gate_cells.v``
+models the flops that synthesis uses from their Liberty functions, and the
+RAM macros use the testbench models. The bound checkers are left out because
+the modules they bind to are gone from the netlist, and so is the testbench
+backdoor into the reverse table (``PD_GATE``).
+
+``make gate-reset`` runs the netlist in Icarus with the platform's cell
+models, which start every flop at X, and plain Verilog views of the RAM
+macros (``dv/gate/gate_macros.v``), whose output is unknown after a cycle
+without a read. The harness (``dv/gate/tb_gate_reset.v``) holds every input
+idle and known, asserts ``rst_n`` and ``host_rst_n`` for 16 cycles, releases
+the ports 8 cycles after ``rst_n``, and for ``GATE_CYCLES`` cycles (default
+3,000) after ``rst_n`` rises checks on every falling edge that each of the
+following is 0 or 1: ``host_ready``, ``pd_cdt_req``, ``pd_cdt_wd``,
+``pd_cdt_snp_rsp``, ``host_ndc_vld``, ``host_dc_vld``, ``host_snp_vld``,
+``axi_awvalid``, ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``,
+``axi_rready``, ``apb_pready``, ``irq_host`` and ``irq_fm``. It also fails if
+``host_ready`` has not risen on every port by the end, which takes about
+2,050 cycles for the initialization sweep. ``make gate-reset-rtl`` runs the
+same harness on the RTL as a control.
 
 Results
 -------
@@ -337,11 +442,16 @@ delay.
 Layout
 ~~~~~~
 
-.. list-table:: Unit layout (``make pnr-<unit>``), slack in ps
+The runs below were made with ``make pnr-<unit>`` on the tree before the
+latest changes to ``pd_hin``, ``pd_rsp``, ``pd_sf``, ``pd_tel``, ``pd_csr``
+and ``pd_rcfg``, on a machine shared with seven other engineers' builds, so
+the times are long and vary. ``syn/pnr_summary.sh`` prints the same fields.
+
+.. list-table:: Completed unit layouts (``make pnr-<unit>``), slack in ps
    :header-rows: 1
 
    * - Unit
-     - Cores
+     - Size
      - Cells
      - Macros
      - Router DRC
@@ -349,8 +459,10 @@ Layout
      - WC hold
      - BC setup
      - BC hold
+     - Minutes
+     - Cores
    * - ``pd_dec``
-     - 2
+     - release
      - 3,002
      - 0
      - 0
@@ -358,24 +470,113 @@ Layout
      - 31.6
      - 1,113.4
      - 28.0
+     - 72
+     - 2
+
+``pd_dec`` passes. Its figures match the earlier run exactly, because the
+unit has not changed. The 72 minutes against the earlier 37 come from the
+load on the machine.
+
+``pd_map`` and ``pd_haz`` were still in detailed routing when this record was
+written, so neither has a result. On the global-route estimate
+(``5_1_grt.json``), ``pd_map`` had 9,636 cells, a worst setup slack of
+802.7 ps and a worst hold slack of 20.8 ps. Its first detailed routing pass
+took 131 minutes on two cores of the loaded machine, peaked at 10.7 GB and
+left 450 violations for the later passes. ``pd_haz`` had 35,398 cells, a
+worst setup slack of 15.2 ps and a worst hold slack of 30.8 ps, and started
+detailed routing 111 minutes after its start. The last complete
+``pd_map`` layout, of the unit before the snoop filter was added (10,186
+cells, 6 macros, 3 cores), passed with no DRC, 971.0 ps and 14.8 ps of setup
+and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
+
+.. list-table:: State of every unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Size laid out
+     - State
+   * - ``pd_dec``
+     - 2,321
+     - release
+     - passes
    * - ``pd_map``
-     - 3
-     - 10,186
-     - 6
-     - 0
-     - 971.0
-     - 14.8
-     - 1,084.8
-     - 1.4
+     - 1,248 and 6 macros
+     - release
+     - detailed routing not finished
+   * - ``pd_haz``
+     - 31,371 and 8 macros
+     - release
+     - detailed routing not finished
+   * - ``pd_mem``
+     - about 50,200
+     - release
+     - not run
+   * - ``pd_hin``
+     - about 34,000
+     - reduced
+     - not run
+   * - ``pd_qos``
+     - 111,759
+     - none found
+     - not run
+   * - ``pd_bg``
+     - about 67,600
+     - none found
+     - not run
+   * - ``pd_tel``
+     - about 31,300
+     - release
+     - not run
+   * - ``pd_csr``
+     - about 18,600
+     - release
+     - not run
+   * - ``pd_rsp``
+     - about 90,800 at release
+     - reduced
+     - not run
+   * - ``pd_sf``
+     - about 136,300
+     - none found
+     - not run
+   * - ``pd_rcfg``
+     - about 73,900
+     - none found
+     - not run
 
-``pd_dec`` passes with the present SDC, 94 hold buffers and parasitics
-extracted by OpenRCX. It took 37 minutes on two cores of a machine shared with
-other builds.
+The synthesized counts are from the flow's synthesis step of each unit
+(``make pnr-<unit> PNR_TARGET=synth``) where one was run, and otherwise from
+the unit lines of ``make synth`` divided by the number of instances (marked
+"about"). ``pd_hin`` is 34,029 cells with both 64 trackers and 64 AXI IDs, and
+the IDs do not reach it. No unit was laid out a second time.
 
-``pd_map`` (six fakeram7_2048x39 tiles), as it was before the snoop filter was
-added, passes with the present SDC, but with only 1.4 ps of hold slack at BC. Repair left every endpoint at least 30 ps
-above zero on the global-route estimate (950 hold buffers after clock tree
-synthesis and 156 after global routing), and the extracted wires took almost
-all of that margin. Its detailed router needed 10.2 GB and 72 minutes on three
-cores of a shared machine. No other unit has been laid out with the present
-SDC.
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Design
+     - Result
+   * - ``make gate-reset-rtl``
+     - RTL of ``pd_top`` at release size in Icarus
+     - passes: 56 control outputs known in each of 3,000 cycles after reset,
+       ``host_ready`` on every port from cycle 2,051
+   * - ``make gate-netlist``
+     - ``pd_top`` with 64 trackers, 64 AXI IDs and 4-entry error logs
+     - not finished: technology mapping was still running after 2 h 20 min
+   * - ``make gate-sim``, ``make gate-reset``
+     - the netlist above
+     - not run, because the netlist was not ready
+
+The harness was also run by hand on the RTL with the reset left out, as a
+check that it can fail. The AXI valids, ``apb_pready`` and the interrupts
+were unknown in all 100 cycles checked, and the run reported a failure.
+
+The gate-level netlist was started with an earlier reduced set, before the
+AXI ID and error-log reductions were dropped. Synthesis on the shared machine
+went through the technology mapping of one module at a time and had reached
+the ``pd_bg`` scrub buffers when this record was written. The gate-level
+test and the reset check on a netlist are open.
