@@ -566,17 +566,25 @@ Gate-level checks
        ``host_ready`` on every port from cycle 2,051
    * - ``make gate-netlist``
      - ``pd_top`` with 64 trackers, 64 AXI IDs and 4-entry error logs
-     - not finished: technology mapping was still running after 2 h 20 min
-   * - ``make gate-sim``, ``make gate-reset``
-     - the netlist above
-     - not run, because the netlist was not ready
+     - 866,862 cells with 228 RAM macros, flops of two kinds
+       (``DFFHQx4`` and ``DFFASRHQNx1``), 2 h 36 min on the loaded machine
+       (53 min of processor time), 2.2 GB
+   * - ``make gate-reset GATE_CYCLES=2200``
+     - the netlist above in Icarus
+     - not finished: the simulation was still running 15 minutes after it
+       started, with no result
+   * - ``make gate-sim``
+     - the netlist above in Verilator
+     - not run, for lack of time
 
 The harness was also run by hand on the RTL with the reset left out, as a
 check that it can fail. The AXI valids, ``apb_pready`` and the interrupts
 were unknown in all 100 cycles checked, and the run reported a failure.
 
-The gate-level netlist was started with an earlier reduced set, before the
-AXI ID and error-log reductions were dropped. Synthesis on the shared machine
-went through the technology mapping of one module at a time and had reached
-the ``pd_bg`` scrub buffers when this record was written. The gate-level
-test and the reset check on a netlist are open.
+The gate-level netlist was synthesized with an earlier reduced set, before
+the AXI ID and error-log reductions were dropped, so it is not the netlist
+that ``make gate-netlist`` builds now. Its smoke test passes in RTL, but the
+reduced AXI IDs fail the tests with traffic from several hosts (see Reduced
+sizes). The reset check needs only 2,200 cycles to cover the initialization
+sweep. Seventy percent of the synthesis time was technology mapping, done
+one module at a time. The gate-level top-level test in Verilator is open.
