@@ -287,13 +287,16 @@ Results
 Synthesis
 ~~~~~~~~~
 
-The figures below are from ``make synth`` on the whole design, with patrol
-scrub and the error logs. Two later changes are not in this run: the hold of
-the park buffer's pick while a scrub write-back waits (one flop and one gate
-per lane) and the removal of a redundant read-data mask in ``pd_bg_log``.
-Yosys took 46 minutes (about 41 minutes of processor time, ABC most of it) on
-a machine shared with other builds and peaked at 2.6 GB. Timing is met at WC
-with 152.9 ps to spare.
+The figures below are from ``make synth`` on the whole design after the
+telemetry rows were rebuilt for bounded queries, the outbound valids of a
+port were gated in its reset and the tracker's release pick was made to
+rotate. Two later changes are not in this run: the background requester's
+reset guarantee was removed (reset values of three register fields) and a
+redundant clear of the table read data in ``pd_rcfg`` was deleted. Yosys took
+68 minutes (about 62 minutes of processor time, ABC most of it) on a machine
+shared with other builds and peaked at 2.7 GB. Timing is met at WC with
+98.5 ps to spare, on the path from the APB request register to
+``apb_pslverr``, which carries the 375 ps output delay of the constraints.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
@@ -301,13 +304,13 @@ with 152.9 ps to spare.
    * - Result
      - Value
    * - cells, including RAM macros
-     - 994,545
+     - 1,061,449
    * - RAM macros
-     - 262
+     - 294
    * - area
-     - 227,907 um2, of which about 90,100 um2 macros and 58,400 um2 flops
+     - 245,912 um2
    * - worst setup slack (WC)
-     - 152.9 ps
+     - 98.5 ps
    * - total negative setup slack
      - 0
    * - worst hold slack (BC, ideal clock)
@@ -324,82 +327,82 @@ with 152.9 ps to spare.
      - Worst path
    * - ``pd_sf``
      - 1
-     - 136,314
-     - 38,354
-     - 181.5
+     - 136,521
+     - 38,383
+     - 177.5
      - lane 1 input-queue pointer to the read address of a filter RAM macro
    * - ``pd_rsp``
      - 1
-     - 90,823
-     - 22,484
-     - 210.9
-     - ``u_hin/hin_port_rst`` (host 2) to ``g_buf[1].u_rbuf/head_q[0]``
+     - 92,755
+     - 22,575
+     - 247.2
+     - ``hin_port_rst`` of host 3 to ``g_buf[0].u_rbuf/head_q[11]``
    * - ``pd_haz``
      - 2
-     - 63,255
-     - 13,961
-     - 314.3
-     - ``set_s2[6]`` to ``u_park/slot_next_q[0]`` (lane 0)
-   * - ``pd_qos``
-     - 1
-     - 111,356
-     - 19,601
-     - 374.9
-     - ``g_req[0].u_buf/rd_q[1]`` to ``g_req[1].u_guar/behind``
-   * - ``pd_tel``
-     - 1
-     - 31,296
-     - 24,490
-     - 475.4
-     - ``g_chan[0].u_cm/phase_q`` to ``wr1_word_q[50]``
+     - 63,226
+     - 14,018
+     - 304.2
+     - ``set_s2[2]`` to ``u_park/slot_next_q[0]`` (lane 0)
    * - ``pd_csr``
      - 1
-     - 18,632
-     - 2,411
-     - 509.3
-     - ``req_q[0]`` to ``last_err_q[2]``
-   * - ``pd_hin``
-     - 4
-     - 268,309
-     - 35,069
-     - 559.7
-     - ``hin_port_rst`` to ``hin_perr_lost`` (host 0)
+     - 18,979
+     - 2,448
+     - 343.0
+     - ``req_q[0]`` to ``last_err_q[0]``
+   * - ``pd_tel``
+     - 1
+     - 95,480
+     - 42,272
+     - 370.5
+     - ``g_chan[1].u_cm/phase_q`` to the write data of an update-copy RAM macro
+   * - ``pd_qos``
+     - 1
+     - 111,417
+     - 19,637
+     - 466.8
+     - ``g_req[2].u_buf/rd_q[2]`` to ``g_req[3].u_guar/behind``
    * - ``pd_rcfg``
      - 1
-     - 73,866
-     - 10,094
-     - 561.2
-     - ``job_pend_q[4]`` to ``u_dmov/mapped_q[7992]``
+     - 73,671
+     - 10,059
+     - 535.2
+     - ``job_pend_q[6]`` to ``u_dmov/mapped_q[3928]``
+   * - ``pd_hin``
+     - 4
+     - 268,444
+     - 35,082
+     - 629.6
+     - ``hin_port_rst`` to ``hin_perr_lost`` (host 1)
    * - ``pd_map``
      - 1
      - 545
      - 20,519
-     - 734.3
-     - ``u_rcfg/job_pend_q[4]`` to the address of a forward-map macro
+     - 696.7
+     - ``u_rcfg/job_pend_q[6]`` to the address of a forward-map macro
    * - ``pd_dec``
      - 4
-     - 9,496
-     - 1,376
-     - 755.1
-     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 0) to ``off_hi_s1[0]``
+     - 9,440
+     - 1,377
+     - 738.5
+     - ``u_hin/u_iq/rd_ptr_q[2]`` (host 0) to ``gran_s1[0]``
    * - ``pd_bg``
      - 1
-     - 67,579
-     - 10,317
-     - 781.2
-     - ``u_scrub/pace_q[0]`` to ``u_scrub/scrub_passes[5]``
+     - 67,348
+     - 10,302
+     - 810.5
+     - ``u_scrub/pace_q[0]`` to ``u_scrub/g_chan[0].line_tbl[0][21]``
    * - ``pd_mem``
      - 2
-     - 100,408
-     - 16,325
-     - 796.2
+     - 100,412
+     - 16,326
+     - 866.9
      - ``u_sf`` input-queue pointer (lane 1) to the read-ID free list
    * - ``pd_wds``
      - 1
-     - 15,341
-     - 12,100
-     - 864.7
-     - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 0) to ``g_bank[3].u_bank.array_rvld``
+     - 15,871
+     - 12,105
+     - 869.5
+     - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 1) to a store bank macro
    * - ``pd_dec_rev``
      - 2
      - 6,640
@@ -408,21 +411,23 @@ with 152.9 ps to spare.
      - ``gran_s1[0]`` to ``way_quot_s2[30]``
    * - ports and reset synchronizers
      - 1
-     - 685
-     - 62
-     - 152.9
+     - 700
+     - 63
+     - 98.5
      - ``u_csr/req_q[0]`` to ``apb_pslverr``
 
 The ``pd_bg`` count is mostly the two scrub data buffers (8 x 512 bits per
 channel, at the 4,096-bit limit, so they are flops) and the five error logs.
 The ``pd_rcfg`` count is mostly the valid-bit copy of the reverse table kept
-for the decoder-move check (8,192 flops). The four sketch rows per channel of
-``pd_tel`` (1,024 x 17 bits each) are tiled onto ``fakeregfile_128x64``
-macros.
+for the decoder-move check (8,192 flops). Each sketch row of ``pd_tel`` is
+four RAMs of 128 x 130 bits (update, walk and a copy of each), tiled onto
+``fakeregfile_128x64`` macros, and the written bits and marks per word are
+flops. The rebuild for bounded queries took ``pd_tel`` from 31,296 cells and
+24,490 um2 to 95,480 cells and 42,272 um2.
 
-Four earlier runs led here. The first, on the design before the snoop filter, missed
-by 358.9 ps over 919 endpoints, every one from the APB address through the
-register decode of ``pd_csr`` into the QoS setting registers and the
+Five earlier runs led here. The first, on the design before the snoop filter,
+missed by 358.9 ps over 919 endpoints, every one from the APB address through
+the register decode of ``pd_csr`` into the QoS setting registers and the
 read-data mux. The address is now decoded in the setup phase and writes are
 applied a cycle later. The second, with the snoop filter, missed by 12.2 ps on
 eight endpoints, the tracker-index register of the channel-1 read-return
@@ -431,8 +436,9 @@ data-credit check of the host select, the two round-robin picks of the
 buffers, the head of the chosen host's ready list and the 256-way read of the
 tracker-index table. The index is now read a cycle later, from the registered
 read ID. The third run, before the background and telemetry units, met with
-172.3 ps to spare (834,146 cells), and the fourth, with every unit but scrub
-and the error logs, with 146.3 ps (920,163 cells).
+172.3 ps to spare (834,146 cells), the fourth, with every unit but scrub and
+the error logs, with 146.3 ps (920,163 cells), and the fifth, with scrub and
+the error logs, with 152.9 ps (994,545 cells).
 
 The worst hold slack at BC, -10.0 ps with an ideal clock, is on ``axi_bid``,
 which reaches the read address of the ``pd_mem`` write-ID table macros
