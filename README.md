@@ -133,7 +133,8 @@ own, and the coverage document gives what was measured on a shared host.
 | `share-long` | the share and guarantee tests over 1,000,000 cycles, every 20,000-cycle window checked (outside CI) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
-| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`, `pd_bg`, `pd_tel`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours |
+| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`, `pd_bg`, `pd_tel`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours; `pd_hin` and `pd_rsp` are laid out with the smaller tag tracker of `PD_REDUCED` |
+| `gate` | the gate-level checks on a synthesized `pd_top` of the reduced configuration: one top-level test in Verilator (`gate-sim`) and the Icarus check from X that every control output is known after reset (`gate-reset`; `gate-reset-rtl` runs it on the RTL) |
 
 `make test-top-known` runs the tests listed as known issues
 (`dv/tests/known_tests.txt`) and does not fail the build. `make
@@ -159,8 +160,8 @@ line a cycle per channel and 120 cycles of base latency.
 | other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
 | other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
 | pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.998 of two lines a cycle | none set |
-| release under a four-host flood with every QoS register at its reset value, cycles from the commit to `RELEASE_DONE` over the bound of 4,400,000 | `bg_reset_release` | 0.521 | at most 1 |
-| the same for an add of a dirty block, to `DIRTY_ADD_DONE` | `bg_reset_dirty_add` | 0.522 | at most 1 |
+| release under a four-host flood with every QoS register at its reset value, cycles from the commit to `RELEASE_DONE` over the bound of 11,000,000 | `bg_reset_release` | not yet measured at the present reset values | at most 1 |
+| the same for an add of a dirty block, to `DIRTY_ADD_DONE` | `bg_reset_dirty_add` | not yet measured at the present reset values | at most 1 |
 | sanitize rate while every host floods, over its programmed background share | `san_share` | 1.000 | none set (the test fails below 0.97) |
 | scrub read rate while every host floods, over its programmed interval (32 cycles) | `scrub_share` | 1.000 | none set (the test fails outside 0.97 to 1.03) |
 | throughput of host lines with scrub running at its reset interval | `throughput_scrub` | 0.990 of two lines a cycle | at least 0.92 |
@@ -180,6 +181,12 @@ the specified three to four ticks.
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
-| `make synth` meets timing (worst setup slack +152.9 ps at WC, unplaced, 994,545 cells), measured before the last two small changes (the pick hold of `pd_haz` and a removed read-data mask in `pd_bg_log`), which have not been synthesized. | The run takes about an hour. |
-| Layout: only `pd_dec` and `pd_map` (as it was before the snoop filter was added) have been laid out with the present SDC. Both pass `make pnr` (no DRC, no negative slack at WC and BC), but `pd_map` keeps only 1.4 ps of hold slack at BC. The other units have not been laid out. The gate-level reset check in Icarus and the netlist top-level test have not been run. | Routing takes up to about 30 ps of the 30 ps hold margin in `pd_map`; the other units have not been run. |
+| `make synth` meets timing with 98.5 ps to spare at WC (unplaced, 1,061,449 cells), measured before the background requester's reset guarantee was removed (three register reset values) and a redundant clear of the table read data was deleted, which have not been synthesized. | The run takes over an hour. |
+| Layout is not complete. Only `pd_dec` passes `make pnr` with the present RTL and SDC (no DRC, no negative slack at WC and BC). `pd_map` and `pd_haz` had not finished detailed routing (after global routing `pd_haz` estimated 15.2 ps of setup slack), and the other nine units have not been laid out. `pd_qos`, `pd_bg`, `pd_rcfg` and `pd_sf` have no reduced size yet, because their sizes are not all derived from the include. | Each unit run took two to four times the expected time on a shared machine; see `doc/physical.rst`. |
+| The gate-level checks have not passed on a netlist. `make gate-reset-rtl` passes on the RTL. `make gate-reset` (Icarus from X) was still running on a reduced netlist of an older configuration, and `make gate-sim` has not been run. | The reduced netlist took 2 h 36 min to synthesize. |
+| The ordering proof of `pd_haz` and the coherence and ownership proofs are bounded (depths 11, 10 and 34). The coherence proof does not reach a write going to memory after its snoops or an eviction, and the ownership proof does not reach a request passing the map check. Those cases rest on the full-size simulation checkers. | abc pdr did not close them within the time limit, and no strengthening invariants were written. |
+| The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
+| `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation, as `perf_throughput`'s 0.998 does. |
+| A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. `STATUS.PORT_IN_RESET` follows `PORT_READY` one cycle late. | Both are register-visible only; the specification says nothing of either. |
+| The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
