@@ -160,8 +160,8 @@ line a cycle per channel and 120 cycles of base latency.
 | other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
 | other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
 | pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.998 of two lines a cycle | none set |
-| release under a four-host flood with every QoS register at its reset value, cycles from the commit to `RELEASE_DONE` over the bound of 11,000,000 | `bg_reset_release` | not yet measured at the present reset values | at most 1 |
-| the same for an add of a dirty block, to `DIRTY_ADD_DONE` | `bg_reset_dirty_add` | not yet measured at the present reset values | at most 1 |
+| release with every QoS register at its reset value, the hosts flooding for the first 200,000 cycles and then at 2%, cycles from the commit to `RELEASE_DONE` over the bound of 11,000,000 | `bg_reset_release` | 0.211 | at most 1 |
+| the same for an add of a dirty block, to `DIRTY_ADD_DONE` | `bg_reset_dirty_add` | 0.211 | at most 1 |
 | sanitize rate while every host floods, over its programmed background share | `san_share` | 1.000 | none set (the test fails below 0.97) |
 | scrub read rate while every host floods, over its programmed interval (32 cycles) | `scrub_share` | 1.000 | none set (the test fails outside 0.97 to 1.03) |
 | throughput of host lines with scrub running at its reset interval | `throughput_scrub` | 0.990 of two lines a cycle | at least 0.92 |
