@@ -45,21 +45,11 @@ The target fails when any of the following holds:
 Results
 ~~~~~~~
 
-The figures below come from the coverage build of the design with the
-background reset values and ``DIRTY_ADD_DONE``, run as ``make coverage`` runs
-it, but not as one whole run. All 14 unit testbenches passed. Of the 84 tests
-of the top-level list, 82 were run three at a time and 75 passed. The two
-longest tests (``dirty_reuse`` and ``release_inflight``) were left out for
-time. Six tests failed because their programming assumes the old QoS reset
-values (``csr``, ``perf_share``, ``load_thr``, ``sf_park_quota``,
-``tel_saturate``, ``share_scrub``). ``latency_scrub`` failed with 25 cycles
-against 24, because the build still gave the background requester a guarantee
-at reset, which let a scrub read take the arbitration ahead of an idle host
-read. That guarantee was then removed from the reset values. A failed run
-leaves no database, so the report was made from the 89 databases of the runs
-that passed, with ``make cov-report`` on that list. The build still had the
-two lines of that guarantee in ``pd_csr_qos``, so its two exclusions did not
-match there and its two points count as missed below.
+The figures below come from one ``.ci/run`` on a clean clone, whose test
+command ran ``make coverage`` whole: 14 unit testbenches and the 95 tests of
+the top-level list, every run passing and every figure met, merged from the
+109 databases of those runs. The pick bench of the tracker's release and a
+new ``pd_hin`` case were added after that run and are not in these figures.
 
 .. list-table::
    :header-rows: 1
@@ -75,8 +65,8 @@ match there and its two points count as missed below.
      - 9 of 9 (100%)
      - 30 of 30 (100%)
    * - ``csr`` (``pd_csr``, ``pd_rcfg``)
-     - 313 of 315 (99.4%)
-     - 245 of 246 (99.6%)
+     - 313 of 314 (99.7%)
+     - 241 of 241 (100%)
    * - ``pd_dec``
      - 42 of 42 (100%)
      - 26 of 26 (100%)
@@ -85,7 +75,7 @@ match there and its two points count as missed below.
      - 109 of 110 (99.1%)
    * - ``pd_hin``
      - 29 of 29 (100%)
-     - 65 of 66 (98.5%)
+     - 71 of 72 (98.6%)
    * - ``pd_map``
      - 12 of 12 (100%)
      - 14 of 14 (100%)
@@ -99,25 +89,27 @@ match there and its two points count as missed below.
      - 28 of 28 (100%)
      - 78 of 78 (100%)
    * - ``pd_sf``
-     - 132 of 132 (100%)
-     - 202 of 202 (100%)
+     - 133 of 133 (100%)
+     - 208 of 208 (100%)
    * - ``pd_tel``
-     - 57 of 57 (100%)
-     - 119 of 120 (99.2%)
+     - 64 of 64 (100%)
+     - 141 of 142 (99.3%)
    * - Total
-     - 836 of 838 (99.8%)
-     - 1,174 of 1,178 (99.7%)
+     - 844 of 845 (99.9%)
+     - 1,204 of 1,207 (99.8%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
 Toggle and expression coverage are not collected. Every listed cover point was
-hit except ``c_sf_status_busy``, whose test (``sf_park_quota``) was among the
-failed runs.
+hit, the port reset as a completion leaves 18 times and as a snoop leaves
+twice.
 
-On eight cores shared with several layout and build runs, the instrumented
-top-level build took about 40 minutes and the 82 top-level runs about 17
-minutes, three at a time. Without the coverage build, ``dirty_reuse`` and
-``release_inflight`` each took about 45 minutes of wall time on the same
-loaded machine. The whole target has not been timed in one run.
+That run shared eight cores with other builds and a synthesis run, and the
+instrumented top-level build was then given two build jobs, so Verilator
+split its C++ into two compile units and the build took about 38 minutes.
+The coverage step as a whole, with the unit benches, lint, elaboration and
+the proofs, took 2,576 s. The top-level build now gets the test jobs
+(``COV_TOP_BUILD_JOBS``), and the two reset-QoS sanitize tests start first;
+the step has not been timed since.
 
 Cover points
 ~~~~~~~~~~~~
