@@ -78,6 +78,15 @@ bound, query slots and answers, unique list pages and timestamp collisions.
 It builds in about two minutes and runs in a few seconds
 (``make unit-pd_tel``).
 
+The release pick of the invalidation tracker has a small bench of its own
+(``make unit-pd_sf_trk_pick``). It drives ``pd_sf_trk_pick`` at 64 entries
+with the pointer taken from the last grant, as ``pd_sf_trk`` wires it, for
+200,000 picks against its own model of a rotating pick. Every grant, its
+index and the next pointer are checked, and no request may be passed over 64
+times in a row. Half of the picks come in dense phases in which the highest
+entry requests in every pick while lower ones keep requesting, the case in
+which a fixed-priority pick would hold it back.
+
 Testbench
 ---------
 

@@ -193,4 +193,5 @@ the specified three to four ticks.
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation, as `perf_throughput`'s 0.998 does. |
 | A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. `STATUS.PORT_IN_RESET` follows `PORT_READY` one cycle late. | Both are register-visible only; the specification says nothing of either. |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
+| CI with the coverage step is not shown to fit 30 minutes on 8 cores, and its time on 2 cores was not measured to the end (see Running). | The one timed run shared its cores with other builds; the two-core run started late in the work. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
