@@ -119,10 +119,11 @@ faults of every unit whose own test passes, and ends with one line that counts
 the unit benches and top-level tests that passed and failed. The planted
 faults need about 13 GB of free disk. Before the test step carried coverage,
 the whole run took 1,095 s on 8 cores (test command 658 s, planted faults
-436 s). With the coverage step, one run on a clean clone took 2,576 s for the
-test command on 8 cores shared with a synthesis run and other builds, most of
-it a top-level coverage build that was then limited to two build jobs (now the
-test jobs). The present CI has not been timed on a machine of its own, and a
+436 s). With the coverage step, one run on a clean clone took 3,443 s on
+8 cores shared with a synthesis run and other builds (test command 2,576 s,
+planted faults 867 s), ending with "109 passed, 0 failed". Most of the test
+command was a top-level coverage build that was then limited to two build
+jobs (now the test jobs). The present CI has not been timed on a machine of its own, and a
 run restricted to two cores had not finished when this was written, so the
 30-minute target on 8 cores and the time on 2 cores are not shown to be met.
 
