@@ -123,9 +123,11 @@ the whole run took 1,095 s on 8 cores (test command 658 s, planted faults
 8 cores shared with a synthesis run and other builds (test command 2,576 s,
 planted faults 867 s), ending with "109 passed, 0 failed". Most of the test
 command was a top-level coverage build that was then limited to two build
-jobs (now the test jobs). The present CI has not been timed on a machine of its own, and a
-run restricted to two cores had not finished when this was written, so the
-30-minute target on 8 cores and the time on 2 cores are not shown to be met.
+jobs (now the test jobs). A second clean clone run restricted to two cores
+(`taskset`), on a machine whose other cores were busy, passed the test command
+in 3,758 s; its planted faults had not finished when this was written. The
+30-minute target on 8 cores is not shown to be met, and on two cores the
+whole run is expected past 100 minutes.
 
 | target | what it does |
 |---|---|
