@@ -26,8 +26,17 @@ and commit are refused as busy (``STATUS.INIT_DONE`` is 0). The first cycle in
 which ``STATUS.INIT_DONE`` reads 1, register commands are accepted.
 
 While ``rst_n`` is low, and for three cycles after it rises, ``apb_pready`` is
-low and no APB transfer completes. A transfer started then completes once that
-time is over.
+low and no APB transfer completes. The register file samples a setup phase
+only from the third rising edge of ``clk`` after ``rst_n`` rises. A transfer
+whose setup phase was sampled by an earlier edge, or that was open when
+``rst_n`` fell, completes with ``PSLVERR`` in the first cycle in which
+``apb_pready`` can rise. It has no effect and a read returns zero.
+
+``rst_n`` is also the reset of both AXI ports. The memory must be reset with
+it and drop every transaction still outstanding, because the block forgets its
+AXI IDs and would take a late response for a new request. ``axi_rready`` and
+``axi_bready`` are high during the reset as well, and every AXI valid output
+is low.
 
 ``host_rst_n[h]`` is the active-low reset of host port ``h``. It is synchronized
 inside the block (asynchronous assertion, synchronous deassertion). It is
