@@ -267,6 +267,13 @@ Every AXI burst is a single beat. The block holds ``axi_rready`` and
 and the two handshakes may complete in either order. AXI requests leave in an
 order that is free except as stated under Ordering.
 
+The memory may return responses in any order. Every read outstanding on a
+channel has its own ``axi_arid`` and every write its own ``axi_awid``, and an
+ID is used again only after the response of its previous transaction has been
+accepted. A request to a line is issued only after the response to the
+previous request to that line has been accepted, so the memory needs no
+ordering of its own.
+
 Opcodes
 -------
 
