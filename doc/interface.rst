@@ -406,9 +406,14 @@ credit uses no write-data credit. A snoop response that arrives with a credit
 uses it even when it is a protocol error, and the credit is returned.
 
 Each port holds one pending event per source (request, snoop response, credit
-count) and the log takes the ports' events in turn. An event that finds its
-source still pending, or finds the log full, is dropped and sets
-``PERR_LOG.LOST``.
+count) and passes one of them to the log each cycle, taking the three sources
+in turn. In each cycle the log takes the events passed by all four ports, in
+port order from port 0, while it has room. A pop by a ``PERR_LOG`` read in the
+same cycle does not make room. An event is dropped and sets ``PERR_LOG.LOST``
+when its source still holds an event that is not passed on in the same cycle,
+or when it finds the log full. A snoop response without a credit and an ID
+error found by the filter in the same cycle of one port keep the filter's
+event and drop the other.
 
 Every protocol error pushes an entry into the fabric-manager protocol error log
 (``PERR_LOG``), sets the port's bit in ``PORT_ERR`` and raises the
