@@ -430,6 +430,36 @@ of 256 MB, a ways setting ``W`` from 1, 2, 4, 8, 3, 6 and 12, a granularity
 (256 MB aligned). The decoder covers host addresses from ``B`` up to, but not
 including, ``B + S * W * 256 MB``.
 
+``DEC_CTRL`` holds the ways and the granularity as codes.
+
+.. list-table:: Decoder codes
+   :header-rows: 1
+
+   * - Code
+     - ``WAYS`` (``W``)
+     - ``GRAN`` (``G``)
+   * - 0
+     - 1
+     - 256 B
+   * - 1
+     - 2
+     - 512 B
+   * - 2
+     - 4
+     - 1 KB
+   * - 3
+     - 8
+     - 2 KB
+   * - 4
+     - 3
+     - 4 KB
+   * - 5
+     - 6
+     - 8 KB
+   * - 6
+     - 12
+     - 16 KB
+
 For a request at host address ``A`` covered by an enabled decoder:
 
 * the chunk number is ``n = (A - B) / G``;

@@ -234,6 +234,7 @@
 #define PD_SCRUB_CTRL_EN             (1u << 0)
 #define PD_SCRUB_CTRL_INTERVAL_SHIFT 16
 #define PD_SCRUB_CTRL_INTERVAL_MASK  0xFFFFu
+#define PD_SCRUB_CTRL_INTERVAL_RESET 64u
 #define PD_SCRUB_POS_BLOCK_SHIFT     21
 #define PD_SCRUB_POS_BLOCK_MASK      0x7FFu
 #define PD_SCRUB_POS_LINE_MASK       0x1FFFFFu
@@ -254,6 +255,8 @@
 #define PD_ERRLOG_HEAD_COUNT_MASK  0xFu
 #define PD_ERRLOG_HEAD_OVF_SHIFT   16
 #define PD_ERRLOG_HEAD_OVF_MASK    0xFFFFu
+#define PD_ERRLOG_ADDR_HI_MASK     0xFFFFFu
+#define PD_FM_ERRLOG_ADDR_HI_MASK  0x3Fu
 #define PD_ERRLOG_CTRL_POP         (1u << 0)
 #define PD_ERRLOG_CTRL_CLEAR_OVF   (1u << 1)
 #define PD_ERRLOG_DEPTH            8u
@@ -308,6 +311,15 @@
 #define PD_WAYS_3  4u
 #define PD_WAYS_6  5u
 #define PD_WAYS_12 6u
+
+/* decoder granularity codes, 256 bytes shifted left by the code */
+#define PD_GRAN_256B 0u
+#define PD_GRAN_512B 1u
+#define PD_GRAN_1KB  2u
+#define PD_GRAN_2KB  3u
+#define PD_GRAN_4KB  4u
+#define PD_GRAN_8KB  5u
+#define PD_GRAN_16KB 6u
 
 /* quality of service fields */
 #define PD_QOS_WEIGHT_MASK       0xFFu
