@@ -745,6 +745,11 @@ retired. ``host_ready[h]`` then rises, ``STATUS.PORT_READY[h]`` reads 1 and the
 ``PORT_READY`` fabric-manager interrupt source is raised. Both sides start the
 credit exchange from zero. Other ports are not affected at any time.
 
+``STATUS.PORT_READY[h]`` follows ``host_ready[h]``. ``STATUS.PORT_IN_RESET[h]``
+reads 1 from the cycle after ``host_rst_n[h]`` falls, and during and after
+``rst_n``, until the port leaves reset. In the first cycle of a port reset
+both bits read 0.
+
 A global reset (``rst_n``) resets every port; each port leaves reset once the
 initialization sweep has finished and its ``host_rst_n`` is high.
 
