@@ -1200,12 +1200,17 @@ Caps
    A read counts against its requester's cap on its channel from grant until its
    data completion is sent (or dropped). A write counts from grant until its AXI
    write response. A write to ``QOS_CAP`` that would make the sum of the caps of
-   the five requesters on a channel exceed 256 is refused with ``PSLVERR``.
+   the five requesters on a channel exceed 256 is refused with ``PSLVERR``. A
+   cap of zero is accepted and stops the requester's grants on that channel.
+   A cap lowered below the requester's count stops its grants until the count
+   has fallen below the cap.
 
 Park quotas
    A request holds a reservation in its lane from grant until it is issued to
    memory. A write to ``QOS_PARK`` that would make the sum of quotas on a lane
-   exceed 64 is refused with ``PSLVERR``.
+   exceed 64 is refused with ``PSLVERR``. A quota of zero, or one below the
+   requester's count of reservations, stops its grants on that lane in the
+   same way as a cap.
 
 Load indicator
    ``host_dc_load`` gives the number of thresholds ``QOS_LOAD_THR.T1`` to
