@@ -1536,6 +1536,15 @@ set and are refused with ``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain
 registers answer with no wait state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0``
 may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
 
+A write to a plain register that completes with ``PREADY`` high in cycle ``D``
+takes effect at the end of cycle ``D + 1``, so the next transfer reads the new
+value. In a W1C register ``PSTRB`` selects the bytes whose ones clear. An
+event of cycle ``E`` sets its status bit, or counts, at the end of cycle
+``E``. A W1C write, and a write of ``SF_TO_CNT``, therefore clears what the
+register holds in cycle ``D + 1`` and keeps the events of cycle ``D + 1`` and
+later. A write of an enable register applies to the events from cycle
+``D + 2`` on.
+
 .. list-table:: Global and reconfiguration registers
    :header-rows: 1
 
