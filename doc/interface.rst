@@ -1698,8 +1698,10 @@ refused for an unmapped or read-only address, or for missing strobes, do not
 change ``LAST_ERR``. Reading ``MAP_CMD`` or ``COMMIT`` completes with
 ``PSLVERR``, and an address whose bits [1:0] are not zero is unmapped. A
 ``TBL_DATA0`` read during the initialization sweep is refused with code 1.
-A ``COMMIT`` write with both bits set discards the queue; with neither bit set
-it does nothing and completes without error.
+A ``COMMIT`` write with both bits set discards the queue. One with neither bit
+set does nothing and completes without error. Both are refused like a commit
+during the initialization sweep (code 1) and while ``COMMIT_BUSY`` or
+``RCFG_BUSY`` is set (code 2).
 
 A commit holds every host at the decoder input from the start of its checks,
 because the checks read the forward maps, and ``PREADY`` rises when the checks
