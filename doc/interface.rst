@@ -842,6 +842,10 @@ the commit is still in flight. While any of this work is left,
 code 2. Table reads are served throughout. A commit without these commands
 leaves the epoch unchanged and leaves ``RCFG_BUSY`` clear.
 
+A ``TBL_DATA0`` read of a host's forward map holds that host at the decoder
+input for a few cycles, as a commit does, because the read takes the table
+port of that host's requests.
+
 Release
    The commit invalidates the block's forward entries, so a request to the
    block that reaches the map from then on gets an access error. After the
@@ -1632,7 +1636,8 @@ later. A write of an enable register applies to the events from cycle
    * - 0x0118
      - ``TBL_DATA1``
      - RO
-     - reverse entry bits [52:32] of the last table read
+     - reverse entry bits [52:32] of the last table read, 0 after a forward
+       map read
    * - 0x0200
      - ``SF_CTRL``
      - RW
