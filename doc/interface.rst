@@ -1877,8 +1877,13 @@ only at commit. QoS registers take effect within three cycles of the write.
        such write (0); any write clears COUNT and leaves BLOCK
 
 Addresses 0x0310 to 0x031C, 0x0338 to 0x033C and 0x0390 to 0x03FF are
-unmapped. The background registers may insert wait states, and a read in the
-background region that is answered with ``PSLVERR`` returns zero read data.
+unmapped. The sanitize and scrub registers insert one wait state and the error
+log registers two. A read in the background region that is answered with
+``PSLVERR`` returns zero read data.
+
+A ``SAN_ERR`` write that completes in cycle ``D`` clears the count of the error
+responses accepted on AXI up to cycle ``D - 5``. An error response accepted in
+cycle ``D - 4`` or later counts after the clear.
 
 .. list-table:: Scrub registers
    :header-rows: 1
@@ -1971,9 +1976,7 @@ A head register of an empty log reads 0 except ``COUNT`` and ``OVERFLOW``, and
 the address registers of an entry with ``AVALID`` 0 read 0. ``POP`` and
 ``CLEAR_OVF`` act only when ``PSTRB[0]`` is set, and the other bits of the
 written value are ignored. Reads of ``ERRLOG_CTRL`` and writes to the other
-error log registers answer ``PSLVERR`` and have no effect. The error log
-registers insert one wait state more than the sanitize and scrub registers.
-Under traffic a log may take a report between two reads, so the head and
+error log registers answer ``PSLVERR`` and have no effect. Under traffic a log may take a report between two reads, so the head and
 address registers should be read before the head is popped, and ``COUNT`` and
 ``OVERFLOW`` may differ between reads.
 
