@@ -1710,10 +1710,13 @@ during the initialization sweep (code 1) and while ``COMMIT_BUSY`` or
 
 A commit holds every host at the decoder input from the start of its checks,
 because the checks read the forward maps, and ``PREADY`` rises when the checks
-end. The tables are then written while ``STATUS.COMMIT_BUSY`` is set, for at
-most about ten cycles; in that window ``MAP_CMD`` and ``COMMIT`` are refused
-with code 2 and a ``TBL_DATA0`` read waits. A decoder may end exactly at
-``2^52``. The move check reads 64 units a cycle, so a commit holds the hosts for up to
+end. The tables are then written while ``STATUS.COMMIT_BUSY`` is set, from the
+cycle in which ``PREADY`` of ``COMMIT`` is high, for one cycle per queued
+command and at least one. A ``MAP_CMD`` or ``COMMIT`` write and a
+``TBL_DATA0`` read are checked in the third cycle of their access phase. A
+write checked while ``COMMIT_BUSY`` or ``RCFG_BUSY`` is set is refused with
+code 2, and a read checked while ``COMMIT_BUSY`` is set waits. A decoder may
+end exactly at ``2^52``. The move check reads 64 units a cycle, so a commit holds the hosts for up to
 about 16 cycles more per moved decoder, and 16 cycles more when no decoder
 moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
 
