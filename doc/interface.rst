@@ -1988,7 +1988,7 @@ The telemetry registers lie at 0x0400 to 0x07FF. Reads of unmapped addresses
 and of ``TEL_CMD``, and writes to unmapped or read-only addresses, complete
 with ``PSLVERR`` and have no effect. ``PSTRB`` selects the bytes written in
 read-write registers, and ``TEL_CMD`` acts only when ``PSTRB[0]`` is set.
-Every access inserts at least one wait state. Refusals in this region do not
+Every access other than a ``CM_EST`` read inserts two wait states. Refusals in this region do not
 change ``RCFG_STATUS.LAST_ERR``.
 
 .. list-table:: Telemetry registers
