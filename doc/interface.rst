@@ -1567,9 +1567,9 @@ later. A write of an enable register applies to the events from cycle
    * - 0x0008
      - ``STATUS``
      - RO
-     - [0] INIT_DONE, [1] COMMIT_BUSY, [2] RCFG_BUSY (work of the last commit
-       is left: drain, sweep, sanitize or a deferred forward entry),
-       [3] EPOCH, [7:4] PORT_READY, [11:8] PORT_IN_RESET
+     - [0] INIT_DONE (0), [1] COMMIT_BUSY (0), [2] RCFG_BUSY (0, work of the
+       last commit is left: drain, sweep, sanitize or a deferred forward
+       entry), [3] EPOCH (0), [7:4] PORT_READY (0), [11:8] PORT_IN_RESET (0xF)
    * - 0x000C
      - ``CTRL``
      - RW
@@ -1620,8 +1620,8 @@ later. A write of an enable register applies to the events from cycle
    * - 0x0108
      - ``RCFG_STATUS``
      - RO
-     - [3:0] QUEUED, [4] COMMIT_BUSY, [5] INIT_BUSY, [11:8] LAST_ERR,
-       [15:12] LAST_ERR_INDEX
+     - [3:0] QUEUED (0), [4] COMMIT_BUSY (0), [5] INIT_BUSY (1),
+       [11:8] LAST_ERR (0), [15:12] LAST_ERR_INDEX (0)
    * - 0x0110
      - ``TBL_ADDR``
      - RW
