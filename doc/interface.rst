@@ -413,7 +413,10 @@ same cycle does not make room. An event is dropped and sets ``PERR_LOG.LOST``
 when its source still holds an event that is not passed on in the same cycle,
 or when it finds the log full. A snoop response without a credit and an ID
 error found by the filter in the same cycle of one port keep the filter's
-event and drop the other.
+event and drop the other. An error that the port sees in cycle ``T``, other
+than a snoop ID error, which the filter finds later, is in ``PERR_LOG`` and
+sets ``PORT_ERR`` and ``PROTO_ERR`` from cycle ``T + 2`` when no other event
+of its port waits ahead of it.
 
 Every protocol error pushes an entry into the fabric-manager protocol error log
 (``PERR_LOG``), sets the port's bit in ``PORT_ERR`` and raises the
