@@ -1715,12 +1715,12 @@ A commit holds every host at the decoder input from the start of its checks,
 because the checks read the forward maps, and ``PREADY`` rises when the checks
 end. The tables are then written while ``STATUS.COMMIT_BUSY`` is set, from the
 cycle in which ``PREADY`` of ``COMMIT`` is high, for one cycle per queued
-command and at least one. A ``MAP_CMD`` or ``COMMIT`` write and a
-``TBL_DATA0`` read are checked in the third cycle of their access phase. A
-write checked while ``COMMIT_BUSY`` or ``RCFG_BUSY`` is set is refused with
-code 2, and a read checked while ``COMMIT_BUSY`` is set waits. A decoder may
-end exactly at ``2^52``. The move check reads 64 units a cycle, so a commit holds the hosts for up to
-about 16 cycles more per moved decoder, and 16 cycles more when no decoder
+command and at least one. A ``MAP_CMD`` or ``COMMIT`` write and a ``TBL_DATA0``
+read are checked in the third cycle of their access phase. A write checked while
+``COMMIT_BUSY`` or ``RCFG_BUSY`` is set is refused with code 2, and a read
+checked while ``COMMIT_BUSY`` is set waits. A decoder may end exactly at
+``2^52``. The move check reads 64 units a cycle, so a commit holds the hosts for
+up to about 16 cycles more per moved decoder, and 16 cycles more when no decoder
 moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
 
 .. list-table:: ``RCFG_STATUS.LAST_ERR`` codes
@@ -1982,17 +1982,18 @@ A head register of an empty log reads 0 except ``COUNT`` and ``OVERFLOW``, and
 the address registers of an entry with ``AVALID`` 0 read 0. ``POP`` and
 ``CLEAR_OVF`` act only when ``PSTRB[0]`` is set, and the other bits of the
 written value are ignored. Reads of ``ERRLOG_CTRL`` and writes to the other
-error log registers answer ``PSLVERR`` and have no effect. Under traffic a log may take a report between two reads, so the head and
-address registers should be read before the head is popped, and ``COUNT`` and
-``OVERFLOW`` may differ between reads.
+error log registers answer ``PSLVERR`` and have no effect. Under traffic a log
+may take a report between two reads, so the head and address registers should be
+read before the head is popped, and ``COUNT`` and ``OVERFLOW`` may differ
+between reads.
 
 
-The telemetry registers lie at 0x0400 to 0x07FF. Reads of unmapped addresses
-and of ``TEL_CMD``, and writes to unmapped or read-only addresses, complete
-with ``PSLVERR`` and have no effect. ``PSTRB`` selects the bytes written in
-read-write registers, and ``TEL_CMD`` acts only when ``PSTRB[0]`` is set.
-Every access other than a ``CM_EST`` read inserts two wait states. Refusals in this region do not
-change ``RCFG_STATUS.LAST_ERR``.
+The telemetry registers lie at 0x0400 to 0x07FF. Reads of unmapped addresses and
+of ``TEL_CMD``, and writes to unmapped or read-only addresses, complete with
+``PSLVERR`` and have no effect. ``PSTRB`` selects the bytes written in
+read-write registers, and ``TEL_CMD`` acts only when ``PSTRB[0]`` is set. Every
+access other than a ``CM_EST`` read inserts two wait states. Refusals in this
+region do not change ``RCFG_STATUS.LAST_ERR``.
 
 .. list-table:: Telemetry registers
    :header-rows: 1
