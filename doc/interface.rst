@@ -34,9 +34,11 @@ whose setup phase was sampled by an earlier edge, or that was open when
 
 ``rst_n`` is also the reset of both AXI ports. The memory must be reset with
 it and drop every transaction still outstanding, because the block forgets its
-AXI IDs and would take a late response for a new request. ``axi_rready`` and
-``axi_bready`` are high during the reset as well, and every AXI valid output
-is low.
+AXI IDs and would take a late response for a new request. While ``rst_n`` is
+low, every AXI valid output and ``axi_rready`` and ``axi_bready`` are low. The
+two ready outputs rise with the third rising edge of ``clk`` after ``rst_n``
+rises, the edge from which the register file samples a setup phase, and stay
+high until the next reset.
 
 ``host_rst_n[h]`` is the active-low reset of host port ``h``. It is synchronized
 inside the block (asynchronous assertion, synchronous deassertion). It is
@@ -204,7 +206,7 @@ Per-port and per-channel signals are flattened vectors. The field of host ``h``
      - data, byte strobes, always 1
    * - ``axi_bvalid``, ``axi_bready``
      - 1
-     - write response handshake; ``axi_bready`` is held high
+     - write response handshake; ``axi_bready`` is high outside reset
    * - ``axi_bid``, ``axi_bresp``
      - 8, 2
      - response ID and status
@@ -225,7 +227,7 @@ Per-port and per-channel signals are flattened vectors. The field of host ``h``
      - 0011, 000
    * - ``axi_rvalid``, ``axi_rready``
      - 1
-     - read data handshake; ``axi_rready`` is held high
+     - read data handshake; ``axi_rready`` is high outside reset
    * - ``axi_rid``, ``axi_rdata``, ``axi_rresp``, ``axi_rlast``
      - 8, 512, 2, 1
      - read response
@@ -261,8 +263,9 @@ Per-port and per-channel signals are flattened vectors. The field of host ``h``
      - out
      - 1
 
-Every AXI burst is a single beat. The block holds ``axi_rready`` and
-``axi_bready`` high, so the memory may return responses at any rate.
+Every AXI burst is a single beat. Outside reset the block holds
+``axi_rready`` and ``axi_bready`` high, so the memory may return responses at
+any rate.
 ``axi_awvalid`` and ``axi_wvalid`` of one write are raised in the same cycle,
 and the two handshakes may complete in either order. AXI requests leave in an
 order that is free except as stated under Ordering.

@@ -22,12 +22,14 @@ module pd_mem_sva (
     input logic [511:0] axi_wdata,
     input logic [ 63:0] axi_wstrb,
     input logic         axi_bvalid,
+    input logic         axi_bready,
     input logic [  7:0] axi_bid,
     input logic         axi_arvalid,
     input logic         axi_arready,
     input logic [  7:0] axi_arid,
     input logic [ 39:0] axi_araddr,
     input logic         axi_rvalid,
+    input logic         axi_rready,
     input logic [  7:0] axi_rid,
     input logic         axi_rlast,
     input logic         mem_r_vld,
@@ -61,13 +63,13 @@ module pd_mem_sva (
       end
       issues_in_stop <= 0;
     end else begin
-      if (axi_rvalid) rd_state[axi_rid] <= ID_RETURNED;
+      if (axi_rvalid && axi_rready) rd_state[axi_rid] <= ID_RETURNED;
       if (rsp_rdid_free_vld) rd_state[rsp_rdid_free] <= ID_FREE;
       if (rd_issue) begin
         rd_state[rd_id] <= ID_ISSUED;
         rd_line[rd_id]  <= iss_cline;
       end
-      if (axi_bvalid) wr_busy[axi_bid] <= 1'b0;
+      if (axi_bvalid && axi_bready) wr_busy[axi_bid] <= 1'b0;
       if (wr_issue) begin
         wr_busy[wr_id] <= 1'b1;
         wr_line[wr_id] <= wr_cline;
@@ -95,6 +97,14 @@ module pd_mem_sva (
       mem_stop && sf_iss_vld |-> issues_in_stop < STOP_SLACK);
   a_arq_room :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !ar_full);
+
+  // No response is taken while the block is in reset. The first edge is left
+  // out, because a reset that is low from time zero reaches the flops only there.
+  logic after_first_edge = 1'b0;
+  always @(posedge clk) after_first_edge <= 1'b1;
+
+  a_resp_refused_in_reset :
+  assert property (@(posedge clk) after_first_edge && !rst_n |-> !axi_rready && !axi_bready);
 
   // axi request channels hold still until taken
   a_ar_stable :
@@ -234,12 +244,14 @@ bind pd_mem pd_mem_sva u_pd_mem_sva (
     .axi_wdata        (axi_wdata),
     .axi_wstrb        (axi_wstrb),
     .axi_bvalid       (axi_bvalid),
+    .axi_bready       (axi_bready),
     .axi_bid          (axi_bid),
     .axi_arvalid      (axi_arvalid),
     .axi_arready      (axi_arready),
     .axi_arid         (axi_arid),
     .axi_araddr       (axi_araddr),
     .axi_rvalid       (axi_rvalid),
+    .axi_rready       (axi_rready),
     .axi_rid          (axi_rid),
     .axi_rlast        (axi_rlast),
     .mem_r_vld        (mem_r_vld),

@@ -150,10 +150,13 @@ class pd_axi_mem;
   function void check_quiet_in_reset();
     if (vif.axi_arvalid[c] || vif.axi_awvalid[c] || vif.axi_wvalid[c])
       pd_log::err($sformatf("axi%0d: valid raised during rst_n", c));
+    if (vif.axi_rready[c] !== 1'b0 || vif.axi_bready[c] !== 1'b0)
+      pd_log::err($sformatf("axi%0d: rready or bready high during rst_n", c));
   endfunction
 
   // one negedge: handshakes decided here complete at the next posedge
-  function void step(longint now);
+  // live: the third rising edge after rst_n rose has passed, so responses are taken
+  function void step(longint now, bit live);
     bit arv, awv, wv, ar_ok, aw_ok, w_ok;
     bit [7:0] arid, awid;
     bit [39:0] araddr, awaddr;
@@ -166,8 +169,10 @@ class pd_axi_mem;
     awid = vif.axi_awid[c*8+:8];
     awaddr = vif.axi_awaddr[c*40+:40];
 
-    if (vif.axi_rready[c] !== 1'b1 || vif.axi_bready[c] !== 1'b1)
+    if (live && (vif.axi_rready[c] !== 1'b1 || vif.axi_bready[c] !== 1'b1))
       pd_log::err($sformatf("axi%0d: rready or bready not held high", c));
+    if (!live && (vif.axi_rready[c] !== 1'b0 || vif.axi_bready[c] !== 1'b0))
+      pd_log::err($sformatf("axi%0d: rready or bready high before the third edge after rst_n rose", c));
 
     // a valid stays up with stable payload until accepted
     if (ar_wait && (!arv || {arid, araddr} != ar_prev))
@@ -202,8 +207,13 @@ class pd_axi_mem;
     if (wv && w_ok) accept_w();
     while (aw_q.size() != 0 && w_q.size() != 0) pair_write(now);
 
-    send_r(now);
-    send_b(now);
+    if (live) begin
+      send_r(now);
+      send_b(now);
+    end else begin
+      vif.axi_rvalid[c] = 0;
+      vif.axi_bvalid[c] = 0;
+    end
   endfunction
 
   function void accept_ar(longint now, bit [7:0] id, bit [39:0] addr);

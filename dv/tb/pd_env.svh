@@ -373,7 +373,7 @@ class pd_env;
     b_leave_late = b_leave;
     b_leave.delete();
 
-    for (int c = 0; c < CHANS; c++) mem[c].step(now);
+    for (int c = 0; c < CHANS; c++) mem[c].step(now, now - rst_release_cycle >= 3);
     for (int h = 0; h < HOSTS; h++) host[h].observe(now);
     for (int h = 0; h < HOSTS; h++) host[h].drive(now);
     for (int h = 0; h < HOSTS; h++) begin

@@ -334,13 +334,23 @@ module pd_mem #(
   reg                   r_poison_s3;
   reg                   r_corr_s3;
 
+  // R and B are refused during reset and taken from the first cycle after it
+  reg resp_ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_ready_q <= 1'b0;
+    end else begin
+      resp_ready_q <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_vld_s1 <= 1'b0;
       r_vld_s2 <= 1'b0;
       r_vld_s3 <= 1'b0;
     end else begin
-      r_vld_s1 <= axi_rvalid;
+      r_vld_s1 <= axi_rvalid && resp_ready_q;
       r_vld_s2 <= r_vld_s1;
       r_vld_s3 <= r_vld_s2;
     end
@@ -367,7 +377,7 @@ module pd_mem #(
     end
   end
 
-  assign axi_rready = 1'b1;
+  assign axi_rready = resp_ready_q;
   assign mem_r_vld = r_vld_s3;
   assign mem_r_rdid = r_id_s3;
   assign mem_r_rid = r_entry[TBL_RID_LSB+:PD_RID_W];
@@ -390,7 +400,7 @@ module pd_mem #(
       b_vld_s1 <= 1'b0;
       b_vld_s2 <= 1'b0;
     end else begin
-      b_vld_s1 <= axi_bvalid;
+      b_vld_s1 <= axi_bvalid && resp_ready_q;
       b_vld_s2 <= b_vld_s1;
     end
   end
@@ -405,7 +415,7 @@ module pd_mem #(
     end
   end
 
-  assign axi_bready  = 1'b1;
+  assign axi_bready  = resp_ready_q;
   assign mem_b_vld   = b_vld_s2;
   assign mem_b_rid   = b_entry[TBL_RID_LSB+:PD_RID_W];
   assign mem_b_hidx  = b_entry[TBL_HIDX_LSB+:PD_HAZ_W];

@@ -225,6 +225,15 @@ module tb_pd_mem;
   logic [511:0] exp_data;
   logic [ 63:0] exp_mask;
 
+  // responses refused in reset, from the second edge, after the reset has reached the flops
+  int reset_edges = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (reset_edges > 0) check(!axi_rready && !axi_bready, "rready or bready high in reset");
+      reset_edges++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -304,7 +313,8 @@ module tb_pd_mem;
               axi_awprot == 0,
             "aw fields");
       if (axi_wvalid) check(axi_wlast, "wlast");
-      check(axi_rready && axi_bready, "rready and bready held high");
+      if (cycle > 1) check(axi_rready && axi_bready, "rready and bready held high after reset");
+      else check(!axi_rready && !axi_bready, "rready or bready high before the first edge after reset");
 
       // ar handshake: the line names the request
       if (axi_arvalid && axi_arready) begin
