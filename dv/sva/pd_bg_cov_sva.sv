@@ -18,13 +18,15 @@ bind pd_bg_san pd_bg_san_cov_sva u_pd_bg_san_cov_sva (
     .san_acked  (san_acked)
 );
 
-module pd_bg_scrub_cov_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        scrub_pos_we,
-    input logic [31:0] scrub_pos,
-    input logic [ 4:0] scrub_in_flight,
-    input logic [15:0] scrub_passes
+module pd_bg_scrub_cov_sva #(
+    parameter int SLOTS = 8
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         scrub_pos_we,
+    input logic [                 31:0] scrub_pos,
+    input logic [$clog2(2*SLOTS+1)-1:0] scrub_in_flight,
+    input logic [                 15:0] scrub_passes
 );
 
   logic        pos_we_q;
@@ -43,9 +45,9 @@ module pd_bg_scrub_cov_sva (
     end
   end
 
-  // every slot of both channels, eight each
+  // every slot of both channels
   c_scrub_slots_full :
-  cover property (@(posedge clk) disable iff (!rst_n) scrub_in_flight == 5'd16);
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(scrub_in_flight) == 2 * SLOTS);
 
   c_scrub_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_passes != passes_q);
@@ -57,7 +59,9 @@ module pd_bg_scrub_cov_sva (
 
 endmodule
 
-bind pd_bg_scrub pd_bg_scrub_cov_sva u_pd_bg_scrub_cov_sva (
+bind pd_bg_scrub pd_bg_scrub_cov_sva #(
+    .SLOTS(SLOTS)
+) u_pd_bg_scrub_cov_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .scrub_pos_we   (scrub_pos_we),

@@ -49,34 +49,37 @@ module pd_bg_san_sva (
 
 endmodule
 
-module pd_bg_scrub_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         scrub_en,
-    input logic [  1:0] walk_q,
-    input logic         scrub_rev_req,
-    input logic [ 10:0] scrub_rev_addr,
-    input logic         scrub_rev_gnt,
-    input logic         scrub_want,
-    input logic         scrub_go,
-    input logic         scrub_chan,
-    input logic [ 69:0] scrub_desc,
-    input logic [ 15:0] busy_q,
-    input logic [  4:0] scrub_in_flight,
-    input logic [  1:0] mem_r_vld,
-    input logic [ 21:0] mem_r_rid,
-    input logic [  1:0] mem_b_vld,
-    input logic [ 21:0] mem_b_rid,
-    input logic [  1:0] bg_wb_vld,
-    input logic [139:0] bg_wb_desc,
-    input logic [ 19:0] bg_wb_hidx,
-    input logic [  1:0] haz_wb_take,
-    input logic [  1:0] mem_wb_rd_vld,
-    input logic [  5:0] mem_wb_rd_slot
+module pd_bg_scrub_sva #(
+    parameter int SLOTS  = 8,
+    parameter int SLOT_W = 3
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         scrub_en,
+    input logic [                  1:0] walk_q,
+    input logic                         scrub_rev_req,
+    input logic [                 10:0] scrub_rev_addr,
+    input logic                         scrub_rev_gnt,
+    input logic                         scrub_want,
+    input logic                         scrub_go,
+    input logic                         scrub_chan,
+    input logic [                 69:0] scrub_desc,
+    input logic [          2*SLOTS-1:0] busy_q,
+    input logic [$clog2(2*SLOTS+1)-1:0] scrub_in_flight,
+    input logic [                  1:0] mem_r_vld,
+    input logic [                 21:0] mem_r_rid,
+    input logic [                  1:0] mem_b_vld,
+    input logic [                 21:0] mem_b_rid,
+    input logic [                  1:0] bg_wb_vld,
+    input logic [                139:0] bg_wb_desc,
+    input logic [                 19:0] bg_wb_hidx,
+    input logic [                  1:0] haz_wb_take,
+    input logic [                  1:0] mem_wb_rd_vld,
+    input logic [         2*SLOT_W-1:0] mem_wb_rd_slot
 );
 
-  localparam int Slots = 8;
   localparam int Desc = 70;
+  localparam int FlightW = $clog2(2 * SLOTS + 1);
 
   function automatic logic scrub_id(logic [10:0] rid);
     return rid[10:8] == 3'd4 && rid[7];
@@ -84,10 +87,12 @@ module pd_bg_scrub_sva (
 
   // slot counts
   a_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(scrub_in_flight) <= 2 * Slots);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(scrub_in_flight) <= 2 * SLOTS);
 
   a_flight_count :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_in_flight == 5'($countones(busy_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_in_flight == FlightW'($countones(
+      busy_q
+  )));
 
   a_go_wanted :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_go |-> scrub_want);
@@ -111,11 +116,11 @@ module pd_bg_scrub_sva (
       wire [10:0] r_rid = mem_r_rid[c*11+:11];
       wire [10:0] b_rid = mem_b_rid[c*11+:11];
       wire [10:0] wb_rid = bg_wb_desc[c*Desc+:11];
-      wire [7:0] busy = busy_q[c*Slots+:Slots];
+      wire [SLOTS-1:0] busy = busy_q[c*SLOTS+:SLOTS];
       wire take = scrub_go && scrub_chan == c;
-      wire take_ok = !busy[scrub_desc[2:0]] && scrub_id(scrub_desc[10:0]);
+      wire take_ok = !busy[scrub_desc[SLOT_W-1:0]] && scrub_id(scrub_desc[10:0]);
       wire r_scrub = mem_r_vld[c] && scrub_id(r_rid);
-      wire wb_ok = busy[wb_rid[2:0]] && scrub_id(wb_rid);
+      wire wb_ok = busy[wb_rid[SLOT_W-1:0]] && scrub_id(wb_rid);
       wire b_scrub = mem_b_vld[c] && scrub_id(b_rid);
 
       // a read is sent only from a free slot, and every answer finds its slot held
@@ -124,10 +129,10 @@ module pd_bg_scrub_sva (
 
       a_return_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          r_scrub |-> busy[r_rid[2:0]] && r_rid[6:3] == 4'd0);
+          r_scrub |-> busy[r_rid[SLOT_W-1:0]] && (r_rid[6:0] >> SLOT_W) == 7'd0);
 
       a_b_held :
-      assert property (@(posedge clk) disable iff (!rst_n) b_scrub |-> busy[b_rid[2:0]]);
+      assert property (@(posedge clk) disable iff (!rst_n) b_scrub |-> busy[b_rid[SLOT_W-1:0]]);
 
       // write-back only of a held slot, held until taken
       a_wb_held :
@@ -147,7 +152,7 @@ module pd_bg_scrub_sva (
 
       a_wb_read_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          mem_wb_rd_vld[c] |-> busy[mem_wb_rd_slot[c*3+:3]]);
+          mem_wb_rd_vld[c] |-> busy[mem_wb_rd_slot[c*SLOT_W+:SLOT_W]]);
     end
   endgenerate
 
@@ -158,27 +163,27 @@ module pd_bg_scrub_sva (
 
 endmodule
 
-module pd_bg_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       csr_bg_req,
-    input logic       bg_csr_done,
-    input logic       bg_csr_err,
-    input logic       log_reg_req,
-    input logic       log_reg_done,
-    input logic [5:0] buf_count,
-    input logic       qos_bg_pop,
-    input logic       san_want,
-    input logic       san_go,
-    input logic       scrub_want,
-    input logic       scrub_go,
-    input logic       bg_rev_req,
-    input logic       map_rev_bg_gnt,
-    input logic       scrub_rev_gnt,
-    input logic       log_rev_gnt
+module pd_bg_sva #(
+    parameter int BUF_DEPTH = 32
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           csr_bg_req,
+    input logic                           bg_csr_done,
+    input logic                           bg_csr_err,
+    input logic                           log_reg_req,
+    input logic                           log_reg_done,
+    input logic [$clog2(BUF_DEPTH+1)-1:0] buf_count,
+    input logic                           qos_bg_pop,
+    input logic                           san_want,
+    input logic                           san_go,
+    input logic                           scrub_want,
+    input logic                           scrub_go,
+    input logic                           bg_rev_req,
+    input logic                           map_rev_bg_gnt,
+    input logic                           scrub_rev_gnt,
+    input logic                           log_rev_gnt
 );
-
-  localparam int BufDepth = 32;
 
   logic pending;
   logic log_pending;
@@ -214,21 +219,21 @@ module pd_bg_sva (
 
   // background buffer budget, one send a cycle
   a_buf_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(buf_count) <= BufDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(buf_count) <= BUF_DEPTH);
 
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) qos_bg_pop |-> buf_count != 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) qos_bg_pop |-> buf_count != '0);
 
   a_one_send :
   assert property (@(posedge clk) disable iff (!rst_n) !(san_go && scrub_go));
 
   a_send_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      san_go || scrub_go |-> 32'(buf_count) < BufDepth);
+      san_go || scrub_go |-> 32'(buf_count) < BUF_DEPTH);
 
   a_no_idle_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (san_want || scrub_want) && 32'(buf_count) < BufDepth |-> san_go || scrub_go);
+      (san_want || scrub_want) && 32'(buf_count) < BUF_DEPTH |-> san_go || scrub_go);
 
   // reverse port grants go to one requester
   a_rev_one :
@@ -252,7 +257,10 @@ bind pd_bg_san pd_bg_san_sva u_pd_bg_san_sva (
     .ack_s1      (ack_s1)
 );
 
-bind pd_bg_scrub pd_bg_scrub_sva u_pd_bg_scrub_sva (
+bind pd_bg_scrub pd_bg_scrub_sva #(
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W)
+) u_pd_bg_scrub_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .scrub_en       (scrub_en),
@@ -278,7 +286,9 @@ bind pd_bg_scrub pd_bg_scrub_sva u_pd_bg_scrub_sva (
     .mem_wb_rd_slot (mem_wb_rd_slot)
 );
 
-bind pd_bg pd_bg_sva u_pd_bg_sva (
+bind pd_bg pd_bg_sva #(
+    .BUF_DEPTH(BUF_DEPTH)
+) u_pd_bg_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .csr_bg_req    (csr_bg_req),

@@ -76,7 +76,7 @@ module pd_bg (
   localparam ADDR_W = 8;
   localparam INT_W = 16;
   localparam PASS_W = 16;
-  localparam FLIGHT_W = 5;
+  localparam FLIGHT_W = $clog2(CHANS * PD_SCRUB_SLOTS + 1);
 
   // register offsets in the background region
   localparam [ADDR_W-1:0] REG_SAN_STATUS = 8'h00;

@@ -278,7 +278,7 @@ module pd_bg_scrub (
       wire [SLOT_W-1:0] wb_slot;
       wire wb_empty;
       /* verilator lint_off UNUSEDSIGNAL */
-      // the queue holds at most the eight slots, so it never fills
+      // the queue holds each slot at most once, so it never fills
       wire wb_full;
       wire [SLOT_W:0] wb_count;
       /* verilator lint_on UNUSEDSIGNAL */

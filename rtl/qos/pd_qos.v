@@ -39,8 +39,6 @@ module pd_qos (
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // pd_bg keeps at most this many entries in its buffer here
-  localparam BG_DEPTH = 32;
   localparam REQS = PD_REQS;
   localparam HOSTS = PD_HOSTS;
   localparam CHANS = PD_CHANS;
@@ -139,7 +137,7 @@ module pd_qos (
     for (r = 0; r < REQS; r = r + 1) begin : g_req
 
       pd_qos_buf #(
-          .DEPTH((r == REQS - 1) ? BG_DEPTH : PD_QBUF_DEPTH)
+          .DEPTH((r == REQS - 1) ? PD_QBUF_BG_DEPTH : PD_QBUF_DEPTH)
       ) u_buf (
           .clk      (clk),
           .rst_n    (rst_n),

@@ -35,16 +35,18 @@ module pd_qos_buf (
   localparam OCC_W = 3;
   localparam [OCC_W-1:0] OCC_FULL = SLOTS;
 
-  localparam GROUP = 8;
+  // groups of eight, or two groups in a buffer of fewer than 16 entries
+  localparam GROUP = (DEPTH < 16) ? DEPTH / 2 : 8;
   localparam GROUPS = DEPTH / GROUP;
   localparam GROUP_W = $clog2(GROUPS);
+  localparam BIT_W = $clog2(GROUP);
 
   // free entries and allocation, lowest free index first
   reg     [  DEPTH-1:0] free_q;
   reg     [ GROUPS-1:0] group_any;
   reg     [GROUP_W-1:0] group_sel;
   reg     [  GROUP-1:0] group_bits;
-  reg     [        2:0] bit_sel;
+  reg     [  BIT_W-1:0] bit_sel;
   wire    [  IDX_W-1:0] alloc_idx = {group_sel, bit_sel};
   integer               i;
 
@@ -59,10 +61,10 @@ module pd_qos_buf (
       end
     end
     group_bits = free_q[group_sel*GROUP+:GROUP];
-    bit_sel = 3'd0;
+    bit_sel = {BIT_W{1'b0}};
     for (i = GROUP - 1; i >= 0; i = i - 1) begin
       if (group_bits[i]) begin
-        bit_sel = i[2:0];
+        bit_sel = i[BIT_W-1:0];
       end
     end
   end

@@ -13,7 +13,9 @@ module tb_pd_bg;
   localparam int LDW = PD_LD_W;
   localparam int RID_W = PD_RID_W;
   localparam int BUF_DEPTH = PD_QBUF_BG_DEPTH;
-  localparam int SLOTS = 8;
+  localparam int SLOTS = PD_SCRUB_SLOTS;
+  localparam int SLOT_W = PD_SCRUB_SLOT_W;
+  localparam logic [7:0] SCRUB_IDX = 8'h80;
   localparam longint SAN_WATCHDOG = 12_000_000;
   localparam longint SCRUB_WATCHDOG = 2_000_000;
 
@@ -62,7 +64,7 @@ module tb_pd_bg;
   logic [        19:0] bg_wb_hidx;
   logic [         1:0] haz_wb_take;
   logic [         1:0] mem_wb_rd_vld;
-  logic [         5:0] mem_wb_rd_slot;
+  logic [2*SLOT_W-1:0] mem_wb_rd_slot;
   logic [      1023:0] bg_wb_rd_data;
   logic                bg_rev_req;
   logic [        10:0] bg_rev_addr;
@@ -346,7 +348,7 @@ module tb_pd_bg;
                                                 logic epoch);
     // verilator no_inline_task
     logic [LDW-1:0] d = '0;
-    d[PD_LD_IDX_LSB+:8] = {5'b10000, 3'(slot)};
+    d[PD_LD_IDX_LSB+:8] = SCRUB_IDX | 8'(slot);
     d[PD_LD_SRC_LSB+:PD_SRC_W] = PD_SRC_BG;
     d[PD_LD_OP_LSB+:3] = op;
     d[PD_LD_CLINE_LSB+:PD_CLINE_W] = cline;
@@ -576,7 +578,7 @@ module tb_pd_bg;
     logic [30:0] cline = desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
     logic [31:0] line = pool_line(bg_req_chan, cline, gran);
     int c = int'(bg_req_chan);
-    int slot = int'(desc[2:0]);
+    int slot = int'(desc[SLOT_W-1:0]);
     bit epoch = epoch_hist[(d+1)%8];
     int used = 0;
     `CHECK(m_en && m_in_block && d >= m_scrub_from, $sformatf(
@@ -611,7 +613,7 @@ module tb_pd_bg;
   task automatic scrub_return(int c);
     // verilator no_inline_task
     logic [RID_W-1:0] rid = mem_r_rid[c*RID_W+:RID_W];
-    int slot = int'(rid[2:0]);
+    int slot = int'(rid[SLOT_W-1:0]);
     bit keep = mem_r_corr[c] && !mem_r_poison[c];
     wb_t w;
     `CHECK(slot_busy[c][slot] && !slot_wb[c][slot], $sformatf(
@@ -637,7 +639,7 @@ module tb_pd_bg;
   task automatic scrub_take(int c);
     // verilator no_inline_task
     logic [LDW-1:0] desc = bg_wb_desc[c*LDW+:LDW];
-    int slot = int'(desc[2:0]);
+    int slot = int'(desc[SLOT_W-1:0]);
     int found = -1;
     foreach (wb_expect[c][i]) if (wb_expect[c][i].slot == slot) found = i;
     `CHECK(found >= 0, $sformatf("write-back of slot %0d with no corrected return", slot));
@@ -798,10 +800,10 @@ module tb_pd_bg;
           err_now += int'(mem_b_err[c]);
         end
         if (mem_b_vld[c] && scrub_rid(rid)) begin
-          `CHECK(slot_busy[c][rid[2:0]] && slot_wb[c][rid[2:0]],
+          `CHECK(slot_busy[c][rid[SLOT_W-1:0]] && slot_wb[c][rid[SLOT_W-1:0]],
                  "write-back response to a free slot");
-          slot_busy[c][rid[2:0]] = 0;
-          slot_wb[c][rid[2:0]]   = 0;
+          slot_busy[c][rid[SLOT_W-1:0]] = 0;
+          slot_wb[c][rid[SLOT_W-1:0]]   = 0;
           frees_cum++;
         end
         if (mem_r_vld[c] && scrub_rid(mem_r_rid[c*RID_W+:RID_W])) scrub_return(c);
@@ -850,7 +852,7 @@ module tb_pd_bg;
               bg_wb_rd_data[c*512+:512] == wb_check[c][0].data, $sformatf(
               "write-back data of slot %0d differs from its corrected return", wb_check[c][0].slot
               ));
-          w.rid = {PD_SRC_BG, 5'b10000, 3'(wb_check[c][0].slot)};
+          w.rid = {PD_SRC_BG, SCRUB_IDX | 8'(wb_check[c][0].slot)};
           w.due = cycle + $urandom_range(1, 40);
           wbb_list[c].push_back(w);
           void'(wb_check[c].pop_front());
@@ -976,7 +978,7 @@ module tb_pd_bg;
         if (wb_mem[c].size() != 0 && wb_mem[c][0].due <= cycle) begin
           x = wb_mem[c].pop_front();
           mem_wb_rd_vld[c] <= 1'b1;
-          mem_wb_rd_slot[c*3+:3] <= 3'(x.slot);
+          mem_wb_rd_slot[c*SLOT_W+:SLOT_W] <= SLOT_W'(x.slot);
           x.due = cycle + 3;
           wb_check[c].push_back(x);
         end

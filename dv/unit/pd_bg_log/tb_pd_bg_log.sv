@@ -15,7 +15,8 @@ module tb_pd_bg_log;
   localparam int SRC_TO = 4;
   localparam int LOGS = 5;
   localparam int LOG_FM = 4;
-  localparam int LOG_DEPTH = 8;
+  localparam int LOG_DEPTH = PD_ERRLOG_DEPTH;
+  localparam int CAP_DEPTH = PD_ERRLOG_CAPQ_DEPTH;
   localparam int OVF_MAX = 16'hFFFF;
   localparam int BLOCKS = 2048;
   localparam int BLOCKS_PER_BURST = 1800;
@@ -867,8 +868,8 @@ module tb_pd_bg_log;
              reports[0] + reports[1] + reports[2] + reports[3]);
   endtask
 
-  // An event may be lost only when four older events of its source were still
-  // queued, and must be lost when four were certainly still queued. A reverse
+  // An event may be lost only when a full queue of older events of its source
+  // was still held, and must be lost when one certainly was. A reverse
   // read after the event's capture cycle proves the older event queued then.
   function automatic void check_losses();
     // verilator no_inline_task
@@ -881,15 +882,15 @@ module tb_pd_bg_log;
         event_t e = events[src_events[s][i]];
         after_in   = 0;
         after_late = 0;
-        for (int k = routed.size() - 1; k >= 0 && k >= routed.size() - 6; k--) begin
+        for (int k = routed.size() - 1; k >= 0 && k >= routed.size() - CAP_DEPTH - 2; k--) begin
           if (events[routed[k]].t_req > e.t_in) after_in++;
           if (events[routed[k]].t_req > e.t_in + CAPTURE_LAT + POP_TO_REQ) after_late++;
         end
         if (e.t_req < 0) begin
-          check(after_in >= 4, $sformatf(
+          check(after_in >= CAP_DEPTH, $sformatf(
                 "source %0d: event %0d lost with only %0d older events queued", s, i, after_in));
         end else begin
-          check(after_late < 4, $sformatf(
+          check(after_late < CAP_DEPTH, $sformatf(
                 "source %0d: event %0d kept behind %0d queued events", s, i, after_late));
           routed.push_back(src_events[s][i]);
         end

@@ -13,7 +13,7 @@ module tb_pd_qos;
   localparam int WINDOW = 20000;
   localparam longint WATCHDOG = 3_000_000;
 
-  int depth[REQS] = '{128, 128, 128, 128, 32};
+  int depth[REQS] = '{PD_QBUF_DEPTH, PD_QBUF_DEPTH, PD_QBUF_DEPTH, PD_QBUF_DEPTH, PD_QBUF_BG_DEPTH};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
