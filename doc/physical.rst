@@ -165,9 +165,9 @@ Reduced sizes
 A unit of more than about 50,000 cells after synthesis is laid out with the
 smaller tables that ``rtl/include/pd_params.vh`` gives when ``PD_REDUCED`` is
 defined. The flow configuration adds the define for the units named in
-``PD_REDUCED_UNITS`` (``syn/config.mk``, at present ``pd_hin`` and
-``pd_rsp``) and for nothing else, so ``make synth``, lint and every simulation
-keep the release sizes.
+``PD_REDUCED_UNITS`` (``syn/config.mk``, at present ``pd_hin``, ``pd_rsp``,
+``pd_qos`` and ``pd_bg``) and for nothing else, so ``make synth``, lint and
+every simulation keep the release sizes.
 
 .. list-table:: Sizes under ``PD_REDUCED``
    :header-rows: 1
@@ -180,6 +180,26 @@ keep the release sizes.
      - 256
      - 64
      - ``pd_hin``, ``pd_rsp``, ``pd_tel``
+   * - ``PD_QBUF_DEPTH`` (request buffer entries per host)
+     - 128
+     - 64
+     - ``pd_qos``, ``pd_hin``
+   * - ``PD_QBUF_BG_DEPTH`` (background request buffer entries)
+     - 32
+     - 8
+     - ``pd_qos``, ``pd_bg``
+   * - ``PD_SCRUB_SLOTS`` (scrub reads per channel)
+     - 8
+     - 4
+     - ``pd_bg``, ``pd_mem``
+   * - ``PD_ERRLOG_DEPTH`` (entries per error log)
+     - 8
+     - 4
+     - ``pd_bg``
+   * - ``PD_ERRLOG_CAPQ_DEPTH`` (capture queue per error source)
+     - 4
+     - 2
+     - ``pd_bg``
 
 The tracker index keeps its release width (``PD_TRK_W``), because the request
 ID and the lane descriptor place their fields at fixed positions
@@ -193,6 +213,58 @@ smaller of its free queue entries and its free trackers. The reduced
 built with ``+define+PD_REDUCED`` and without the bound checkers, several of
 which count 256 trackers.
 
+The buffer and slot indices of ``pd_qos`` and ``pd_bg`` narrow with their
+tables (``PD_QBUF_W``, ``PD_SCRUB_SLOT_W``). Register fields keep the widths
+of the specification and read zero in their upper bits, so
+``SCRUB_STATUS.IN_FLIGHT`` reaches at most 8 and ``ERRLOG_HEAD.COUNT`` at
+most 4. A host buffer of 64 entries still holds its descriptors in
+``fakeregfile_64x64`` macros, because 64 x 68 bits is over the macro limit. A
+smaller host buffer would fall to flops and grow. The background buffer is in
+flops at both sizes. ``pd_hin`` launches at most ``PD_QBUF_DEPTH`` requests
+into its host buffer and ``pd_bg`` sends at most ``PD_QBUF_BG_DEPTH``, so both
+follow the smaller buffers. Verilator lint with ``-Wall`` and slang report
+nothing in ``pd_qos`` or ``pd_bg`` under ``PD_REDUCED``. In the reduced
+``pd_top`` the scrub slot output of ``pd_mem`` keeps a width of 3 bits, which
+gives one width warning in ``pd_mem_wpath`` and one in ``pd_top``.
+The ``pd_qos``, ``pd_bg`` and ``pd_bg_log`` benches pass at both sizes with
+their bound checkers (seed 1, the reduced run built with
+``+define+PD_REDUCED``). The reduced ``pd_top`` has not been run with these
+sizes. Its testbench keeps 8 log entries and 8 scrub slots in its reference
+model, so a reduced test that fills an error log or checks the peak of the
+scrub slots would fail.
+
+.. list-table:: Reduced units (``make pnr-<unit> PNR_TARGET=synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells, including RAM macros
+     - RAM macros
+     - Cells at release
+   * - ``pd_qos``
+     - 75,679
+     - 16 (``fakeregfile_64x64``)
+     - 111,759
+   * - ``pd_bg``
+     - 35,345
+     - 0
+     - about 67,600
+
+The two scrub data buffers of ``pd_bg`` (4 x 512 bits each, in flops) take
+10,875 cells each and the error logs 9,024.
+
+``pd_qos`` stays above 50,000 cells. The fifteen regulators take 26,016 of its
+cells (1,625 for each peak or sustained regulator and about 1,950 for each
+guarantee meter), each host buffer 8,266 and the background buffer 11,233.
+Halving the host buffers saved 4,365 cells in each, so about 3,900 cells of a
+host buffer do not depend on its depth. They are the four prefetched
+descriptors of each lane, their muxes and the output registers of the two RAM
+copies. Each requester has its own regulators, and their widths
+follow from the interval and tolerance fields of the QoS registers. A lane
+needs four prefetch slots to grant one list in every cycle, because a fetched
+entry is ready three cycles after its slot is reserved. None of these parts
+can shrink without a change of behaviour, so no setting of the include takes
+``pd_qos`` below about 50,000 cells, even with empty buffers.
+
 Other sizes were tried and left at release:
 
 * ``PD_RD_IDS`` and ``PD_WR_IDS`` at 64: completions reached the wrong tag
@@ -201,18 +273,11 @@ Other sizes were tried and left at release:
   assumes 256 AXI IDs. The ID tables of ``pd_mem`` also fall under the
   4,096-bit macro limit at that depth and become flops, which took one
   ``pd_mem`` to 69,530 cells.
-* ``PD_ERRLOG_DEPTH`` at 4: ``pd_bg`` only fell to 61,324 cells.
 
 The remaining large units cannot be brought near 25,000 cells through the
 include alone:
 
-* ``pd_qos`` (111,759 cells): each host buffer is 12,631 cells and the
-  background buffer with its two 32 x 68 flop arrays 30,037. Host buffers
-  below 64 entries fall under the macro limit and become flops, and the
-  regulators (about 26,000 cells) scale with ``PD_REQS``.
-* ``pd_bg``: the two scrub data buffers are 21,993 cells each
-  (``PD_SCRUB_SLOTS``), but ``pd_bg`` fixes the width of its in-flight count
-  at 5 bits, so fewer slots leave bits of that status field undriven.
+* ``pd_qos``, for the reasons given above.
 * ``pd_rcfg``: the valid-bit copy holds one flop per pool block
   (``PD_BLOCKS``), and the block number width is fixed by the address map.
 * ``pd_haz`` (31,371 cells): ``pd_csr_qos`` resets each host's park
@@ -523,12 +588,12 @@ and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
      - reduced
      - not run
    * - ``pd_qos``
-     - 111,759
-     - none found
+     - 75,679 and 16 macros
+     - reduced
      - not run
    * - ``pd_bg``
-     - about 67,600
-     - none found
+     - 35,345
+     - reduced
      - not run
    * - ``pd_tel``
      - about 31,300

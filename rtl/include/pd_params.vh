@@ -63,9 +63,15 @@ localparam PD_DPA_UNIT_W = 10;
 localparam PD_DEC_LAT = 5;
 
 // arbitration and lanes
+`ifdef PD_REDUCED
+localparam PD_QBUF_DEPTH = 64;
+localparam PD_QBUF_W = 6;
+localparam PD_QBUF_BG_DEPTH = 8;
+`else
 localparam PD_QBUF_DEPTH = 128;
 localparam PD_QBUF_W = 7;
 localparam PD_QBUF_BG_DEPTH = 32;
+`endif
 localparam PD_CAP_W = 9;
 localparam PD_CAP_TOTAL = 256;
 localparam PD_PARK_DEPTH = 64;
@@ -106,9 +112,16 @@ localparam PD_SF_WALK_WAIT_W = 4;
 localparam PD_SF_WALK_WAIT = 15;
 
 // background unit: scrub slots per channel, error log depth
+localparam PD_SCRUB_INTERVAL_RST = 64;
+`ifdef PD_REDUCED
+localparam PD_SCRUB_SLOTS = 4;
+localparam PD_SCRUB_SLOT_W = 2;
+localparam PD_ERRLOG_DEPTH = 4;
+localparam PD_ERRLOG_CAPQ_DEPTH = 2;
+`else
 localparam PD_SCRUB_SLOTS = 8;
 localparam PD_SCRUB_SLOT_W = 3;
-localparam PD_SCRUB_INTERVAL_RST = 64;
 localparam PD_ERRLOG_DEPTH = 8;
 localparam PD_ERRLOG_CAPQ_DEPTH = 4;
+`endif
 /* verilator lint_on UNUSEDPARAM */
