@@ -222,14 +222,15 @@ most 4. A host buffer of 64 entries still holds its descriptors in
 smaller host buffer would fall to flops and grow. The background buffer is in
 flops at both sizes. ``pd_hin`` launches at most ``PD_QBUF_DEPTH`` requests
 into its host buffer and ``pd_bg`` sends at most ``PD_QBUF_BG_DEPTH``, so both
-follow the smaller buffers. Verilator lint with ``-Wall`` and slang report
-nothing in ``pd_qos`` or ``pd_bg`` under ``PD_REDUCED``. In the reduced
-``pd_top`` the scrub slot output of ``pd_mem`` keeps a width of 3 bits, which
-gives one width warning in ``pd_mem_wpath`` and one in ``pd_top``.
-The ``pd_qos``, ``pd_bg`` and ``pd_bg_log`` benches pass at both sizes with
-their bound checkers (seed 1, the reduced run built with
-``+define+PD_REDUCED``). The reduced ``pd_top`` has not been run with these
-sizes. Its testbench keeps 8 log entries and 8 scrub slots in its reference
+follow the smaller buffers.
+
+Verilator lint with ``-Wall`` and slang report nothing in ``pd_qos`` or
+``pd_bg`` under ``PD_REDUCED``. In the reduced ``pd_top`` the scrub slot
+output of ``pd_mem`` keeps a width of 3 bits, which gives one width warning in
+``pd_mem_wpath`` and one in ``pd_top``. The ``pd_qos``, ``pd_bg`` and
+``pd_bg_log`` benches pass at both sizes with their bound checkers (seed 1,
+the reduced run built with ``+define+PD_REDUCED``). The reduced ``pd_top`` has
+not been run with these sizes. Its testbench keeps 8 log entries and 8 scrub slots in its reference
 model, so a reduced test that fills an error log or checks the peak of the
 scrub slots would fail.
 
@@ -247,10 +248,12 @@ scrub slots would fail.
    * - ``pd_bg``
      - 35,345
      - 0
-     - about 67,600
+     - 67,443
 
-The two scrub data buffers of ``pd_bg`` (4 x 512 bits each, in flops) take
-10,875 cells each and the error logs 9,024.
+The release figures come from the same target with ``PD_REDUCED_UNITS``
+left empty, and the ``pd_qos`` figure equals the count before the sizes were
+taken from the include. The two scrub data buffers of ``pd_bg`` (4 x 512 bits
+each, in flops) take 10,875 cells each and the error logs 9,024.
 
 ``pd_qos`` stays above 50,000 cells. The fifteen regulators take 26,016 of its
 cells (1,625 for each peak or sustained regulator and about 1,950 for each
@@ -258,12 +261,12 @@ guarantee meter), each host buffer 8,266 and the background buffer 11,233.
 Halving the host buffers saved 4,365 cells in each, so about 3,900 cells of a
 host buffer do not depend on its depth. They are the four prefetched
 descriptors of each lane, their muxes and the output registers of the two RAM
-copies. Each requester has its own regulators, and their widths
-follow from the interval and tolerance fields of the QoS registers. A lane
-needs four prefetch slots to grant one list in every cycle, because a fetched
-entry is ready three cycles after its slot is reserved. None of these parts
-can shrink without a change of behaviour, so no setting of the include takes
-``pd_qos`` below about 50,000 cells, even with empty buffers.
+copies. Each requester has its own regulators, and their widths follow from
+the interval and tolerance fields of the QoS registers. A lane needs four
+prefetch slots to grant one list in every cycle, because a fetched entry is
+ready three cycles after its slot is reserved. None of these parts can shrink
+without a change of behaviour, so no setting of the include takes ``pd_qos``
+below about 50,000 cells, even with empty buffers.
 
 Other sizes were tried and left at release:
 
