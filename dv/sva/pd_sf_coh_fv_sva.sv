@@ -313,7 +313,7 @@ module pd_sf_coh_env_fv_sva (
 
   for (genvar h = 0; h < H; h++) begin : g_host
     wire [ID_W-1:0] send_id = snp_send_id[h*ID_W+:ID_W];
-    wire [PD_HOST_W+ID_W-1:0] pair = {PD_HOST_W'(h), send_id};
+    wire [31:0] pair = 32'(h * E) + 32'(send_id);
 
     a_fv_port_rst_empty :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -329,15 +329,13 @@ module pd_sf_coh_env_fv_sva (
 
   // translation starts for a pair that needs it and answers a pair in translation
   a_fv_xlt_start :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_xlt_start |-> trk_need[{
-    snp_xlt_start_host, snp_xlt_start_id
-  }])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_xlt_start |-> trk_need[32'(snp_xlt_start_host)*E+32'(snp_xlt_start_id)])
   else $error("pd_sf: translation of an entry that needs none");
 
   a_fv_xlt_done :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_xlt_done |-> trk_xlt[{
-    snp_xlt_done_host, snp_xlt_done_id
-  }])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_xlt_done |-> trk_xlt[32'(snp_xlt_done_host)*E+32'(snp_xlt_done_id)])
   else $error("pd_sf: translation answer for an entry not in translation");
 
 endmodule

@@ -1,31 +1,60 @@
 module pd_sf_lane_cov_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        req_vld_s2,
-    input logic        rd_s2,
-    input logic        wr_s2,
-    input logic [30:0] line_s2,
-    input logic        same_set_s2,
-    input logic [ 3:0] host_s2,
-    input logic [ 3:0] install_s2,
-    input logic        match,
-    input logic [ 5:0] match_id,
-    input logic        any_free,
-    input logic        rd_evict,
-    input logic [ 3:0] alloc_mask,
-    input logic        rd_install,
-    input logic        wr_owner,
-    input logic        wr_alloc,
-    input logic [ 5:0] trk_free_id,
-    input logic        trk_rel_vld,
-    input logic [ 5:0] trk_rel_id
+    clk,
+    rst_n,
+    req_vld_s2,
+    rd_s2,
+    wr_s2,
+    line_s2,
+    same_set_s2,
+    host_s2,
+    install_s2,
+    match,
+    match_id,
+    any_free,
+    rd_evict,
+    alloc_mask,
+    rd_install,
+    wr_owner,
+    wr_alloc,
+    trk_free_id,
+    trk_rel_vld,
+    trk_rel_id
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int E = PD_TRK_ENTRIES;
+  localparam int H = PD_HOSTS;
+  localparam int ID_W = PD_TRK_ID_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic req_vld_s2;
+  input logic rd_s2;
+  input logic wr_s2;
+  input logic [PD_CLINE_W-1:0] line_s2;
+  input logic same_set_s2;
+  input logic [H-1:0] host_s2;
+  input logic [H-1:0] install_s2;
+  input logic match;
+  input logic [ID_W-1:0] match_id;
+  input logic any_free;
+  input logic rd_evict;
+  input logic [H-1:0] alloc_mask;
+  input logic rd_install;
+  input logic wr_owner;
+  input logic wr_alloc;
+  input logic [ID_W-1:0] trk_free_id;
+  input logic trk_rel_vld;
+  input logic [ID_W-1:0] trk_rel_id;
+
   // tracker entries this lane took for an eviction
-  logic [63:0] evict_q;
-  logic [ 3:0] evict_hosts_q[64];
-  logic        read_q;
-  logic [30:0] line_q;
+  logic [E-1:0] evict_q;
+  logic [H-1:0] evict_hosts_q[E];
+  logic read_q;
+  logic [PD_CLINE_W-1:0] line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,26 +98,49 @@ module pd_sf_lane_cov_sva (
 endmodule
 
 module pd_sf_trk_cov_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 1:0] lane_alloc_vld,
-    input logic [11:0] trk_free_id,
-    input logic [ 1:0] trk_rel_vld,
-    input logic [11:0] trk_rel_id,
-    input logic [63:0] wr_q,
-    input logic [ 3:0] hin_port_rst,
-    input logic [ 3:0] hin_srsp_vld,
-    input logic [23:0] hin_srsp_id,
-    input logic [ 3:0] sf_srsp_bad,
-    input logic [23:0] sf_srsp_bad_id,
-    input logic        sf_to_vld,
-    input logic [ 3:0] sf_to_hosts,
-    input logic [ 3:0] snp_send,
-    input logic [23:0] snp_send_id
+    clk,
+    rst_n,
+    lane_alloc_vld,
+    trk_free_id,
+    trk_rel_vld,
+    trk_rel_id,
+    wr_q,
+    hin_port_rst,
+    hin_srsp_vld,
+    hin_srsp_id,
+    sf_srsp_bad,
+    sf_srsp_bad_id,
+    sf_to_vld,
+    sf_to_hosts,
+    snp_send,
+    snp_send_id
 );
 
-  localparam int E = 64;
-  localparam int H = 4;
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int E = PD_TRK_ENTRIES;
+  localparam int H = PD_HOSTS;
+  localparam int C = PD_CHANS;
+  localparam int ID_W = PD_TRK_ID_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [C-1:0] lane_alloc_vld;
+  input logic [C*ID_W-1:0] trk_free_id;
+  input logic [C-1:0] trk_rel_vld;
+  input logic [C*ID_W-1:0] trk_rel_id;
+  input logic [E-1:0] wr_q;
+  input logic [H-1:0] hin_port_rst;
+  input logic [H-1:0] hin_srsp_vld;
+  input logic [H*ID_W-1:0] hin_srsp_id;
+  input logic [H-1:0] sf_srsp_bad;
+  input logic [H*ID_W-1:0] sf_srsp_bad_id;
+  input logic sf_to_vld;
+  input logic [H-1:0] sf_to_hosts;
+  input logic [H-1:0] snp_send;
+  input logic [H*ID_W-1:0] snp_send_id;
 
   // snoops sent and unanswered, and snoops sent since the entry was taken
   logic [H*E-1:0] open_q;
@@ -105,20 +157,21 @@ module pd_sf_trk_cov_sva (
       rst_q       <= '0;
       timed_out_q <= '0;
     end else begin
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < C; c++) begin
         if (lane_alloc_vld[c]) begin
-          for (int h = 0; h < H; h++) sent_q[h*E+trk_free_id[c*6+:6]] <= 1'b0;
+          for (int h = 0; h < H; h++) sent_q[h*E+trk_free_id[c*ID_W+:ID_W]] <= 1'b0;
         end
         if (trk_rel_vld[c]) begin
-          for (int h = 0; h < H; h++) open_q[h*E+trk_rel_id[c*6+:6]] <= 1'b0;
+          for (int h = 0; h < H; h++) open_q[h*E+trk_rel_id[c*ID_W+:ID_W]] <= 1'b0;
         end
       end
       for (int h = 0; h < H; h++) begin
-        if (hin_srsp_vld[h]) open_q[h*E+hin_srsp_id[h*6+:6]] <= 1'b0;
+        if (hin_srsp_vld[h] && int'(hin_srsp_id[h*ID_W+:ID_W]) < E)
+          open_q[h*E+hin_srsp_id[h*ID_W+:ID_W]] <= 1'b0;
         if (hin_port_rst[h]) open_q[h*E+:E] <= '0;
         if (snp_send[h]) begin
-          open_q[h*E+snp_send_id[h*6+:6]] <= 1'b1;
-          sent_q[h*E+snp_send_id[h*6+:6]] <= 1'b1;
+          open_q[h*E+snp_send_id[h*ID_W+:ID_W]] <= 1'b1;
+          sent_q[h*E+snp_send_id[h*ID_W+:ID_W]] <= 1'b1;
         end
         if (sf_to_vld && sf_to_hosts[h]) timed_out_q[h] <= 1'b1;
       end
@@ -128,7 +181,8 @@ module pd_sf_trk_cov_sva (
 
   always_comb begin
     for (int h = 0; h < H; h++) begin
-      bad_sent[h]   = sf_srsp_bad[h] && sent_q[h*E+sf_srsp_bad_id[h*6+:6]];
+      bad_sent[h] = sf_srsp_bad[h] && int'(sf_srsp_bad_id[h*ID_W+:ID_W]) < E &&
+          sent_q[h*E+sf_srsp_bad_id[h*ID_W+:ID_W]];
       write_open[h] = hin_port_rst[h] && !rst_q[h] && |(open_q[h*E+:E] & wr_q);
     end
   end
@@ -151,12 +205,24 @@ module pd_sf_trk_cov_sva (
 endmodule
 
 module pd_sf_snp_cov_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [3:0] ready,
-    input logic [3:0] hin_snp_cdt_ok,
-    input logic [3:0] hin_port_rst
+    clk,
+    rst_n,
+    ready,
+    hin_snp_cdt_ok,
+    hin_port_rst
 );
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int H = PD_HOSTS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [H-1:0] ready;
+  input logic [H-1:0] hin_snp_cdt_ok;
+  input logic [H-1:0] hin_port_rst;
 
   c_snoop_no_credit :
   cover property (@(posedge clk) disable iff (!rst_n) |(ready & ~hin_snp_cdt_ok & ~hin_port_rst));

@@ -1,56 +1,99 @@
 module pd_sf_lane_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         haz_nxt_vld,
-    input logic         haz_nxt_shared,
-    input logic [ 30:0] haz_nxt_line,
-    input logic         haz_iss_vld,
-    input logic [ 69:0] haz_iss_desc,
-    input logic [  9:0] haz_iss_hidx,
-    input logic         sf_stop,
-    input logic         sf_iss_vld,
-    input logic [ 69:0] sf_iss_desc,
-    input logic [  9:0] sf_iss_hidx,
-    input logic         mem_stop,
-    input logic         sf_pass_vld,
-    input logic [  2:0] sf_pass_src,
-    input logic         trk_free_ok,
-    input logic         lane_alloc_vld,
-    input logic [  3:0] lane_alloc_mask,
-    input logic         sweep_q,
-    input logic         inq_push,
-    input logic         inq_pop,
-    input logic         inq_full,
-    input logic         inq_empty,
-    input logic [  3:0] inq_count,
-    input logic         f1r_vld_q,
-    input logic         arr_filter,
-    input logic         req_vld_s2,
-    input logic [ 69:0] desc_s2,
-    input logic [206:0] row_s2,
-    input logic         row_we,
-    input logic [206:0] row_wdata,
-    input logic         out_vld_q,
-    input logic         park_vld,
-    input logic         reinj_vld,
-    input logic         reinj_retry
+    clk,
+    rst_n,
+    haz_nxt_vld,
+    haz_nxt_shared,
+    haz_nxt_line,
+    haz_iss_vld,
+    haz_iss_desc,
+    haz_iss_hidx,
+    sf_stop,
+    sf_iss_vld,
+    sf_iss_desc,
+    sf_iss_hidx,
+    mem_stop,
+    sf_pass_vld,
+    sf_pass_src,
+    trk_free_ok,
+    lane_alloc_vld,
+    lane_alloc_mask,
+    sweep_q,
+    inq_push,
+    inq_pop,
+    inq_full,
+    inq_empty,
+    inq_count,
+    f1r_vld_q,
+    arr_filter,
+    req_vld_s2,
+    desc_s2,
+    row_s2,
+    row_we,
+    row_wdata,
+    out_vld_q,
+    park_vld,
+    reinj_vld,
+    reinj_retry
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
   `include "pd_params.vh"
   `include "pd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  int            arrivals_since_stop;
-  int            lane_count;
-  int            park_count;
-  logic [2047:0] in_lane;
-  logic [1023:0] entry_in_lane;
-  logic [  10:0] arr_rid;
-  logic [  10:0] iss_rid;
-  logic          dup_ways_s2;
-  logic          dup_ways_wr;
-  logic          pres_illegal;
-  logic [   3:0] requester;
-  logic [   3:0] owner;
+  localparam int WAYS = PD_SF_WAYS;
+  localparam int WAY_BITS = PD_SF_WAY_BITS;
+  localparam int TAG_W = PD_SF_TAG_W;
+  localparam int H = PD_HOSTS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic haz_nxt_vld;
+  input logic haz_nxt_shared;
+  input logic [PD_CLINE_W-1:0] haz_nxt_line;
+  input logic haz_iss_vld;
+  input logic [PD_LD_W-1:0] haz_iss_desc;
+  input logic [PD_HAZ_W-1:0] haz_iss_hidx;
+  input logic sf_stop;
+  input logic sf_iss_vld;
+  input logic [PD_LD_W-1:0] sf_iss_desc;
+  input logic [PD_HAZ_W-1:0] sf_iss_hidx;
+  input logic mem_stop;
+  input logic sf_pass_vld;
+  input logic [PD_SRC_W-1:0] sf_pass_src;
+  input logic trk_free_ok;
+  input logic lane_alloc_vld;
+  input logic [H-1:0] lane_alloc_mask;
+  input logic sweep_q;
+  input logic inq_push;
+  input logic inq_pop;
+  input logic inq_full;
+  input logic inq_empty;
+  input logic [3:0] inq_count;
+  input logic f1r_vld_q;
+  input logic arr_filter;
+  input logic req_vld_s2;
+  input logic [PD_LD_W-1:0] desc_s2;
+  input logic [PD_SF_ROW_W-1:0] row_s2;
+  input logic row_we;
+  input logic [PD_SF_ROW_W-1:0] row_wdata;
+  input logic out_vld_q;
+  input logic park_vld;
+  input logic reinj_vld;
+  input logic reinj_retry;
+
+  int                       arrivals_since_stop;
+  int                       lane_count;
+  int                       park_count;
+  logic [(1<<PD_RID_W)-1:0] in_lane;
+  logic [(1<<PD_HAZ_W)-1:0] entry_in_lane;
+  logic [     PD_RID_W-1:0] arr_rid;
+  logic [     PD_RID_W-1:0] iss_rid;
+  logic                     dup_ways_s2;
+  logic                     dup_ways_wr;
+  logic                     pres_illegal;
+  logic [            H-1:0] requester;
+  logic [            H-1:0] owner;
 
   assign arr_rid = haz_iss_desc[PD_LD_RID_LSB+:PD_RID_W];
   assign iss_rid = sf_iss_desc[PD_LD_RID_LSB+:PD_RID_W];
@@ -181,11 +224,12 @@ module pd_sf_lane_sva (
   else $error("pd_sf_lane: filter decision during the sweep");
 
   // R1: no two valid ways of a set hold one line
-  function automatic logic dup_ways(logic [206:0] row);
+  function automatic logic dup_ways(logic [PD_SF_ROW_W-1:0] row);
     dup_ways = 1'b0;
-    for (int w = 0; w < 8; w++) begin
-      for (int v = w + 1; v < 8; v++) begin
-        if (row[w*25+21+:4] != 0 && row[v*25+21+:4] != 0 && row[w*25+:21] == row[v*25+:21])
+    for (int w = 0; w < WAYS; w++) begin
+      for (int v = w + 1; v < WAYS; v++) begin
+        if (row[w*WAY_BITS+TAG_W+:H] != 0 && row[v*WAY_BITS+TAG_W+:H] != 0 &&
+            row[w*WAY_BITS+:TAG_W] == row[v*WAY_BITS+:TAG_W])
           dup_ways = 1'b1;
       end
     end
@@ -205,20 +249,20 @@ module pd_sf_lane_sva (
   // presence is gained only by the requester, or the owner on an install
   // with owner-may-hold
   assign requester = (desc_s2[PD_LD_SRC_LSB+:PD_SRC_W] < PD_SRC_BG) ?
-      (4'b0001 << desc_s2[PD_LD_SRC_LSB+:PD_HOST_W]) : 4'b0000;
-  assign owner = 4'b0001 << desc_s2[PD_LD_OWNER_LSB+:PD_HOST_W];
+      (H'(1) << desc_s2[PD_LD_SRC_LSB+:PD_HOST_W]) : '0;
+  assign owner = H'(1) << desc_s2[PD_LD_OWNER_LSB+:PD_HOST_W];
 
   always_comb begin
     pres_illegal = 1'b0;
-    for (int w = 0; w < 8; w++) begin
-      logic [3:0] old_pres;
-      logic [3:0] new_pres;
-      logic       replaced;
-      old_pres = row_s2[w*25+21+:4];
-      new_pres = row_wdata[w*25+21+:4];
-      replaced = (old_pres == 0) || (row_s2[w*25+:21] != row_wdata[w*25+:21]);
+    for (int w = 0; w < WAYS; w++) begin
+      logic [H-1:0] old_pres;
+      logic [H-1:0] new_pres;
+      logic         replaced;
+      old_pres = row_s2[w*WAY_BITS+TAG_W+:H];
+      new_pres = row_wdata[w*WAY_BITS+TAG_W+:H];
+      replaced = (old_pres == 0) || (row_s2[w*WAY_BITS+:TAG_W] != row_wdata[w*WAY_BITS+:TAG_W]);
       if (replaced && new_pres != 0) begin
-        if ((new_pres & ~(requester | (desc_s2[PD_LD_OMH] ? owner : 4'b0))) != 0 ||
+        if ((new_pres & ~(requester | (desc_s2[PD_LD_OMH] ? owner : '0))) != 0 ||
             (new_pres & requester) == 0)
           pres_illegal = 1'b1;
       end else if (!replaced && (new_pres & ~old_pres & ~requester) != 0) begin
@@ -243,27 +287,45 @@ module pd_sf_lane_sva (
 endmodule
 
 module pd_sf_lane_park_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        park_vld,
-    input logic [63:0] slot_free,
-    input logic [63:0] slot_wait_q,
-    input logic [63:0] slot_full_q,
-    input logic [63:0] slot_ready_q,
-    input logic [63:0] slot_fly_q,
-    input logic        pick_vld,
-    input logic [63:0] pick_onehot,
-    input logic        reinj_vld,
-    input logic        reinj_retry,
-    input logic        reinj_decided
+    clk,
+    rst_n,
+    park_vld,
+    slot_free,
+    slot_wait_q,
+    slot_full_q,
+    slot_ready_q,
+    slot_fly_q,
+    pick_vld,
+    pick_onehot,
+    reinj_vld,
+    reinj_retry,
+    reinj_decided
 );
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic park_vld;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_free;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_wait_q;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_full_q;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_ready_q;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_fly_q;
+  input logic pick_vld;
+  input logic [PD_SF_PARK_DEPTH-1:0] pick_onehot;
+  input logic reinj_vld;
+  input logic reinj_retry;
+  input logic reinj_decided;
 
   int occupied;
   int parked;
 
   always_comb begin
     occupied = 0;
-    for (int i = 0; i < 64; i++) begin
+    for (int i = 0; i < PD_SF_PARK_DEPTH; i++) begin
       occupied += int'(!slot_free[i]);
     end
   end

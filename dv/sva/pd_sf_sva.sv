@@ -1,39 +1,77 @@
 module pd_sf_trk_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  1:0] lane_q_vld,
-    input logic [  1:0] lane_alloc_vld,
-    input logic [  1:0] trk_free_ok,
-    input logic [ 11:0] trk_free_id,
-    input logic [  1:0] trk_rel_vld,
-    input logic [ 11:0] trk_rel_id,
-    input logic [  1:0] trk_hit,
-    input logic [ 11:0] trk_hit_id,
-    input logic [  3:0] hin_port_rst,
-    input logic [  3:0] hin_srsp_vld,
-    input logic [ 23:0] hin_srsp_id,
-    input logic [  3:0] sf_srsp_bad,
-    input logic [ 23:0] sf_srsp_bad_id,
-    input logic         sf_to_vld,
-    input logic [  3:0] sf_to_hosts,
-    input logic [  6:0] sf_trk_count,
-    input logic [  3:0] snp_send,
-    input logic [ 23:0] snp_send_id,
-    input logic [ 63:0] alloc_q,
-    input logic [ 63:0] busy,
-    input logic [ 63:0] fire,
-    input logic [ 63:0] match0,
-    input logic [ 63:0] match1,
-    input logic [255:0] trk_queued,
-    input logic         snp_xlt_done,
-    input logic [  5:0] snp_xlt_done_id,
-    input logic [  1:0] snp_xlt_done_host,
-    input logic [255:0] xlt_q
+    clk,
+    rst_n,
+    lane_q_vld,
+    lane_alloc_vld,
+    trk_free_ok,
+    trk_free_id,
+    trk_rel_vld,
+    trk_rel_id,
+    trk_hit,
+    trk_hit_id,
+    hin_port_rst,
+    hin_srsp_vld,
+    hin_srsp_id,
+    sf_srsp_bad,
+    sf_srsp_bad_id,
+    sf_to_vld,
+    sf_to_hosts,
+    sf_trk_count,
+    snp_send,
+    snp_send_id,
+    alloc_q,
+    busy,
+    fire,
+    match0,
+    match1,
+    trk_queued,
+    snp_xlt_done,
+    snp_xlt_done_id,
+    snp_xlt_done_host,
+    xlt_q
 );
 
-  localparam int E = 64;
-  localparam int H = 4;
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int E = PD_TRK_ENTRIES;
+  localparam int H = PD_HOSTS;
+  localparam int C = PD_CHANS;
+  localparam int ID_W = PD_TRK_ID_W;
+  localparam int COUNT_W = ID_W + 1;
   localparam int IDLE_MAX = E + 4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [C-1:0] lane_q_vld;
+  input logic [C-1:0] lane_alloc_vld;
+  input logic [C-1:0] trk_free_ok;
+  input logic [C*ID_W-1:0] trk_free_id;
+  input logic [C-1:0] trk_rel_vld;
+  input logic [C*ID_W-1:0] trk_rel_id;
+  input logic [C-1:0] trk_hit;
+  input logic [C*ID_W-1:0] trk_hit_id;
+  input logic [H-1:0] hin_port_rst;
+  input logic [H-1:0] hin_srsp_vld;
+  input logic [H*ID_W-1:0] hin_srsp_id;
+  input logic [H-1:0] sf_srsp_bad;
+  input logic [H*ID_W-1:0] sf_srsp_bad_id;
+  input logic sf_to_vld;
+  input logic [H-1:0] sf_to_hosts;
+  input logic [COUNT_W-1:0] sf_trk_count;
+  input logic [H-1:0] snp_send;
+  input logic [H*ID_W-1:0] snp_send_id;
+  input logic [E-1:0] alloc_q;
+  input logic [E-1:0] busy;
+  input logic [E-1:0] fire;
+  input logic [E-1:0] match0;
+  input logic [E-1:0] match1;
+  input logic [H*E-1:0] trk_queued;
+  input logic snp_xlt_done;
+  input logic [ID_W-1:0] snp_xlt_done_id;
+  input logic [PD_HOST_W-1:0] snp_xlt_done_host;
+  input logic [H*E-1:0] xlt_q;
 
   // shadow of held entries and of snoops sent and unanswered
   logic [  E-1:0] held_q;
@@ -47,23 +85,26 @@ module pd_sf_trk_sva (
 
   always_comb begin
     held_d = held_q;
-    for (int c = 0; c < 2; c++) begin
-      if (trk_rel_vld[c]) held_d[trk_rel_id[c*6+:6]] = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      if (trk_rel_vld[c]) held_d[trk_rel_id[c*ID_W+:ID_W]] = 1'b0;
     end
-    for (int c = 0; c < 2; c++) begin
-      if (lane_alloc_vld[c]) held_d[trk_free_id[c*6+:6]] = 1'b1;
+    for (int c = 0; c < C; c++) begin
+      if (lane_alloc_vld[c]) held_d[trk_free_id[c*ID_W+:ID_W]] = 1'b1;
     end
     out_d = out_q;
     for (int h = 0; h < H; h++) begin
-      srsp_out[h] = out_q[h*E+hin_srsp_id[h*6+:6]];
-      if (hin_srsp_vld[h]) out_d[h*E+hin_srsp_id[h*6+:6]] = 1'b0;
+      int id;
+      id = int'(hin_srsp_id[h*ID_W+:ID_W]);
+      srsp_out[h] = id < E && out_q[h*E+id];
+      if (hin_srsp_vld[h] && id < E) out_d[h*E+id] = 1'b0;
       for (int e = 0; e < E; e++) begin
         if (hin_port_rst[h] || fire[e]) out_d[h*E+e] = 1'b0;
       end
-      if (snp_send[h]) out_d[h*E+snp_send_id[h*6+:6]] = 1'b1;
+      if (snp_send[h]) out_d[h*E+snp_send_id[h*ID_W+:ID_W]] = 1'b1;
     end
     for (int e = 0; e < E; e++) begin
-      out_any[e] = out_q[0*E+e] || out_q[1*E+e] || out_q[2*E+e] || out_q[3*E+e];
+      out_any[e] = 1'b0;
+      for (int h = 0; h < H; h++) out_any[e] |= out_q[h*E+e];
     end
   end
 
@@ -74,8 +115,8 @@ module pd_sf_trk_sva (
     end else begin
       held_q <= held_d;
       out_q  <= out_d;
-      for (int c = 0; c < 2; c++) begin
-        if (lane_alloc_vld[c]) held_lane_q[trk_free_id[c*6+:6]] <= 1'(c);
+      for (int c = 0; c < C; c++) begin
+        if (lane_alloc_vld[c]) held_lane_q[trk_free_id[c*ID_W+:ID_W]] <= 1'(c);
       end
     end
   end
@@ -92,7 +133,7 @@ module pd_sf_trk_sva (
 
   // occupancy
   a_count_max :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_trk_count <= 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) sf_trk_count <= COUNT_W'(E));
   a_count_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(sf_trk_count) == $countones(held_q));
   a_alloc_flops :
@@ -105,32 +146,32 @@ module pd_sf_trk_sva (
   assert property (@(posedge clk) disable iff (!rst_n) lane_alloc_vld[1] |-> trk_free_ok[1]);
   a_alloc_free0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_free_ok[0] |-> !held_q[trk_free_id[5:0]]);
+      trk_free_ok[0] |-> !held_q[trk_free_id[ID_W-1:0]]);
   a_alloc_free1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_free_ok[1] |-> !held_q[trk_free_id[11:6]]);
+      trk_free_ok[1] |-> !held_q[trk_free_id[2*ID_W-1:ID_W]]);
   a_alloc_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_free_ok[1] |-> trk_free_ok[0] && trk_free_id[5:0] != trk_free_id[11:6]);
+      trk_free_ok[1] |-> trk_free_ok[0] && trk_free_id[ID_W-1:0] != trk_free_id[2*ID_W-1:ID_W]);
 
   // releases: held, of the right lane, not busy, never twice
-  for (genvar c = 0; c < 2; c++) begin : g_lane
+  for (genvar c = 0; c < C; c++) begin : g_lane
     a_rel_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_rel_vld[c] |-> held_q[trk_rel_id[c*6+:6]] && held_lane_q[trk_rel_id[c*6+:6]] == 1'(c));
+        trk_rel_vld[c] |-> held_q[trk_rel_id[c*ID_W+:ID_W]] && held_lane_q[trk_rel_id[c*ID_W+:ID_W]] == 1'(c));
     a_rel_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_rel_vld[c] |-> !busy[trk_rel_id[c*6+:6]]);
+        trk_rel_vld[c] |-> !busy[trk_rel_id[c*ID_W+:ID_W]]);
     a_rel_answered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_rel_vld[c] |-> !out_any[trk_rel_id[c*6+:6]]);
+        trk_rel_vld[c] |-> !out_any[trk_rel_id[c*ID_W+:ID_W]]);
     a_hit_held :
-    assert property (@(posedge clk) disable iff (!rst_n) trk_hit[c] |-> held_q[trk_hit_id[c*6+:6]]);
+    assert property (@(posedge clk) disable iff (!rst_n) trk_hit[c] |-> held_q[trk_hit_id[c*ID_W+:ID_W]]);
   end
 
   a_rel_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_rel_vld == 2'b11 |-> trk_rel_id[5:0] != trk_rel_id[11:6]);
+      trk_rel_vld == 2'b11 |-> trk_rel_id[ID_W-1:0] != trk_rel_id[2*ID_W-1:ID_W]);
   a_match_one0 :
   assert property (@(posedge clk) disable iff (!rst_n) lane_q_vld[0] |-> $onehot0(match0));
   a_match_one1 :
@@ -161,18 +202,18 @@ module pd_sf_trk_sva (
   for (genvar h = 0; h < H; h++) begin : g_host
     a_send_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        snp_send[h] |-> !out_q[h*E+snp_send_id[h*6+:6]]);
+        snp_send[h] |-> !out_q[h*E+snp_send_id[h*ID_W+:ID_W]]);
     a_send_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        snp_send[h] |-> held_q[snp_send_id[h*6+:6]] && trk_queued[h*E+snp_send_id[h*6+:6]]);
+        snp_send[h] |-> held_q[snp_send_id[h*ID_W+:ID_W]] && trk_queued[h*E+snp_send_id[h*ID_W+:ID_W]]);
     a_send_not_reset :
     assert property (@(posedge clk) disable iff (!rst_n) snp_send[h] |-> !hin_port_rst[h]);
     a_srsp_judged :
     assert property (@(posedge clk) disable iff (!rst_n)
         hin_srsp_vld[h] |=> sf_srsp_bad[h] == !$past(
         srsp_out[h]
-    ) && sf_srsp_bad_id[h*6+:6] == $past(
-        hin_srsp_id[h*6+:6]
+    ) && sf_srsp_bad_id[h*ID_W+:ID_W] == $past(
+        hin_srsp_id[h*ID_W+:ID_W]
     ));
     a_srsp_bad_only :
     assert property (@(posedge clk) disable iff (!rst_n) !hin_srsp_vld[h] |=> !sf_srsp_bad[h]);
@@ -183,9 +224,9 @@ module pd_sf_trk_sva (
 
   // a time-out names a host it completed
   a_to_hosts :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_to_vld |-> sf_to_hosts != 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) sf_to_vld |-> sf_to_hosts != '0);
   a_to_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) !sf_to_vld |-> sf_to_hosts == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !sf_to_vld |-> sf_to_hosts == '0);
 
   // every translation result answers a translation in flight
   a_xlt_done_started :
@@ -195,20 +236,38 @@ module pd_sf_trk_sva (
 endmodule
 
 module pd_sf_snp_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] hin_snp_cdt_ok,
-    input logic [ 3:0] hin_port_rst,
-    input logic [ 3:0] sf_snp_take,
-    input logic [ 3:0] sf_snp_vld,
-    input logic        sf_rev_req,
-    input logic [10:0] sf_rev_addr,
-    input logic        map_rev_gnt,
-    input logic        sf_xlt_vld,
-    input logic        dec_xlt_vld
+    clk,
+    rst_n,
+    hin_snp_cdt_ok,
+    hin_port_rst,
+    sf_snp_take,
+    sf_snp_vld,
+    sf_rev_req,
+    sf_rev_addr,
+    map_rev_gnt,
+    sf_xlt_vld,
+    dec_xlt_vld
 );
 
-  for (genvar h = 0; h < 4; h++) begin : g_host
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int H = PD_HOSTS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [H-1:0] hin_snp_cdt_ok;
+  input logic [H-1:0] hin_port_rst;
+  input logic [H-1:0] sf_snp_take;
+  input logic [H-1:0] sf_snp_vld;
+  input logic sf_rev_req;
+  input logic [PD_BLK_W-1:0] sf_rev_addr;
+  input logic map_rev_gnt;
+  input logic sf_xlt_vld;
+  input logic dec_xlt_vld;
+
+  for (genvar h = 0; h < H; h++) begin : g_host
     a_take_credit :
     assert property (@(posedge clk) disable iff (!rst_n) sf_snp_take[h] |-> hin_snp_cdt_ok[h]);
     a_take_not_reset :
@@ -240,32 +299,32 @@ module pd_sf_snp_sva (
 endmodule
 
 bind pd_sf_trk pd_sf_trk_sva u_pd_sf_trk_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .lane_q_vld    (lane_q_vld),
-    .lane_alloc_vld(lane_alloc_vld),
-    .trk_free_ok   (trk_free_ok),
-    .trk_free_id   (trk_free_id),
-    .trk_rel_vld   (trk_rel_vld),
-    .trk_rel_id    (trk_rel_id),
-    .trk_hit       (trk_hit),
-    .trk_hit_id    (trk_hit_id),
-    .hin_port_rst  (hin_port_rst),
-    .hin_srsp_vld  (hin_srsp_vld),
-    .hin_srsp_id   (hin_srsp_id),
-    .sf_srsp_bad   (sf_srsp_bad),
-    .sf_srsp_bad_id(sf_srsp_bad_id),
-    .sf_to_vld     (sf_to_vld),
-    .sf_to_hosts   (sf_to_hosts),
-    .sf_trk_count  (sf_trk_count),
-    .snp_send      (snp_send),
-    .snp_send_id   (snp_send_id),
-    .alloc_q       (alloc_q),
-    .busy          (busy),
-    .fire          (fire),
-    .match0        (g_lane[0].match),
-    .match1        (g_lane[1].match),
-    .trk_queued    (trk_queued),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lane_q_vld       (lane_q_vld),
+    .lane_alloc_vld   (lane_alloc_vld),
+    .trk_free_ok      (trk_free_ok),
+    .trk_free_id      (trk_free_id),
+    .trk_rel_vld      (trk_rel_vld),
+    .trk_rel_id       (trk_rel_id),
+    .trk_hit          (trk_hit),
+    .trk_hit_id       (trk_hit_id),
+    .hin_port_rst     (hin_port_rst),
+    .hin_srsp_vld     (hin_srsp_vld),
+    .hin_srsp_id      (hin_srsp_id),
+    .sf_srsp_bad      (sf_srsp_bad),
+    .sf_srsp_bad_id   (sf_srsp_bad_id),
+    .sf_to_vld        (sf_to_vld),
+    .sf_to_hosts      (sf_to_hosts),
+    .sf_trk_count     (sf_trk_count),
+    .snp_send         (snp_send),
+    .snp_send_id      (snp_send_id),
+    .alloc_q          (alloc_q),
+    .busy             (busy),
+    .fire             (fire),
+    .match0           (g_lane[0].match),
+    .match1           (g_lane[1].match),
+    .trk_queued       (trk_queued),
     .snp_xlt_done     (snp_xlt_done),
     .snp_xlt_done_id  (snp_xlt_done_id),
     .snp_xlt_done_host(snp_xlt_done_host),

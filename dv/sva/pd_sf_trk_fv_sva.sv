@@ -114,8 +114,10 @@ module pd_sf_trk_fv_sva (
     end else begin
       held_q <= live | alloc_now[0] | alloc_now[1];
       for (int p = 0; p < PAIRS; p++) begin
-        if (snp_xlt_start && p == int'({snp_xlt_start_host, snp_xlt_start_id})) xlt_q[p] <= 1'b1;
-        else if (snp_xlt_done && p == int'({snp_xlt_done_host, snp_xlt_done_id})) xlt_q[p] <= 1'b0;
+        if (snp_xlt_start && p == int'(snp_xlt_start_host) * E + int'(snp_xlt_start_id))
+          xlt_q[p] <= 1'b1;
+        else if (snp_xlt_done && p == int'(snp_xlt_done_host) * E + int'(snp_xlt_done_id))
+          xlt_q[p] <= 1'b0;
       end
     end
   end
@@ -290,15 +292,13 @@ module pd_sf_trk_fv_sva (
 
   // what the proof assumes of the snoop path
   a_fv_xlt_start :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_xlt_start |-> trk_need[{
-    snp_xlt_start_host, snp_xlt_start_id
-  }])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_xlt_start |-> trk_need[32'(snp_xlt_start_host)*E+32'(snp_xlt_start_id)])
   else $error("pd_sf_trk: translation started for a state that needs none");
 
   a_fv_xlt_done :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_xlt_done |-> xlt_q[{
-    snp_xlt_done_host, snp_xlt_done_id
-  }])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_xlt_done |-> xlt_q[32'(snp_xlt_done_host)*E+32'(snp_xlt_done_id)])
   else $error("pd_sf_trk: translation answer without a translation in flight");
 
   for (genvar h = 0; h < H; h++) begin : g_host

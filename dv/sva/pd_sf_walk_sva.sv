@@ -1,29 +1,50 @@
 module pd_sf_lane_walk_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         walk_go,
-    input logic         walk_done,
-    input logic         walk_want,
-    input logic         walk_read,
-    input logic         walk_s2,
-    input logic         walk_next,
-    input logic         walk_blocked,
-    input logic         walk_we,
-    input logic         walk_alloc_vld,
-    input logic         row_we,
-    input logic         req_vld_s2,
-    input logic [  9:0] set_s2,
-    input logic [206:0] row_s2,
-    input logic [206:0] walk_wdata
+    clk,
+    rst_n,
+    walk_go,
+    walk_done,
+    walk_want,
+    walk_read,
+    walk_s2,
+    walk_next,
+    walk_blocked,
+    walk_we,
+    walk_alloc_vld,
+    row_we,
+    req_vld_s2,
+    set_s2,
+    row_s2,
+    walk_wdata
 );
 
-  localparam int SETS = 1024;
-  localparam int WAYS = 8;
-  localparam int WAY_BITS = 25;
-  localparam int TAG_W = 21;
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic walk_go;
+  input logic walk_done;
+  input logic walk_want;
+  input logic walk_read;
+  input logic walk_s2;
+  input logic walk_next;
+  input logic walk_blocked;
+  input logic walk_we;
+  input logic walk_alloc_vld;
+  input logic row_we;
+  input logic req_vld_s2;
+  input logic [PD_SF_SET_W-1:0] set_s2;
+  input logic [PD_SF_ROW_W-1:0] row_s2;
+  input logic [PD_SF_ROW_W-1:0] walk_wdata;
+
+  localparam int SETS = PD_SF_SETS;
+  localparam int WAYS = PD_SF_WAYS;
+  localparam int WAY_BITS = PD_SF_WAY_BITS;
+  localparam int TAG_W = PD_SF_TAG_W;
   localparam int PLRU_LSB = WAYS * WAY_BITS;
   // WALK_WAIT of the lane, plus two cycles of re-injections already picked
-  localparam int WAIT_MAX = 15 + 3;
+  localparam int WAIT_MAX = PD_SF_WALK_WAIT + 3;
 
   int visits_q;
   int wait_q;
@@ -72,7 +93,8 @@ module pd_sf_lane_walk_sva (
     row_grown = walk_wdata[PLRU_LSB+:WAYS-1] != row_s2[PLRU_LSB+:WAYS-1];
     for (int w = 0; w < WAYS; w++) begin
       if (walk_wdata[w*WAY_BITS+:TAG_W] != row_s2[w*WAY_BITS+:TAG_W]) row_grown = 1'b1;
-      if ((walk_wdata[w*WAY_BITS+TAG_W+:4] & ~row_s2[w*WAY_BITS+TAG_W+:4]) != 0) row_grown = 1'b1;
+      if ((walk_wdata[w*WAY_BITS+TAG_W+:PD_HOSTS] & ~row_s2[w*WAY_BITS+TAG_W+:PD_HOSTS]) != 0)
+        row_grown = 1'b1;
     end
   end
 
@@ -83,29 +105,47 @@ module pd_sf_lane_walk_sva (
 endmodule
 
 module pd_sf_walk_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        rcfg_sw_vld,
-    input logic        sf_sw_busy,
-    input logic        sf_sw_done,
-    input logic [ 1:0] lane_alloc_vld,
-    input logic [ 1:0] lane_alloc_sweep,
-    input logic [11:0] trk_free_id,
-    input logic [ 1:0] trk_rel_vld,
-    input logic [11:0] trk_rel_id
+    clk,
+    rst_n,
+    rcfg_sw_vld,
+    sf_sw_busy,
+    sf_sw_done,
+    lane_alloc_vld,
+    lane_alloc_sweep,
+    trk_free_id,
+    trk_rel_vld,
+    trk_rel_id
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int C = PD_CHANS;
+  localparam int ID_W = PD_TRK_ID_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic rcfg_sw_vld;
+  input logic sf_sw_busy;
+  input logic sf_sw_done;
+  input logic [C-1:0] lane_alloc_vld;
+  input logic [C-1:0] lane_alloc_sweep;
+  input logic [C*ID_W-1:0] trk_free_id;
+  input logic [C-1:0] trk_rel_vld;
+  input logic [C*ID_W-1:0] trk_rel_id;
+
   // shadow of the tracker entries taken by sweep steps
-  logic [63:0] sweep_held_q;
-  logic [63:0] sweep_held_d;
+  logic [PD_TRK_ENTRIES-1:0] sweep_held_q;
+  logic [PD_TRK_ENTRIES-1:0] sweep_held_d;
 
   always_comb begin
     sweep_held_d = sweep_held_q;
-    for (int c = 0; c < 2; c++) begin
-      if (trk_rel_vld[c]) sweep_held_d[trk_rel_id[c*6+:6]] = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      if (trk_rel_vld[c]) sweep_held_d[trk_rel_id[c*ID_W+:ID_W]] = 1'b0;
     end
-    for (int c = 0; c < 2; c++) begin
-      if (lane_alloc_vld[c] && lane_alloc_sweep[c]) sweep_held_d[trk_free_id[c*6+:6]] = 1'b1;
+    for (int c = 0; c < C; c++) begin
+      if (lane_alloc_vld[c] && lane_alloc_sweep[c]) sweep_held_d[trk_free_id[c*ID_W+:ID_W]] = 1'b1;
     end
   end
 

@@ -91,8 +91,13 @@ localparam PD_REV_W = 53;
 localparam PD_MAP_CMDS = 8;
 
 // snoop filter, per lane half
+`ifdef PD_REDUCED
+localparam PD_SF_SETS = 256;
+localparam PD_SF_SET_W = 8;
+`else
 localparam PD_SF_SETS = 1024;
 localparam PD_SF_SET_W = 10;
+`endif
 localparam PD_SF_WAYS = 8;
 localparam PD_SF_WAY_W = 3;
 localparam PD_SF_TAG_W = PD_CLINE_W - PD_SF_SET_W;
@@ -103,7 +108,11 @@ localparam PD_SF_PARK_DEPTH = 64;
 localparam PD_SF_PARK_W = 6;
 
 // invalidation tracker, shared by both lanes; the snoop id is the entry index
+`ifdef PD_REDUCED
+localparam PD_TRK_ENTRIES = 8;
+`else
 localparam PD_TRK_ENTRIES = 64;
+`endif
 localparam PD_TRK_ID_W = 6;
 localparam PD_SF_TICK_W = 16;
 localparam PD_SF_TO_TICKS = 3;

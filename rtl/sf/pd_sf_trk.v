@@ -56,6 +56,8 @@ module pd_sf_trk (
   localparam ID_W = PD_TRK_ID_W;
   localparam PAIRS = H * E;
   localparam COUNT_W = ID_W + 1;
+  localparam [31:0] LAST_ENTRY = E - 1;
+  localparam [ID_W-1:0] LAST_ID = LAST_ENTRY[ID_W-1:0];
 
   // per-host state of an entry
   localparam ST_W = 2;
@@ -192,7 +194,7 @@ module pd_sf_trk (
   assign trk_free_ok[0] = low_vld;
   assign trk_free_id[0+:ID_W] = low_id;
   assign trk_free_ok[1] = high_vld && (|(free & ~low_grant));
-  assign trk_free_id[ID_W+:ID_W] = ~high_rev_id;
+  assign trk_free_id[ID_W+:ID_W] = high_rev_id ^ LAST_ID;
 
   // allocation
   wire [E-1:0] alloc_low = low_grant & {E{lane_alloc_vld[0]}};
@@ -298,8 +300,10 @@ module pd_sf_trk (
 
   always @(*) begin : response_check
     integer h;
+    // an ID past the last entry was never sent, so it is judged bad
     for (h = 0; h < H; h = h + 1) begin
-      srsp_good[h] = hin_srsp_vld[h] && (st_q[{h[PD_HOST_W-1:0], hin_srsp_id[h*ID_W+:ID_W]}] == ST_SENT);
+      srsp_good[h] = hin_srsp_vld[h] && ((hin_srsp_id[h*ID_W+:ID_W] & ~LAST_ID) == {ID_W{1'b0}}) &&
+          (st_q[h*E+{{(32-ID_W) {1'b0}}, hin_srsp_id[h*ID_W+:ID_W]}] == ST_SENT);
     end
   end
 

@@ -20,19 +20,21 @@ package pd_sf_ref_pkg;
   } decision_e;
 
   // filter set, tag and the line rebuilt from both
+  localparam int S = PD_SF_SET_W;
+
   function automatic int set_of(line_t line);
-    return int'(line[9:0] ^ line[19:10] ^ line[29:20] ^ {9'b0, line[30]});
+    return int'(line[S-1:0] ^ line[S+:S] ^ line[2*S+:S] ^ S'(line[PD_CLINE_W-1]));
   endfunction
 
   function automatic tag_t tag_of(line_t line);
-    return line[30:10];
+    return line[PD_CLINE_W-1:S];
   endfunction
 
   function automatic line_t line_of(tag_t tag, int set);
     line_t line;
-    logic [9:0] set_bits = set[9:0];
-    line[30:10] = tag;
-    line[9:0]   = set_bits ^ line[19:10] ^ line[29:20] ^ {9'b0, line[30]};
+    logic [S-1:0] set_bits = set[S-1:0];
+    line[PD_CLINE_W-1:S] = tag;
+    line[S-1:0] = set_bits ^ line[S+:S] ^ line[2*S+:S] ^ S'(line[PD_CLINE_W-1]);
     return line;
   endfunction
 

@@ -17,7 +17,7 @@ module tb_pd_sf;
   localparam int DRAIN_CYCLES = 20_000;
   localparam int TIMEOUT_SLACK = 4;
   localparam int RELEASE_WINDOW = 400;
-  localparam int MODEL_TRK_LIMIT = 40;
+  localparam int MODEL_TRK_LIMIT = PD_TRK_ENTRIES * 5 / 8;
   localparam int CREDIT_CAP = 6;
 
   localparam int ST_HAZ = 0;
@@ -330,10 +330,12 @@ module tb_pd_sf;
 
   function automatic line_t set_line(int lane, logic [10:0] block, int set, int index);
     // verilator no_inline_task
+    localparam int S = PD_SF_SET_W;
+    localparam int MID_W = PD_CLINE_W - PD_BLK_W - S;
     line_t line;
-    line[30:20] = block;
-    line[19:10] = index[9:0];
-    line[9:0]   = set[9:0] ^ line[19:10] ^ line[29:20] ^ {9'b0, line[30]};
+    line[PD_CLINE_W-1-:PD_BLK_W] = block;
+    line[S+:MID_W] = MID_W'(index);
+    line[S-1:0] = S'(set) ^ line[S+:S] ^ line[2*S+:S] ^ S'(line[PD_CLINE_W-1]);
     return line;
   endfunction
 
@@ -359,7 +361,7 @@ module tb_pd_sf;
     int index = -1;
     for (int i = 0; i < PD_TRK_DEPTH; i++) begin
       int candidate = (rid_next[src] + i) % PD_TRK_DEPTH;
-      if (!key_seq.exists(src * PD_TRK_DEPTH + candidate)) begin
+      if (!key_seq.exists((src << PD_TRK_W) + candidate)) begin
         index = candidate;
         break;
       end
@@ -1159,7 +1161,8 @@ module tb_pd_sf;
     int open_ids[int];
     int lower;
     int upper;
-    check(sf_trk_count <= PD_TRK_ENTRIES, $sformatf("sf_trk_count %0d above 64", sf_trk_count));
+    check(sf_trk_count <= PD_TRK_ENTRIES, $sformatf(
+          "sf_trk_count %0d above %0d", sf_trk_count, PD_TRK_ENTRIES));
     if (sf_trk_count == PD_TRK_ENTRIES) n_full64++;
 
     // every snoop sent and unanswered for three cycles holds an entry

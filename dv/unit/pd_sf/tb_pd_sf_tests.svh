@@ -153,7 +153,7 @@
     drain("set bypass");
   endtask
 
-  // directed: 64 writes hold the tracker while host 3 withholds its credits
+  // directed: writes hold every tracker entry while host 3 withholds its credits
   task automatic test_tracker_full();
     // verilator no_inline_task
     line_t lane1[70];
@@ -178,15 +178,17 @@
 
     foreach (lane1[i]) writes.push_back(send(1, 0, PD_LOP_WR, lane1[i]));
     idle(300);
-    check(sf_trk_count == 63, $sformatf(
-          "tracker full: lane 1 alone holds %0d entries, expected 63", sf_trk_count));
+    check(sf_trk_count == PD_TRK_ENTRIES - 1, $sformatf(
+          "tracker full: lane 1 alone holds %0d entries, expected %0d", sf_trk_count,
+          PD_TRK_ENTRIES - 1));
     foreach (lane0[i]) late.push_back(send(0, 1, PD_LOP_WR, lane0[i]));
     idle(300);
-    check(sf_trk_count == 64, $sformatf(
-          "tracker full: %0d entries with lane 0 writing, expected 64", sf_trk_count));
+    check(sf_trk_count == PD_TRK_ENTRIES, $sformatf(
+          "tracker full: %0d entries with lane 0 writing, expected %0d", sf_trk_count,
+          PD_TRK_ENTRIES));
     reader = send(0, 1, PD_LOP_RD, fill[8]);
     idle(300);
-    check(sf_trk_count == 64, "tracker full: count stays at 64");
+    check(sf_trk_count == PD_TRK_ENTRIES, "tracker full: count stays at the entry count");
     peak = 0;
     foreach (writes[i]) begin
       check(reqs[writes[i]].state <= ST_SF, $sformatf(
@@ -199,7 +201,8 @@
       peak += int'(reqs[writes[i]].state == ST_SF);
     end
     check(peak == PD_SF_PARK_DEPTH, $sformatf(
-          "tracker full: %0d lane 1 writes held in pd_sf, expected the 64 reserved", peak));
+          "tracker full: %0d lane 1 writes held in pd_sf, expected the %0d reserved", peak,
+          PD_SF_PARK_DEPTH));
     foreach (late[i]) check(reqs[late[i]].state == ST_SF, "tracker full: write waits for an entry");
     check(reqs[reader].state == ST_SF, "tracker full: a read that must evict waits for an entry");
 
@@ -210,7 +213,8 @@
       peak++;
     end
     check(ids_seen[3].size() == PD_TRK_ENTRIES, $sformatf(
-          "tracker full: %0d distinct snoop ids to host 3, expected 64", ids_seen[3].size()));
+          "tracker full: %0d distinct snoop ids to host 3, expected %0d", ids_seen[3].size(),
+          PD_TRK_ENTRIES));
     drain("tracker full");
   endtask
 
@@ -947,8 +951,8 @@
     idle(300);
     foreach (lane0[i]) void'(send(0, 1, PD_LOP_WR, lane0[i]));
     idle(300);
-    check(sf_trk_count == 64, $sformatf(
-          "sweep full tracker: %0d entries held, expected 64", sf_trk_count));
+    check(sf_trk_count == PD_TRK_ENTRIES, $sformatf(
+          "sweep full tracker: %0d entries held, expected %0d", sf_trk_count, PD_TRK_ENTRIES));
     sweep_begin(BLK_OMH, 0, 0);
     idle(3000);
     check(!sweep_done_seen && sf_sw_busy, "sweep full tracker: the sweep waits for entries");
