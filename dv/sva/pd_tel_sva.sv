@@ -1,14 +1,28 @@
 module pd_tel_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic csr_tel_req,
-    input logic tel_csr_done,
-    input logic acc_q,
-    input logic qry_issue,
-    input logic qry_wait_q,
-    input logic walk_start,
-    input logic cm_busy
+    clk,
+    rst_n,
+    csr_tel_req,
+    tel_csr_done,
+    acc_q,
+    qry_issue,
+    qry_wait_q,
+    walk_start,
+    cm_busy
 );
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic csr_tel_req;
+  input logic tel_csr_done;
+  input logic acc_q;
+  input logic qry_issue;
+  input logic qry_wait_q;
+  input logic walk_start;
+  input logic cm_busy;
 
   // one answer per access, and no access while one is open
   logic open_q;
@@ -38,8 +52,8 @@ module pd_tel_sva (
   a_walk_idle :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !cm_busy);
 
-  // A walk that starts at the end of cycle S is over by S + 132 plus one
-  // cycle for every query that read the copies since.
+  // A walk that starts at the end of cycle S is over by S + 4 past the
+  // words of a row, plus one cycle for every query that read the copies since.
   logic [7:0] walk_age_q;
   logic [7:0] walk_queries_q;
   logic       qry_took_q;
@@ -63,26 +77,41 @@ module pd_tel_sva (
 
   a_walk_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cm_busy |-> 9'(walk_age_q) < 9'd132 + 9'(walk_queries_q) + 9'(qry_took_q));
+      cm_busy |-> 9'(walk_age_q) < 9'(PD_TEL_WORDS + 4) + 9'(walk_queries_q) + 9'(qry_took_q));
 
 endmodule
 
 module pd_tel_cm_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       walk_q,
-    input logic       walk_start,
-    input logic       walk_s1,
-    input logic [7:0] ptr_q,
-    input logic       qry_vld,
-    input logic       qry_s1,
-    input logic       qry_s4,
-    input logic       qry_done
+    clk,
+    rst_n,
+    walk_q,
+    walk_start,
+    walk_s1,
+    ptr_q,
+    qry_vld,
+    qry_s1,
+    qry_s4,
+    qry_done
 );
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic walk_q;
+  input logic walk_start;
+  input logic walk_s1;
+  input logic [PD_TEL_ADDR_W:0] ptr_q;
+  input logic qry_vld;
+  input logic qry_s1;
+  input logic qry_s4;
+  input logic qry_done;
 
   // walk pointer and walk state
   a_ptr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ptr_q <= 8'd128);
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_q <= (PD_TEL_ADDR_W + 1)'(PD_TEL_WORDS));
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !walk_q);
 
@@ -99,15 +128,28 @@ module pd_tel_cm_sva (
 endmodule
 
 module pd_tel_row_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       walk_s2,
-    input logic       walk_s3,
-    input logic       walk_s4,
-    input logic [6:0] copy_addr_s2,
-    input logic [6:0] copy_addr_s3,
-    input logic [6:0] walk_addr_s4
+    clk,
+    rst_n,
+    walk_s2,
+    walk_s3,
+    walk_s4,
+    copy_addr_s2,
+    copy_addr_s3,
+    walk_addr_s4
 );
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic walk_s2;
+  input logic walk_s3;
+  input logic walk_s4;
+  input logic [PD_TEL_ADDR_W-1:0] copy_addr_s2;
+  input logic [PD_TEL_ADDR_W-1:0] copy_addr_s3;
+  input logic [PD_TEL_ADDR_W-1:0] walk_addr_s4;
 
   // the walk reads each word once, so it never needs its own writes forwarded
   a_walk_no_forward :
@@ -118,31 +160,50 @@ module pd_tel_row_sva (
 endmodule
 
 module pd_tel_hot_sva (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [     3:0] hot_vld,
-    input logic [4*25-1:0] hot_page
+    clk,
+    rst_n,
+    hot_vld,
+    hot_page
 );
 
+  localparam int HOT = 4;
+  localparam int PAGE_W = 25;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [HOT-1:0] hot_vld;
+  input logic [HOT*PAGE_W-1:0] hot_page;
+
   // a page is listed at most once
-  for (genvar i = 0; i < 4; i++) begin : g_i
-    for (genvar j = i + 1; j < 4; j++) begin : g_j
+  for (genvar i = 0; i < HOT; i++) begin : g_i
+    for (genvar j = i + 1; j < HOT; j++) begin : g_j
       a_unique :
       assert property (@(posedge clk) disable iff (!rst_n)
-          hot_vld[i] && hot_vld[j] |-> hot_page[i*25+:25] != hot_page[j*25+:25]);
+          hot_vld[i] && hot_vld[j] |-> hot_page[i*PAGE_W+:PAGE_W] != hot_page[j*PAGE_W+:PAGE_W]);
     end
   end
 
 endmodule
 
 module pd_tel_host_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       stamp_we_s1,
-    input logic [7:0] stamp_idx_s1,
-    input logic       done_s1,
-    input logic [7:0] done_idx_s1
+    clk,
+    rst_n,
+    stamp_we_s1,
+    stamp_idx_s1,
+    done_s1,
+    done_idx_s1
 );
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic stamp_we_s1;
+  input logic [PD_TRK_W-1:0] stamp_idx_s1;
+  input logic done_s1;
+  input logic [PD_TRK_W-1:0] done_idx_s1;
 
   // a timestamp is never rewritten in the cycle it is read
   a_stamp_no_collision :

@@ -133,4 +133,19 @@ localparam PD_SCRUB_SLOT_W = 3;
 localparam PD_ERRLOG_DEPTH = 8;
 localparam PD_ERRLOG_CAPQ_DEPTH = 4;
 `endif
+
+// telemetry sketch per channel: rows, counters per RAM word, words per row
+`ifdef PD_REDUCED
+localparam PD_TEL_ROWS = 2;
+localparam PD_TEL_LANES = 2;
+localparam PD_TEL_LANE_W = 1;
+`else
+localparam PD_TEL_ROWS = 4;
+localparam PD_TEL_LANES = 8;
+localparam PD_TEL_LANE_W = 3;
+`endif
+localparam PD_TEL_WORDS = 128;
+localparam PD_TEL_ADDR_W = 7;
+localparam PD_TEL_IDX_W = PD_TEL_LANE_W + PD_TEL_ADDR_W;
+localparam PD_TEL_CNT_W = 16;
 /* verilator lint_on UNUSEDPARAM */

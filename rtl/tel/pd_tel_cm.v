@@ -31,16 +31,20 @@ module pd_tel_cm (
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ROWS = 4;
-  localparam IDX_W = 10;
+  localparam ROWS = PD_TEL_ROWS;
+  localparam IDX_W = PD_TEL_IDX_W;
   localparam PAGE_W = 25;
   localparam PAGE_LSB = PD_LD_CLINE_LSB + 6;
-  localparam CNT_W = 16;
-  localparam LANE_W = 3;
-  localparam ADDR_W = IDX_W - LANE_W;
+  localparam CNT_W = PD_TEL_CNT_W;
+  localparam LANE_W = PD_TEL_LANE_W;
+  localparam ADDR_W = PD_TEL_ADDR_W;
+  localparam HASH_ROWS = 4;
+  localparam HASH_W = 10;
 
-  // hash constants, bit j of the page at [j*IDX_W +: IDX_W]
-  localparam [PAGE_W*IDX_W-1:0] HASH_ROW0 = {
+  // Hash constants, bit j of the page at [j*HASH_W +: HASH_W]. They are drawn
+  // for the release sketch, and a smaller one takes the first rows and the
+  // low index bits.
+  localparam [PAGE_W*HASH_W-1:0] HASH_ROW0 = {
     10'h271,
     10'h0a0,
     10'h3eb,
@@ -67,7 +71,7 @@ module pd_tel_cm (
     10'h3b9,
     10'h2a6
   };
-  localparam [PAGE_W*IDX_W-1:0] HASH_ROW1 = {
+  localparam [PAGE_W*HASH_W-1:0] HASH_ROW1 = {
     10'h1e8,
     10'h0d8,
     10'h081,
@@ -94,7 +98,7 @@ module pd_tel_cm (
     10'h309,
     10'h221
   };
-  localparam [PAGE_W*IDX_W-1:0] HASH_ROW2 = {
+  localparam [PAGE_W*HASH_W-1:0] HASH_ROW2 = {
     10'h0f5,
     10'h12a,
     10'h146,
@@ -121,7 +125,7 @@ module pd_tel_cm (
     10'h031,
     10'h250
   };
-  localparam [PAGE_W*IDX_W-1:0] HASH_ROW3 = {
+  localparam [PAGE_W*HASH_W-1:0] HASH_ROW3 = {
     10'h149,
     10'h019,
     10'h225,
@@ -148,7 +152,7 @@ module pd_tel_cm (
     10'h08a,
     10'h3c6
   };
-  localparam [ROWS*PAGE_W*IDX_W-1:0] HASH_Q = {HASH_ROW3, HASH_ROW2, HASH_ROW1, HASH_ROW0};
+  localparam [HASH_ROWS*PAGE_W*HASH_W-1:0] HASH_Q = {HASH_ROW3, HASH_ROW2, HASH_ROW1, HASH_ROW0};
 
   function [IDX_W-1:0] hash;
     input integer row;
@@ -158,7 +162,7 @@ module pd_tel_cm (
       hash = {IDX_W{1'b0}};
       for (j = 0; j < PAGE_W; j = j + 1) begin
         if (page[j]) begin
-          hash = hash ^ HASH_Q[(row*PAGE_W+j)*IDX_W+:IDX_W];
+          hash = hash ^ HASH_Q[(row*PAGE_W+j)*HASH_W+:IDX_W];
         end
       end
     end
@@ -306,17 +310,24 @@ module pd_tel_cm (
     page_s4 <= page_s3;
   end
 
-  // smallest of the four rows
+  // smallest of the rows, as a tree of pairs
   function [CNT_W-1:0] least;
     input [ROWS*CNT_W-1:0] values;
+    reg [ROWS*CNT_W-1:0] level;
     reg [CNT_W-1:0] low;
     reg [CNT_W-1:0] high;
+    integer n;
+    integer k;
     begin
-      low = (values[1*CNT_W+:CNT_W] < values[0*CNT_W+:CNT_W]) ? values[1*CNT_W+:CNT_W] :
-          values[0*CNT_W+:CNT_W];
-      high = (values[3*CNT_W+:CNT_W] < values[2*CNT_W+:CNT_W]) ? values[3*CNT_W+:CNT_W] :
-          values[2*CNT_W+:CNT_W];
-      least = (high < low) ? high : low;
+      level = values;
+      for (n = ROWS; n > 1; n = n / 2) begin
+        for (k = 0; k < n / 2; k = k + 1) begin
+          low = level[2*k*CNT_W+:CNT_W];
+          high = level[(2*k+1)*CNT_W+:CNT_W];
+          level[k*CNT_W+:CNT_W] = (high < low) ? high : low;
+        end
+      end
+      least = level[0+:CNT_W];
     end
   endfunction
 

@@ -88,11 +88,12 @@ module pd_tel_host (
     done_idx_s1  <= dc_idx_q;
   end
 
-  // launch timestamps by tracker index
+  // Launch timestamps by tracker index. The table covers every index the
+  // field can name, so it stays on its macro when a port has fewer trackers.
   wire [TIME_W-1:0] stamp_rdata;
 
   pd_ram_1r1w #(
-      .DEPTH(PD_TRK_DEPTH),
+      .DEPTH(1 << PD_TRK_W),
       .WIDTH(TIME_W)
   ) u_stamp_ram (
       .clk  (clk),

@@ -1,32 +1,49 @@
 module pd_tel_row (
-    input wire clk,
-    input wire rst_n,
-
-    // operation that a stale word still owes
-    input wire phase,
-    input wire halve,
-
-    // counted request
-    input  wire        upd_s1,
-    input  wire [ 9:0] upd_idx_s1,
-    output reg  [15:0] upd_count_s4,
-
-    // query or walk step on the copies
-    input  wire        copy_s1,
-    input  wire        copy_walk_s1,
-    input  wire [ 9:0] copy_idx_s1,
-    output reg  [15:0] copy_val_s4
+    clk,
+    rst_n,
+    phase,
+    halve,
+    upd_s1,
+    upd_idx_s1,
+    upd_count_s4,
+    copy_s1,
+    copy_walk_s1,
+    copy_idx_s1,
+    copy_val_s4
 );
 
-  localparam CNT_W = 16;
-  localparam LANES = 8;
-  localparam LANE_W = 3;
-  localparam ADDR_W = 7;
-  localparam WORDS = 128;
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CNT_W = PD_TEL_CNT_W;
+  localparam LANES = PD_TEL_LANES;
+  localparam LANE_W = PD_TEL_LANE_W;
+  localparam ADDR_W = PD_TEL_ADDR_W;
+  localparam IDX_W = PD_TEL_IDX_W;
+  localparam WORDS = PD_TEL_WORDS;
   localparam DATA_W = LANES * CNT_W;
   localparam WORD_W = DATA_W + 2;
   localparam PHASE = DATA_W;
   localparam MARK = DATA_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // operation that a stale word still owes
+  input wire phase;
+  input wire halve;
+
+  // counted request
+  input wire upd_s1;
+  input wire [IDX_W-1:0] upd_idx_s1;
+  output reg [CNT_W-1:0] upd_count_s4;
+
+  // query or walk step on the copies
+  input wire copy_s1;
+  input wire copy_walk_s1;
+  input wire [IDX_W-1:0] copy_idx_s1;
+  output reg [CNT_W-1:0] copy_val_s4;
 
   // counter value in the current phase
   function [CNT_W-1:0] settle;
