@@ -98,45 +98,89 @@ module pd_csr_sva (
 endmodule
 
 module pd_rcfg_sva (
-    input logic          clk,
-    input logic          rst_n,
-    input logic [   3:0] rcfg_hold,
-    input logic [   3:0] dec_busy,
-    input logic [   3:0] map_busy,
-    input logic [   3:0] rcfg_fwd_en,
-    input logic          rcfg_fwd_we,
-    input logic          rcfg_rev_en,
-    input logic          rcfg_rev_we,
-    input logic          rcfg_init_done,
-    input logic          rcfg_commit_busy,
-    input logic          rcfg_commit_done,
-    input logic          rcfg_share_busy,
-    input logic          rcfg_share_done,
-    input logic          rcfg_epoch,
-    input logic          share_step,
-    input logic          job_rev,
-    input logic          job_end,
-    input logic          drain_q,
-    input logic          rcfg_sw_vld,
-    input logic          sf_sw_busy,
-    input logic          rcfg_san_vld,
-    input logic          bg_san_busy,
-    input logic          rcfg_release_done,
-    input logic          rcfg_unshare_done,
-    input logic          rcfg_dirty_add_done,
-    input logic          rcfg_rc_done,
-    input logic          rcfg_rc_err,
-    input logic [   3:0] rcfg_rc_code,
-    input logic [   1:0] req_kind_q,
-    input logic          req_pend_q,
-    input logic [   3:0] q_count,
-    input logic [1279:0] rcfg_dcfg,
-    input logic [  15:0] rcfg_epoch_cnt0,
-    input logic [  15:0] rcfg_epoch_cnt1
+    clk,
+    rst_n,
+    rcfg_hold,
+    dec_busy,
+    map_busy,
+    rcfg_fwd_en,
+    rcfg_fwd_we,
+    rcfg_rev_en,
+    rcfg_rev_we,
+    rcfg_init_done,
+    rcfg_commit_busy,
+    rcfg_commit_done,
+    rcfg_share_busy,
+    rcfg_share_done,
+    rcfg_epoch,
+    share_step,
+    job_rev,
+    job_end,
+    drain_q,
+    rcfg_sw_vld,
+    sf_sw_busy,
+    rcfg_san_vld,
+    bg_san_busy,
+    rcfg_release_done,
+    rcfg_unshare_done,
+    rcfg_dirty_add_done,
+    rcfg_rc_done,
+    rcfg_rc_err,
+    rcfg_rc_code,
+    req_kind_q,
+    req_pend_q,
+    q_count,
+    rcfg_dcfg,
+    rcfg_epoch_cnt0,
+    rcfg_epoch_cnt1
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  `include "pd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int H = PD_HOSTS;
+  localparam int Q_COUNT_W = $clog2(PD_MAP_CMDS) + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [H-1:0] rcfg_hold;
+  input logic [H-1:0] dec_busy;
+  input logic [H-1:0] map_busy;
+  input logic [H-1:0] rcfg_fwd_en;
+  input logic rcfg_fwd_we;
+  input logic rcfg_rev_en;
+  input logic rcfg_rev_we;
+  input logic rcfg_init_done;
+  input logic rcfg_commit_busy;
+  input logic rcfg_commit_done;
+  input logic rcfg_share_busy;
+  input logic rcfg_share_done;
+  input logic rcfg_epoch;
+  input logic share_step;
+  input logic job_rev;
+  input logic job_end;
+  input logic drain_q;
+  input logic rcfg_sw_vld;
+  input logic sf_sw_busy;
+  input logic rcfg_san_vld;
+  input logic bg_san_busy;
+  input logic rcfg_release_done;
+  input logic rcfg_unshare_done;
+  input logic rcfg_dirty_add_done;
+  input logic rcfg_rc_done;
+  input logic rcfg_rc_err;
+  input logic [3:0] rcfg_rc_code;
+  input logic [1:0] req_kind_q;
+  input logic req_pend_q;
+  input logic [Q_COUNT_W-1:0] q_count;
+  input logic [PD_HOSTS*PD_DECS*PD_DCFG_W-1:0] rcfg_dcfg;
+  input logic [15:0] rcfg_epoch_cnt0;
+  input logic [15:0] rcfg_epoch_cnt1;
+
   // table ports only on held, empty hosts
-  for (genvar h = 0; h < 4; h++) begin : g_host
+  for (genvar h = 0; h < H; h++) begin : g_host
     a_fwd_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       rcfg_fwd_en[h] |-> rcfg_hold[h] && !dec_busy[h] && !map_busy[h]);
@@ -145,7 +189,7 @@ module pd_rcfg_sva (
   // one host alone is written only for a new sharer after the drain
   a_fwd_write_all_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (|rcfg_fwd_en) && rcfg_fwd_we && !share_step |-> rcfg_hold == 4'hf);
+    (|rcfg_fwd_en) && rcfg_fwd_we && !share_step |-> rcfg_hold == '1);
 
   a_fwd_write_sharer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,7 +201,7 @@ module pd_rcfg_sva (
   // forward maps
   a_rev_write_all_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_rev_en && rcfg_rev_we && !job_rev |-> rcfg_hold == 4'hf);
+    rcfg_rev_en && rcfg_rev_we && !job_rev |-> rcfg_hold == '1);
 
   a_rev_write_job :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,11 +213,11 @@ module pd_rcfg_sva (
       rcfg_dcfg
   ) |-> $past(
       rcfg_hold
-  ) == 4'hf);
+  ) == {H{1'b1}});
 
   // queue and status
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) q_count <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) q_count <= Q_COUNT_W'(PD_MAP_CMDS));
 
   a_init_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) rcfg_init_done |=> rcfg_init_done);
@@ -191,7 +235,7 @@ module pd_rcfg_sva (
 
   a_hold_free_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rcfg_init_done && !rcfg_commit_busy && !req_pend_q && !share_step |-> rcfg_hold == 4'h0);
+    rcfg_init_done && !rcfg_commit_busy && !req_pend_q && !share_step |-> rcfg_hold == '0);
 
   a_share_hold_one :
   assert property (@(posedge clk) disable iff (!rst_n) share_step |-> $onehot(rcfg_hold));

@@ -127,7 +127,8 @@ module pd_rcfg (
   localparam [2:0] STEP_REV_END = 3'd3;
   localparam [2:0] STEP_FWD = 3'd4;
 
-  localparam [PD_BLK_W-1:0] SWEEP_LAST = {PD_BLK_W{1'b1}};
+  localparam [31:0] LAST_BLOCK = PD_BLOCKS - 1;
+  localparam [PD_BLK_W-1:0] SWEEP_LAST = LAST_BLOCK[PD_BLK_W-1:0];
   localparam [PD_MAP_CMDS-1:0] BIT_ONE = {{(PD_MAP_CMDS - 1) {1'b0}}, 1'b1};
 
   input wire clk;

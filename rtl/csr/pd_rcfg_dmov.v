@@ -20,7 +20,10 @@ module pd_rcfg_dmov (
   localparam NDEC = PD_HOSTS * PD_DECS;
   localparam CHUNK = 64;
   localparam CHUNK_W = 4;
-  localparam [CHUNK_W-1:0] CHUNK_LAST = {CHUNK_W{1'b1}};
+  localparam [31:0] CHUNKS = PD_BLOCKS / (2 * CHUNK);
+  localparam [31:0] LAST_CHUNK = CHUNKS - 1;
+  localparam [CHUNK_W-1:0] CHUNK_LAST = LAST_CHUNK[CHUNK_W-1:0];
+  localparam BLOCK_W = $clog2(PD_BLOCKS);
   localparam DLIM_W = PD_DPA_UNIT_W + 1;
 
   input wire clk;
@@ -47,7 +50,8 @@ module pd_rcfg_dmov (
   genvar g;
   generate
     for (g = 0; g < H; g = g + 1) begin : g_host
-      wire [PD_BLK_W-1:0] addr = rcfg_fwd_addr[g*PD_BLK_W+:PD_BLK_W];
+      // the forward map ignores block number bits past its depth, and so does the copy
+      wire [BLOCK_W-1:0] addr = rcfg_fwd_addr[g*PD_BLK_W+:BLOCK_W];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -23,7 +23,11 @@ localparam PD_PLINE_W = 32;
 localparam PD_CLINE_W = 31;
 localparam PD_AXI_ADDR_W = 40;
 localparam PD_BLOCK_OFF_W = 27;
+`ifdef PD_REDUCED
+localparam PD_BLOCKS = 512;
+`else
 localparam PD_BLOCKS = 2048;
+`endif
 localparam PD_BLK_W = 11;
 
 // host port
