@@ -166,8 +166,8 @@ A unit of more than about 50,000 cells after synthesis is laid out with the
 smaller tables that ``rtl/include/pd_params.vh`` gives when ``PD_REDUCED`` is
 defined. The flow configuration adds the define for the units named in
 ``PD_REDUCED_UNITS`` (``syn/config.mk``, at present ``pd_hin``, ``pd_rsp``,
-``pd_qos`` and ``pd_bg``) and for nothing else, so ``make synth``, lint and
-every simulation keep the release sizes.
+``pd_qos``, ``pd_bg``, ``pd_sf``, ``pd_tel`` and ``pd_rcfg``) and for nothing
+else, so ``make synth``, lint and every simulation keep the release sizes.
 
 .. list-table:: Sizes under ``PD_REDUCED``
    :header-rows: 1
@@ -179,7 +179,7 @@ every simulation keep the release sizes.
    * - ``PD_TRK_DEPTH`` (tag trackers per port)
      - 256
      - 64
-     - ``pd_hin``, ``pd_rsp``, ``pd_tel``
+     - ``pd_hin``, ``pd_rsp``
    * - ``PD_QBUF_DEPTH`` (request buffer entries per host)
      - 128
      - 64
@@ -200,6 +200,26 @@ every simulation keep the release sizes.
      - 4
      - 2
      - ``pd_bg``
+   * - ``PD_TRK_ENTRIES`` (invalidation tracker entries)
+     - 64
+     - 8
+     - ``pd_sf``
+   * - ``PD_SF_SETS`` and ``PD_SF_SET_W`` (filter sets per lane half)
+     - 1,024 and 10
+     - 256 and 8
+     - ``pd_sf``
+   * - ``PD_TEL_ROWS`` (sketch rows per channel)
+     - 4
+     - 2
+     - ``pd_tel``
+   * - ``PD_TEL_LANES`` and ``PD_TEL_LANE_W`` (counters per sketch word)
+     - 8 and 3
+     - 2 and 1
+     - ``pd_tel``
+   * - ``PD_BLOCKS`` (pool blocks held by the tables)
+     - 2,048
+     - 512
+     - ``pd_rcfg``, ``pd_map``
 
 The tracker index keeps its release width (``PD_TRK_W``), because the request
 ID and the lane descriptor place their fields at fixed positions
@@ -249,10 +269,25 @@ scrub slots would fail.
      - 35,345
      - 0
      - 67,443
+   * - ``pd_sf``
+     - 45,098
+     - 20 (16 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``)
+     - about 136,300
+   * - ``pd_tel``
+     - 40,101
+     - 24 (``fakeregfile_128x64``)
+     - 95,480
+   * - ``pd_rcfg``
+     - 39,626
+     - 0
+     - about 73,900
 
-The release figures come from the same target with ``PD_REDUCED_UNITS``
-left empty, and the ``pd_qos`` figure equals the count before the sizes were
-taken from the include. The two scrub data buffers of ``pd_bg`` (4 x 512 bits
+The release figures of ``pd_qos`` and ``pd_bg`` come from the same target
+with ``PD_REDUCED_UNITS`` left empty, and the ``pd_qos`` figure equals the
+count before the sizes were taken from the include. Those of ``pd_sf``,
+``pd_tel`` and ``pd_rcfg`` are the unit lines of ``make synth``. The three
+reduced runs used one core each (``FLOW_CORES=1``) and took 209, 198 and 436
+seconds. Their areas are 11,673, 12,197 and 5,118 um2. The two scrub data buffers of ``pd_bg`` (4 x 512 bits
 each, in flops) take 10,875 cells each and the error logs 9,024.
 
 ``pd_qos`` stays above 50,000 cells. The fifteen regulators take 26,016 of its
@@ -268,6 +303,85 @@ ready three cycles after its slot is reserved. None of these parts can shrink
 without a change of behaviour, so no setting of the include takes ``pd_qos``
 below about 50,000 cells, even with empty buffers.
 
+In ``pd_sf`` the snoop ID keeps its six bits (``PD_TRK_ID_W``), because it
+is the 6-bit snoop ID of the host port. With 8 entries only the low three
+bits name an entry. A snoop response whose ID is past the last entry is judged
+bad, as one to an entry with no snoop outstanding is. The tracker keeps one
+entry per way of a set, so every way of a set can still wait on an eviction.
+The filter keeps every way and host, and its arrays stay on macros (8 tiles of
+``fakeregfile_128x64`` per lane half). The set index is the same fold of the
+line as at release, taken 8 bits at a time. ``PD_SF_PARK_DEPTH`` stays at
+64, because the park reservations of ``pd_qos`` (16 per host from reset)
+bound the requests parked in ``pd_haz`` and ``pd_sf`` together, and a smaller
+park buffer would overflow before a reservation ran out.
+
+In ``pd_tel`` a sketch row keeps its 128 words, so each of its four RAMs
+(128 x 34 bits) stays on one macro, and the row index is 8 bits. The hash
+constants are drawn for the release sketch, and the reduced one uses the
+first two rows and the low 8 bits of each constant. The latency timestamp
+table of a host covers every tracker index that ``PD_TRK_W`` can name, so it
+stays a 256-word macro when a port has 64 trackers. At 64 words it would fall
+under the macro limit and become 1,536 flops per host. The register fields
+(``CM_EST``, the hot list and the host counters) keep their widths.
+
+In ``pd_rcfg`` the pool block number keeps its 11 bits, because the address
+map and the command and table registers place it at fixed positions, but a
+reduced build holds 512 blocks. The tables of ``pd_map`` and the valid-bit
+copy of ``pd_rcfg`` ignore the upper two bits of a block number, the
+initialization sweep covers the 512 blocks, and the decoder-move check walks
+4 chunks of 128 blocks. A reduced ``pd_top`` therefore aliases pool blocks
+512 to 2,047 onto 0 to 511, and a test on it must allocate pool blocks below
+512. The range check of a decoder commit still takes the 1,024 DPA units of
+the address map.
+
+In the reduced ``pd_sf`` the two lane halves are about 9,300 cells each, the
+snoop path 8,476, the park buffers about 4,450 each and the tracker 4,554.
+The lane halves are mostly pipeline registers and the input queue, which no
+parameter sizes. The reduced ``pd_tel`` keeps the host counters (about 3,900
+cells per host) and the register file. The reduced ``pd_rcfg`` is mostly the
+decoder check (15,304 cells), which no size changes, and the valid-bit copy
+of 2,048 flops (14,523 cells).
+
+Verilator lint with ``-Wall`` of each of the three units at the reduced sizes
+reports the following, and nothing at release. The counts are from
+``verilator --lint-only -Wall +define+PD_REDUCED`` on each unit and on
+``pd_top``.
+
+.. list-table:: Lint warnings at the reduced sizes
+   :header-rows: 1
+
+   * - Unit
+     - Warnings
+   * - ``pd_sf``
+     - 3 width warnings, where a 6-bit snoop ID reads an 8-entry table (the
+       host line store of ``pd_sf_snp`` and the line and lane of
+       ``pd_sf_trk``), and 1 unused-bits warning on the upper bits of the
+       tracker read ID
+   * - ``pd_tel``
+     - none
+   * - ``pd_rcfg``
+     - 1 unused-bits warning on the upper two bits of each host's block
+       number in ``pd_rcfg_dmov``
+   * - ``pd_map`` (through ``PD_BLOCKS``, in a reduced ``pd_top``)
+     - 2 width warnings on the reverse and forward table addresses and 2
+       unused-bits warnings on their upper two bits
+
+The bound checkers of the three units take every size from the include, and
+the formal harnesses ``pd_sf_coh`` and ``pd_sf_trk`` pass unchanged. The
+``pd_sf`` testbench builds with ``+define+PD_REDUCED`` and fails (``make
+unit-pd_sf`` with that define, seed 1). Some of its directed cases are drawn
+for the release sizes: the tracker-full case expects lane 0 to take the last
+entry after filling a set by the release set fold, and the latency case
+expects all 600 of its private requests to issue in their arrival cycle (398
+did). The exact random
+case (seed 11) also reports requests that the reference model holds parked on
+a full tracker while the unit issues them, and snoops that the model does not
+expect. The testbench keeps the tracker below 5 of 8 entries only for shared
+requests, against 40 of 64 at release, so this is taken to be the model's
+timing of a nearly full tracker, but it has not been shown. The ``pd_tel``
+and ``pd_csr`` testbenches model the release sketch and the 2,048-block
+tables in full and are run at release size only.
+
 Other sizes were tried and left at release:
 
 * ``PD_RD_IDS`` and ``PD_WR_IDS`` at 64: completions reached the wrong tag
@@ -281,14 +395,9 @@ The remaining large units cannot be brought near 25,000 cells through the
 include alone:
 
 * ``pd_qos``, for the reasons given above.
-* ``pd_rcfg``: the valid-bit copy holds one flop per pool block
-  (``PD_BLOCKS``), and the block number width is fixed by the address map.
 * ``pd_haz`` (31,371 cells): ``pd_csr_qos`` resets each host's park
   reservation to 16, so ``PD_PARK_DEPTH`` cannot drop below 64. The unit is
   laid out at release size.
-* ``pd_sf``: the bound checkers of the filter count 64 tracker entries and
-  64 park slots, so ``PD_TRK_ENTRIES`` and ``PD_SF_PARK_DEPTH`` cannot be cut
-  without failing them.
 * ``pd_mem`` (about 50,000 cells per instance) has no size that shrinks it,
   for the reason above.
 
@@ -599,8 +708,8 @@ and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
      - reduced
      - not run
    * - ``pd_tel``
-     - about 31,300
-     - release
+     - 40,101 and 24 macros
+     - reduced
      - not run
    * - ``pd_csr``
      - about 18,600
@@ -611,12 +720,12 @@ and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
      - reduced
      - not run
    * - ``pd_sf``
-     - about 136,300
-     - none found
+     - 45,098 and 20 macros
+     - reduced
      - not run
    * - ``pd_rcfg``
-     - about 73,900
-     - none found
+     - 39,626
+     - reduced
      - not run
 
 The synthesized counts are from the flow's synthesis step of each unit
