@@ -15,7 +15,7 @@ PD_F_LINES := $(shell cd $(PD_ROOT) && cat rtl/common/asap7/asap7.f rtl/pd_top.f
 export VERILOG_FILES = $(addprefix $(PD_ROOT)/,$(filter %.v,$(PD_F_LINES)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(PD_ROOT)/,$(sort $(patsubst +incdir+%,%,$(filter +incdir+%,$(PD_F_LINES)))))
 export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(PD_F_LINES))) \
-	$(if $(filter $(DESIGN_NAME),$(PD_REDUCED_UNITS)),-D PD_REDUCED)
+	$(if $(filter $(DESIGN_NAME),$(PD_REDUCED_UNITS)),-D PD_REDUCED) $(PD_EXTRA_DEFINES)
 export SDC_FILE = $(PD_SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -2,6 +2,14 @@
 // shared constants: no module uses all of them
 /* verilator lint_off UNUSEDPARAM */
 
+// PD_REDUCED gives the smaller tables of the units laid out at reduced size;
+// PD_REDUCED_TRK alone shrinks only the tag trackers
+`ifdef PD_REDUCED
+`ifndef PD_REDUCED_TRK
+`define PD_REDUCED_TRK
+`endif
+`endif
+
 // hosts, requesters, channels
 localparam PD_HOSTS = 4;
 localparam PD_HOST_W = 2;
@@ -41,7 +49,7 @@ localparam PD_OUT_CDT_MAX = 255;
 localparam PD_OUT_CDT_W = 8;
 
 // ingress
-`ifdef PD_REDUCED
+`ifdef PD_REDUCED_TRK
 localparam PD_TRK_DEPTH = 64;
 `else
 localparam PD_TRK_DEPTH = 256;
