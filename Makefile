@@ -15,7 +15,27 @@ TOP_F := rtl/pd_top.f
 
 VFLAGS_SIM = --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN +incdir+rtl/include \
-	-CFLAGS -O1 --build-jobs $(JOBS)
+	--build-jobs $(JOBS) $(VFLAGS_OPT)
+
+# The code that runs once (constructors, coverage tables, initial blocks) is a third of the
+# generated C++ and is compiled without optimization, which saves build time at no cost
+# in run time.
+VFLAGS_OPT = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# compiler cache under the build directory, shared by every build of the tree and by the
+# planted faults, so it works on a clean machine with no usable home directory
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+endif
+ifeq ($(CCACHE_DIR),)
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+endif
+ifeq ($(CCACHE_BASEDIR),)
+export CCACHE_BASEDIR := $(CURDIR)
+endif
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE ?= 8G
 
 # unit benches listed as known issues run only with test-units-known
 KNOWN_UNITS := $(shell grep -v -E '^\s*(\#|$$)' dv/tests/known_units.txt 2>/dev/null | awk '{print $$1}')
