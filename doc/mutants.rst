@@ -94,19 +94,26 @@ changes. The row's test is built with the
 once, one per core by default (``nproc``).
 
 Almost all of a unit test's build time is spent compiling the testbench, which
-no fault touches. The runner therefore builds with every module in its own
-generated files (Verilator ``-fno-inline`` and ``--output-groups 0``) and
-compiles them through one ccache in ``build/mutants/ccache``. The data-flow
-optimizer is turned off (``-fno-dfg``) because it numbers its temporaries
-across modules, so a fault in one module would rename members of all the
-others and every file would compile again. The unmutated builds start
-together, each with every job, and fill the cache. A row starts as soon as the
-baseline of its own test has passed, recompiles only the files of the faulted
-module and relinks. The Verilator run itself is repeated for every row, and
-an equivalence proof uses ``MUTANT_JOBS`` jobs.
-Without ccache on the path every build compiles in full. The generated code
-differs from that of ``make test`` only in how it is split and optimized, not
-in what it simulates.
+no fault touches. The unit builds of ``make coverage`` and of the runner
+therefore keep each module in its own generated files (Verilator
+``-fno-inline`` and ``--output-groups 0``) and compiles them through one
+ccache in ``$(BUILD)/ccache``. The data-flow optimizer is turned off
+(``-fno-dfg``) because it numbers its temporaries across modules, so a fault
+in one module would rename members of all the others and every file would
+compile again. The runner builds with exactly the flags of the coverage unit
+builds, coverage included, so a row recompiles only the files of its faulted
+module and relinks, also when the cache was filled by ``make coverage``. The
+Verilator run itself is repeated for every row, and an equivalence proof uses
+``MUTANT_JOBS`` jobs. Without ccache on the path every build compiles in full.
+
+The baseline of a test is normally the runner's own build and run of the
+unmutated snapshot, all of them started at once. In CI the runner instead
+takes it from the verdict that ``make coverage`` wrote for the same unit
+bench (``--verdicts $(BUILD)/cov/log``), because that run is the same build
+of the same tree on the same seed. It waits for each verdict while the
+coverage step is running (``--while PID``), and a unit bench that left no
+verdict counts as failing. A row starts as soon as the baseline of its own
+test has passed and fewer than ``MUTANT_JOBS`` rows are running.
 
 .. list-table:: Row results
    :header-rows: 1

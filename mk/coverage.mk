@@ -19,6 +19,10 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_FIRST ?= bg_reset_release bg_reset_dirty_add dirty_reuse release_inflight
 
 COV_FLAGS = --coverage-line --coverage-user $(COV_VLT)
+
+# Unit benches are built exactly as the planted faults build them (mk/mutants.mk), so
+# the faulted copies find every unfaulted file in the compiler cache.
+COV_UNIT_FLAGS = $(COV_FLAGS) -fno-inline -fno-dfg --output-groups 0
 COV_FILE = +verilator+coverage+file+
 
 COV_TOP_RUNS = $(shell grep -v -E '^\s*(\#|$$)' $(COV_TOP_LIST) | awk '{print $$1 "-" $$2}')
@@ -74,7 +78,7 @@ cov-top: $(COV_DIR)/top/sim
 cov-unit-%:
 	@mkdir -p $(COV_DIR)/unit-$* $(COV_DIR)/dat $(COV_DIR)/log
 	@rm -f $(COV_DIR)/dat/unit-$*.dat $(COV_DIR)/log/unit-$*.txt
-	@$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) --top-module tb_$* -Mdir $(COV_DIR)/unit-$* \
+	@$(VERILATOR) $(VFLAGS_SIM) $(COV_UNIT_FLAGS) --top-module tb_$* -Mdir $(COV_DIR)/unit-$* \
 		-f dv/unit/$*/files.f dv/unit/$*/tb_$*.sv -o sim > $(COV_DIR)/unit-$*/build.log 2>&1 \
 		|| { tail -40 $(COV_DIR)/unit-$*/build.log; \
 		echo "FAIL unit-$* build (log $(COV_DIR)/unit-$*/build.log)" | tee $(COV_DIR)/log/unit-$*.txt; \

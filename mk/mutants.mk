@@ -6,18 +6,21 @@ MUTANT_TIMEOUT ?= 1800
 
 .PHONY: mutants mutants-ci
 
-# Builds made by the runner keep every module in its own generated files, so
-# an unfaulted module compiles to the same object in every copy and the
-# runner's compiler cache can hand it back. The data-flow optimizer is off
-# because it numbers its temporaries across modules, and a fault in one
-# module would rename members of the others.
+# Builds made by the runner use the flags of the coverage unit builds, which keep
+# every module in its own generated files and leave out the data-flow optimizer,
+# because it numbers its temporaries across modules. An unfaulted module then
+# compiles to the same object in every copy, and the shared compiler cache hands
+# it back.
 ifdef MUTANT_BUILD
-VFLAGS_SIM += -fno-inline -fno-dfg --output-groups 0
-export OBJCACHE = $(MUTANT_OBJCACHE)
+VFLAGS_SIM += $(COV_UNIT_FLAGS)
 endif
+
+# extra runner options, such as taking the baselines from the coverage verdicts
+MUTANT_BASELINE ?=
 
 mutants:
 	dv/mutants/run.sh --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
 
 mutants-ci:
-	dv/mutants/run.sh --ci --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+	dv/mutants/run.sh --ci --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
+		$(MUTANT_BASELINE)

@@ -12,6 +12,8 @@ ci=0
 jobs=4
 work=build/mutants
 limit=1800
+verdicts=""
+producer=""
 units=()
 tests=()
 ids=()
@@ -21,6 +23,8 @@ while [ $# -gt 0 ]; do
     --jobs) jobs=$2; shift ;;
     --work) work=$2; shift ;;
     --timeout) limit=$2; shift ;;
+    --verdicts) verdicts=$2; shift ;;
+    --while) producer=$2; shift ;;
     --unit) units+=("$2"); shift ;;
     --test) tests+=("$2"); shift ;;
     -*) echo "run.sh: unknown option $1" >&2; exit 2 ;;
@@ -30,6 +34,7 @@ while [ $# -gt 0 ]; do
 done
 [ -e "$table" ] || { echo "run.sh: no $table" >&2; exit 1; }
 case "$work" in /*) ;; *) work="$root/$work" ;; esac
+case "$verdicts" in /* | "") ;; *) verdicts="$root/$verdicts" ;; esac
 
 listed() {
   local want=$1
@@ -73,17 +78,12 @@ if [ -e "$waivers" ]; then
 fi
 
 # Every build keeps its modules in their own generated files (mk/mutants.mk)
-# and compiles them through one shared ccache, so a mutant recompiles only the
-# files of its faulted module. The baselines fill the cache first, each with
-# every job, because the largest testbench takes most of their time.
-cache=""
+# and compiles them through one ccache, so a mutant recompiles only the files of
+# its faulted module. The cache is the one of the coverage unit builds when the
+# caller exports it, so a row finds the unfaulted files there.
 if command -v ccache >/dev/null; then
-  cache=ccache
-  export CCACHE_DIR="$work/ccache"
-  export CCACHE_BASEDIR="$work/run"
-  export CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-  export CCACHE_MAXSIZE=4G
+  export CCACHE_DIR="${CCACHE_DIR:-$root/build/ccache}"
+  export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$root}"
 else
   echo "run.sh: no ccache on PATH, every build compiles in full" >&2
 fi
@@ -106,7 +106,7 @@ run_test() {
   fi
   rc=0
   (cd "$dir" && timeout -k 30 "$limit" make --no-print-directory "$test" BUILD=build \
-    JOBS="$build_jobs" MUTANT_BUILD=1 MUTANT_OBJCACHE="$cache") > "$log" 2>&1 || rc=$?
+    JOBS="$build_jobs" MUTANT_BUILD=1) > "$log" 2>&1 || rc=$?
   if [ "$rc" = 0 ]; then
     echo pass
   elif [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
@@ -135,13 +135,30 @@ prove() {
   [ "$rc" = 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
 }
 
+# The baseline is either this run's own build of the unmutated snapshot, or the
+# verdict the coverage step wrote for the same test, waited for while the
+# coverage step is still running.
 baseline() {
   local test=$1 dir="$work/run/base-$1" status
   mkdir -p "$dir"
-  ln -s ../tree/Makefile ../tree/rtl ../tree/dv "$dir/"
-  [ -e "$work/run/tree/mk" ] && ln -s ../tree/mk "$dir/"
-  [ -e "$work/run/tree/model" ] && ln -s ../tree/model "$dir/"
-  status=$(run_test "$dir" "$test" "$dir/test.log" "$base_jobs")
+  if [ -n "$verdicts" ]; then
+    while [ ! -s "$verdicts/$test.txt" ] && [ -n "$producer" ] && kill -0 "$producer" 2>/dev/null; do
+      sleep 5
+    done
+    if [ ! -s "$verdicts/$test.txt" ]; then
+      status="no verdict"
+    elif grep -q '^PASS ' "$verdicts/$test.txt"; then
+      status=pass
+    else
+      status=fail
+    fi
+    cp "$verdicts/$test.txt" "$dir/test.log" 2>/dev/null || true
+  else
+    ln -s ../tree/Makefile ../tree/rtl ../tree/dv "$dir/"
+    [ -e "$work/run/tree/mk" ] && ln -s ../tree/mk "$dir/"
+    [ -e "$work/run/tree/model" ] && ln -s ../tree/model "$dir/"
+    status=$(run_test "$dir" "$test" "$dir/test.log" "$base_jobs")
+  fi
   printf "%s\n" "$status" > "$dir/status.tmp"
   mv "$dir/status.tmp" "$dir/status"
 }
@@ -210,16 +227,24 @@ mutant() {
 start=$(date +%s)
 
 # Every unmutated build starts at once with all jobs. A row starts as soon as
-# its own test's baseline has passed and fewer than $jobs builds are running,
-# so rows of the small units run while the largest testbench still compiles.
+# its own test's baseline has passed and fewer than $jobs rows are running, so
+# rows of the small units run while the largest testbench still compiles.
 mapfile -t needed < <(for id in "${rows[@]}"; do echo "${r_test[$id]}"; done | sort -u)
 base_jobs=$jobs
 for test in "${needed[@]}"; do
   baseline "$test" &
 done
+row_pids=()
+rows_running() {
+  local pid count=0
+  for pid in ${row_pids[@]+"${row_pids[@]}"}; do
+    kill -0 "$pid" 2>/dev/null && count=$((count + 1))
+  done
+  echo "$count"
+}
 pending=("${rows[@]}")
 while [ ${#pending[@]} -gt 0 ]; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+  while [ "$(rows_running)" -ge "$jobs" ]; do
     wait -n || true
   done
   ready=""
@@ -238,7 +263,10 @@ while [ ${#pending[@]} -gt 0 ]; do
     continue
   fi
   pending=(${left[@]+"${left[@]}"})
-  [ "$(cat "$work/run/base-${r_test[$ready]}/status")" = pass ] && mutant "$ready" &
+  if [ "$(cat "$work/run/base-${r_test[$ready]}/status")" = pass ]; then
+    mutant "$ready" &
+    row_pids+=($!)
+  fi
 done
 wait || true
 
