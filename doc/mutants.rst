@@ -115,6 +115,14 @@ coverage step is running (``--while PID``), and a unit bench that left no
 verdict counts as failing. A row starts as soon as the baseline of its own
 test has passed and fewer than ``MUTANT_JOBS`` rows are running.
 
+Run that way on two cores (``taskset``), at a lower priority beside
+``make -j2 -k cov-units JOBS=2`` and taking its baselines from the verdicts of
+those builds, ``make mutants-ci MUTANT_JOBS=2`` took 2,888 s from the common
+start and 3,067 s of processor time, on a machine shared with other builds.
+The unit benches took 1,030 s and 1,566 s of processor time. The rows ended
+as in the table below, with 99 passed and M01 and M33 surviving under their
+waivers.
+
 .. list-table:: Row results
    :header-rows: 1
 
