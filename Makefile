@@ -17,9 +17,10 @@ VFLAGS_SIM = --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN +incdir+rtl/include \
 	--build-jobs $(JOBS) $(VFLAGS_OPT)
 
-# The code that runs once (constructors, coverage tables, initial blocks) is a third of the
-# generated C++ and is compiled without optimization, which saves build time at no cost
-# in run time.
+# The code that runs once (coverage tables, initial blocks, settle) is a third of the
+# generated C++ and is compiled without optimization, which saves most of the build time.
+# Class constructors land there too, so a testbench that makes many objects runs a few
+# percent slower.
 VFLAGS_OPT = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # compiler cache under the build directory, shared by every build of the tree and by the

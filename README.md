@@ -114,20 +114,50 @@ branch points after the exclusions, and on a cover point of the test plan that
 no run hit. `make test` runs the same benches and tests without coverage, which
 is quicker while developing, and is not part of the test command.
 
-CI (`.ci/run`) runs the test command and then `make mutants-ci`, the planted
-faults of every unit whose own test passes, and ends with one line that counts
-the unit benches and top-level tests that passed and failed. The planted
-faults need about 13 GB of free disk. Before the test step carried coverage,
-the whole run took 1,095 s on 8 cores (test command 658 s, planted faults
-436 s). With the coverage step, one run on a clean clone took 3,443 s on
-8 cores shared with a synthesis run and other builds (test command 2,576 s,
-planted faults 867 s), ending with "109 passed, 0 failed". Most of the test
-command was a top-level coverage build that was then limited to two build
-jobs (now the test jobs). A second clean clone run restricted to two cores
-(`taskset`), on a machine whose other cores were busy, passed the test command
-in 3,758 s; its planted faults had not finished when this was written. The
-30-minute target on 8 cores is not shown to be met, and on two cores the
-whole run is expected past 100 minutes.
+CI (`.ci/run`) runs the test command and, beside it, `make mutants-ci`, the
+planted faults of every unit whose own test passes. The planted faults run at a
+lower priority (`nice`), so they take the cores that the test step leaves idle,
+and each row starts as soon as the coverage step has passed its unit bench.
+The coverage unit builds use the flags of the planted faults and one compiler
+cache in `build/ccache`, so a faulted copy compiles only its own module and no
+unit bench is built twice. CI fails when either part fails, prints the time of
+each, and ends with one line that counts the unit benches and top-level tests
+that passed and failed. The planted faults need about 13 GB of free disk.
+
+The generated code that runs once (constructors, coverage tables, the settle
+at time zero) is compiled without optimization and the evaluation code at
+`-O1` (`VFLAGS_OPT`). Before these changes CI passed in 2,378 s on an 8-core
+CI machine, and a clean clone on a shared 8-core machine took 2,576 s for the
+test command and 867 s for the planted faults. Restricted to two cores the
+test command alone took 3,758 s. The parts below were then timed on a
+machine of 6 cores shared with other builds at a load average of 8 to 12, so
+the processor time is the firmer figure.
+
+| part | command | cores | wall | processor time |
+|---|---|---|---|---|
+| instrumented top-level build | `make build/cov/top/sim TOP_JOBS=2` | 2 build jobs | 634 s | 505 s (Verilator 64 s) |
+| longest top-level test on that build | `release_inflight` seed 52 | 1 | 804 s | 633 s |
+| every unit bench with coverage, built and run | `make -j2 -k cov-units JOBS=2` under `taskset` to two cores | 2 | 1,030 s | 1,566 s |
+| planted faults beside it, baselines from the coverage verdicts | `nice make mutants-ci MUTANT_JOBS=2 MUTANT_BASELINE=...` on the same two cores | 2 | 2,888 s from the same start | 3,067 s |
+
+The top-level build took 93 s of Verilator and 1,434 s of C++ on two build
+jobs before, all of it at `-O1`. The unoptimized files hold no evaluation
+code, but they do hold the constructors of testbench classes.
+`release_inflight` took 590 s of processor time on the old build, on a less
+loaded machine. Run side by side, the `pd_sf` bench took 182 s with the old flags
+and 199 s with the new ones (9% more), and an earlier pair gave 190 s and
+211 s. The planted faults ended with 99 passed and 2 failed (M01 and M33,
+both waived), as in `doc/mutants.rst`, and every unit bench passed. The other
+top-level tests and the whole `.ci/run` have not been run since these changes.
+
+The whole run is estimated from these figures, with the top-level tests at
+their earlier 3,309 s of processor time plus 10% and formal, lint and
+elaboration at about 300 s. That is 505 + 3,640 + 1,566 + 3,067 + 300 =
+9,078 s of processor time, or 76 minutes on two fully used cores, so about 80
+to 90 minutes on two cores. On 8 cores the same work is 19 minutes, and the
+longest path (Verilator on the top level, its C++ on 8 jobs, the longest test
+and the merge, about 16 minutes) is shorter, so a run is expected to take 20
+to 25 minutes.
 
 | target | what it does |
 |---|---|
