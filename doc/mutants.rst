@@ -146,7 +146,9 @@ waivers.
      - the faulted copy does not build
      - failed
    * - timeout
-     - the wall-clock limit (``MUTANT_TIMEOUT``, 1,800 s) was reached
+     - a process of the row's build or run reached the limit of
+       ``MUTANT_TIMEOUT`` (1,800 s) of processor time, or four times that in
+       wall time
      - failed
    * - line gone
      - no line of the file can be taken for the old text

@@ -105,11 +105,14 @@ run_test() {
     sim=build/$test/sim
   fi
   rc=0
-  (cd "$dir" && timeout -k 30 "$limit" make --no-print-directory "$test" BUILD=build \
-    JOBS="$build_jobs" MUTANT_BUILD=1) > "$log" 2>&1 || rc=$?
+
+  # The limit is on processor time per process, so a row at low priority on a busy
+  # machine is not cut off while it waits. Wall time is only a backstop.
+  (cd "$dir" && ulimit -t "$limit" && timeout -k 30 "$((limit * 4))" make --no-print-directory "$test" \
+    BUILD=build JOBS="$build_jobs" MUTANT_BUILD=1) > "$log" 2>&1 || rc=$?
   if [ "$rc" = 0 ]; then
     echo pass
-  elif [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
+  elif [ "$rc" = 124 ] || [ "$rc" = 137 ] || grep -q -E '^make: \*\*\* .*Error (137|152)$' "$log"; then
     echo timeout
   elif [ ! -x "$dir/$sim" ]; then
     echo "no build"
@@ -219,7 +222,7 @@ mutant() {
       fi
       ;;
     fail) printf "killed\t%s\n" "${detail}$(first_error "$dir/test.log")" ;;
-    timeout) printf "timeout\t%s\n" "${detail}wall-clock limit of ${limit}s" ;;
+    timeout) printf "timeout\t%s\n" "${detail}limit of ${limit}s of processor time" ;;
     *) printf "no build\t%s\n" "${detail}see $dir/test.log" ;;
   esac > "$dir/status"
 }
