@@ -122,7 +122,8 @@ The coverage unit builds use the flags of the planted faults and one compiler
 cache in `build/ccache`, so a faulted copy compiles only its own module and no
 unit bench is built twice. CI fails when either part fails, prints the time of
 each, and ends with one line that counts the unit benches and top-level tests
-that passed and failed. The planted faults need about 13 GB of free disk.
+that passed and failed. The planted faults need about 17 GB of free disk,
+most of it the precompiled headers of the faulted copies.
 
 The generated code that runs once (constructors, coverage tables, the settle
 at time zero) is compiled without optimization and the evaluation code at
