@@ -655,10 +655,31 @@ the times are long and vary. ``syn/pnr_summary.sh`` prints the same fields.
      - 28.0
      - 72
      - 2
+   * - ``pd_csr``
+     - release
+     - 23,389
+     - 0
+     - 0
+     - 33.9
+     - 36.8
+     - 646.3
+     - 25.5
+     - 124
+     - 2
 
 ``pd_dec`` passes. Its figures match the earlier run exactly, because the
 unit has not changed. The 72 minutes against the earlier 37 come from the
 load on the machine.
+
+``pd_csr`` passes at release size with 33.9 ps of setup slack at WC. The
+worst path runs from the registered APB request through the cap-sum check of
+``pd_csr_qos`` to ``apb_pslverr``, which carries the 375 ps input and output
+delays of the constraints, so the unit has little margin and a change to the
+QoS refusal logic needs a new layout. Synthesis gave 18,546 cells and placement
+and repair took it to 23,389. Global routing estimated 0.3 ps of setup slack.
+Detailed routing left 5,172 violations after its first pass and none after
+its fifth. The run was made from the RTL of the tree before the AXI ready change of
+``pd_mem`` and the reductions of other units, none of which touch ``pd_csr``.
 
 ``pd_map`` and ``pd_haz`` were still in detailed routing when this record was
 written, so neither has a result. On the global-route estimate
@@ -712,9 +733,9 @@ and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
      - reduced
      - not run
    * - ``pd_csr``
-     - about 18,600
+     - 18,546
      - release
-     - not run
+     - passes
    * - ``pd_rsp``
      - about 90,800 at release
      - reduced
