@@ -433,30 +433,52 @@ in ``build/gate/flow``). The release netlist has about a million cells and
 its synthesis alone took 46 minutes, so the checks use the reduced
 configuration. Neither check is part of CI.
 
-``make gate-sim`` builds the top-level testbench in Verilator around the
-netlist, with the same scoreboard, reference model and AXI memory as the RTL
-tests, and runs one test (``GATE_TEST``, default ``smoke`` with seed 1). The
-combinational cells come from the platform's Verilog models. Their flops are
-UDP tables, which Verilator does not build, so ``dv/gate/gate_cells.v``
-models the flops that synthesis uses from their Liberty functions, and the
-RAM macros use the testbench models. The bound checkers are left out because
-the modules they bind to are gone from the netlist, and so is the testbench
-backdoor into the reverse table (``PD_GATE``).
+``make gate-netlist`` always synthesizes again. The checks reuse the netlist
+in ``build/gate/flow`` and synthesize only where it is missing or older than
+the RTL. A netlist built elsewhere is named with ``GATE_NETLIST`` and used as
+it is (``make gate-reset GATE_NETLIST=pd_top.v``).
 
-``make gate-reset`` runs the netlist in Icarus with the platform's cell
-models, which start every flop at X, and plain Verilog views of the RAM
-macros (``dv/gate/gate_macros.v``), whose output is unknown after a cycle
-without a read. The harness (``dv/gate/tb_gate_reset.v``) holds every input
-idle and known, asserts ``rst_n`` and ``host_rst_n`` for 16 cycles, releases
-the ports 8 cycles after ``rst_n``, and for ``GATE_CYCLES`` cycles (default
-3,000) after ``rst_n`` rises checks on every falling edge that each of the
-following is 0 or 1: ``host_ready``, ``pd_cdt_req``, ``pd_cdt_wd``,
-``pd_cdt_snp_rsp``, ``host_ndc_vld``, ``host_dc_vld``, ``host_snp_vld``,
-``axi_awvalid``, ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``,
-``axi_rready``, ``apb_pready``, ``irq_host`` and ``irq_fm``. It also fails if
-``host_ready`` has not risen on every port by the end, which takes about
-2,050 cycles for the initialization sweep. ``make gate-reset-rtl`` runs the
-same harness on the RTL as a control.
+Neither simulator copes with the cell instances of a netlist this size.
+Verilator spends most of its time inlining them, and that time grows faster
+than the cell count (5.5 minutes for 148,000 cells against 12 s for
+18,500). Icarus needs about 250 MB to elaborate 18,500 cells with the
+platform's models, which comes to about 11 GB for the whole netlist. Before either check,
+``dv/gate/inline_cells.py`` therefore writes a copy of the netlist
+(``build/gate/netlist/pd_top.v``) in which every standard cell is replaced by
+its logic. A combinational cell becomes a continuous assignment built from the
+primitive gates of its platform model. A flop becomes an always block with its
+Liberty function, in which an unknown set or reset gives an unknown state. RAM
+macros and the netlist's own modules stay as instances, and a cell of any other
+kind stops the script.
+
+``make gate-cells`` compares the inlined logic of each of the 169
+combinational cells with its platform model on every combination of 0, 1 and
+x at its inputs, and both checks depend on it. The flop model was compared by
+hand with the platform's flop tables (see Results).
+
+``make gate-sim`` builds the top-level testbench in Verilator around the
+inlined netlist, with the same scoreboard, reference model and AXI memory as
+the RTL tests, and runs one test (``GATE_TEST``, default ``smoke`` with seed
+1). The RAM macros use the testbench models. The C++ is compiled without
+optimization, because at ``-O1`` the compiler alone would take hours. The
+bound checkers are left out because the modules they bind to are gone from the
+netlist, and so is the testbench backdoor into the reverse table
+(``PD_GATE``). A test that uses the backdoor stops with an error.
+
+``make gate-reset`` runs the inlined netlist in Icarus with plain Verilog
+views of the RAM macros (``dv/gate/gate_macros.v``), whose output is unknown
+after a cycle without a read. Every flop starts at X. The harness
+(``dv/gate/tb_gate_reset.v``) holds every input idle and known, asserts
+``rst_n`` and ``host_rst_n`` for 16 cycles, releases the ports 8 cycles after
+``rst_n``, and for ``GATE_CYCLES`` cycles (default 3,000) after ``rst_n``
+rises checks on every falling edge that each of the following is 0 or 1:
+``host_ready``, ``pd_cdt_req``, ``pd_cdt_wd``, ``pd_cdt_snp_rsp``,
+``host_ndc_vld``, ``host_dc_vld``, ``host_snp_vld``, ``axi_awvalid``,
+``axi_wvalid``, ``axi_bready``, ``axi_arvalid``, ``axi_rready``,
+``apb_pready``, ``irq_host`` and ``irq_fm``. It also fails if ``host_ready``
+has not risen on every port by the end, which takes about 2,050 cycles for the
+initialization sweep. ``make gate-reset-rtl`` runs the same harness on the RTL
+as a control.
 
 Results
 -------

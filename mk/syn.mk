@@ -47,47 +47,70 @@ pnr-%: flow-check
 
 # gate-level checks on pd_top synthesized at the reduced sizes, outside CI
 GATE_BUILD = $(abspath $(BUILD)/gate)
-GATE_NETLIST = $(GATE_BUILD)/flow/results/asap7/pd_top/base/1_2_yosys.v
+GATE_FLOW_NETLIST = $(GATE_BUILD)/flow/results/asap7/pd_top/base/1_2_yosys.v
+GATE_NETLIST ?= $(GATE_FLOW_NETLIST)
+GATE_INLINED = $(GATE_BUILD)/netlist/pd_top.v
 GATE_TEST ?= smoke
 GATE_SEED ?= 1
 GATE_CYCLES ?= 3000
 ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_COMB = $(addprefix $(ASAP7_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
 	OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
-# the cell files skip a UDP whose guard macro is already defined
-ASAP7_UDPS = dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 dff_sr_err_ \
-	latch_ latch_r_ latch_s_ latch_sr_0 latch_sr_1
-GATE_VFLAGS = $(VFLAGS_SIM) -Wno-SPECIFYIGN -Wno-TIMESCALEMOD +define+PD_GATE \
-	$(addprefix +define+_udp_def_altos_,$(ASAP7_UDPS))
+GATE_RTL = $(wildcard rtl/*/*.v rtl/*/*/*.v rtl/include/*.vh) syn/config.mk
+# -O0 halves the compile time of a large netlist, and the test is short
+GATE_VFLAGS = $(VFLAGS_SIM) -CFLAGS -O0 -Wno-TIMESCALEMOD +define+PD_GATE
+PYTHON ?= python3
 IVERILOG ?= iverilog
 VVP ?= vvp
 
-.PHONY: gate gate-netlist gate-sim gate-reset gate-reset-rtl
+.PHONY: gate gate-netlist gate-cells gate-sim gate-reset gate-reset-rtl
 
 gate: gate-sim gate-reset
 
+# always synthesizes again, where the checks below reuse an existing netlist
 gate-netlist: flow-check
 	@mkdir -p $(GATE_BUILD)/flow
 	$(ORFS) WORK_HOME=$(GATE_BUILD)/flow DESIGN_NAME=pd_top PD_REDUCED_UNITS=pd_top synth \
 		> $(GATE_BUILD)/synth.log 2>&1 || { tail -30 $(GATE_BUILD)/synth.log; exit 1; }
-	@test -s $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@test -s $(GATE_FLOW_NETLIST) || { echo "gate: no netlist at $(GATE_FLOW_NETLIST)"; exit 1; }
+
+$(GATE_FLOW_NETLIST): $(GATE_RTL)
+	$(MAKE) --no-print-directory gate-netlist
+
+# Every standard cell is replaced by the logic of its platform model. Verilator
+# inlines a million cell instances too slowly, and Icarus needs about 11 GB to
+# elaborate them.
+$(GATE_INLINED): $(GATE_NETLIST) dv/gate/inline_cells.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/gate/inline_cells.py $(GATE_NETLIST) $@.tmp $(ASAP7_COMB)
+	mv $@.tmp $@
+
+# each inlined cell against its platform model on every 0, 1 and x input
+gate-cells:
+	@mkdir -p $(GATE_BUILD)/cells
+	$(PYTHON) dv/gate/inline_cells.py --cell-test $(GATE_BUILD)/cells/tb_gate_cells.v $(ASAP7_COMB)
+	$(IVERILOG) -g2005 -s tb_gate_cells -o $(GATE_BUILD)/cells/sim.vvp $(GATE_BUILD)/cells/tb_gate_cells.v \
+		$(ASAP7_COMB) > $(GATE_BUILD)/cells/build.log 2>&1 || { tail -20 $(GATE_BUILD)/cells/build.log; exit 1; }
+	$(VVP) -n $(GATE_BUILD)/cells/sim.vvp > $(GATE_BUILD)/cells/run.log 2>&1 \
+		|| { tail -20 $(GATE_BUILD)/cells/run.log; exit 1; }
+	@grep -E "^(gate cells|GATE CELLS)" $(GATE_BUILD)/cells/run.log
+	@grep -q "^GATE CELLS PASS" $(GATE_BUILD)/cells/run.log
 
 # one top-level test on the netlist, with the testbench, scoreboard and reference model
-gate-sim: gate-netlist
+gate-sim: gate-cells $(GATE_INLINED)
 	@mkdir -p $(GATE_BUILD)/sim
-	$(VERILATOR) $(GATE_VFLAGS) --top-module tb_top -Mdir $(GATE_BUILD)/sim $(GATE_NETLIST) \
-		$(ASAP7_COMB) $(ASAP7_CELLS)/empty.v dv/gate/gate_cells.v -f dv/models/models.f \
-		-f dv/tb/files.f -o sim > $(GATE_BUILD)/sim/build.log 2>&1 \
+	$(VERILATOR) $(GATE_VFLAGS) --top-module tb_top -Mdir $(GATE_BUILD)/sim $(GATE_INLINED) \
+		-f dv/models/models.f -f dv/tb/files.f -o sim > $(GATE_BUILD)/sim/build.log 2>&1 \
 		|| { tail -40 $(GATE_BUILD)/sim/build.log; exit 1; }
 	echo "$(GATE_TEST) $(GATE_SEED)" > $(GATE_BUILD)/sim/list.txt
 	$(TOP_RUN) $(GATE_BUILD)/sim/sim $(GATE_BUILD)/sim/list.txt $(GATE_BUILD)/sim 1
 
 # from X, with idle inputs, every control output must be known in each cycle after reset
-gate-reset: gate-netlist
+gate-reset: gate-cells $(GATE_INLINED)
 	@mkdir -p $(GATE_BUILD)/reset
 	$(IVERILOG) -g2012 -s tb_gate_reset -o $(GATE_BUILD)/reset/sim.vvp dv/gate/tb_gate_reset.v \
-		dv/gate/gate_macros.v $(GATE_NETLIST) $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v \
-		> $(GATE_BUILD)/reset/build.log 2>&1 || { tail -40 $(GATE_BUILD)/reset/build.log; exit 1; }
+		dv/gate/gate_macros.v $(GATE_INLINED) > $(GATE_BUILD)/reset/build.log 2>&1 \
+		|| { tail -40 $(GATE_BUILD)/reset/build.log; exit 1; }
 	$(VVP) -n $(GATE_BUILD)/reset/sim.vvp +cycles=$(GATE_CYCLES) > $(GATE_BUILD)/reset/run.log 2>&1 \
 		|| { tail -40 $(GATE_BUILD)/reset/run.log; exit 1; }
 	@tail -4 $(GATE_BUILD)/reset/run.log

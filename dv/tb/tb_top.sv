@@ -89,11 +89,15 @@ module tb_top;
 
   // test-only backdoor that marks pool blocks free in the reverse table, because sanitizing a
   // dirty block takes over two million cycles
-  // A synthesized netlist has no such array, so the gate-level build leaves it out.
+  // A synthesized netlist has no such array, so a gate-level test that needs it stops.
 `ifndef PD_GATE
   always @(vif.backdoor_go)
     for (int b = 0; b < 2048; b++)
       if (vif.backdoor_free[b] === 1'b1) dut.u_map.u_rev_ram.g_flop.mem_q[b][2:0] = 3'd0;
+`else
+  always @(vif.backdoor_go)
+    if (vif.backdoor_free !== '0)
+      $fatal(1, "no reverse table backdoor in the netlist");
 `endif
 
   initial begin
