@@ -446,10 +446,11 @@ platform's models, which comes to about 11 GB for the whole netlist. Before eith
 ``dv/gate/inline_cells.py`` therefore writes a copy of the netlist
 (``build/gate/netlist/pd_top.v``) in which every standard cell is replaced by
 its logic. A combinational cell becomes a continuous assignment built from the
-primitive gates of its platform model. A flop becomes an always block with its
-Liberty function, in which an unknown set or reset gives an unknown state. RAM
-macros and the netlist's own modules stay as instances, and a cell of any other
-kind stops the script.
+primitive gates of its platform model. Flops become always blocks with their
+Liberty functions, in which an unknown set or reset gives an unknown state.
+Flops that share a clock, set and reset share one block, which Icarus runs
+about ten times faster than one block per flop. RAM macros and the netlist's
+own modules stay as instances, and a cell of any other kind stops the script.
 
 ``make gate-cells`` compares the inlined logic of each of the 169
 combinational cells with its platform model on every combination of 0, 1 and

@@ -69,29 +69,39 @@ def event(edge, net):
 
 # Flops follow their Liberty functions. An unknown set or reset makes the
 # state unknown, as the platform's flop tables do, so a reset tree that is not
-# yet settled cannot hide behind an optimistic if.
-def flop(kind, pins, index):
+# yet settled cannot hide behind an optimistic if. Flops on the same clock, set
+# and reset share one always block, which Icarus runs several times faster
+# than one block per flop.
+def flop(kind, pins, state):
     if not kind.startswith(("DFFHQN", "DFFHQx", "DFFASRHQN")):
         return None
-    if not pins.get("Q") and not pins.get("QN"):
-        return []
-    state = f"gate_ff_{index}"
-    lines = [f"  reg {state};"]
-    if kind.startswith("DFFHQN"):
-        lines.append(f"  always @(posedge {pins['CLK']}) {state} <= ~({pins['D']});")
-        lines.append(f"  assign {pins['QN']} = {state};")
-    elif kind.startswith("DFFHQx"):
-        lines.append(f"  always @(posedge {pins['CLK']}) {state} <= {pins['D']};")
-        lines.append(f"  assign {pins['Q']} = {state};")
-    else:
-        events = [event("posedge", pins["CLK"]), event("negedge", pins["RESETN"]), event("negedge", pins["SETN"])]
-        lines.append("  always @(" + " or ".join(item for item in events if item) + ")")
-        lines.append(f"    if (({pins['SETN']}) === 1'b0) {state} <= 1'b0;")
-        lines.append(f"    else if (({pins['RESETN']}) === 1'b0) {state} <= 1'b1;")
-        lines.append(f"    else if (({pins['SETN']}) !== 1'b1 || ({pins['RESETN']}) !== 1'b1) {state} <= 1'bx;")
-        lines.append(f"    else {state} <= ~({pins['D']});")
-        lines.append(f"  assign {pins['QN']} = {state};")
-    return lines
+    output = "Q" if kind.startswith("DFFHQx") else "QN"
+    if not pins.get(output):
+        return [], None, None
+    declaration = [f"  reg {state};", f"  assign {pins[output]} = {state};"]
+    data = pins["D"] if output == "Q" else f"~({pins['D']})"
+    if not kind.startswith("DFFASRHQN"):
+        return declaration, (pins["CLK"],), [f"{state} <= {data};"]
+    key = (pins["CLK"], pins["RESETN"], pins["SETN"])
+    return declaration, key, [f"{state} <= 1'b0;", f"{state} <= 1'b1;", f"{state} <= 1'bx;", f"{state} <= {data};"]
+
+
+def flop_block(key, statements):
+    if len(key) == 1:
+        return [f"  always @(posedge {key[0]}) begin"] + ["    " + item[0] for item in statements] + ["  end"]
+    clock, reset, preset = key
+    events = [event("posedge", clock), event("negedge", reset), event("negedge", preset)]
+    conditions = [
+        f"if (({preset}) === 1'b0) begin",
+        f"end else if (({reset}) === 1'b0) begin",
+        f"end else if (({preset}) !== 1'b1 || ({reset}) !== 1'b1) begin",
+        "end else begin",
+    ]
+    lines = ["  always @(" + " or ".join(item for item in events if item) + ")"]
+    for branch, condition in enumerate(conditions):
+        lines.append("    " + condition)
+        lines += ["      " + item[branch] for item in statements]
+    return lines + ["    end"]
 
 
 def cell_test(cells, path):
@@ -154,6 +164,7 @@ def main():
     unknown = set()
     pending_attributes = []
     flops = 0
+    groups = {}
 
     with open(sys.argv[1]) as source, open(sys.argv[2], "w") as target:
         lines = iter(source)
@@ -161,6 +172,10 @@ def main():
             if line.lstrip().startswith("(*"):
                 pending_attributes.append(line)
                 continue
+            if line.startswith("endmodule"):
+                for key, statements in groups.items():
+                    target.writelines(line + "\n" for line in flop_block(key, statements))
+                groups = {}
             match = header.match(line)
             if not match:
                 target.writelines(pending_attributes)
@@ -192,11 +207,14 @@ def main():
                 counts["assign"] += 1
                 continue
             flops += 1
-            body = flop(kind, pins, flops)
-            if body is None:
+            result = flop(kind, pins, f"gate_ff_{flops}")
+            if result is None:
                 unknown.add(kind)
                 continue
-            target.writelines(line + "\n" for line in body)
+            declaration, key, statements = result
+            target.writelines(line + "\n" for line in declaration)
+            if key is not None:
+                groups.setdefault(key, []).append(statements)
             counts["flop"] += 1
 
     if unknown:
