@@ -57,8 +57,12 @@ ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_COMB = $(addprefix $(ASAP7_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
 	OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
 GATE_RTL = $(wildcard rtl/*/*.v rtl/*/*/*.v rtl/include/*.vh) syn/config.mk
-# -O0 halves the compile time of a large netlist, and the test is short
-GATE_VFLAGS = $(VFLAGS_SIM) -CFLAGS -O0 -Wno-TIMESCALEMOD +define+PD_GATE
+# Verilator is left out of the C++ build, where it would hold about 7 GB
+# through an hour of compiling. Each C++ file is compiled on its own, because
+# the default groups of about 100 MB each take the compiler past 2 GB apiece
+# within a minute. -O0 halves the compile time, and the test is short.
+GATE_VFLAGS = $(filter-out --binary,$(VFLAGS_SIM)) --main --exe --output-groups 0 -CFLAGS -O0 \
+	-Wno-TIMESCALEMOD +define+PD_GATE
 PYTHON ?= python3
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -102,6 +106,8 @@ gate-sim: gate-cells $(GATE_INLINED)
 	$(VERILATOR) $(GATE_VFLAGS) --top-module tb_top -Mdir $(GATE_BUILD)/sim $(GATE_INLINED) \
 		-f dv/models/models.f -f dv/tb/files.f -o sim > $(GATE_BUILD)/sim/build.log 2>&1 \
 		|| { tail -40 $(GATE_BUILD)/sim/build.log; exit 1; }
+	$(MAKE) -C $(GATE_BUILD)/sim -f Vtb_top.mk -j $(JOBS) > $(GATE_BUILD)/sim/compile.log 2>&1 \
+		|| { tail -40 $(GATE_BUILD)/sim/compile.log; exit 1; }
 	echo "$(GATE_TEST) $(GATE_SEED)" > $(GATE_BUILD)/sim/list.txt
 	$(TOP_RUN) $(GATE_BUILD)/sim/sim $(GATE_BUILD)/sim/list.txt $(GATE_BUILD)/sim 1
 

@@ -70,7 +70,7 @@ def event(edge, net):
 # Flops follow their Liberty functions. An unknown set or reset makes the
 # state unknown, as the platform's flop tables do, so a reset tree that is not
 # yet settled cannot hide behind an optimistic if. Flops on the same clock, set
-# and reset share one always block, which Icarus runs several times faster
+# and reset share one always block, which Icarus runs about ten times faster
 # than one block per flop.
 def flop(kind, pins, state):
     if not kind.startswith(("DFFHQN", "DFFHQx", "DFFASRHQN")):
