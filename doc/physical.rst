@@ -448,6 +448,8 @@ platform's models, which comes to about 11 GB for the whole netlist. Before eith
 its logic. A combinational cell becomes a continuous assignment built from the
 primitive gates of its platform model. Flops become always blocks with their
 Liberty functions, in which an unknown set or reset gives an unknown state.
+An edge to or from x on the clock counts as a clean edge, which does not
+matter here because both checks drive a known clock.
 Flops that share a clock, set and reset share one block, which Icarus runs
 about ten times faster than one block per flop. RAM macros and the netlist's
 own modules stay as instances, and a cell of any other kind stops the script.
@@ -460,11 +462,15 @@ hand with the platform's flop tables (see Results).
 ``make gate-sim`` builds the top-level testbench in Verilator around the
 inlined netlist, with the same scoreboard, reference model and AXI memory as
 the RTL tests, and runs one test (``GATE_TEST``, default ``smoke`` with seed
-1). The RAM macros use the testbench models. The C++ is compiled without
-optimization, because at ``-O1`` the compiler alone would take hours. The
-bound checkers are left out because the modules they bind to are gone from the
-netlist, and so is the testbench backdoor into the reverse table
-(``PD_GATE``). A test that uses the backdoor stops with an error.
+1). The RAM macros use the testbench models. Verilator exits before its C++
+is compiled, because it would hold about 7 GB through the compile, and the
+C++ is compiled without optimization, which halves the compile time. Each
+file is compiled on its own, because the default grouping into two files of
+about 100 MB each takes the compiler past 2 GB apiece. The bound checkers are
+left out because the modules they bind to are gone from the netlist. The
+testbench backdoor that frees the pool after initialization, used by every
+test, writes the state field in the testbench model of the first macro tile
+of the reverse table instead of the behavioural array (``PD_GATE``).
 
 ``make gate-reset`` runs the inlined netlist in Icarus with plain Verilog
 views of the RAM macros (``dv/gate/gate_macros.v``), whose output is unknown
@@ -781,6 +787,11 @@ the IDs do not reach it. No unit was laid out a second time.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
+The netlist was synthesized by ``make gate-netlist`` on one core of the
+shared machine from the current RTL. Yosys took 52 min 46 s (49 min of
+processor time) and peaked at 2.3 GB. The checks were run on it with
+``GATE_NETLIST`` naming a copy, one at a time.
+
 .. list-table::
    :header-rows: 1
 
@@ -792,26 +803,37 @@ Gate-level checks
      - passes: 56 control outputs known in each of 3,000 cycles after reset,
        ``host_ready`` on every port from cycle 2,051
    * - ``make gate-netlist``
-     - ``pd_top`` with 64 trackers, 64 AXI IDs and 4-entry error logs
-     - 866,862 cells with 228 RAM macros, flops of two kinds
-       (``DFFHQx4`` and ``DFFASRHQNx1``), 2 h 36 min on the loaded machine
-       (53 min of processor time), 2.2 GB
-   * - ``make gate-reset GATE_CYCLES=2200``
+     - ``pd_top`` with 64 trackers per port (``PD_REDUCED``)
+     - 940,874 standard cells and 286 RAM macros, flops of two kinds
+       (124,953 ``DFFHQx4`` and 30,058 ``DFFASRHQNx1``)
+   * - ``make gate-cells``
+     - the 169 combinational cells of the platform
+     - passes: no difference on any of the 19,683 input combinations
+   * - ``make gate-reset``
      - the netlist above in Icarus
-     - not finished: the simulation was still running 15 minutes after it
-       started, with no result
+     - passes: 56 control outputs known in each of 3,000 cycles after reset,
+       ``host_ready`` on every port from cycle 2,051. 14 min 10 s in all
+       (9.5 min to elaborate at 5.4 GB, 4 min to load and simulate at
+       1.4 GB)
    * - ``make gate-sim``
      - the netlist above in Verilator
-     - not run, for lack of time
+     - not finished, so it counts as a failure. Verilator took 14 min 23 s
+       and about 6.9 GB to write 364 MB of C++ in 345 files, which compiled
+       file by file in 13 min on two jobs, at most 1.3 GB per compiler. The smoke test ran
+       through initialization to cycle 2,064, where it stopped at the
+       reverse table backdoor, then missing from the gate build. The two
+       builds after the backdoor was added were stopped in Verilator when the
+       shared machine passed 18 GB in use.
 
 The harness was also run by hand on the RTL with the reset left out, as a
 check that it can fail. The AXI valids, ``apb_pready`` and the interrupts
 were unknown in all 100 cycles checked, and the run reported a failure.
 
-The gate-level netlist was synthesized with an earlier reduced set, before
-the AXI ID and error-log reductions were dropped, so it is not the netlist
-that ``make gate-netlist`` builds now. Its smoke test passes in RTL, but the
-reduced AXI IDs fail the tests with traffic from several hosts (see Reduced
-sizes). The reset check needs only 2,200 cycles to cover the initialization
-sweep. Seventy percent of the synthesis time was technology mapping, done
-one module at a time. The gate-level top-level test in Verilator is open.
+The inlining was checked by hand on the netlist of ``pd_csr`` from the flow's
+synthesis step (18,546 cells). In Icarus the inlined copy and the netlist with
+the platform's cell models, started from X side by side, gave the same 0, 1
+or x on every output in each of 3,000 cycles of random inputs with a reset
+pulse every 97 cycles. The unit testbench of ``pd_csr`` passes on the inlined
+netlist in Verilator with seeds 1, 2 and 3 (224,829 checks with seed 1). With
+one gate feeding ``apb_prdata[3]`` changed from AND to OR, 1,639 of its checks
+fail.
