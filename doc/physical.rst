@@ -817,13 +817,11 @@ processor time) and peaked at 2.3 GB. The checks were run on it with
        1.4 GB)
    * - ``make gate-sim``
      - the netlist above in Verilator
-     - not finished, so it counts as a failure. Verilator took 14 min 23 s
-       and about 6.9 GB to write 364 MB of C++ in 345 files, which compiled
-       file by file in 13 min on two jobs, at most 1.3 GB per compiler. The smoke test ran
-       through initialization to cycle 2,064, where it stopped at the
-       reverse table backdoor, then missing from the gate build. The two
-       builds after the backdoor was added were stopped in Verilator when the
-       shared machine passed 18 GB in use.
+     - passes: ``smoke`` with seed 1, 3,107 checks and none failed over
+       8,858 cycles. 28 min 19 s in all: Verilator 13 min 53 s at 6.9 GB
+       (364 MB of C++ in 345 files), the compile about 13 min on two jobs,
+       the test 103 s. Two earlier builds were stopped when the shared
+       machine passed 18 GB in use.
 
 The harness was also run by hand on the RTL with the reset left out, as a
 check that it can fail. The AXI valids, ``apb_pready`` and the interrupts
