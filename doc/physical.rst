@@ -227,11 +227,14 @@ ID and the lane descriptor place their fields at fixed positions
 Verilator lint with ``-Wall`` reports the narrower table addresses as width
 warnings (5 in ``pd_hin``, 10 in ``pd_rsp``, none of another kind). A port
 with 64 trackers still grants all 32 request credits, because it grants the
-smaller of its free queue entries and its free trackers. The reduced
-``pd_top`` passes the ``smoke`` (seed 1), ``all_hosts`` (2), ``random_bp``
-(3), ``port_reset`` (9) and ``write_flood`` (11) tests with the testbench
-built with ``+define+PD_REDUCED`` and without the bound checkers, several of
-which count 256 trackers.
+smaller of its free queue entries and its free trackers. The define
+``PD_REDUCED_TRK``, which ``PD_REDUCED`` implies, gives this tracker
+reduction alone. A ``pd_top`` with only that reduction passed the ``smoke``
+(seed 1), ``all_hosts`` (2), ``random_bp`` (3), ``port_reset`` (9) and
+``write_flood`` (11) tests, with the testbench built with the define and
+without the bound checkers, several of which count 256 trackers. That run was
+made before the other units had reduced sizes, when ``PD_REDUCED`` meant the
+tracker reduction alone.
 
 The buffer and slot indices of ``pd_qos`` and ``pd_bg`` narrow with their
 tables (``PD_QBUF_W``, ``PD_SCRUB_SLOT_W``). Register fields keep the widths
@@ -427,8 +430,8 @@ in the channel.
 Gate-level checks
 -----------------
 
-``make gate`` runs two checks on ``pd_top`` synthesized with ``PD_REDUCED``
-through the same flow step as ``make synth`` (``make gate-netlist``, netlist
+``make gate`` runs two checks on ``pd_top`` synthesized with the tracker
+reduction alone (``PD_REDUCED_TRK``, 64 trackers per port) through the same flow step as ``make synth`` (``make gate-netlist``, netlist
 in ``build/gate/flow``). The release netlist has about a million cells and
 its synthesis alone took 46 minutes, so the checks use the reduced
 configuration. Neither check is part of CI.
@@ -788,7 +791,12 @@ Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
 The netlist was synthesized by ``make gate-netlist`` on one core of the
-shared machine from the current RTL. Yosys took 52 min 46 s (49 min of
+shared machine, when the target still passed ``PD_REDUCED`` and that define
+meant the tracker reduction alone. Its RTL is that of the tree before two
+later changes: the AXI ready outputs of ``pd_mem`` now stay low in reset (a
+flop in place of a constant), and five units now take their sizes from the
+include, which leaves their logic at these sizes as it was. The netlist of the
+present RTL has not been checked. Yosys took 52 min 46 s (49 min of
 processor time) and peaked at 2.3 GB. The checks were run on it with
 ``GATE_NETLIST`` naming a copy, one at a time.
 
@@ -803,7 +811,7 @@ processor time) and peaked at 2.3 GB. The checks were run on it with
      - passes: 56 control outputs known in each of 3,000 cycles after reset,
        ``host_ready`` on every port from cycle 2,051
    * - ``make gate-netlist``
-     - ``pd_top`` with 64 trackers per port (``PD_REDUCED``)
+     - ``pd_top`` with 64 trackers per port (``PD_REDUCED_TRK``)
      - 940,874 standard cells and 286 RAM macros, flops of two kinds
        (124,953 ``DFFHQx4`` and 30,058 ``DFFASRHQNx1``)
    * - ``make gate-cells``

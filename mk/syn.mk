@@ -74,7 +74,8 @@ gate: gate-sim gate-reset
 # always synthesizes again, where the checks below reuse an existing netlist
 gate-netlist: flow-check
 	@mkdir -p $(GATE_BUILD)/flow
-	$(ORFS) WORK_HOME=$(GATE_BUILD)/flow DESIGN_NAME=pd_top PD_REDUCED_UNITS=pd_top synth \
+	$(ORFS) WORK_HOME=$(GATE_BUILD)/flow DESIGN_NAME=pd_top PD_REDUCED_UNITS= \
+		PD_EXTRA_DEFINES="-D PD_REDUCED_TRK" synth \
 		> $(GATE_BUILD)/synth.log 2>&1 || { tail -30 $(GATE_BUILD)/synth.log; exit 1; }
 	@test -s $(GATE_FLOW_NETLIST) || { echo "gate: no netlist at $(GATE_FLOW_NETLIST)"; exit 1; }
 
