@@ -171,8 +171,8 @@ to 25 minutes.
 | `share-long` | the share and guarantee tests over 1,000,000 cycles, every 20,000-cycle window checked (outside CI) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
-| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`, `pd_bg`, `pd_tel`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours; `pd_hin` and `pd_rsp` are laid out with the smaller tag tracker of `PD_REDUCED` |
-| `gate` | the gate-level checks on a synthesized `pd_top` of the reduced configuration: one top-level test in Verilator (`gate-sim`) and the Icarus check from X that every control output is known after reset (`gate-reset`; `gate-reset-rtl` runs it on the RTL) |
+| `pnr` | layout unit by unit (`pd_dec`, `pd_qos`, `pd_haz`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_map`, `pd_csr`, `pd_rcfg`, `pd_bg`, `pd_tel`) from one configuration and one SDC, because the whole block is past the size the flow routes in a few hours; `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` are laid out with the smaller tables of `PD_REDUCED` (`doc/physical.rst`) |
+| `gate` | the gate-level checks on `pd_top` synthesized with 64 tag trackers per port (`PD_REDUCED_TRK`), its cells replaced by the logic of the platform models (`gate-cells` checks that replacement): one top-level test in Verilator (`gate-sim`) and the Icarus check from X that every control output is known after reset (`gate-reset`; `gate-reset-rtl` runs it on the RTL) |
 
 `make test-top-known` runs the tests listed as known issues
 (`dv/tests/known_tests.txt`) and does not fail the build. `make
@@ -220,12 +220,15 @@ the specified three to four ticks.
 |---|---|
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
 | `make synth` meets timing with 98.5 ps to spare at WC (unplaced, 1,061,449 cells), measured before the background requester's reset guarantee was removed (three register reset values) and a redundant clear of the table read data was deleted, which have not been synthesized. | The run takes over an hour. |
-| Layout is not complete. Only `pd_dec` passes `make pnr` with the present RTL and SDC (no DRC, no negative slack at WC and BC). `pd_map` and `pd_haz` had not finished detailed routing (after global routing `pd_haz` estimated 15.2 ps of setup slack), and the other nine units have not been laid out. `pd_qos`, `pd_bg`, `pd_rcfg` and `pd_sf` have no reduced size yet, because their sizes are not all derived from the include. | Each unit run took two to four times the expected time on a shared machine; see `doc/physical.rst`. |
-| The gate-level checks have not passed on a netlist. `make gate-reset-rtl` passes on the RTL. `make gate-reset` (Icarus from X) was still running on a reduced netlist of an older configuration, and `make gate-sim` has not been run. | The reduced netlist took 2 h 36 min to synthesize. |
+| Layout is not complete. `pd_dec` and `pd_csr` pass `make pnr` with the present RTL and SDC (no DRC, no negative slack at WC and BC; `pd_csr` with 33.9 ps of setup slack at WC). `pd_map` and `pd_haz` have no finished layout, and the other eight units have not been laid out. `pd_qos` comes to 75,679 cells at its reduced size, above the 50,000 past which a unit is to be reduced, and no setting of the include takes it lower. | Each unit run took two to four times the expected time on a shared machine; see `doc/physical.rst`. |
+| `make gate-reset` and `make gate-sim` (the smoke test, seed 1) pass on a 940,874-cell netlist with 64 tag trackers per port, synthesized before the AXI ready outputs were held low in reset. The netlist of the present RTL has not been checked, and no other test or seed has run at gate level. | Synthesis takes about an hour and the two checks 45 minutes with 7 GB; see `doc/physical.rst`. |
 | The ordering proof of `pd_haz` and the coherence and ownership proofs are bounded (depths 11, 10 and 34). The coherence proof does not reach a write going to memory after its snoops or an eviction, and the ownership proof does not reach a request passing the map check. Those cases rest on the full-size simulation checkers. | abc pdr did not close them within the time limit, and no strengthening invariants were written. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation, as `perf_throughput`'s 0.998 does. |
-| A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. `STATUS.PORT_IN_RESET` follows `PORT_READY` one cycle late. | Both are register-visible only; the specification says nothing of either. |
+| A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. | Register-visible only; the specification says nothing of it. |
+| The `pd_sf` testbench fails when built with `PD_REDUCED` (8 invalidation tracker entries, 256 sets), the size at which the unit is laid out. Some of its directed cases are drawn for the release sizes, but a random case also reports requests issued that the model holds parked on a full tracker; whether the model or the unit is wrong at that size has not been shown. A `pd_top` with every reduction has not been simulated, and its testbench keeps release constants (8 log entries, 8 scrub slots, 2,048 blocks). | The reduced sizes serve layout only; release sizes pass every bench and test. |
+| With `PD_RD_IDS` and `PD_WR_IDS` set to 64, completions reached the wrong tag within a few hundred cycles of traffic from several hosts (`all_hosts` seed 2), so some part of the design or testbench assumes 256 AXI IDs. | Not debugged; the release size of 256 IDs passes every test, and the reduction was dropped. |
+| Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Behaviour specified from the RTL in the latest review of the specification (APB transfers at the first edges after `rst_n`, several ports' protocol errors meeting a nearly full `PERR_LOG`, a W1C clear meeting an event, a `SAN_ERR` clear meeting error responses, `STATUS` in the first cycle of a port reset) has no test of its own. | Found by comparing the specification with the RTL at its ports and registers. |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
 | CI with the coverage step is not shown to fit 30 minutes on 8 cores, and its time on 2 cores was not measured to the end (see Running). | The one timed run shared its cores with other builds; the two-core run started late in the work. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
