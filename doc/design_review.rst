@@ -424,3 +424,37 @@ by recomputing the figure before it was fixed.
      - The fabric-manager interrupt source ``DIRTY_ADD_DONE`` is raised once
        the block is sanitized and the owner's forward entry written.
      - ``unit-pd_csr`` and top-level ``bg_reset_dirty_add``.
+
+Review of the specification against the ports and registers
+-----------------------------------------------------------
+
+A comparison of the specification and the register header with what the RTL
+shows at its ports and registers, by a verification engineer who reads no
+unit body beyond its boundary, found one fault in the RTL. The other findings
+were places where the specification was vague or silent, and it now states
+the behaviour of the RTL (see the known issues of the README for what has no
+test yet).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A memory that still holds ``RVALID`` or ``BVALID`` when ``rst_n``
+       falls has its beat taken in the first cycle of the reset, because
+       ``axi_rready`` and ``axi_bready`` were constants. The requirement that
+       no port accepts a transfer while the logic behind it is in reset is
+       broken, and the beat is lost with the IDs the reset clears.
+     - low
+     - Both readies come from a flop that the reset clears and that is set
+       at the first edge after the reset, the edge from which the register
+       file serves APB. The input registers take a beat only with its ready.
+     - ``a_resp_refused_in_reset`` in the ``pd_mem`` checker, the readies
+       checked in and after reset by ``unit-pd_mem`` and by the top-level
+       memory model in every test (``rst_global``, ``rst_commit``,
+       ``san_rst`` reset mid-traffic).
