@@ -158,8 +158,10 @@ Verilator.
        sanitize is kept as the line's bit in the model rather than as a stored
        line, because a block has 2,097,152 lines. Contents persist across
        ``rst_n``. It checks burst
-       attributes, stable handshakes, ``axi_rready`` and ``axi_bready`` held
-       high, and that no read and write of one line are open at once.
+       attributes, stable handshakes, ``axi_rready`` and ``axi_bready`` low
+       during ``rst_n`` and high from the third edge after it, and that no
+       read and write of one line are open at once. It presents no response
+       before that edge.
    * - APB agent
      - APB4 reads and writes with strobes and a varying ``PPROT``. The test
        layer predicts ``PSLVERR`` and ``RCFG_STATUS.LAST_ERR`` for every write.
