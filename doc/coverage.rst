@@ -45,11 +45,10 @@ The target fails when any of the following holds:
 Results
 ~~~~~~~
 
-The figures below come from one ``.ci/run`` on a clean clone, whose test
-command ran ``make coverage`` whole: 14 unit testbenches and the 95 tests of
-the top-level list, every run passing and every figure met, merged from the
-109 databases of those runs. The pick bench of the tracker's release and a
-new ``pd_hin`` case were added after that run and are not in these figures.
+The figures below come from one ``.ci/run`` on a clean clone restricted to two
+cores, whose test command ran ``make coverage`` whole: 15 unit testbenches and
+the 95 tests of the top-level list, every run passing and every figure met,
+merged from the 110 databases of those runs.
 
 .. list-table::
    :header-rows: 1
@@ -65,7 +64,7 @@ new ``pd_hin`` case were added after that run and are not in these figures.
      - 9 of 9 (100%)
      - 30 of 30 (100%)
    * - ``csr`` (``pd_csr``, ``pd_rcfg``)
-     - 313 of 314 (99.7%)
+     - 312 of 313 (99.7%)
      - 241 of 241 (100%)
    * - ``pd_dec``
      - 42 of 42 (100%)
@@ -80,8 +79,8 @@ new ``pd_hin`` case were added after that run and are not in these figures.
      - 12 of 12 (100%)
      - 14 of 14 (100%)
    * - ``pd_mem``
-     - 19 of 19 (100%)
-     - 40 of 40 (100%)
+     - 20 of 20 (100%)
+     - 42 of 42 (100%)
    * - ``pd_qos``
      - 40 of 40 (100%)
      - 98 of 98 (100%)
@@ -92,24 +91,24 @@ new ``pd_hin`` case were added after that run and are not in these figures.
      - 133 of 133 (100%)
      - 208 of 208 (100%)
    * - ``pd_tel``
-     - 64 of 64 (100%)
-     - 141 of 142 (99.3%)
+     - 66 of 66 (100%)
+     - 137 of 138 (99.3%)
    * - Total
-     - 844 of 845 (99.9%)
-     - 1,204 of 1,207 (99.8%)
+     - 846 of 847 (99.9%)
+     - 1,202 of 1,205 (99.8%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
 Toggle and expression coverage are not collected. Every listed cover point was
-hit, the port reset as a completion leaves 18 times and as a snoop leaves
+hit, the port reset as a completion leaves 16 times and as a snoop leaves
 twice.
 
-That run shared eight cores with other builds and a synthesis run, and the
-instrumented top-level build was then given two build jobs, so Verilator
-split its C++ into two compile units and the build took about 38 minutes.
-The coverage step as a whole, with the unit benches, lint, elaboration and
-the proofs, took 2,576 s. The top-level build now gets the test jobs
-(``COV_TOP_BUILD_JOBS``), and the two reset-QoS sanitize tests start first;
-the step has not been timed since.
+On its two cores the test command, with the unit benches, lint, elaboration
+and the proofs and with the planted faults running beside it at a lower
+priority, took 3,483 s. The instrumented top-level build took 483 s of that
+(Verilator 46 s of processing, the rest its C++ on two build jobs) while the
+unit benches were built beside it. The four sanitize tests start first
+(``COV_FIRST``) and took 2,782 s of processor time of the 3,779 s that the
+top-level tests took.
 
 Cover points
 ~~~~~~~~~~~~
