@@ -127,38 +127,26 @@ most of it the precompiled headers of the faulted copies.
 
 The generated code that runs once (constructors, coverage tables, the settle
 at time zero) is compiled without optimization and the evaluation code at
-`-O1` (`VFLAGS_OPT`). Before these changes CI passed in 2,378 s on an 8-core
-CI machine, and a clean clone on a shared 8-core machine took 2,576 s for the
-test command and 867 s for the planted faults. Restricted to two cores the
-test command alone took 3,758 s. The parts below were then timed on a
-machine of 6 cores shared with other builds at a load average of 8 to 12, so
-the processor time is the firmer figure.
+`-O1` (`VFLAGS_OPT`). That saves far more build time than it costs in run
+time: the C++ of the instrumented top-level build took 1,434 s on two build
+jobs before and 634 s after (505 s of processor time), while the `pd_sf`
+bench runs about 9% longer
+(182 s and 199 s of processor time, side by side) because the constructors of
+testbench classes are among the unoptimized code.
 
-| part | command | cores | wall | processor time |
+| run | cores | test command | whole run | closing line |
 |---|---|---|---|---|
-| instrumented top-level build | `make build/cov/top/sim TOP_JOBS=2` | 2 build jobs | 634 s | 505 s (Verilator 64 s) |
-| longest top-level test on that build | `release_inflight` seed 52 | 1 | 804 s | 633 s |
-| every unit bench with coverage, built and run | `make -j2 -k cov-units JOBS=2` under `taskset` to two cores | 2 | 1,030 s | 1,566 s |
-| planted faults beside it, baselines from the coverage verdicts | `nice make mutants-ci MUTANT_JOBS=2 MUTANT_BASELINE=...` on the same two cores | 2 | 2,888 s from the same start | 3,067 s |
+| clean clone, `taskset` to two cores, empty `HOME`, the other cores busy with other builds | 2 | 3,483 s | 4,860 s (81 min) | 110 passed, 0 failed |
+| clean clone, every core this machine gives, empty `HOME`, a layout run sharing the cores for the first 26 minutes and stopped for the rest | 6 | 2,230 s | 2,449 s (41 min) | 110 passed, 0 failed |
 
-The top-level build took 93 s of Verilator and 1,434 s of C++ on two build
-jobs before, all of it at `-O1`. The unoptimized files hold no evaluation
-code, but they do hold the constructors of testbench classes.
-`release_inflight` took 590 s of processor time on the old build, on a less
-loaded machine. Run side by side, the `pd_sf` bench took 182 s with the old flags
-and 199 s with the new ones (9% more), and an earlier pair gave 190 s and
-211 s. The planted faults ended with 99 passed and 2 failed (M01 and M33,
-both waived), as in `doc/mutants.rst`, and every unit bench passed. The other
-top-level tests and the whole `.ci/run` have not been run since these changes.
-
-The whole run is estimated from these figures, with the top-level tests at
-their earlier 3,309 s of processor time plus 10% and formal, lint and
-elaboration at about 300 s. That is 505 + 3,640 + 1,566 + 3,067 + 300 =
-9,078 s of processor time, or 76 minutes on two fully used cores, so about 80
-to 90 minutes on two cores. On 8 cores the same work is 19 minutes, and the
-longest path (Verilator on the top level, its C++ on 8 jobs, the longest test
-and the merge, about 16 minutes) is shorter, so a run is expected to take 20
-to 25 minutes.
+The two-core run was made on the tree before the last changes to the
+gate-level targets, the include's tracker define and the documents. In both
+runs the planted faults ended with 99 passed and 2 failed (M01 and
+M33, both waived). The two-core run is within the 120 minutes allowed for a
+two-core machine. The 30-minute target on 8 cores has not been measured
+since these changes; on 6 shared cores the run took 41 minutes (see Known
+issues). Before these changes CI passed in 2,378 s on an 8-core CI machine,
+and the test command alone took 3,758 s on two cores.
 
 | target | what it does |
 |---|---|
@@ -230,5 +218,5 @@ the specified three to four ticks.
 | With `PD_RD_IDS` and `PD_WR_IDS` set to 64, completions reached the wrong tag within a few hundred cycles of traffic from several hosts (`all_hosts` seed 2), so some part of the design or testbench assumes 256 AXI IDs. | Not debugged; the release size of 256 IDs passes every test, and the reduction was dropped. |
 | Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Behaviour specified from the RTL in the latest review of the specification (APB transfers at the first edges after `rst_n`, several ports' protocol errors meeting a nearly full `PERR_LOG`, a W1C clear meeting an event, a `SAN_ERR` clear meeting error responses, `STATUS` in the first cycle of a port reset) has no test of its own. | Found by comparing the specification with the RTL at its ports and registers. |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
-| CI with the coverage step is not shown to fit 30 minutes on 8 cores, and its time on 2 cores was not measured to the end (see Running). | The one timed run shared its cores with other builds; the two-core run started late in the work. |
+| CI is not shown to fit 30 minutes on 8 cores. A clean clone took 2,449 s (41 min) on 6 cores, 26 minutes of it shared with a layout run, and 4,860 s (81 min) restricted to two cores (see Running). | This machine gives 6 cores and was shared; the four sanitize tests take about 12 minutes each, 2,782 s of the 3,779 s of processor time of the top-level tests, and start first. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
