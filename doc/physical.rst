@@ -725,6 +725,12 @@ detailed routing 111 minutes after its start. The last complete
 cells, 6 macros, 3 cores), passed with no DRC, 971.0 ps and 14.8 ps of setup
 and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
 
+A second run of ``pd_haz``, from the RTL of the present tree, gave the same
+global-route figures to the last digit (35,398 cells, 15.2 ps and 30.8 ps).
+It reached detailed routing 51 minutes after its start on two cores and was
+still in the first pass, at 9.6 GB, when this record was written, so it has no
+result either. Its run was held for about 15 minutes while a CI run was timed.
+
 .. list-table:: State of every unit
    :header-rows: 1
 
@@ -743,7 +749,7 @@ and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
    * - ``pd_haz``
      - 31,371 and 8 macros
      - release
-     - detailed routing not finished
+     - detailed routing not finished in two runs
    * - ``pd_mem``
      - about 50,200
      - release
@@ -785,7 +791,7 @@ The synthesized counts are from the flow's synthesis step of each unit
 (``make pnr-<unit> PNR_TARGET=synth``) where one was run, and otherwise from
 the unit lines of ``make synth`` divided by the number of instances (marked
 "about"). ``pd_hin`` is 34,029 cells with both 64 trackers and 64 AXI IDs, and
-the IDs do not reach it. No unit was laid out a second time.
+the IDs do not reach it. Only ``pd_haz`` was laid out a second time.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
