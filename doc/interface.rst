@@ -181,57 +181,75 @@ Per-port and per-channel signals are flattened vectors. The field of host ``h``
    :header-rows: 1
 
    * - Signal
+     - Dir
      - Width
      - Value or meaning
    * - ``axi_awvalid``, ``axi_awready``
+     - out, in
      - 1
      - write address handshake
    * - ``axi_awid``
+     - out
      - 8
      - write ID, 256 outstanding
    * - ``axi_awaddr``
+     - out
      - 40
      - line address, bits [5:0] zero
    * - ``axi_awlen``, ``axi_awsize``, ``axi_awburst``
+     - out
      - 8, 3, 2
      - 0, 6 (64 bytes), INCR
    * - ``axi_awcache``, ``axi_awprot``
+     - out
      - 4, 3
      - 0011, 000
    * - ``axi_wvalid``, ``axi_wready``
+     - out, in
      - 1
      - write data handshake
    * - ``axi_wdata``, ``axi_wstrb``, ``axi_wlast``
+     - out
      - 512, 64, 1
      - data, byte strobes, always 1
    * - ``axi_bvalid``, ``axi_bready``
+     - in, out
      - 1
      - write response handshake; ``axi_bready`` is high outside reset
    * - ``axi_bid``, ``axi_bresp``
+     - in
      - 8, 2
      - response ID and status
    * - ``axi_arvalid``, ``axi_arready``
+     - out, in
      - 1
      - read address handshake
    * - ``axi_arid``
+     - out
      - 8
      - read ID, 256 outstanding
    * - ``axi_araddr``
+     - out
      - 40
      - line address, bits [5:0] zero
    * - ``axi_arlen``, ``axi_arsize``, ``axi_arburst``
+     - out
      - 8, 3, 2
      - 0, 6, INCR
    * - ``axi_arcache``, ``axi_arprot``
+     - out
      - 4, 3
      - 0011, 000
    * - ``axi_rvalid``, ``axi_rready``
+     - in, out
      - 1
      - read data handshake; ``axi_rready`` is high outside reset
    * - ``axi_rid``, ``axi_rdata``, ``axi_rresp``, ``axi_rlast``
+     - in
      - 8, 512, 2, 1
      - read response
    * - ``axi_ruser``
+     - in
      - 1
      - bit 0 set: the memory corrected an error in this line
 
@@ -1565,7 +1583,7 @@ later. A write of an enable register applies to the events from cycle
    * - 0x0000
      - ``ID``
      - RO
-     - [31:0] 0x5044_0001
+     - [31:0] block identifier (0x5044_0001)
    * - 0x0004
      - ``INSTANCE``
      - RO
@@ -1591,11 +1609,13 @@ later. A write of an enable register applies to the events from cycle
    * - 0x0014
      - ``FM_IRQ_ENABLE``
      - RW
-     - same bits (0); an event sets its status bit only when enabled
+     - same fields as ``FM_IRQ_STATUS`` (0); an event sets its status bit
+       only when enabled
    * - 0x0018
      - ``FM_IRQ_MASK``
      - RW
-     - same bits (0); ``irq_fm`` is the OR of status bits not masked
+     - same fields as ``FM_IRQ_STATUS`` (0); ``irq_fm`` is the OR of status
+       bits not masked
    * - 0x001C
      - ``PERR_LOG``
      - RO, read pops
@@ -1631,19 +1651,18 @@ later. A write of an enable register applies to the events from cycle
    * - 0x0110
      - ``TBL_ADDR``
      - RW
-     - [10:0] INDEX, [13:12] HOST, [16] SEL (0 forward map of HOST, 1 reverse
-       table) (0)
+     - [10:0] INDEX (0), [13:12] HOST (0), [16] SEL, 0 for the forward map of
+       HOST and 1 for the reverse table (0)
    * - 0x0114
      - ``TBL_DATA0``
      - RO
-     - reading performs the table read: forward entry in [15:0] ([15:14]
-       owner, bit 13 valid, 12 shared, 11 owner-may-hold, [10:0] pool block),
-       or reverse entry bits [31:0]
+     - [31:0] the forward entry in bits [15:0], or reverse entry bits [31:0]
+       (see Table entries); reading performs the table read
    * - 0x0118
      - ``TBL_DATA1``
      - RO
-     - reverse entry bits [52:32] of the last table read, 0 after a forward
-       map read
+     - [20:0] reverse entry bits [52:32] of the last table read, 0 after a
+       forward map read
    * - 0x0200
      - ``SF_CTRL``
      - RW
@@ -1682,9 +1701,39 @@ and may insert wait states, as ``MAP_CMD`` does. Their ``PSLVERR`` comes from
 that unit and does not change ``LAST_ERR``. An address in either region whose
 bits [1:0] are not zero is unmapped and is refused without reaching the unit.
 
-The reverse entry holds the state in bits [2:0], the owner in [4:3], the
-per-host valid bits in [8:5] and the host block index of host ``h`` in
-``[9 + 11*h +: 11]``.
+.. list-table:: Table entries
+   :header-rows: 1
+
+   * - Entry
+     - Bits
+     - Field
+   * - forward
+     - [10:0]
+     - ``POOL_BLOCK``, the pool block
+   * - forward
+     - [11]
+     - ``OMH``, owner-may-hold
+   * - forward
+     - [12]
+     - ``SHARED``
+   * - forward
+     - [13]
+     - ``VALID``
+   * - forward
+     - [15:14]
+     - ``OWNER``, the owner of the block
+   * - reverse
+     - [2:0]
+     - ``STATE`` (see Block states)
+   * - reverse
+     - [4:3]
+     - ``OWNER``
+   * - reverse
+     - [8:5]
+     - ``HVALID``, the valid bit of host ``h`` in bit ``5 + h``
+   * - reverse
+     - [9 + 11 * h +: 11]
+     - ``HBLK``, the host block index of host ``h``
 
 Refusals are checked in a fixed order. A ``MAP_CMD`` write checks codes 1, 2, 3 and 4 in that order. A commit
 checks the decoders first, in the order host times four plus decoder, each
@@ -1792,7 +1841,7 @@ moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
    * - 0x0C + 0x10 * d
      - ``DEC_DPA_BASE[d]``
      - RW
-     - [9:0] DPA bits [37:28] (0)
+     - [9:0] device address bits [37:28] (0)
    * - 0x80
      - ``QOS_WEIGHT``
      - RW
@@ -1840,11 +1889,11 @@ moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
    * - 0xC4
      - ``HOST_IRQ_ENABLE``
      - RW
-     - [0] (0)
+     - same fields as ``HOST_IRQ_STATUS`` (0)
    * - 0xC8
      - ``HOST_IRQ_MASK``
      - RW
-     - [0] (0)
+     - same fields as ``HOST_IRQ_STATUS`` (0)
 
 The background requester has the QoS registers ``QOS_WEIGHT`` to ``QOS_PARK``
 at 0x1480 to 0x14A0. Their reset values differ from the hosts' in two fields,
@@ -1909,8 +1958,9 @@ cycle ``D - 4`` or later counts after the clear.
    * - 0x0324
      - ``SCRUB_POS``
      - RW
-     - [31:0] next pool line to read, [31:21] block and [20:0] line (0); a
-       write while ``EN`` is 1 answers ``PSLVERR`` and changes nothing
+     - [31:0] next pool line to read, with the block in bits [31:21] and the
+       line in bits [20:0] (0); a write while ``EN`` is 1 answers ``PSLVERR``
+       and changes nothing
    * - 0x0328
      - ``SCRUB_STATUS``
      - RO
@@ -1947,9 +1997,9 @@ them read one after the other may reflect different cycles.
    * - 0x0340 + 0x10 * h
      - ``ERRLOG_HEAD[h]``
      - RO
-     - head of host ``h``'s log: [0] VALID, [3:1] KIND, [7:4] INFO, [8] AVALID,
-       [15:12] COUNT, entries held, 0 to 8, [31:16] OVERFLOW, reports dropped
-       since the last clear, saturating (0)
+     - [0] VALID, [3:1] KIND, [7:4] INFO, [8] AVALID, [15:12] COUNT, entries
+       held, 0 to 8, [31:16] OVERFLOW, reports dropped since the last clear,
+       saturating (0 each); head of host ``h``'s log
    * - 0x0344 + 0x10 * h
      - ``ERRLOG_ADDR_LO[h]``
      - RO
@@ -1966,8 +2016,8 @@ them read one after the other may reflect different cycles.
    * - 0x0380
      - ``FM_ERRLOG_HEAD``
      - RO
-     - head of the fabric manager's log, fields as ``ERRLOG_HEAD``; OVERFLOW
-       also counts lost events (0)
+     - same fields as ``ERRLOG_HEAD`` (0 each); head of the fabric manager's
+       log, whose OVERFLOW also counts lost events
    * - 0x0384
      - ``FM_ERRLOG_ADDR_LO``
      - RO
@@ -1979,7 +2029,7 @@ them read one after the other may reflect different cycles.
    * - 0x038C
      - ``FM_ERRLOG_CTRL``
      - WO
-     - as ``ERRLOG_CTRL``
+     - same fields as ``ERRLOG_CTRL``
 
 A head register of an empty log reads 0 except ``COUNT`` and ``OVERFLOW``, and
 the address registers of an entry with ``AVALID`` 0 read 0. ``POP`` and
@@ -2029,7 +2079,7 @@ region do not change ``RCFG_STATUS.LAST_ERR``.
    * - 0x0414
      - ``CM_EST``
      - RO
-     - reading performs the query: [15:0] estimate
+     - [15:0] estimate; reading performs the query
    * - 0x0500 + 0x40 * h
      - ``RD_CNT[h]``
      - RO
