@@ -116,6 +116,11 @@ class pd_tests;
       "latency_scrub": t_latency_scrub();
       "p99_scrub": t_p99_scrub();
       "bg_selfcheck": t_bg_selfcheck();
+      "apb_rst": t_apb_rst();
+      "perr_full": t_perr_full();
+      "w1c_event": t_w1c_event();
+      "san_err_clear": t_san_err_clear();
+      "port_rst_status": t_port_rst_status();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -752,4 +757,5 @@ class pd_tests;
   `include "pd_tests_tel.svh"
   `include "pd_tests_bg.svh"
   `include "pd_tests_reset.svh"
+  `include "pd_tests_spec.svh"
 endclass
