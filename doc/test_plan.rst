@@ -437,6 +437,11 @@ The tests of errors around reconfiguration run 13,000 to 19,000 cycles each,
 and ``rcfg_random_err`` about 75,000 cycles, which took 75 seconds on a loaded
 host.
 
+The register-timing tests (``apb_rst``, ``perr_full``, ``w1c_event``,
+``san_err_clear`` and ``port_rst_status``) drive their APB transfers cycle by
+cycle, so each check lands on a stated cycle. They run 2,400 to 5,700 cycles
+each and took 11 seconds together with ``smoke`` on two jobs.
+
 Two tests run a whole sanitize of 2,097,152 lines: ``dirty_reuse`` and
 ``release_inflight``. In ``dirty_reuse`` the sanitize took about 2.1 million
 cycles, close to its floor of one zero write a cycle, and the run of 2.1
@@ -1056,6 +1061,63 @@ Tests
        source order and one never reported, a scrub read of a free block and
        one behind the start, lines a run did not read, a write-back with other
        data than the line and one of a line read clean must each be reported.
+   * - ``apb_rst``
+     - 95
+     - Eleven APB transfers, each against its own ``rst_n`` pulse of eight
+       cycles, with the setup phase opened in the cycle before the fall, set
+       up while ``rst_n`` is low, or set up at the first, second or third
+       rising edge after the rise. Every transfer must see ``PREADY`` exactly
+       in the fourth cycle after the rise. Those set up before the third edge
+       must end in ``PSLVERR``, a read of ``ID`` returning zero and a write
+       of ``FM_IRQ_MASK`` leaving it at zero. Set up at the third edge, ``ID``
+       and ``STATUS`` (``INIT_DONE`` 0, every port in reset) read their values
+       and the write lands. A register file that answers within the first
+       three cycles, takes a setup phase one edge early or late, or lets an
+       early write land fails.
+   * - ``perr_full``
+     - 96
+     - Port 0 puts four to eight reserved-opcode errors into ``PERR_LOG`` one
+       at a time, and then the ports named present a reserved opcode in one
+       cycle: all four against four to eight entries, ports 1 and 3 against
+       seven, ports 1 to 3 against six. The log must hold the fill entries and
+       then the new ones in port order while it has room, each with kind 3, its
+       host and its tag, and must then read empty. ``LOST`` must be set at the
+       first read alone, and only when an error found the log full.
+       ``PORT_ERR`` must show every port named, whether its error was logged or
+       dropped. A log that takes the ports in another order, holds more or
+       fewer than eight, or loses or keeps ``LOST`` wrongly fails.
+   * - ``w1c_event``
+     - 97
+     - A write of ones to ``PORT_ERR`` meets reserved-opcode errors of the four
+       ports presented two and one cycles before the cycle ``D`` of its
+       ``PREADY``, in ``D`` and one cycle after, rotated over the ports in four
+       rounds. The write must take no wait state, the bits of errors presented
+       before ``D`` must be cleared and the others kept. The same is done for
+       ``PROTO_ERR`` in ``FM_IRQ_STATUS`` and ``irq_fm`` with one port at a
+       time, from three cycles before ``D`` to two after. Writes without
+       ``PSTRB[0]`` must clear neither register. A clear that takes effect a
+       cycle early or late, or one that ignores ``PSTRB``, fails.
+   * - ``san_err_clear``
+     - 98
+     - During the sanitize of a dirty block, six rounds of 16 failed zero
+       writes per channel. A ``SAN_ERR`` write of a random value is placed
+       after 6 to 16 of the round's error responses. After the last one,
+       ``COUNT`` must equal the error responses accepted on the B channels in
+       cycle ``D - 4`` or later, ``D`` being the cycle of the write's
+       ``PREADY``, and ``BLOCK`` must still name the block. The test fails
+       unless some round has an error response in cycle ``D - 5`` and some in
+       ``D - 4``. A clear that takes one response too many or too few, or that
+       changes ``BLOCK``, fails. ``rst_n`` then stops the sanitize.
+   * - ``port_rst_status``
+     - 99
+     - Sixteen resets of idle ports, four per port, with a ``STATUS`` read
+       whose ``PREADY`` falls in the cycle before the first cycle of the reset,
+       in it, and one and two cycles after. ``PORT_READY`` must read 1 before,
+       ``PORT_IN_RESET`` 1 after, and both 0 in the first cycle, in which
+       ``host_ready`` must also be low. The other ports must read ready and not
+       in reset, and the port must read ready again after it leaves reset. A
+       ``PORT_READY`` that lags ``host_ready`` or a ``PORT_IN_RESET`` set a
+       cycle early or late fails.
 
 
 Performance measurements
@@ -1292,6 +1354,15 @@ Tests not yet written
        on one channel in every cycle
      - The query waits for a free cycle by design (see the README known
        issues), so a test could only show the wait.
+   * - A ``PERR_LOG`` read whose pop falls in the cycle in which the log
+       takes events
+     - The specification does not tie the cycle of the pop to the cycle of
+       the read's ``PREADY``, so a test could not aim at it.
+   * - A protocol error dropped because its port passes another source's
+       event in the same cycle, and a write of ``SF_TO_CNT`` or of an enable
+       register meeting an event
+     - Not yet written. ``w1c_event`` covers the W1C rule for ``PORT_ERR`` and
+       ``FM_IRQ_STATUS`` alone.
    * - A port reset asserted at each offset of -2 to +2 cycles around a
        completion and around a snoop of that port, with the other hosts under
        traffic
