@@ -440,7 +440,10 @@ host.
 The register-timing tests (``apb_rst``, ``perr_full``, ``w1c_event``,
 ``san_err_clear`` and ``port_rst_status``) drive their APB transfers cycle by
 cycle, so each check lands on a stated cycle. They run 2,400 to 5,700 cycles
-each and took 11 seconds together with ``smoke`` on two jobs.
+each and took 11 seconds together with ``smoke`` on two jobs. They also pass
+on seeds 101 to 106. In a local build that was not kept, every one of them
+failed on its seed once its rule was moved by one cycle, or the log depth by
+one entry, in either direction.
 
 Two tests run a whole sanitize of 2,097,152 lines: ``dirty_reuse`` and
 ``release_inflight``. In ``dirty_reuse`` the sanitize took about 2.1 million
