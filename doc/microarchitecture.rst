@@ -831,7 +831,9 @@ Parking and re-injection
    and neither buffer can overflow. The tracker releases at most one entry per
    lane per cycle (``trk_rel_*``). A release wakes every slot waiting on that
    entry and every slot waiting on a full tracker, including a request parking
-   on it in the same cycle. Ready slots are re-injected lowest slot first.
+   on it in the same cycle. A release of either lane wakes the full-tracker
+   slots of both, because a lane can wait on a full tracker while the other
+   lane holds every entry. Ready slots are re-injected lowest slot first.
 
 Tracker
    Each entry holds its lane, line, kind, set and way (write kind), and for
@@ -839,16 +841,17 @@ Tracker
    entry is active while any host state is not idle or its translation is in
    progress, and released when all are idle. The snoop ID of an entry's
    snoops is its index. Lane 0 allocates the lowest free entry and lane 1 the
-   highest; lane 1 may allocate only when at least two are free. Hosts in port
-   reset are dropped from the mask at allocation. A global counter raises a
-   tick every ``SF_CTRL.TICK`` cycles. Each entry counts the ticks since its
-   allocation, and on the tick after ``PD_SF_TO_TICKS`` of them the block
-   completes every host state that is not idle and reports those hosts on
-   ``sf_to_hosts``, except a host whose response is accepted in that cycle. An
-   entry whose states are all idle, with no translation in flight, is released
-   at the earliest three cycles later. The release pick of each lane rotates
-   from the entry it released last, so an idle entry waits for at most 63
-   other releases of its lane.
+   highest. Lane 1 may allocate only when at least two entries are free at the
+   start of the cycle, so the two lanes can take the last two in one cycle.
+   Hosts in port reset are dropped from the mask at allocation. A global
+   counter raises a tick every ``SF_CTRL.TICK`` cycles. Each entry counts the
+   ticks since its allocation, and on the tick after ``PD_SF_TO_TICKS`` of
+   them the block completes every host state that is not idle and reports
+   those hosts on ``sf_to_hosts``, except a host whose response is accepted
+   in that cycle. An entry whose states are all idle, with no translation in
+   flight, is released at the earliest three cycles later. The release pick
+   of each lane rotates from the entry it released last, so an idle entry
+   waits for at most 63 other releases of its lane.
 
 Snoop path
    An entry that needs translation is picked (rotating priority), the

@@ -131,6 +131,8 @@ module pd_sf (
   wire [C*H-1:0] lane_alloc_mask;
   wire [C-1:0] trk_rel_vld;
   wire [C*ID_W-1:0] trk_rel_id;
+  wire [C-1:0] lane_rel_vld;
+  wire [C*ID_W-1:0] lane_rel_id;
   wire [C-1:0] lane_alloc_sweep;
   wire trk_sweep_live;
 
@@ -157,6 +159,14 @@ module pd_sf (
   wire [ID_W-1:0] snp_rd_id;
   wire [PD_CLINE_W-1:0] trk_rd_line;
   wire trk_rd_lane;
+
+  // A lane can wait on a full tracker while the other lane holds every entry,
+  // so each lane also takes the other lane's release when it has none of its
+  // own, to wake its full-tracker waiters. An entry belongs to one lane at a
+  // time, so that ID matches none of the lane's entry waiters.
+  assign lane_rel_vld = {C{|trk_rel_vld}};
+  assign lane_rel_id[0+:ID_W] = trk_rel_vld[0] ? trk_rel_id[0+:ID_W] : trk_rel_id[ID_W+:ID_W];
+  assign lane_rel_id[ID_W+:ID_W] = trk_rel_vld[1] ? trk_rel_id[ID_W+:ID_W] : trk_rel_id[0+:ID_W];
 
   genvar c;
   generate
@@ -191,8 +201,8 @@ module pd_sf (
           .lane_alloc_way  (lane_alloc_way[c*PD_SF_WAY_W+:PD_SF_WAY_W]),
           .lane_alloc_wr   (lane_alloc_wr[c]),
           .lane_alloc_mask (lane_alloc_mask[c*H+:H]),
-          .trk_rel_vld     (trk_rel_vld[c]),
-          .trk_rel_id      (trk_rel_id[c*ID_W+:ID_W]),
+          .trk_rel_vld     (lane_rel_vld[c]),
+          .trk_rel_id      (lane_rel_id[c*ID_W+:ID_W]),
           .lane_alloc_sweep(lane_alloc_sweep[c]),
           .hin_port_rst    (hin_port_rst),
           .walk_go         (walk_go),
