@@ -211,8 +211,14 @@ package pd_sf_ref_pkg;
       return active.size();
     endfunction
 
-    function automatic bit tracker_full(int lane);
-      return lane == 0 ? active.size() >= PD_TRK_ENTRIES : active.size() >= PD_TRK_ENTRIES - 1;
+    // Lane 1 needs two entries free at the start of the cycle, so an entry that
+    // lane 0 takes in the same cycle still counts as free for it.
+    function automatic bit tracker_full(int lane, longint now);
+      int held = 0;
+      if (active.size() >= PD_TRK_ENTRIES) return 1;
+      if (lane == 0) return 0;
+      foreach (active[i]) held += int'(!(active[i].lane == 0 && active[i].alloc == now));
+      return held >= PD_TRK_ENTRIES - 1;
     endfunction
 
     function automatic sf_entry entry_of_line(int lane, line_t line);
@@ -285,7 +291,7 @@ package pd_sf_ref_pkg;
             way = -1;
             for (int w = PD_SF_WAYS - 1; w >= 0; w--) if (!way_pending(lane, set, w)) way = w;
           end
-          if (way < 0 || tracker_full(lane)) begin
+          if (way < 0 || tracker_full(lane, now)) begin
             full_waiters.push_back(seq);
             full_parks++;
             return DEC_PARK_FULL;
@@ -308,7 +314,7 @@ package pd_sf_ref_pkg;
           plru_update(key, hit);
           return DEC_PASS;
         end
-        if (tracker_full(lane)) begin
+        if (tracker_full(lane, now)) begin
           full_waiters.push_back(seq);
           full_parks++;
           return DEC_PARK_FULL;
@@ -321,7 +327,7 @@ package pd_sf_ref_pkg;
         return DEC_PARK_ENTRY;
       end
       if (omh && owner != host && !acked) begin
-        if (tracker_full(lane)) begin
+        if (tracker_full(lane, now)) begin
           full_waiters.push_back(seq);
           full_parks++;
           return DEC_PARK_FULL;

@@ -19,6 +19,7 @@ module tb_pd_sf;
   localparam int RELEASE_WINDOW = 400;
   localparam int MODEL_TRK_LIMIT = PD_TRK_ENTRIES * 5 / 8;
   localparam int CREDIT_CAP = 6;
+  localparam int REQ_IDS = 1 << PD_TRK_W;
 
   localparam int ST_HAZ = 0;
   localparam int ST_SF = 1;
@@ -309,6 +310,7 @@ module tb_pd_sf;
   logic [10:0] sweep_block;
   bit [HOSTS-1:0] sweep_hosts;
   longint sweep_start;
+  longint sweep_foreign_write[longint];
 
   function automatic void check(bit ok, string what);
     // verilator no_inline_task
@@ -359,15 +361,20 @@ module tb_pd_sf;
     int hidx;
     int src = host >= HOSTS ? int'(PD_SRC_BG) : host;
     int index = -1;
-    for (int i = 0; i < PD_TRK_DEPTH; i++) begin
-      int candidate = (rid_next[src] + i) % PD_TRK_DEPTH;
+    // ids from the whole index field, because pd_sf keeps nothing per tag and the
+    // tests send more than a reduced tag tracker holds
+    for (int i = 0; i < REQ_IDS; i++) begin
+      int candidate = (rid_next[src] + i) % REQ_IDS;
       if (!key_seq.exists((src << PD_TRK_W) + candidate)) begin
         index = candidate;
         break;
       end
     end
-    if (index < 0) return -1;
-    rid_next[src] = (index + 1) % PD_TRK_DEPTH;
+    if (index < 0) begin
+      check(0, $sformatf("no free request id for source %0d", src));
+      return -1;
+    end
+    rid_next[src] = (index + 1) % REQ_IDS;
     seq = next_seq++;
     r.seq = seq;
     r.lane = lane;
@@ -586,6 +593,10 @@ module tb_pd_sf;
           if (!reqs[seq].write) may_pres[lk][reqs[seq].host] = 1'b1;
           if (reqs[seq].omh) may_pres[lk][reqs[seq].owner] = 1'b1;
           if (!reqs[seq].write && !hin_port_rst[reqs[seq].host]) pend_rd[reqs[seq].host][lk] = seq;
+        end
+        if (sweep_on && !reqs[seq].bg && reqs[seq].write && !sweep_hosts[reqs[seq].host]) begin
+          bit in_block = block_of(reqs[seq].line) == sweep_block;
+          if (in_block && !sweep_foreign_write.exists(lk)) sweep_foreign_write[lk] = cycle;
         end
         model_decide(seq);
         reqs[seq].first_pass = reqs[seq].park == PARK_NONE;
@@ -1037,7 +1048,10 @@ module tb_pd_sf;
               line
               ));
       end
+      // a write of a host the sweep leaves alone snoops the swept host for itself
       foreach (outst[h][id]) begin
+        longint lk = line_key(outst[h][id].lane, outst[h][id].line);
+        if (sweep_foreign_write.exists(lk) && outst[h][id].sent > sweep_foreign_write[lk]) continue;
         if (block_of(outst[h][id].line) == sweep_block && !outst[h][id].to_maybe)
           check(0, $sformatf(
                 "sweep of block %h done with the snoop of line %h to host %0d unanswered",
@@ -1066,6 +1080,7 @@ module tb_pd_sf;
     sweep_block = block;
     sweep_hosts = host_only ? HOSTS'(1 << host) : '1;
     sweep_start = cycle;
+    sweep_foreign_write.delete();
     sweep_on = 1;
     sweep_done_seen = 0;
     rcfg_sw_vld = 1'b1;
@@ -1285,6 +1300,8 @@ module tb_pd_sf;
         // first cycle of the reset, hin_port_rst follows in the next
         port_rst_n[h] = 1'b0;
       end else if (!port_rst_n[h] && !hin_port_rst[h]) begin
+        // requests woken by the answers below decide with the host in reset
+        model.in_reset[h] = 1'b1;
         rst_rise[h] = cycle;
         holds[h].delete();
         foreach (pend_rd[h][lk]) reqs[pend_rd[h][lk]].snooped = 1;
@@ -1732,6 +1749,7 @@ module tb_pd_sf;
     if (run("latency")) test_latency();
     if (run("set_bypass")) test_set_bypass();
     if (run("tracker_full")) test_tracker_full();
+    if (run("full_other_lane")) test_full_other_lane();
     if (run("evict_all_held")) test_evict_all_held();
     if (run("timeout")) test_timeout();
     if (run("evict_parked_write")) test_evict_parked_write();

@@ -218,6 +218,56 @@
     drain("tracker full");
   endtask
 
+  // directed: lane 0 holds every tracker entry and a lane 1 write waits on the
+  // full tracker; the releases of lane 0 must wake it
+  task automatic test_full_other_lane();
+    // verilator no_inline_task
+    line_t lane0[PD_TRK_ENTRIES];
+    line_t target;
+    int writes[$];
+    int waiter;
+    phase = "full by the other lane";
+    reset_dut(2, 0, 0);
+    host_mode(3, 0, 1, 10, 0, 0);
+    foreach (lane0[i]) lane0[i] = set_line(0, BLK_PLAIN, i, 900);
+    target = set_line(1, BLK_PLAIN, 5, 900);
+    foreach (lane0[i]) void'(send(0, 3, PD_LOP_RD, lane0[i]));
+    void'(send(1, 3, PD_LOP_RD, target));
+    wait_all(4000);
+
+    foreach (lane0[i]) writes.push_back(send(0, 0, PD_LOP_WR, lane0[i]));
+    idle(300);
+    check(sf_trk_count == PD_TRK_ENTRIES, $sformatf(
+          "full by the other lane: lane 0 holds %0d entries, expected %0d", sf_trk_count,
+          PD_TRK_ENTRIES));
+    waiter = send(1, 2, PD_LOP_WR, target);
+    idle(100);
+    check(reqs[waiter].state == ST_SF, "full by the other lane: the lane 1 write waits");
+    check(snoops_of(3, 1, target) == 0, "full by the other lane: no entry for the lane 1 write");
+
+    host_mode(3, 90, 1, 10, 0, 0);
+    wait_issued(waiter, 4000);
+    check(reqs[waiter].state >= ST_MEM, $sformatf(
+          "full by the other lane: lane 1 write not issued %0d cycles after host 3 answers",
+          4000));
+    check(snoops_of(3, 1, target) == 1 && ack_of(1, target) >= 0 &&
+          reqs[waiter].iss > ack_of(1, target), $sformatf(
+          "full by the other lane: write issued at %0d, host 3 snooped %0d times, answered at %0d",
+          reqs[waiter].iss,
+          snoops_of(
+              3, 1, target
+          ),
+          ack_of(
+              1, target
+          )
+          ));
+    wait_all(4000);
+    foreach (writes[i])
+    check(reqs[writes[i]].state == ST_DONE, $sformatf(
+          "full by the other lane: lane 0 write %0d not done", i));
+    drain("full by the other lane");
+  endtask
+
   // directed: victims of a full set in pseudo-LRU order, then a set whose ways
   // all have pending writes
   task automatic test_evict_all_held();
@@ -372,11 +422,14 @@
     int rd;
     int wr;
     int evictor;
+    bit used[int];
     phase = "eviction crossing write";
     reset_dut(1, 0, 1);
     for (int round = 0; round < 4; round++) begin
       int c = round % LANES;
-      set = $urandom_range(PD_SF_SETS - 1);
+      // a set of its own, so the target is the pseudo-LRU victim
+      do set = $urandom_range(PD_SF_SETS - 1); while (used.exists(set_key(c, set)));
+      used[set_key(c, set)] = 1;
       target = set_line(c, BLK_PLAIN, set, 500 + round);
       mem_min = 400;
       mem_max = 400;
@@ -868,6 +921,10 @@
   // directed: a block sweep meets writes parked on their snoops and reads that evict
   task automatic test_sweep_parked_write();
     // verilator no_inline_task
+    // the writes and evictions of both lanes fit the tracker together, lane 1
+    // short of the last entry
+    localparam int Writes = PD_TRK_ENTRIES >= 16 ? 4 : 2;
+    localparam int Evictions = PD_TRK_ENTRIES >= 16 ? 4 : 1;
     line_t lines[LANES][8];
     line_t others[LANES][4];
     int sets[LANES];
@@ -887,19 +944,19 @@
     // keep their ways pending
     host_mode(0, 60, 300, 400, 0, 0);
     for (int c = 0; c < LANES; c++) begin
-      for (int i = 0; i < 4; i++) void'(send(c, 2, PD_LOP_WR, lines[c][i]));
+      for (int i = 0; i < Writes; i++) void'(send(c, 2, PD_LOP_WR, lines[c][i]));
     end
     idle(40);
     // reads of another block evict lines of host 1, which answers slowly, so
     // the walk passes the set with the evictions still open
     host_mode(1, 60, 100, 150, 0, 0);
     for (int c = 0; c < LANES; c++) begin
-      for (int i = 0; i < 4; i++) void'(send(c, 3, PD_LOP_RD, others[c][i]));
+      for (int i = 0; i < Evictions; i++) void'(send(c, 3, PD_LOP_RD, others[c][i]));
     end
     idle(30);
     for (int c = 0; c < LANES; c++) begin
       int evicted = 0;
-      for (int i = 4; i < 8; i++) evicted += snoops_of(1, c, lines[c][i]);
+      for (int i = Writes; i < 8; i++) evicted += snoops_of(1, c, lines[c][i]);
       check(evicted > 0, $sformatf("sweep parked write: no eviction in lane %0d", c));
     end
     sweep_begin(BLK_PLAIN, 0, 0);
