@@ -269,6 +269,7 @@ module tb_pd_sf;
   bit withhold[HOSTS];
   bit rst_req[HOSTS];
   bit take_d1[HOSTS];
+  bit crossed[HOSTS];
   snoop_t outst[HOSTS][int];
   int resp_cur_kind[HOSTS];
   int resp_cur_id[HOSTS];
@@ -302,6 +303,7 @@ module tb_pd_sf;
   int n_walk_blocked;
   int n_snp_held;
   int n_snp_held_first;
+  int n_crossed;
   int snp_seen[HOSTS];
 
   // sweep in progress, as the bench started it
@@ -889,6 +891,15 @@ module tb_pd_sf;
           ));
     end
 
+    // A late answer given while the next snoop with its id is presented is
+    // taken by the block as the answer to that snoop.
+    if (crossed[h] && resp_cur_id[h] == id) begin
+      n_crossed++;
+      last_ack[lk] = cycle;
+      model_resolve(lane, line, h);
+      return;
+    end
+
     s.id = id;
     s.hline = hline;
     s.lane = lane;
@@ -979,6 +990,7 @@ module tb_pd_sf;
     // verilator no_inline_task
     if (sf_to_vld) begin
       n_timeouts++;
+      if (verbose > 0) $display("%0d time-out hosts %b", cycle, sf_to_hosts);
       to_cycle = cycle;
       to_hosts_seen = sf_to_hosts;
       check(csr_sf_tick != 0, "time-out with the tick at zero");
@@ -1330,6 +1342,7 @@ module tb_pd_sf;
     visible_id[h] = sf_snp_vld[h] ? int'(sf_snp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]) : -1;
     for (int h = 0; h < HOSTS; h++) begin
       int pick = -1;
+      crossed[h] = 0;
       resp_cur_kind[h] = RESP_NONE;
       resp_cur_id[h] = 0;
       hin_srsp_vld[h] = 1'b0;
@@ -1374,6 +1387,7 @@ module tb_pd_sf;
         hin_srsp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W] = 6'(pick);
         resp_cur_kind[h] = s.late_bad ? RESP_BAD : s.to_maybe ? RESP_EITHER : RESP_GOOD;
         resp_cur_id[h] = pick;
+        crossed[h] = s.to_maybe && !s.late_bad && pick == visible_id[h];
         last_ack[line_key(s.lane, s.line)] = cycle;
         outst[h].delete(pick);
         if (!s.to_maybe) model_resolve(s.lane, s.line, h);
@@ -1778,6 +1792,7 @@ module tb_pd_sf;
     $display("sweeps %0d, walk steps behind a pending write %0d", n_sweeps, n_walk_blocked);
     $display("snoops held back by a port reset %0d, in its first cycle %0d", n_snp_held,
              n_snp_held_first);
+    $display("late answers taken for the next snoop of their id %0d", n_crossed);
     if (only == "")
       check(n_private_fast > 0 && n_shared_fast > 0 && n_evict > 0 && n_bad > 0 && n_timeouts > 0,
             "every event class reached");
