@@ -371,19 +371,52 @@ reports the following, and nothing at release. The counts are from
 
 The bound checkers of the three units take every size from the include, and
 the formal harnesses ``pd_sf_coh`` and ``pd_sf_trk`` pass unchanged. The
-``pd_sf`` testbench builds with ``+define+PD_REDUCED`` and fails (``make
-unit-pd_sf`` with that define, seed 1). Some of its directed cases are drawn
-for the release sizes: the tracker-full case expects lane 0 to take the last
-entry after filling a set by the release set fold, and the latency case
-expects all 600 of its private requests to issue in their arrival cycle (398
-did). The exact random
-case (seed 11) also reports requests that the reference model holds parked on
-a full tracker while the unit issues them, and snoops that the model does not
-expect. The testbench keeps the tracker below 5 of 8 entries only for shared
-requests, against 40 of 64 at release, so this is taken to be the model's
-timing of a nearly full tracker, but it has not been shown. The ``pd_tel``
-and ``pd_csr`` testbenches model the release sketch and the 2,048-block
-tables in full and are run at release size only.
+``pd_sf`` testbench passes at the reduced size (``make unit-pd_sf_reduced``,
+the same bench built with ``+define+PD_REDUCED``, seeds 1 and 11), and the
+test command runs it beside the release-size bench. A run takes 147 s to
+156 s of processor time, against 182 s to 191 s for the release-size bench,
+and the two build in about the same time. Its earlier failures at that size
+had four causes, three in the testbench and one in the unit.
+
+* The bench drew request IDs from ``PD_TRK_DEPTH`` and silently dropped a
+  request when a source had 64 in flight. The tracker-full cases lost the
+  reads that record host 3, and the latency case sent only 398 of its 600
+  private requests. The IDs now come from the whole index field, and a
+  request that cannot be sent fails the run.
+* The sweep case with parked writes drew four writes and four evictions per
+  lane, more than 8 entries hold, and the eviction case could draw one set
+  twice in 256. Both now fit the reduced tables.
+* The reference model refused lane 1 an entry when lane 0 took the
+  second-to-last one in the same cycle, although lane 1 needs only two
+  entries free at the start of the cycle (see the microarchitecture
+  document, Snoop filter). It also let requests woken by the answers of a
+  port entering reset decide with that host still recorded. These caused the
+  requests issued while the model held them parked on a full tracker, and
+  the snoops it did not expect, in the exact random case.
+* A request parked on a full tracker was woken only by a release of its own
+  lane, so a lane 1 request waited forever once lane 0 held the entries it
+  needed. In ``random_mixed`` (bench seed 1, run 11) a lane 1 write that
+  arrived in cycle 24,946 was never issued. The hang is reachable at release
+  size when lane 0 holds all but one entry, and the directed case
+  ``full_other_lane`` shows it there (lane 0 holds all 64 entries, and the
+  lane 1 write was still waiting 4,000 cycles after host 3 answered). Each
+  lane of ``pd_sf`` now also takes the other lane's release to wake its
+  full-tracker waiters.
+
+Two host-side rules of the bench were also wrong at both sizes, and the
+reduced runs, which reuse snoop IDs and end sweeps sooner, found them. The
+check that no snoop of the swept block is open to a swept host at the end of
+a sweep counted snoops of writes by the other hosts, such as the snoop that a
+write sends the block's owner (``random_sweep``, bench seed 1, run 29). A
+snoop of a line sent after a write of another host to that line arrived is no
+longer counted. The bench host also answered a timed-out snoop in the cycle
+in which the next snoop with that ID was presented, and then took the new
+snoop as unanswered (``random_mixed``, bench seed 11, run 39). The block
+takes such an answer for the new snoop, as the specification says, and so
+does the bench now.
+
+The ``pd_tel`` and ``pd_csr`` testbenches model the release sketch and the
+2,048-block tables in full and are run at release size only.
 
 Other sizes were tried and left at release:
 

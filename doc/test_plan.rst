@@ -12,9 +12,11 @@ boundary with stand-ins for ``pd_haz``, ``pd_mem``, the reverse table,
 ``pd_dec_rev`` and four hosts, and compares it with its own reference model of
 the filter (set hash, pseudo-LRU victims, the decision at ``f2``, the tracker
 and the walks). Directed cases cover set bypass, a full tracker with writes
-waiting, eviction with every way held, time-out, an eviction crossing a parked
-write, owner-may-hold, port reset and bad responses, and the walks: a block
-sweep over sets holding three blocks (``sweep_block``), host sweeps
+waiting, a lane 1 write waiting on a tracker that lane 0 fills, which the
+releases of lane 0 must wake (``full_other_lane``), eviction with every way
+held, time-out, an eviction crossing a parked write, owner-may-hold, port
+reset and bad responses, and the walks: a block sweep over sets holding three
+blocks (``sweep_block``), host sweeps
 (``sweep_host``), a port reset with requests in flight (``reset_clear``), a
 sweep meeting parked writes and evictions (``sweep_parked_write``) and a
 sweep on a full tracker (``sweep_full_tracker``); random runs mix them, with
@@ -24,7 +26,10 @@ the other hosts sending, checks that the snoop is presented only when the
 reset starts later and that the block answers it otherwise
 (``port_reset_offsets``). The bench closes ``host_ready`` one cycle before
 ``hin_port_rst`` rises, as ``pd_hin`` does. Bench functions are kept out of
-line, so the bench builds in about a minute.
+line, so the bench builds in about a minute. The directed cases take the set
+count and the tracker depth from the include, and the same bench runs at the
+sizes of ``PD_REDUCED`` as ``unit-pd_sf_reduced`` (8 tracker entries and 256
+sets per lane half).
 
 The completion bench (``unit-pd_rsp``) stands in for ``pd_hin`` (tags,
 credits and the port state) and for the memory returns, and checks every

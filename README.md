@@ -214,7 +214,7 @@ the specified three to four ticks.
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation, as `perf_throughput`'s 0.998 does. |
 | A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. | Register-visible only; the specification says nothing of it. |
-| The `pd_sf` testbench fails when built with `PD_REDUCED` (8 invalidation tracker entries, 256 sets), the size at which the unit is laid out. Some of its directed cases are drawn for the release sizes, but a random case also reports requests issued that the model holds parked on a full tracker; whether the model or the unit is wrong at that size has not been shown. A `pd_top` with every reduction has not been simulated, and its testbench keeps release constants (8 log entries, 8 scrub slots, 2,048 blocks). | The reduced sizes serve layout only; release sizes pass every bench and test. |
+| A `pd_top` with every reduction of `PD_REDUCED` has not been simulated, and its testbench keeps release constants (8 log entries, 8 scrub slots, 2,048 blocks). Of the unit benches, `pd_sf` (`make unit-pd_sf_reduced`), `pd_qos`, `pd_bg` and `pd_bg_log` have run at the reduced sizes. | The reduced sizes serve layout only; release sizes pass every bench and test. |
 | With `PD_RD_IDS` and `PD_WR_IDS` set to 64, completions reached the wrong tag within a few hundred cycles of traffic from several hosts (`all_hosts` seed 2), so some part of the design or testbench assumes 256 AXI IDs. | Not debugged; the release size of 256 IDs passes every test, and the reduction was dropped. |
 | Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Of the behaviour specified from the RTL in the latest review of the specification, five cases now have top-level tests, which pass: APB transfers at the first edges after `rst_n` (`apb_rst`), several ports' protocol errors meeting a nearly full `PERR_LOG` (`perr_full`), a W1C clear meeting an event (`w1c_event`), a `SAN_ERR` clear meeting error responses (`san_err_clear`) and `STATUS` in the first cycle of a port reset (`port_rst_status`). A `PERR_LOG` read that pops in the cycle in which the log takes events, an event dropped because its port passes another source's, and a write of `SF_TO_CNT` or of an enable register meeting an event have no test of their own. | Found by comparing the specification with the RTL at its ports and registers. |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
