@@ -444,7 +444,7 @@ test yet).
      - Severity
      - Fix
      - Covered by
-   * - S1
+   * - P1
      - A memory that still holds ``RVALID`` or ``BVALID`` when ``rst_n``
        falls has its beat taken in the first cycle of the reset, because
        ``axi_rready`` and ``axi_bready`` were constants. The requirement that
@@ -458,3 +458,35 @@ test yet).
        checked in and after reset by ``unit-pd_mem`` and by the top-level
        memory model in every test (``rst_global``, ``rst_commit``,
        ``san_rst`` reset mid-traffic).
+
+Faults found at the reduced layout sizes
+----------------------------------------
+
+Building the ``pd_sf`` testbench with the reduced sizes of layout (8
+invalidation tracker entries) found a hang in the unit that the release size
+also has. The other failures of that build were in the testbench and its
+reference model, which had taken request IDs and some directed cases from the
+release sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Lane 0 holds every invalidation tracker entry and a shared write or an
+       evicting read of lane 1 parks on the full tracker. A parked request
+       was woken only by a release of its own lane, so the lane 1 request
+       waited for ever, and its host's tag never retired.
+     - high
+     - Each lane also takes the other lane's release when it has none of its
+       own, which wakes its full-tracker waiters. An entry belongs to one lane
+       at a time, so the other lane's ID matches no entry waiter of the lane.
+     - ``unit-pd_sf`` case ``full_other_lane`` (lane 0 fills the tracker,
+       a lane 1 write waits and must issue once host 3 answers), and
+       ``unit-pd_sf_reduced`` (the random cases at 8 entries, where about 53
+       requests were stuck in each of three runs before the fix).
