@@ -481,7 +481,7 @@ release sizes.
      - Lane 0 holds every invalidation tracker entry and a shared write or an
        evicting read of lane 1 parks on the full tracker. A parked request
        was woken only by a release of its own lane, so the lane 1 request
-       waited for ever, and its host's tag never retired.
+       waited forever, and its host's tag never retired.
      - high
      - Each lane also takes the other lane's release when it has none of its
        own, which wakes its full-tracker waiters. An entry belongs to one lane
