@@ -51,7 +51,8 @@ proofs leave out.
      - 25.3
    * - ``pd_mem_idlist``
      - ``pd_mem_idlist``, 4 IDs
-     - no ID issued twice, an ID offered whenever one is free
+     - no ID issued twice, an ID offered whenever one is free, count of IDs
+       in flight exact
      - abc pdr
      - 3.4
    * - ``pd_wds``
@@ -196,7 +197,8 @@ Free lists
    that every freed index comes back. When a single index is not held, the
    count offers one, and the next allocation can only return that index.
    ``pd_mem_idlist`` is proved in the same way, with ``avail`` asserted exactly
-   when an ID is not in flight. The list of ``pd_mem_idlist`` is a ``pd_fifo``
+   when an ID is not in flight and ``taken`` equal to the number of IDs in
+   flight. The list of ``pd_mem_idlist`` is a ``pd_fifo``
    of the same depth, which is included in the proof.
 
 Write-data store reads

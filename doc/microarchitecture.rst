@@ -1329,8 +1329,9 @@ pd_haz
    a write-back is taken only while ``sf_stop`` is low.
 
 pd_mem
-   The read and write ID tables (256 entries each) sit in one-read-one-write
-   RAMs, written at issue and read when R or B returns. An entry holds the
+   The read and write ID tables (``PD_RD_IDS`` and ``PD_WR_IDS`` entries, 256
+   each at release) sit in one-read-one-write RAMs, written at issue and read
+   when R or B returns. An entry holds the
    request ID, hazard entry, epoch and channel line (53 bits). The R beat is
    registered before it addresses the table, so ``mem_r_*`` leaves three
    cycles after the R handshake and ``mem_b_*`` two cycles after the B
@@ -1338,9 +1339,17 @@ pd_mem
    from the lane pass one register before write-ID allocation, and the
    write-queue stop counts the write held there. AW and W of a write leave from
    one four-entry buffer with both valids raised together, so the next write's
-   AW waits for the current write's W handshake. ``mem_stop`` is the OR of two
-   registered conditions, the AR queue and the write queue. An ID freed by
-   ``rsp_rdid_free`` can be allocated from the next cycle.
+   AW waits for the current write's W handshake. ``mem_stop`` is the OR of three
+   registered conditions: the AR queue, the write queue and the ID lists. An
+   ID freed by ``rsp_rdid_free`` can be allocated from the next cycle.
+
+   The ID condition rises when the last read or write ID is taken, counting
+   the write held before allocation. It has no slack, because every ID must
+   remain usable, and it relies on ``pd_sf`` never issuing while ``mem_stop``
+   is high. Host requests are kept within the IDs by the caps, whose sum per
+   channel is at most 256. A scrub write-back holds a write ID but no cap, so
+   without this condition a channel whose caps are full of writes could run
+   out of write IDs.
 
    A scrub write-back (``PD_LOP_SCRUB_WB``) follows the path of a store write,
    but its line is read from ``pd_bg`` instead of the store. The read is made

@@ -11,6 +11,7 @@ module pd_mem_idlist_fv #(
 
   logic [ID_W-1:0] alloc_id;
   logic            avail;
+  logic [  ID_W:0] taken;
 
   pd_mem_idlist #(
       .DEPTH(DEPTH),
@@ -21,6 +22,7 @@ module pd_mem_idlist_fv #(
       .alloc   (alloc),
       .alloc_id(alloc_id),
       .avail   (avail),
+      .taken   (taken),
       .free_vld(free_vld),
       .free_id (free_id)
   );
@@ -49,11 +51,13 @@ module pd_mem_idlist_fv #(
     end
   end
 
-  // an id is never issued twice, and one is offered whenever any is not in flight
+  // an id is never issued twice, one is offered whenever any is not in flight,
+  // and the count names the ids in flight
   always @* begin
     if (rst_n) begin
       if (alloc) assert (!busy_q[alloc_id]);
       assert (avail == (busy_q != '1));
+      assert (taken == $countones(busy_q));
     end
   end
 

@@ -7,6 +7,7 @@ module pd_mem_idlist_fv_sva #(
     input logic            alloc,
     input logic [ID_W-1:0] alloc_id,
     input logic            avail,
+    input logic [  ID_W:0] taken,
     input logic            free_vld,
     input logic [ID_W-1:0] free_id
 );
@@ -41,6 +42,10 @@ module pd_mem_idlist_fv_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) avail == (busy_q != '1))
   else $error("pd_mem_idlist: avail %0d with %0d in flight", avail, $countones(busy_q));
 
+  a_fv_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) taken == $countones(busy_q))
+  else $error("pd_mem_idlist: %0d taken with %0d in flight", taken, $countones(busy_q));
+
 endmodule
 
 bind pd_mem_idlist pd_mem_idlist_fv_sva #(
@@ -52,6 +57,7 @@ bind pd_mem_idlist pd_mem_idlist_fv_sva #(
     .alloc   (alloc),
     .alloc_id(alloc_id),
     .avail   (avail),
+    .taken   (taken),
     .free_vld(free_vld),
     .free_id (free_id)
 );

@@ -169,8 +169,10 @@ module pd_mem #(
   // id free lists
   wire [PD_AXI_ID_W-1:0] rd_id;
   wire rd_id_avail;
+  wire [PD_AXI_ID_W:0] rd_ids_taken;
   wire [PD_AXI_ID_W-1:0] wr_id;
   wire wr_id_avail;
+  wire [PD_AXI_ID_W:0] wr_ids_taken;
   reg b_vld_s1;
   reg [PD_AXI_ID_W-1:0] b_id_s1;
 
@@ -183,6 +185,7 @@ module pd_mem #(
       .alloc   (rd_issue),
       .alloc_id(rd_id),
       .avail   (rd_id_avail),
+      .taken   (rd_ids_taken),
       .free_vld(rsp_rdid_free_vld),
       .free_id (rsp_rdid_free)
   );
@@ -196,6 +199,7 @@ module pd_mem #(
       .alloc   (wr_issue_q),
       .alloc_id(wr_id),
       .avail   (wr_id_avail),
+      .taken   (wr_ids_taken),
       .free_vld(b_vld_s1),
       .free_id (b_id_s1)
   );
@@ -317,7 +321,28 @@ module pd_mem #(
       ar_stop_q <= (ar_count + {{(AR_CNT_W - 1) {1'b0}}, rd_issue}) >= AR_STOP_LEVEL;
     end
   end
-  assign mem_stop = ar_stop_q || wr_stop;
+
+  // id stop
+  // Raised when the last id is taken, with no slack, because the lane never
+  // issues while mem_stop is high. A write held in the issue register counts
+  // as taken. Host traffic stays within the ids through the caps, but a scrub
+  // write-back takes a write id outside every cap.
+  localparam [PD_AXI_ID_W:0] RD_ID_LIMIT = PD_RD_IDS;
+  localparam [PD_AXI_ID_W:0] WR_ID_LIMIT = PD_WR_IDS;
+  wire [PD_AXI_ID_W:0] rd_ids_next = rd_ids_taken + {{PD_AXI_ID_W{1'b0}}, rd_issue};
+  wire [PD_AXI_ID_W:0] wr_ids_next = wr_ids_taken + {{PD_AXI_ID_W{1'b0}}, wr_issue_q} +
+      {{PD_AXI_ID_W{1'b0}}, wr_take};
+  reg id_stop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_stop_q <= 1'b0;
+    end else begin
+      id_stop_q <= (rd_ids_next >= RD_ID_LIMIT) || (wr_ids_next >= WR_ID_LIMIT);
+    end
+  end
+
+  assign mem_stop = ar_stop_q || wr_stop || id_stop_q;
 
   // r input register, then wait for the table
   reg [  PD_DATA_W-1:0] r_data_s1;
@@ -335,7 +360,7 @@ module pd_mem #(
   reg                   r_corr_s3;
 
   // R and B are refused during reset and taken from the first cycle after it
-  reg resp_ready_q;
+  reg                   resp_ready_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resp_ready_q <= 1'b0;

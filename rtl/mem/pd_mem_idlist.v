@@ -7,6 +7,7 @@ module pd_mem_idlist #(
     input  wire            alloc,
     output wire [ID_W-1:0] alloc_id,
     output wire            avail,
+    output wire [  ID_W:0] taken,
     input  wire            free_vld,
     input  wire [ID_W-1:0] free_id
 );
@@ -48,10 +49,11 @@ module pd_mem_idlist #(
 
   assign alloc_id = fresh_left ? fresh_q[ID_W-1:0] : list_head;
   assign avail = fresh_left || !list_empty;
+  assign taken = fresh_q - list_count;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // full and count are watched by the bound checker only
-  wire unused_list = list_full ^ (^list_count);
+  // full is watched by the bound checker only
+  wire unused_list = list_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,5 +1,7 @@
 module tb_pd_mem;
 
+  `include "pd_params.vh"
+
   localparam int WATCHDOG = 200000;
   localparam int STOP_SLACK = 4;
   localparam logic [2:0] LOP_RD = 3'd0;
@@ -15,6 +17,7 @@ module tb_pd_mem;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  logic         lane_vld;
   logic         sf_iss_vld;
   logic [ 69:0] sf_iss_desc;
   logic [  9:0] sf_iss_hidx;
@@ -83,6 +86,10 @@ module tb_pd_mem;
   logic [  7:0] rsp_rdid_free;
 
   pd_mem #(.CHAN(0)) dut (.*);
+
+  // a lane that stops at once keeps its request off the port while mem_stop is high
+  bit stop_at_once;
+  assign sf_iss_vld = lane_vld && !(stop_at_once && mem_stop);
 
   // the store grants a read when the bank is free this cycle
   logic bank_free;
@@ -220,6 +227,8 @@ module tb_pd_mem;
   int           id;
   bit           stop_seen;
   bit           can_issue;
+  bit           held;
+  bit           port_rd;
   req_t         q;
   rsp_t         m;
   logic [511:0] exp_data;
@@ -456,14 +465,16 @@ module tb_pd_mem;
         rd_rel_late   = 1;
       end
 
-      if (rd_out > rd_peak) rd_peak = rd_out;
-      if (wr_out > wr_peak) wr_peak = wr_out;
+      // a held request is counted but not yet taken
+      held = stop_at_once && lane_vld && mem_stop;
+      if (rd_out - int'(held && port_rd) > rd_peak) rd_peak = rd_out - int'(held && port_rd);
+      if (wr_out - int'(held && !port_rd) > wr_peak) wr_peak = wr_out - int'(held && !port_rd);
 
-      // lane issue, obeying the stop with part of its slack
+      // lane issue, obeying the stop with part of its slack, or at once with the request held
       stop_seen = mem_stop;
       if (!stop_seen) issued_after_stop = 0;
-      can_issue = !stop_seen || (issued_after_stop < slack_use);
-      sf_iss_vld <= 1'b0;
+      can_issue = !held && (!stop_seen || (issued_after_stop < slack_use));
+      if (!held) lane_vld <= 1'b0;
       if (can_issue && $urandom_range(99) < iss_rate) begin
         q.cline = 31'($urandom_range(line_span - 1));
         q.rid = {1'b0, 2'($urandom), 8'($urandom)};
@@ -486,7 +497,8 @@ module tb_pd_mem;
               rd_out++;
               rd_issued++;
               line_busy[q.cline] = 1;
-              sf_iss_vld <= 1'b1;
+              lane_vld <= 1'b1;
+              port_rd = 1;
             end
           end else if ($urandom_range(99) < wb_share) begin
             // a write-back needs its pd_bg slot; the slot field of the descriptor is noise
@@ -501,7 +513,8 @@ module tb_pd_mem;
               wr_issued++;
               wb_issued++;
               line_busy[q.cline] = 1;
-              sf_iss_vld <= 1'b1;
+              lane_vld <= 1'b1;
+              port_rd = 0;
             end
           end else if (wr_out < out_limit) begin
             k = $urandom_range(2);
@@ -517,14 +530,17 @@ module tb_pd_mem;
               wr_out++;
               wr_issued++;
               line_busy[q.cline] = 1;
-              sf_iss_vld <= 1'b1;
+              lane_vld <= 1'b1;
+              port_rd = 0;
             end
           end
         end
         if (stop_seen) issued_after_stop++;
       end
-      sf_iss_desc <= {2'b00, q.epoch, 11'($urandom), 2'b00, q.slot, q.cline, q.op, q.rid};
-      sf_iss_hidx <= q.hidx;
+      if (!held) begin
+        sf_iss_desc <= {2'b00, q.epoch, 11'($urandom), 2'b00, q.slot, q.cline, q.op, q.rid};
+        sf_iss_hidx <= q.hidx;
+      end
 
       if (cycle > WATCHDOG) begin
         $display("%0d passed, %0d failed", passed, failed + 1);
@@ -575,7 +591,8 @@ module tb_pd_mem;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    sf_iss_vld = 0;
+    lane_vld = 0;
+    stop_at_once = 0;
     sf_iss_desc = '0;
     sf_iss_hidx = '0;
     axi_awready = 0;
@@ -695,7 +712,7 @@ module tb_pd_mem;
     wb_share  = 0;
 
     // every id in flight at once
-    out_limit = 256;
+    out_limit = PD_RD_IDS;
     lat_min   = 300;
     lat_max   = 400;
     slack_use = 3;
@@ -703,14 +720,37 @@ module tb_pd_mem;
     wr_peak   = 0;
     knobs(100, 100, 100, 100, 100, 100);
     run(600);
-    check(rd_peak == 256, $sformatf("all ids: at most %0d reads in flight, expected 256", rd_peak));
+    check(rd_peak == PD_RD_IDS, $sformatf(
+          "all ids: at most %0d reads in flight, expected %0d", rd_peak, PD_RD_IDS));
+    out_limit = PD_WR_IDS;
     knobs(100, 0, 100, 100, 100, 100);
     run(600);
-    check(wr_peak == 256, $sformatf("all ids: at most %0d writes in flight, expected 256", wr_peak
-          ));
+    check(wr_peak == PD_WR_IDS, $sformatf(
+          "all ids: at most %0d writes in flight, expected %0d", wr_peak, PD_WR_IDS));
     drain("all ids");
-    lat_min = 5;
-    lat_max = 40;
+
+    // more requests than ids, as with caps summing past the ids or write-backs
+    // beside capped writes, so the stop alone holds the lane
+    out_limit    = 512;
+    slack_use    = 0;
+    stop_at_once = 1;
+    rd_peak      = 0;
+    wr_peak      = 0;
+    knobs(100, 100, 100, 100, 100, 100);
+    run(600);
+    check(rd_peak == PD_RD_IDS, $sformatf(
+          "ids short: at most %0d reads in flight, expected %0d", rd_peak, PD_RD_IDS));
+    wb_share = 20;
+    knobs(100, 0, 100, 100, 100, 100);
+    run(600);
+    check(wr_peak == PD_WR_IDS, $sformatf(
+          "ids short: at most %0d writes in flight, expected %0d", wr_peak, PD_WR_IDS));
+    $display("ids short: at most %0d reads and %0d writes in flight", rd_peak, wr_peak);
+    drain("ids short");
+    stop_at_once = 0;
+    wb_share     = 0;
+    lat_min      = 5;
+    lat_max      = 40;
 
     // full rate reads, then full rate writes
     begin
