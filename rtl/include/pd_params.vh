@@ -3,7 +3,8 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // PD_REDUCED gives the smaller tables of the units laid out at reduced size;
-// PD_REDUCED_TRK alone shrinks only the tag trackers
+// PD_REDUCED_TRK alone shrinks only the tag trackers, PD_REDUCED_IDS only the
+// axi id spaces
 `ifdef PD_REDUCED
 `ifndef PD_REDUCED_TRK
 `define PD_REDUCED_TRK
@@ -94,8 +95,13 @@ localparam PD_STOP_SLACK = 4;
 
 // memory side
 localparam PD_AXI_ID_W = 8;
+`ifdef PD_REDUCED_IDS
+localparam PD_RD_IDS = 64;
+localparam PD_WR_IDS = 64;
+`else
 localparam PD_RD_IDS = 256;
 localparam PD_WR_IDS = 256;
+`endif
 
 // map tables
 localparam PD_FWD_W = 16;
