@@ -4,96 +4,74 @@ module pd_mem #(
     parameter CHAN = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // issue from the snoop filter
-    input  wire        sf_iss_vld,
-    input  wire [69:0] sf_iss_desc,
-    input  wire [ 9:0] sf_iss_hidx,
-    output wire        mem_stop,
-
-    // axi write address and data
-    output wire         axi_awvalid,
-    input  wire         axi_awready,
-    output wire [  7:0] axi_awid,
-    output wire [ 39:0] axi_awaddr,
-    output wire [  7:0] axi_awlen,
-    output wire [  2:0] axi_awsize,
-    output wire [  1:0] axi_awburst,
-    output wire [  3:0] axi_awcache,
-    output wire [  2:0] axi_awprot,
-    output wire         axi_wvalid,
-    input  wire         axi_wready,
-    output wire [511:0] axi_wdata,
-    output wire [ 63:0] axi_wstrb,
-    output wire         axi_wlast,
-
-    // axi write response
-    input  wire       axi_bvalid,
-    output wire       axi_bready,
-    input  wire [7:0] axi_bid,
-    input  wire [1:0] axi_bresp,
-
-    // axi read address
-    output wire        axi_arvalid,
-    input  wire        axi_arready,
-    output wire [ 7:0] axi_arid,
-    output wire [39:0] axi_araddr,
-    output wire [ 7:0] axi_arlen,
-    output wire [ 2:0] axi_arsize,
-    output wire [ 1:0] axi_arburst,
-    output wire [ 3:0] axi_arcache,
-    output wire [ 2:0] axi_arprot,
-
-    // axi read data
-    input  wire         axi_rvalid,
-    output wire         axi_rready,
-    input  wire [  7:0] axi_rid,
-    input  wire [511:0] axi_rdata,
-    input  wire [  1:0] axi_rresp,
-    input  wire         axi_rlast,
-    input  wire [  0:0] axi_ruser,
-
-    // write-data store read
-    output wire         mem_wd_rd_vld,
-    output wire [  8:0] mem_wd_rd_slot,
-    input  wire         wds_wd_rd_gnt,
-    input  wire         wds_wd_rd_dvld,
-    input  wire [511:0] wds_wd_rd_data,
-    input  wire [ 63:0] wds_wd_rd_mask,
-
-    // scrub write-back data in pd_bg
-    output wire         mem_wb_rd_vld,
-    output wire [  2:0] mem_wb_rd_slot,
-    input  wire [511:0] bg_wb_rd_data,
-
-    // read return
-    output wire         mem_r_vld,
-    output wire [  7:0] mem_r_rdid,
-    output wire [ 10:0] mem_r_rid,
-    output wire [  9:0] mem_r_hidx,
-    output wire         mem_r_epoch,
-    output wire [ 30:0] mem_r_line,
-    output wire [511:0] mem_r_data,
-    output wire         mem_r_poison,
-    output wire         mem_r_corr,
-
-    // write return
-    output wire        mem_b_vld,
-    output wire [10:0] mem_b_rid,
-    output wire [ 9:0] mem_b_hidx,
-    output wire        mem_b_epoch,
-    output wire [30:0] mem_b_line,
-    output wire        mem_b_err,
-
-    // store slot release
-    output wire       mem_slot_free_vld,
-    output wire [8:0] mem_slot_free,
-
-    // read id release from pd_rsp
-    input wire       rsp_rdid_free_vld,
-    input wire [7:0] rsp_rdid_free
+    clk,
+    rst_n,
+    sf_iss_vld,
+    sf_iss_desc,
+    sf_iss_hidx,
+    mem_stop,
+    axi_awvalid,
+    axi_awready,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awcache,
+    axi_awprot,
+    axi_wvalid,
+    axi_wready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_bvalid,
+    axi_bready,
+    axi_bid,
+    axi_bresp,
+    axi_arvalid,
+    axi_arready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arcache,
+    axi_arprot,
+    axi_rvalid,
+    axi_rready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_ruser,
+    mem_wd_rd_vld,
+    mem_wd_rd_slot,
+    wds_wd_rd_gnt,
+    wds_wd_rd_dvld,
+    wds_wd_rd_data,
+    wds_wd_rd_mask,
+    mem_wb_rd_vld,
+    mem_wb_rd_slot,
+    bg_wb_rd_data,
+    mem_r_vld,
+    mem_r_rdid,
+    mem_r_rid,
+    mem_r_hidx,
+    mem_r_epoch,
+    mem_r_line,
+    mem_r_data,
+    mem_r_poison,
+    mem_r_corr,
+    mem_b_vld,
+    mem_b_rid,
+    mem_b_hidx,
+    mem_b_epoch,
+    mem_b_line,
+    mem_b_err,
+    mem_slot_free_vld,
+    mem_slot_free,
+    rsp_rdid_free_vld,
+    rsp_rdid_free
 );
 
   // shared sizes and encodings, not every one is used here
@@ -101,6 +79,97 @@ module pd_mem #(
   `include "pd_params.vh"
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // issue from the snoop filter
+  input wire sf_iss_vld;
+  input wire [69:0] sf_iss_desc;
+  input wire [9:0] sf_iss_hidx;
+  output wire mem_stop;
+
+  // axi write address and data
+  output wire axi_awvalid;
+  input wire axi_awready;
+  output wire [7:0] axi_awid;
+  output wire [39:0] axi_awaddr;
+  output wire [7:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output wire [3:0] axi_awcache;
+  output wire [2:0] axi_awprot;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  output wire [511:0] axi_wdata;
+  output wire [63:0] axi_wstrb;
+  output wire axi_wlast;
+
+  // axi write response
+  input wire axi_bvalid;
+  output wire axi_bready;
+  input wire [7:0] axi_bid;
+  input wire [1:0] axi_bresp;
+
+  // axi read address
+  output wire axi_arvalid;
+  input wire axi_arready;
+  output wire [7:0] axi_arid;
+  output wire [39:0] axi_araddr;
+  output wire [7:0] axi_arlen;
+  output wire [2:0] axi_arsize;
+  output wire [1:0] axi_arburst;
+  output wire [3:0] axi_arcache;
+  output wire [2:0] axi_arprot;
+
+  // axi read data
+  input wire axi_rvalid;
+  output wire axi_rready;
+  input wire [7:0] axi_rid;
+  input wire [511:0] axi_rdata;
+  input wire [1:0] axi_rresp;
+  input wire axi_rlast;
+  input wire [0:0] axi_ruser;
+
+  // write-data store read
+  output wire mem_wd_rd_vld;
+  output wire [8:0] mem_wd_rd_slot;
+  input wire wds_wd_rd_gnt;
+  input wire wds_wd_rd_dvld;
+  input wire [511:0] wds_wd_rd_data;
+  input wire [63:0] wds_wd_rd_mask;
+
+  // scrub write-back data in pd_bg
+  output wire mem_wb_rd_vld;
+  output wire [PD_SCRUB_SLOT_W-1:0] mem_wb_rd_slot;
+  input wire [511:0] bg_wb_rd_data;
+
+  // read return
+  output wire mem_r_vld;
+  output wire [7:0] mem_r_rdid;
+  output wire [10:0] mem_r_rid;
+  output wire [9:0] mem_r_hidx;
+  output wire mem_r_epoch;
+  output wire [30:0] mem_r_line;
+  output wire [511:0] mem_r_data;
+  output wire mem_r_poison;
+  output wire mem_r_corr;
+
+  // write return
+  output wire mem_b_vld;
+  output wire [10:0] mem_b_rid;
+  output wire [9:0] mem_b_hidx;
+  output wire mem_b_epoch;
+  output wire [30:0] mem_b_line;
+  output wire mem_b_err;
+
+  // store slot release
+  output wire mem_slot_free_vld;
+  output wire [8:0] mem_slot_free;
+
+  // read id release from pd_rsp
+  input wire rsp_rdid_free_vld;
+  input wire [7:0] rsp_rdid_free;
 
   localparam AR_DEPTH = 16;
   localparam AR_CNT_W = 5;

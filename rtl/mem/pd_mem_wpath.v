@@ -1,55 +1,91 @@
 module pd_mem_wpath (
-    input wire clk,
-    input wire rst_n,
-
-    // writes from the issue stage
-    input  wire        wr_pend,
-    input  wire        wr_push,
-    input  wire [ 7:0] wr_push_id,
-    input  wire [30:0] wr_push_cline,
-    input  wire [ 8:0] wr_push_slot,
-    input  wire        wr_push_zero,
-    input  wire        wr_push_wb,
-    output wire        wr_stop,
-
-    // write-data store read
-    output wire         mem_wd_rd_vld,
-    output wire [  8:0] mem_wd_rd_slot,
-    input  wire         wds_wd_rd_gnt,
-    input  wire         wds_wd_rd_dvld,
-    input  wire [511:0] wds_wd_rd_data,
-    input  wire [ 63:0] wds_wd_rd_mask,
-
-    // scrub write-back data in pd_bg, always granted
-    output wire         mem_wb_rd_vld,
-    output wire [  2:0] mem_wb_rd_slot,
-    input  wire [511:0] bg_wb_rd_data,
-
-    // axi write address and data
-    output wire         axi_awvalid,
-    input  wire         axi_awready,
-    output wire [  7:0] axi_awid,
-    output wire [ 39:0] axi_awaddr,
-    output wire [  7:0] axi_awlen,
-    output wire [  2:0] axi_awsize,
-    output wire [  1:0] axi_awburst,
-    output wire [  3:0] axi_awcache,
-    output wire [  2:0] axi_awprot,
-    output wire         axi_wvalid,
-    input  wire         axi_wready,
-    output wire [511:0] axi_wdata,
-    output wire [ 63:0] axi_wstrb,
-    output wire         axi_wlast,
-
-    // store slot release
-    output reg       mem_slot_free_vld,
-    output reg [8:0] mem_slot_free
+    clk,
+    rst_n,
+    wr_pend,
+    wr_push,
+    wr_push_id,
+    wr_push_cline,
+    wr_push_slot,
+    wr_push_zero,
+    wr_push_wb,
+    wr_stop,
+    mem_wd_rd_vld,
+    mem_wd_rd_slot,
+    wds_wd_rd_gnt,
+    wds_wd_rd_dvld,
+    wds_wd_rd_data,
+    wds_wd_rd_mask,
+    mem_wb_rd_vld,
+    mem_wb_rd_slot,
+    bg_wb_rd_data,
+    axi_awvalid,
+    axi_awready,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awcache,
+    axi_awprot,
+    axi_wvalid,
+    axi_wready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    mem_slot_free_vld,
+    mem_slot_free
 );
 
   // shared sizes, not every one is used here
   /* verilator lint_off UNUSEDPARAM */
   `include "pd_params.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // writes from the issue stage
+  input wire wr_pend;
+  input wire wr_push;
+  input wire [7:0] wr_push_id;
+  input wire [30:0] wr_push_cline;
+  input wire [8:0] wr_push_slot;
+  input wire wr_push_zero;
+  input wire wr_push_wb;
+  output wire wr_stop;
+
+  // write-data store read
+  output wire mem_wd_rd_vld;
+  output wire [8:0] mem_wd_rd_slot;
+  input wire wds_wd_rd_gnt;
+  input wire wds_wd_rd_dvld;
+  input wire [511:0] wds_wd_rd_data;
+  input wire [63:0] wds_wd_rd_mask;
+
+  // scrub write-back data in pd_bg, always granted
+  output wire mem_wb_rd_vld;
+  output wire [PD_SCRUB_SLOT_W-1:0] mem_wb_rd_slot;
+  input wire [511:0] bg_wb_rd_data;
+
+  // axi write address and data
+  output wire axi_awvalid;
+  input wire axi_awready;
+  output wire [7:0] axi_awid;
+  output wire [39:0] axi_awaddr;
+  output wire [7:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output wire [3:0] axi_awcache;
+  output wire [2:0] axi_awprot;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  output wire [511:0] axi_wdata;
+  output wire [63:0] axi_wstrb;
+  output wire axi_wlast;
+
+  // store slot release
+  output reg mem_slot_free_vld;
+  output reg [8:0] mem_slot_free;
 
   localparam WQ_DEPTH = 8;
   localparam WQ_CNT_W = 4;
