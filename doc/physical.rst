@@ -248,9 +248,9 @@ into its host buffer and ``pd_bg`` sends at most ``PD_QBUF_BG_DEPTH``, so both
 follow the smaller buffers.
 
 Verilator lint with ``-Wall`` and slang report nothing in ``pd_qos`` or
-``pd_bg`` under ``PD_REDUCED``. In the reduced ``pd_top`` the scrub slot
-output of ``pd_mem`` keeps a width of 3 bits, which gives one width warning in
-``pd_mem_wpath`` and one in ``pd_top``. The ``pd_qos``, ``pd_bg`` and
+``pd_bg`` under ``PD_REDUCED``. The scrub slot output of ``pd_mem`` takes
+its width from ``PD_SCRUB_SLOT_W``, so the reduced ``pd_top`` has no width
+warning on it. The ``pd_qos``, ``pd_bg`` and
 ``pd_bg_log`` benches pass at both sizes with their bound checkers (seed 1,
 the reduced run built with ``+define+PD_REDUCED``). The reduced ``pd_top`` has
 not been run with these sizes. Its testbench keeps 8 log entries and 8 scrub slots in its reference
@@ -420,12 +420,72 @@ The ``pd_tel`` and ``pd_csr`` testbenches model the release sketch and the
 
 Other sizes were tried and left at release:
 
-* ``PD_RD_IDS`` and ``PD_WR_IDS`` at 64: completions reached the wrong tag
-  within a few hundred cycles of traffic from several hosts (``all_hosts``
-  seed 2, ``write_flood`` seed 11), so some part of the design or testbench
-  assumes 256 AXI IDs. The ID tables of ``pd_mem`` also fall under the
-  4,096-bit macro limit at that depth and become flops, which took one
-  ``pd_mem`` to 69,530 cells.
+* ``PD_RD_IDS`` and ``PD_WR_IDS`` at 64 (``+define+PD_REDUCED_IDS``): the
+  ID tables of ``pd_mem`` fall under the 4,096-bit macro limit at that depth
+  and become flops, which took one ``pd_mem`` to 69,530 cells.
+
+At 64 IDs the top-level tests first failed because ``pd_mem`` took an ID at
+every issue without looking at its free list, on the assumption that the caps
+keep the requests of a channel within its IDs. The cap-sum check of
+``QOS_CAP`` and the reset caps allow 256 requests per channel whatever the ID
+count, so an ID was handed out again while in flight and its ID-table entry
+was overwritten, which sent the first request's completion to the second
+request's tag. The bound checker of ``pd_mem_idlist`` reports the allocation
+with no ID free in ``all_hosts`` seed 2 (read IDs of channel 0) and
+``write_flood`` seed 11 (write IDs of channel 1), about 2,600 cycles after
+time zero. ``pd_mem`` now raises ``mem_stop`` when its last read or write ID
+is taken. The same fault exists at release size for write IDs, since a scrub
+write-back holds a write ID but no cap. The testbench, its AXI memory model
+and the reference model do not depend on the ID count, because they match
+AXI requests by address. Note that with 64 IDs and caps summing to 256, a
+host that holds its data-completion credits can delay the other hosts of its
+channel, because the IDs run out before its cap does. ``verilator --lint-only
+-Wall +define+PD_REDUCED_IDS`` of ``pd_top`` gives 11 width warnings, where an
+8-bit ID addresses a 64-entry table.
+
+The top-level runs below used a separate build made with ``make top-sim
+BUILD=<dir> VERILATOR="verilator +define+PD_REDUCED_IDS"``.
+
+.. list-table:: Top-level runs with ``PD_REDUCED_IDS``
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Before the fix
+     - After the fix
+   * - ``all_hosts``
+     - 2
+     - fails, read ID allocated with none free
+     - passes (195,083 checks)
+   * - ``write_flood``
+     - 11
+     - fails, write ID allocated with none free
+     - passes (53,356 checks)
+   * - ``smoke``
+     - 1
+     - not run
+     - passes (3,470 checks)
+   * - ``random_bp``
+     - 3
+     - not run
+     - passes (142,329 checks)
+   * - ``all_hosts``
+     - 24
+     - not run
+     - passes (189,480 checks)
+   * - ``write_flood``
+     - 101
+     - not run
+     - passes (53,356 checks)
+
+``make unit-pd_mem_ids`` builds the ``pd_mem`` testbench with
+``PD_REDUCED_IDS`` and passes (seeds 1 to 3). Its phase with more requests than
+IDs reaches exactly 64 reads and 64 writes in flight, and the same phase at
+release size (``make unit-pd_mem``, seeds 1 to 3) reaches 256 of each. At
+release size the top-level build with the stop passes ``smoke`` seed 1,
+``all_hosts`` seed 2, ``write_flood`` seed 11 and ``random_bp`` seed 3
+(run by ``dv/tests/run_top.sh`` on the ``make top-sim`` build). The rest of the top-level
+list has not been run with the stop.
 
 The remaining large units cannot be brought near 25,000 cells through the
 include alone:
