@@ -482,10 +482,13 @@ BUILD=<dir> VERILATOR="verilator +define+PD_REDUCED_IDS"``.
 ``PD_REDUCED_IDS`` and passes (seeds 1 to 3). Its phase with more requests than
 IDs reaches exactly 64 reads and 64 writes in flight, and the same phase at
 release size (``make unit-pd_mem``, seeds 1 to 3) reaches 256 of each. At
-release size the top-level build with the stop passes ``smoke`` seed 1,
-``all_hosts`` seed 2, ``write_flood`` seed 11 and ``random_bp`` seed 3
-(run by ``dv/tests/run_top.sh`` on the ``make top-sim`` build). The rest of the top-level
-list has not been run with the stop.
+release size the ``make top-sim`` build with the stop passes 15 entries of the
+top-level list at their listed seeds, run by ``dv/tests/run_top.sh``:
+``smoke``, ``all_hosts``, ``write_flood``, ``random_bp``, the five
+register-timing tests (``apb_rst`` to ``port_rst_status``) and the tests that
+slow the memory to 400 or 1,500 cycles (``release_inflight``,
+``rcfg_selfcheck``, ``scrub_basic``, ``err_write``, ``err_release``,
+``err_unshare``). The rest of the list has not been run with the stop.
 
 The remaining large units cannot be brought near 25,000 cells through the
 include alone:
