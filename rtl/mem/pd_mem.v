@@ -397,17 +397,19 @@ module pd_mem #(
   // as taken. Host traffic stays within the ids through the caps, but a scrub
   // write-back takes a write id outside every cap.
   localparam [PD_AXI_ID_W:0] RD_ID_LIMIT = PD_RD_IDS;
+  localparam [PD_AXI_ID_W:0] RD_ID_LAST = PD_RD_IDS - 1;
   localparam [PD_AXI_ID_W:0] WR_ID_LIMIT = PD_WR_IDS;
-  wire [PD_AXI_ID_W:0] rd_ids_next = rd_ids_taken + {{PD_AXI_ID_W{1'b0}}, rd_issue};
-  wire [PD_AXI_ID_W:0] wr_ids_next = wr_ids_taken + {{PD_AXI_ID_W{1'b0}}, wr_issue_q} +
-      {{PD_AXI_ID_W{1'b0}}, wr_take};
+  localparam [PD_AXI_ID_W:0] WR_ID_LAST = PD_WR_IDS - 1;
+  wire [PD_AXI_ID_W:0] wr_ids_held = wr_ids_taken + {{PD_AXI_ID_W{1'b0}}, wr_issue_q};
   reg id_stop_q;
 
+  // the issue comes late from the lane, so it only gates the last compare
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       id_stop_q <= 1'b0;
     end else begin
-      id_stop_q <= (rd_ids_next >= RD_ID_LIMIT) || (wr_ids_next >= WR_ID_LIMIT);
+      id_stop_q <= (rd_ids_taken >= RD_ID_LIMIT) || ((rd_ids_taken == RD_ID_LAST) && rd_issue) ||
+          (wr_ids_held >= WR_ID_LIMIT) || ((wr_ids_held == WR_ID_LAST) && wr_take);
     end
   end
 
