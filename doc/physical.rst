@@ -489,6 +489,11 @@ register-timing tests (``apb_rst`` to ``port_rst_status``) and the tests that
 slow the memory to 400 or 1,500 cycles (``release_inflight``,
 ``rcfg_selfcheck``, ``scrub_basic``, ``err_write``, ``err_release``,
 ``err_unshare``). The rest of the list has not been run with the stop.
+The stop's compare was rearranged for timing after these runs, with the same
+result for every count the free lists can reach. ``smoke``, ``all_hosts``,
+``write_flood``, ``random_bp``, ``scrub_basic`` and ``err_write`` at release
+size and the first four rows of the table at 64 IDs were run again on the
+final RTL and gave the same check counts.
 
 The remaining large units cannot be brought near 25,000 cells through the
 include alone:
