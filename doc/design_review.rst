@@ -462,11 +462,13 @@ test yet).
 Faults found at the reduced layout sizes
 ----------------------------------------
 
-Building the ``pd_sf`` testbench with the reduced sizes of layout (8
-invalidation tracker entries) found a hang in the unit that the release size
-also has. The other failures of that build were in the testbench and its
-reference model, which had taken request IDs and some directed cases from the
-release sizes.
+Two faults that the release size also has were found by running smaller
+tables. The ``pd_sf`` testbench built with the reduced sizes of layout (8
+invalidation tracker entries) found a hang. Its other failures were in the
+testbench and its reference model, which had taken request IDs and some
+directed cases from the release sizes. The top-level tests built with 64 read
+and 64 write AXI IDs (``PD_REDUCED_IDS``) found completions sent to the wrong
+tag.
 
 .. list-table::
    :header-rows: 1
@@ -490,3 +492,20 @@ release sizes.
        a lane 1 write waits and must issue once host 3 answers), and
        ``unit-pd_sf_reduced`` (the random cases at 8 entries, where about 53
        requests were stuck in each of three runs before the fix).
+   * - L2
+     - ``pd_mem`` took an AXI ID at every issue without looking at its free
+       list, on the assumption that the caps keep a channel's requests within
+       its IDs. A scrub write-back holds a write ID but no cap, so with the
+       caps of a channel full of writes an ID still in flight could be taken
+       again. Its ID-table entry was overwritten, and the first completion
+       went to the second request's tag.
+     - high
+     - The free lists count the IDs taken, and ``pd_mem`` raises
+       ``mem_stop`` when the last read or write ID is taken, counting a
+       write held before its ID. The stop has no slack, so every ID stays
+       usable.
+     - The ``pd_mem_idlist`` proof and bound checker (no ID taken with none
+       free, taken count), ``unit-pd_mem`` (more requests than IDs, exactly
+       256 of each in flight) and ``unit-pd_mem_ids`` (exactly 64), and the
+       top-level ``all_hosts`` (seed 2) and ``write_flood`` (11), which
+       failed at 64 IDs before the fix.
