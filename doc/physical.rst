@@ -758,10 +758,11 @@ delay.
 Layout
 ~~~~~~
 
-The runs below were made with ``make pnr-<unit>`` on the tree before the
-latest changes to ``pd_hin``, ``pd_rsp``, ``pd_sf``, ``pd_tel``, ``pd_csr``
-and ``pd_rcfg``, on a machine shared with seven other engineers' builds, so
-the times are long and vary. ``syn/pnr_summary.sh`` prints the same fields.
+The runs below were made with ``make pnr-<unit>`` on a machine shared with
+other engineers' builds, so the times are long and vary. The RTL of every
+unit laid out is that of the present tree: the later changes to ``pd_mem``
+and ``pd_sf`` touch no unit in the table. ``syn/pnr_summary.sh`` prints the
+same fields.
 
 .. list-table:: Completed unit layouts (``make pnr-<unit>``), slack in ps
    :header-rows: 1
@@ -799,6 +800,17 @@ the times are long and vary. ``syn/pnr_summary.sh`` prints the same fields.
      - 25.5
      - 124
      - 2
+   * - ``pd_map``
+     - release
+     - 9,636
+     - 6
+     - 0
+     - 892.4
+     - 54.5
+     - 1,025.5
+     - 10.0
+     - 137
+     - 2
 
 ``pd_dec`` passes. Its figures match the earlier run exactly, because the
 unit has not changed. The 72 minutes against the earlier 37 come from the
@@ -814,23 +826,37 @@ Detailed routing left 5,172 violations after its first pass and none after
 its fifth. The run was made from the RTL of the tree before the AXI ready change of
 ``pd_mem`` and the reductions of other units, none of which touch ``pd_csr``.
 
-``pd_map`` and ``pd_haz`` were still in detailed routing when this record was
-written, so neither has a result. On the global-route estimate
-(``5_1_grt.json``), ``pd_map`` had 9,636 cells, a worst setup slack of
-802.7 ps and a worst hold slack of 20.8 ps. Its first detailed routing pass
-took 131 minutes on two cores of the loaded machine, peaked at 10.7 GB and
-left 450 violations for the later passes. ``pd_haz`` had 35,398 cells, a
-worst setup slack of 15.2 ps and a worst hold slack of 30.8 ps, and started
-detailed routing 111 minutes after its start. The last complete
-``pd_map`` layout, of the unit before the snoop filter was added (10,186
-cells, 6 macros, 3 cores), passed with no DRC, 971.0 ps and 14.8 ps of setup
-and hold slack at WC and 1,084.8 ps and 1.4 ps at BC.
+``pd_map`` passes at release size in its second run, with 10.0 ps of hold
+slack at BC. Detailed routing left 450 violations after its first pass, 43
+after its second and none after its fourth. Its first pass took 67 minutes,
+detailed routing 117 minutes and 11.9 GB, for fewer than 10,000 cells, because the core is sized from the
+area of the six ``fakeram7_2048x39`` macros at 40% utilization. The standard
+cells fill about 1% of the free area, and the router's time and memory follow
+the area of the die more than its cells. The first run of the unit was stopped
+in its first detailed-routing pass.
 
-A second run of ``pd_haz``, from the RTL of the present tree, gave the same
-global-route figures to the last digit (35,398 cells, 15.2 ps and 30.8 ps).
-It reached detailed routing 51 minutes after its start on two cores and was
-still in the first pass, at 9.6 GB, when this record was written, so it has no
-result either. Its run was held for about 15 minutes while a CI run was timed.
+``pd_haz`` has no finished layout after two runs, and its miss is listed in
+the known issues of the README. Both runs gave the same global-route figures
+(``5_1_grt.json``): 35,398 cells, 15.2 ps of setup slack and 30.8 ps of hold
+slack. Neither finished the first detailed-routing pass, which had reached
+9.6 GB, before the run was stopped.
+
+``pd_rcfg`` at its reduced size reached detailed routing in its first run
+with 44,564 cells, 142.0 ps of setup slack and 30.0 ps of hold slack on the
+global-route estimate. The run was stopped in the first detailed-routing
+pass, because two routing runs at once did not fit in the memory of the
+machine.
+
+A read of the logs of these runs, with no run of its own, found where the
+time goes. The router re-routes every net in its first three passes whatever
+the number of violations (79 of the 84 routing minutes of ``pd_csr``), pin
+access runs twice (17% of the ``pd_csr`` run), and a unit of 35,000 to
+45,000 cells needs about 10 GB in detailed routing, so only one such unit can
+route at a time here. Macro pin access found an access point for every pin.
+The macro halo of 2 um leaves channels of 4 to 6 um between facing pin edges
+of the RAM macros of ``pd_haz`` and ``pd_map``. A core sized to the macros
+of ``pd_map`` rather than by utilization, and a wider halo, are the changes
+expected to shorten the macro-heavy units most; neither has been tried.
 
 .. list-table:: State of every unit
    :header-rows: 1
@@ -846,7 +872,7 @@ result either. Its run was held for about 15 minutes while a CI run was timed.
    * - ``pd_map``
      - 1,248 and 6 macros
      - release
-     - detailed routing not finished
+     - passes (second run)
    * - ``pd_haz``
      - 31,371 and 8 macros
      - release
@@ -886,13 +912,13 @@ result either. Its run was held for about 15 minutes while a CI run was timed.
    * - ``pd_rcfg``
      - 39,626
      - reduced
-     - not run
+     - first run stopped in detailed routing
 
 The synthesized counts are from the flow's synthesis step of each unit
 (``make pnr-<unit> PNR_TARGET=synth``) where one was run, and otherwise from
 the unit lines of ``make synth`` divided by the number of instances (marked
 "about"). ``pd_hin`` is 34,029 cells with both 64 trackers and 64 AXI IDs, and
-the IDs do not reach it. Only ``pd_haz`` was laid out a second time.
+the IDs do not reach it.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
