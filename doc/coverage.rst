@@ -45,10 +45,10 @@ The target fails when any of the following holds:
 Results
 ~~~~~~~
 
-The figures below come from one ``.ci/run`` on a clean clone restricted to two
-cores, whose test command ran ``make coverage`` whole: 15 unit testbenches and
-the 95 tests of the top-level list, every run passing and every figure met,
-merged from the 110 databases of those runs.
+The figures below come from one ``.ci/run`` on a clean clone restricted to
+four cores, whose test command ran ``make coverage`` whole: 17 unit
+testbenches and the 100 tests of the top-level list, every run passing and
+every figure met, merged from the 117 databases of those runs.
 
 .. list-table::
    :header-rows: 1
@@ -79,8 +79,8 @@ merged from the 110 databases of those runs.
      - 12 of 12 (100%)
      - 14 of 14 (100%)
    * - ``pd_mem``
-     - 20 of 20 (100%)
-     - 42 of 42 (100%)
+     - 21 of 21 (100%)
+     - 44 of 44 (100%)
    * - ``pd_qos``
      - 40 of 40 (100%)
      - 98 of 98 (100%)
@@ -89,18 +89,27 @@ merged from the 110 databases of those runs.
      - 78 of 78 (100%)
    * - ``pd_sf``
      - 133 of 133 (100%)
-     - 208 of 208 (100%)
+     - 212 of 212 (100%)
    * - ``pd_tel``
      - 66 of 66 (100%)
      - 137 of 138 (99.3%)
    * - Total
-     - 846 of 847 (99.9%)
-     - 1,202 of 1,205 (99.8%)
+     - 847 of 848 (99.9%)
+     - 1,208 of 1,211 (99.8%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
 Toggle and expression coverage are not collected. Every listed cover point was
 hit, the port reset as a completion leaves 16 times and as a snoop leaves
 twice.
+
+The four-core run took 3,225 s for the test command and 3,757 s in all, with
+the planted faults beside it, on cores shared for its first 25 minutes with a
+layout run and for all of it with a synthesis run. The timing figures below
+and the hit counts of the cover points are from the earlier run on two cores,
+of the tree before the AXI ID stop of ``pd_mem``, the full-tracker wake-up of
+``pd_sf``, the reduced ``pd_sf`` and 64-ID ``pd_mem`` testbenches and five
+register-timing tests were added. The four-core run hit every listed cover
+point too.
 
 On its two cores the test command, with the unit benches, lint, elaboration
 and the proofs and with the planted faults running beside it at a lower
