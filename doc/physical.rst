@@ -488,7 +488,8 @@ top-level list at their listed seeds, run by ``dv/tests/run_top.sh``:
 register-timing tests (``apb_rst`` to ``port_rst_status``) and the tests that
 slow the memory to 400 or 1,500 cycles (``release_inflight``,
 ``rcfg_selfcheck``, ``scrub_basic``, ``err_write``, ``err_release``,
-``err_unshare``). The rest of the list has not been run with the stop.
+``err_unshare``). The whole list then passed with the stop at its listed
+seeds in a ``.ci/run`` of the present tree.
 The stop's compare was rearranged for timing after these runs, with the same
 result for every count the free lists can reach. ``smoke``, ``all_hosts``,
 ``write_flood``, ``random_bp``, ``scrub_basic`` and ``err_write`` at release

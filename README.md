@@ -138,11 +138,13 @@ testbench classes are among the unoptimized code.
 |---|---|---|---|---|
 | clean clone, `taskset` to two cores, empty `HOME`, the other cores busy with other builds | 2 | 3,483 s | 4,860 s (81 min) | 110 passed, 0 failed |
 | clean clone, every core this machine gives, empty `HOME`, a layout run sharing the cores for the first 26 minutes and stopped for the rest | 6 | 2,230 s | 2,449 s (41 min) | 110 passed, 0 failed |
+| clean clone of the present tree, `taskset` to the four cores this machine gave, empty `HOME`, a layout run sharing them for the first 25 minutes and a synthesis run throughout | 4 | 3,225 s | 3,757 s (63 min) | 117 passed, 0 failed |
 
-The two-core run was made on the tree before the last changes to the
-gate-level targets, the include's tracker define and the documents. In both
-runs the planted faults ended with 99 passed and 2 failed (M01 and
-M33, both waived). The two-core run is within the 120 minutes allowed for a
+The two-core and six-core runs were made on earlier trees, before the AXI ID
+stop of `pd_mem`, the full-tracker wake-up of `pd_sf`, two unit benches
+(`pd_sf_reduced`, `pd_mem_ids`) and five top-level tests were added. In all
+three runs the planted faults ended with 99 passed and 2 failed (M01 and M33,
+both waived). The two-core run is within the 120 minutes allowed for a
 two-core machine. The 30-minute target on 8 cores has not been measured
 since these changes; on 6 shared cores the run took 41 minutes (see Known
 issues). Before these changes CI passed in 2,378 s on an 8-core CI machine,
@@ -215,8 +217,8 @@ the specified three to four ticks.
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation, as `perf_throughput`'s 0.998 does. |
 | A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. | Register-visible only; the specification says nothing of it. |
 | A `pd_top` with every reduction of `PD_REDUCED` has not been simulated, and its testbench keeps release constants (8 log entries, 8 scrub slots, 2,048 blocks). Of the unit benches, `pd_sf` (`make unit-pd_sf_reduced`), `pd_qos`, `pd_bg` and `pd_bg_log` have run at the reduced sizes. | The reduced sizes serve layout only; release sizes pass every bench and test. |
-| With `PD_RD_IDS` and `PD_WR_IDS` set to 64 (`+define+PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel, because the cap-sum check and the reset caps still allow 256 requests per channel. The wrong-tag completions first seen at that size came from `pd_mem`, which took an ID at every issue without looking at its free list. It now stops the lane when its last ID is taken, which also covers scrub write-backs (they hold a write ID but no cap) at release size. `all_hosts` seed 2 and `write_flood` seed 11 pass at 64 IDs, `make unit-pd_mem_ids` runs the `pd_mem` testbench at that size, and at release size 15 entries of the top-level list pass at their listed seeds (`doc/physical.rst` names them). The rest of the list has not been run with the stop. | The reduction turns the ID tables into flops and was not adopted, so the cap limit in `pd_csr_qos` was left at 256. See `doc/physical.rst`. |
+| With `PD_RD_IDS` and `PD_WR_IDS` set to 64 (`+define+PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel, because the cap-sum check and the reset caps still allow 256 requests per channel. The wrong-tag completions first seen at that size came from `pd_mem`, which took an ID at every issue without looking at its free list. It now stops the lane when its last ID is taken, which also covers scrub write-backs (they hold a write ID but no cap) at release size. `all_hosts` seed 2 and `write_flood` seed 11 pass at 64 IDs, `make unit-pd_mem_ids` runs the `pd_mem` testbench at that size, and at release size every entry of the top-level list passes with the stop at its listed seed. | The reduction turns the ID tables into flops and was not adopted, so the cap limit in `pd_csr_qos` was left at 256. See `doc/physical.rst`. |
 | Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Of the behaviour specified from the RTL in the latest review of the specification, five cases now have top-level tests, which pass: APB transfers at the first edges after `rst_n` (`apb_rst`), several ports' protocol errors meeting a nearly full `PERR_LOG` (`perr_full`), a W1C clear meeting an event (`w1c_event`), a `SAN_ERR` clear meeting error responses (`san_err_clear`) and `STATUS` in the first cycle of a port reset (`port_rst_status`). A `PERR_LOG` read that pops in the cycle in which the log takes events, an event dropped because its port passes another source's, and a write of `SF_TO_CNT` or of an enable register meeting an event have no test of their own. | Found by comparing the specification with the RTL at its ports and registers. |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
-| CI is not shown to fit 30 minutes on 8 cores. A clean clone took 2,449 s (41 min) on 6 cores, 26 minutes of it shared with a layout run, and 4,860 s (81 min) restricted to two cores (see Running). | This machine gives 6 cores and was shared; the four sanitize tests take about 12 minutes each, 2,782 s of the 3,779 s of processor time of the top-level tests, and start first. |
+| CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 3,757 s (63 min) on 4 shared cores; earlier trees took 2,449 s (41 min) on 6 shared cores and 4,860 s (81 min) restricted to two cores (see Running). | This machine gave 4 to 6 cores and was shared; the four sanitize tests take about 12 minutes each, 2,782 s of the 3,779 s of processor time of the top-level tests, and start first. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
