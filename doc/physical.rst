@@ -598,16 +598,14 @@ Results
 Synthesis
 ~~~~~~~~~
 
-The figures below are from ``make synth`` on the whole design after the
-telemetry rows were rebuilt for bounded queries, the outbound valids of a
-port were gated in its reset and the tracker's release pick was made to
-rotate. Two later changes are not in this run: the background requester's
-reset guarantee was removed (reset values of three register fields) and a
-redundant clear of the table read data in ``pd_rcfg`` was deleted. Yosys took
-68 minutes (about 62 minutes of processor time, ABC most of it) on a machine
-shared with other builds and peaked at 2.7 GB. Timing is met at WC with
-98.5 ps to spare, on the path from the APB request register to
-``apb_pslverr``, which carries the 375 ps output delay of the constraints.
+The figures below are from ``make synth`` on the whole design of the present
+tree. Yosys took 64 minutes (3,613 s of processor time, ABC most of it) on a
+machine shared with a CI run and peaked at 2.8 GB, and the whole target took
+71 minutes. Timing is met at WC with 177.5 ps to spare, on the path from the
+input-queue read pointer of a ``pd_sf`` lane to the read address of a filter
+RAM macro. The path from the APB request register to ``apb_pslverr``, which
+carries the 375 ps output delay of the constraints, has 219.2 ps. The hold
+figure is taken with an ideal clock before any repair, which layout does.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
@@ -615,13 +613,13 @@ shared with other builds and peaked at 2.7 GB. Timing is met at WC with
    * - Result
      - Value
    * - cells, including RAM macros
-     - 1,061,449
+     - 1,061,754
    * - RAM macros
      - 294
    * - area
-     - 245,912 um2
+     - 245,947 um2
    * - worst setup slack (WC)
-     - 98.5 ps
+     - 177.5 ps
    * - total negative setup slack
      - 0
    * - worst hold slack (BC, ideal clock)
@@ -638,16 +636,16 @@ shared with other builds and peaked at 2.7 GB. Timing is met at WC with
      - Worst path
    * - ``pd_sf``
      - 1
-     - 136,521
-     - 38,383
+     - 136,120
+     - 38,355
      - 177.5
      - lane 1 input-queue pointer to the read address of a filter RAM macro
    * - ``pd_rsp``
      - 1
      - 92,755
      - 22,575
-     - 247.2
-     - ``hin_port_rst`` of host 3 to ``g_buf[0].u_rbuf/head_q[11]``
+     - 251.0
+     - ``hin_port_rst`` of host 2 to ``g_buf[1].u_rbuf/head_q[11]``
    * - ``pd_haz``
      - 2
      - 63,226
@@ -656,40 +654,40 @@ shared with other builds and peaked at 2.7 GB. Timing is met at WC with
      - ``set_s2[2]`` to ``u_park/slot_next_q[0]`` (lane 0)
    * - ``pd_csr``
      - 1
-     - 18,979
-     - 2,448
-     - 343.0
-     - ``req_q[0]`` to ``last_err_q[0]``
+     - 19,011
+     - 2,457
+     - 366.4
+     - ``req_q[0]`` to ``wr_word_q[7]``
    * - ``pd_tel``
      - 1
-     - 95,480
-     - 42,272
+     - 95,756
+     - 42,306
      - 370.5
      - ``g_chan[1].u_cm/phase_q`` to the write data of an update-copy RAM macro
    * - ``pd_qos``
      - 1
-     - 111,417
-     - 19,637
-     - 466.8
-     - ``g_req[2].u_buf/rd_q[2]`` to ``g_req[3].u_guar/behind``
+     - 111,386
+     - 19,638
+     - 421.3
+     - ``g_req[0].u_buf/rd_q[1]`` to ``g_req[1].u_guar/behind``
    * - ``pd_rcfg``
      - 1
-     - 73,671
-     - 10,059
-     - 535.2
-     - ``job_pend_q[6]`` to ``u_dmov/mapped_q[3928]``
+     - 73,654
+     - 10,053
+     - 510.3
+     - ``job_pend_q[5]`` to ``u_dmov/mapped_q[3928]``
    * - ``pd_hin``
      - 4
      - 268,444
      - 35,082
-     - 629.6
+     - 635.3
      - ``hin_port_rst`` to ``hin_perr_lost`` (host 1)
    * - ``pd_map``
      - 1
      - 545
      - 20,519
-     - 696.7
-     - ``u_rcfg/job_pend_q[6]`` to the address of a forward-map macro
+     - 672.3
+     - ``u_rcfg/job_pend_q[5]`` to the address of a forward-map macro
    * - ``pd_dec``
      - 4
      - 9,440
@@ -704,9 +702,9 @@ shared with other builds and peaked at 2.7 GB. Timing is met at WC with
      - ``u_scrub/pace_q[0]`` to ``u_scrub/g_chan[0].line_tbl[0][21]``
    * - ``pd_mem``
      - 2
-     - 100,412
-     - 16,326
-     - 866.9
+     - 100,847
+     - 16,351
+     - 816.8
      - ``u_sf`` input-queue pointer (lane 1) to the read-ID free list
    * - ``pd_wds``
      - 1
@@ -722,9 +720,9 @@ shared with other builds and peaked at 2.7 GB. Timing is met at WC with
      - ``gran_s1[0]`` to ``way_quot_s2[30]``
    * - ports and reset synchronizers
      - 1
-     - 700
-     - 63
-     - 98.5
+     - 711
+     - 64
+     - 219.2
      - ``u_csr/req_q[0]`` to ``apb_pslverr``
 
 The ``pd_bg`` count is mostly the two scrub data buffers (8 x 512 bits per

@@ -200,6 +200,11 @@ line a cycle per channel and 120 cycles of base latency.
 | other hosts' throughput while one host streams at a 4 MB channel stride, over a run with that host on random lines at the same rate (C1) | `stride` | 0.996 | at least 0.97 |
 | the same, over a run without that host, which cannot pass about 0.946 because the other hosts send half their requests to each channel | `stride` | 0.943 | none set |
 
+`make synth` takes the whole design of the present tree through the flow's
+synthesis and times it unplaced at WC: 1,061,754 cells including 294 RAM
+macros, 245,947 um2, and 177.5 ps of setup slack at the 1875 ps clock, with no
+failing endpoint (`doc/physical.rst`).
+
 The snoop time-out, measured in `sf_timeout` with a tick of 64 cycles, let the
 waiting write reach memory 224 cycles after the silent host's snoop, inside
 the specified three to four ticks.
@@ -209,7 +214,6 @@ the specified three to four ticks.
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
-| `make synth` meets timing with 98.5 ps to spare at WC (unplaced, 1,061,449 cells), measured before the background requester's reset guarantee was removed (three register reset values) and a redundant clear of the table read data was deleted, which have not been synthesized. | The run takes over an hour. |
 | Layout is not complete. `pd_dec`, `pd_csr` and `pd_map` pass `make pnr` with the present RTL and SDC (no DRC, no negative slack at WC and BC; `pd_csr` with 33.9 ps of setup slack at WC, `pd_map` with 10.0 ps of hold slack at BC). `pd_haz` has no finished layout after two runs; its best figures are those of global routing, 15.2 ps of setup and 30.8 ps of hold slack at 35,398 cells. `pd_rcfg` reached detailed routing once (142.0 ps of setup slack on the global-route estimate) and was stopped. `pd_qos`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_bg` and `pd_tel` have not been laid out. `pd_qos` comes to 75,679 cells at its reduced size, above the 50,000 past which a unit is to be reduced, and no setting of the include takes it lower. | A unit run takes two to four hours on two cores here, and detailed routing of a unit of 35,000 cells or more needs about 10 GB, so only one such unit routes at a time; see `doc/physical.rst`. |
 | `make gate-reset` and `make gate-sim` (the smoke test, seed 1) pass on a 940,874-cell netlist with 64 tag trackers per port, synthesized before the AXI ready outputs were held low in reset, the AXI ID stop of `pd_mem` and the full-tracker wake-up of `pd_sf`. The netlist of the present RTL has not been checked, and no other test or seed has run at gate level. | Synthesis takes about an hour and the two checks 45 minutes with 7 GB; see `doc/physical.rst`. |
 | The ordering proof of `pd_haz` and the coherence and ownership proofs are bounded (depths 11, 10 and 34). The coherence proof does not reach a write going to memory after its snoops or an eviction, and the ownership proof does not reach a request passing the map check. Those cases rest on the full-size simulation checkers. | abc pdr did not close them within the time limit, and no strengthening invariants were written. |
