@@ -463,7 +463,11 @@ took about 7 minutes of processor time each (11 minutes on a loaded host).
 ``make test-sweep`` runs the random tests on further seeds, outside CI. The
 tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
 the logs and ``summary.txt`` go to ``$(BUILD)/top/sweep``. A seed that fails is
-added to ``dv/tests/known_tests.txt`` with its reason. Each test ends with the line ``N passed, N failed``, and each
+added to ``dv/tests/known_tests.txt`` with its reason. After the AXI ID stop
+of ``pd_mem`` and the full-tracker wake-up of ``pd_sf``, a part of the sweep
+was run on the present tree (``SWEEP_TESTS="all_hosts write_flood random_bp
+hammer port_reset_inflight"`` on seeds 101 to 112), and all 60 runs passed.
+The whole sweep has not been run on the present tree. Each test ends with the line ``N passed, N failed``, and each
 measurement prints ``PERF name value target PASS|FAIL`` (``FIGURE name value``
 for a figure without a target).
 
