@@ -464,10 +464,10 @@ took about 7 minutes of processor time each (11 minutes on a loaded host).
 tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
 the logs and ``summary.txt`` go to ``$(BUILD)/top/sweep``. A seed that fails is
 added to ``dv/tests/known_tests.txt`` with its reason. After the AXI ID stop
-of ``pd_mem`` and the full-tracker wake-up of ``pd_sf``, a part of the sweep
-was run on the present tree (``SWEEP_TESTS="all_hosts write_flood random_bp
-hammer port_reset_inflight"`` on seeds 101 to 112), and all 60 runs passed.
-The whole sweep has not been run on the present tree. Each test ends with the line ``N passed, N failed``, and each
+of ``pd_mem`` and the full-tracker wake-up of ``pd_sf``, every test of the
+sweep was run on the present tree on seeds 101 to 112
+(``SWEEP_SEEDS``), and all 216 runs passed. Seeds 113 to 124 have not been
+run on the present tree. Each test ends with the line ``N passed, N failed``, and each
 measurement prints ``PERF name value target PASS|FAIL`` (``FIGURE name value``
 for a figure without a target).
 
