@@ -213,6 +213,9 @@ mutant() {
   fi
 
   status=$(run_test "$dir" "${r_test[$id]}" "$dir/test.log")
+  # A row's build is some 250 MB; only its log and verdict are kept, so a
+  # hundred rows fit on a small disk. The faulted source stays for eqy.
+  rm -rf "$dir/build"
   case "$status" in
     pass)
       if prove "$id" "$dir"; then
