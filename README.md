@@ -122,8 +122,11 @@ The coverage unit builds use the flags of the planted faults and one compiler
 cache in `build/ccache`, so a faulted copy compiles only its own module and no
 unit bench is built twice. CI fails when either part fails, prints the time of
 each, and ends with one line that counts the unit benches and top-level tests
-that passed and failed. The planted faults need about 17 GB of free disk,
-most of it the precompiled headers of the faulted copies.
+that passed and failed. A faulted copy's build (about 250 MB, most of it
+precompiled headers) is removed once its verdict is written. The whole run
+then needs about 5 GB of free disk: 2.2 GB of coverage builds, 0.8 GB of the
+top-level build and compiler cache, and up to 1.5 GB of faulted copies at
+four at a time.
 
 The generated code that runs once (constructors, coverage tables, the settle
 at time zero) is compiled without optimization and the evaluation code at
