@@ -41,60 +41,37 @@ Verilog-2005; the testbench is class-based SystemVerilog on Verilator 5.052.
 
 ## Features that work
 
-* Four host ports with credit-based request, write-data and snoop-response
-  channels, a 256-entry tag tracker per port, a 32-entry ingress queue and a
-  `host_ready` handshake after reset.
-* The shared write-data store, one bank per port.
-* Four decoders per host with 1, 2, 4, 8, 3, 6 and 12 ways at 256 B to 16 KB,
-  a fixed five-cycle decode, and the reverse path from DPA to host address.
-* Forward block maps and the reverse ownership table, add owned block, atomic
-  commit of shadow decoders and queued map commands with every refusal of the
-  specification, and the initialization sweep.
-* Per-host request buffers, dual cell-rate regulators, minimum guarantees,
-  deficit-weighted round robin, caps, park reservations and the load indicator.
-* Per-line ordering in each lane with a park buffer and re-injection, and a
-  hazard set index that folds every line bit, with full-set requests queued
-  per set.
-* The snoop filter: 16,384 lines in two halves of 1,024 sets of eight ways
-  with a 4-bit presence vector, a 64-entry invalidation tracker, back-invalidate
-  snoops in each host's own address space through the reverse translation,
-  snoop credits, snoop-response checking by ID, a programmable time-out, and
-  answers by the block for a port in reset. Requests to private blocks pass
-  it in the same cycle. Filter sweeps remove a block's lines or one host's
-  records, and a port entering reset has its presence bits cleared.
-* Map commands add sharer (with the epoch drain), remove sharer, release
-  (drain, sweep, sanitize, free) and clear owner-may-hold. A dirty block is
-  sanitized before it is added, which raises `DIRTY_ADD_DONE` when it ends,
-  and a commit that moves a decoder range holding mapped blocks is refused.
-* Block sanitize by the background requester: zero writes to every line of a
-  block at the background requester's programmed share, with progress
-  registers. At reset the background requester can count on one grant in
-  every five cycles however the hosts load the channels, so a release or an
-  add of a dirty block ends without any QoS programming.
-* Patrol scrub of every owned and shared block, paced by its own interval and
-  the background requester's share, at most 8 reads per channel in flight. A
-  line returned corrected is written back with the corrected data on the
-  scrub read's hazard entry, with no grant and no park slot, so requests
-  queued behind the line cannot hold it up.
-* Error logs: one per host and one for the fabric manager, 8 entries each
-  with an overflow count. Scrub corrected and uncorrected errors, poisoned
-  host reads and write errors go to every host that owns or shares the block,
-  with the address in that host's own space, and to the fabric manager with
-  the pool address. Snoop time-outs go to the fabric manager. Each report
-  raises the host's or the fabric manager's interrupt.
-* Telemetry: per-host counters (requests by opcode, error and poisoned
-  completions, lines returned, regulator-held cycles, read-latency sum and
-  maximum) with a snapshot, and per channel a count-min sketch of 4 KB pages
-  with queries, a hot-page list, clear and periodic halving. A query answers
-  with seven wait states and a clear or halving ends within 148 cycles,
-  whatever the traffic (`make unit-pd_tel` checks both bounds on every query
-  and walk, at up to a request a cycle on both channels).
-* AXI ID allocation, single-beat reads and writes, poison from `RRESP`,
-  read-return buffers and credit-limited completions.
-* Port reset with drain, and global reset with the initialization sweep. A
-  port presents no completion, snoop or credit return from the first cycle
-  of its reset, and what was about to leave retires as the drain retires the
-  port's other tags.
+Every feature below was checked on the present tree by the `.ci/run` of the
+Running section. Its `make coverage` step ran every unit testbench
+(`make unit-<name>`) and every top-level test of `dv/tests/top_tests.txt` on
+its seed (the list of `make test-top`), and every run passed. The proofs ran
+under `make formal` in the same run. The rumur models run outside CI
+(`make model`). Where a feature has no figure, the tests check it and measure
+nothing. Every figure is also listed under Measured results.
+
+| feature | checked by | measured |
+|---|---|---|
+| Four host ports with credit-based request, write-data and snoop-response channels, credit returns of 0 to 3 a cycle, a 256-entry tag tracker and a 32-entry ingress queue per port, `host_ready` after reset, and protocol errors logged in `PERR_LOG` | `make unit-pd_hin`, top-level `smoke`, `all_hosts`, `random_bp`, `proto_err` and `perr_full`, the `pd_hin_free_list` proof | 0.9980 of two lines a cycle with every host backlogged (`perf_throughput`, `make test-top`) |
+| The shared write-data store, one bank of 128 slots per port | `write_flood` (every AXI write beat against the model), `make unit-pd_hin` (four-port flood), `make unit-pd_ram` and `make unit-pd_ram_macro`, the `pd_wds` proof | none |
+| Four decoders per host with 1, 2, 4, 8, 3, 6 and 12 ways at 256 B to 16 KB, a fixed five-cycle decode, and the reverse path from DPA to host address | `make unit-pd_dec` and `make unit-pd_dec_rev` against their own models, `decode` (every ways setting, both sides of chunk and decoder edges, the 3-way example of the specification), `dec_move` | none (a 3-way decode of the first and last line of a granule is a cover point of `make coverage`) |
+| Forward block maps and the reverse ownership table, the access check (an unmapped, revoked or wrongly interleaved access ends in an access error and never reaches AXI), and the initialization sweep, which leaves every block dirty | `access_err`, `init_busy`, `csr`, `make unit-pd_csr`, the AXI monitor of every top-level test, the `pd_map_own` proof (bounded, depth 34) | none |
+| Atomic commit of the shadow decoders and up to eight queued map commands, with every refusal of the specification. The commands are add owned block (a dirty block is sanitized first and raises `DIRTY_ADD_DONE`), add sharer with its epoch drain, remove sharer, release (drain, sweep, sanitize, free) and clear owner-may-hold. A commit that moves a decoder range holding mapped blocks is refused. | `make unit-pd_csr`, `csr`, `sf_omh`, `release_inflight`, `release_snoop`, `release_port_reset`, `unshare_regulated`, `unshare_last`, `dec_move`, `dirty_reuse`, `rcfg_random` (three seeds), `port_reset_commit`, `rst_commit` | a release and a dirty add with every QoS register at reset, under a four-host flood, end in 0.2109 and 0.2112 of the 11,000,000-cycle bound (`bg_reset_release`, `bg_reset_dirty_add`, `make test-top`) |
+| Per-host request buffers of 128 entries with a list per channel, peak and sustained cell-rate regulators, minimum guarantees, deficit-weighted round robin, per-channel caps, park reservations and the load indicator | `make unit-pd_qos` (regulators against its own cell-rate model, shares, guarantees, caps, quotas, restart after a port reset), `qos_reg`, `load_thr`, `load_late`, `withhold_dc`, the `pd_qos_arb` proof | worst share deviation 0.0193 at weights 4:2:1:1 (`perf_share`), guarantee share 0.2504 (`perf_guarantee`), p99 latency ratio 1.0634 (`perf_p99`), all `make test-top`, and every 20,000-cycle window of 1,000,000 cycles in `make share-long` (earlier tree) |
+| Per-line ordering in each lane across hosts, scrub and sanitize, with a park buffer, re-injection, a hazard set index that folds every line bit, and full-set requests queued per set | `make unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_first`, `scrub_pwr_second`, the `pd_haz_tbl` proof and the `pd_haz` order proof (bounded, depth 11) | the other hosts keep 0.9986 of their throughput while two hosts hammer one line each (`hammer`) and 0.9948 beside a 4 MB stride (`stride`), `make test-top` |
+| The snoop filter: 16,384 lines in two halves of 1,024 sets of eight ways with a 4-bit presence vector, a 64-entry invalidation tracker, back-invalidate snoops in each host's own address space, snoop credits, response checks by ID, a programmable time-out, answers by the block for a port in reset, and sweeps of a block or of one host's records | `make unit-pd_sf` against its own filter model, `make unit-pd_sf_reduced`, `make unit-pd_sf_trk_pick`, the top-level `sf_` tests with `sf_random` on four seeds, the `pd_sf_trk` proof, the `pd_sf_coh` proof (bounded, depth 10), the rumur models (`make model`, `make model-negative`) | shared-block idle read latency 24 cycles (`perf_latency`), 0.9982 of two lines a cycle with half of the traffic on shared blocks (`perf_shared_mix`), a write held 224 cycles by a silent host at a tick of 64 (`sf_timeout`), all `make test-top` |
+| Block sanitize by the background requester at its programmed share, which at reset settings can count on one grant in every five cycles | `make unit-pd_bg` (every line written once at every channel granularity), `dirty_reuse`, `san_rst`, `san_share`, `san_err_clear` | zero writes at 1.0000 of the programmed share under a four-host flood (`san_share`, `make test-top`) |
+| Patrol scrub of every owned and shared block with at most 8 reads per channel in flight, and write-back of a corrected line on the scrub read's hazard entry with no grant | `make unit-pd_bg`, `scrub_basic`, `scrub_pwr_first`, `scrub_pwr_second`, `scrub_hammer`, `scrub_share` | scrub reads at 1.0000 of the programmed interval (`scrub_share`), the four host targets met with scrub running (`throughput_scrub`, `share_scrub`, `latency_scrub`, `p99_scrub`), 0.9965 of the other hosts' throughput while every host hammers a line that scrub corrects (`scrub_hammer`), all `make test-top` |
+| Error logs, one per host and one for the fabric manager, 8 entries each with an overflow count. Memory and write errors go to every host that owns or shares the block, in its own address space, and to the fabric manager, and snoop time-outs to the fabric manager. Each report raises its interrupt. | `make unit-pd_bg_log`, `err_route`, `err_write`, `err_overflow`, `err_timeout`, `err_release`, `err_unshare`, `err_share`, `rcfg_random_err` | none |
+| Telemetry: per-host counters with a snapshot, and per channel a count-min sketch of 4 KB pages with queries, a hot-page list, clear and periodic halving | `make unit-pd_tel` against its own model, `tel_regs`, `tel_random`, `tel_snapshot`, `tel_hammer`, `tel_saturate`, `tel_full_rate`, `tel_decay_clear`, `tel_hot`, `tel_port_reset` | every query answered with seven wait states and every clear or halving done within 148 cycles, at up to a counted request a cycle on both channels (`make unit-pd_tel` and `tel_full_rate` in `make test-top`) |
+| The memory side: channel interleave at 256 B to 4 KB, 256 read and 256 write AXI IDs per port with the lane held when the last is taken, single-beat reads and writes, poison from `RRESP`, write error responses, and `axi_rready` and `axi_bready` low in reset | `make unit-pd_mem` (exactly 256 of each in flight), `make unit-pd_mem_ids` (64 of each), the `pd_mem_idlist` proof, `all_hosts` (channel granularity 1 KB and 4 KB at its two seeds), `random_bp`, `write_err`, `rst_global` | the pool throughput of `perf_throughput` |
+| Read-return buffers, data completions with poison and the load indicator, and completions sent only against the host's credits | `make unit-pd_rsp`, `withhold_dc`, `load_late`, `sf_poison`, `random_bp` | private-block idle read latency 22 cycles (`perf_latency`), and the other hosts' throughput at 1.3329 and their latency at 0.8257 of a run without a host that withholds data credits (`withhold_dc`), `make test-top` |
+| Port reset, which drains and retires only that host's tags, and global reset with the initialization sweep. No port presents or takes a transfer while the logic behind it is in reset. | `port_reset`, `port_reset_inflight`, `port_reset_cpl_offset`, `port_reset_snp_offset`, `port_reset_commit`, `sf_port_reset_write`, `port_rst_status`, `rst_global`, `rst_commit`, `init_busy`, `apb_rst`, the reset offsets of `make unit-pd_rsp` and `make unit-pd_sf` | none (`port_reset_cpl_offset` requires the other hosts to keep 0.97 of their throughput through each reset) |
+| The APB4 register file with indirect table access, the instance-ID strap, one interrupt per host and one for the fabric manager | `make unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_full`, `san_err_clear`, `port_rst_status`, `tel_regs`, `scrub_basic` | none. The C register header `sw/pd_regs.h` is not compiled or checked by any target. |
+
+The four invariants of the block (one completion per accepted request, no
+access outside a host's blocks at AXI, no old data of another host after a
+reassignment, and no valid copy elsewhere after a shared write) are checked
+by the scoreboard and host models in every top-level test (`doc/test_plan.rst`).
 
 ## Running
 
@@ -175,48 +152,66 @@ each (outside CI).
 
 ## Measured results
 
-Figures from the top-level tests (`make test-top`), with the memory model at one
-line a cycle per channel and 120 cycles of base latency.
+The figures below are printed by the top-level tests, with the memory model at
+one line a cycle per channel and 120 cycles of base latency. They come from the
+`make coverage` step of the `.ci/run` of the present tree, which runs the list
+of `make test-top` on the same seeds. The two `make share-long` rows were
+measured on an earlier tree, before the reset-value, port-reset and AXI
+changes of the last review rounds, and have not been repeated on the present
+one.
 
 | figure | test | measured | target |
 |---|---|---|---|
-| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.998 of two lines a cycle | at least 0.92 |
-| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.019 | at most 0.03 |
+| throughput, all hosts backlogged, 2:1 reads to writes | `perf_throughput` | 0.9980 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.0193 | at most 0.03 |
 | share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.2504 | at least 0.25 |
 | worst share deviation at weights 4:2:1:1, every 20,000-cycle window of 1,000,000 cycles, consecutive and offset by 10,000 | `perf_share` in `make share-long` | 0.0193 and 0.0159 | at most 0.03 |
 | worst share of a host guaranteed 25%, every 20,000-cycle window of 1,000,000 cycles, consecutive and offset by 10,000 | `perf_guarantee` in `make share-long` | 0.2503 and 0.2503 | at least 0.25 |
 | idle device-added read latency, worst of 200, private block | `perf_latency` | 22 cycles | at most 24 |
 | idle device-added read latency, worst of 200, shared block | `perf_latency` | 24 cycles | at most 24 |
-| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.06 | at most 1.5 |
-| other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.33 | at least 0.97 |
-| other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 1.00 | at least 0.97 |
-| pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.998 of two lines a cycle | none set |
-| release with every QoS register at its reset value, the hosts flooding for the first 200,000 cycles and then at 2%, cycles from the commit to `RELEASE_DONE` over the bound of 11,000,000 | `bg_reset_release` | 0.211 | at most 1 |
-| the same for an add of a dirty block, to `DIRTY_ADD_DONE` | `bg_reset_dirty_add` | 0.211 | at most 1 |
-| sanitize rate while every host floods, over its programmed background share | `san_share` | 1.000 | none set (the test fails below 0.97) |
-| scrub read rate while every host floods, over its programmed interval (32 cycles) | `scrub_share` | 1.000 | none set (the test fails outside 0.97 to 1.03) |
-| throughput of host lines with scrub running at its reset interval | `throughput_scrub` | 0.990 of two lines a cycle | at least 0.92 |
-| worst share deviation at weights 4:2:1:1 with scrub running | `share_scrub` | 0.008 | at most 0.03 |
+| p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.0634 | at most 1.5 |
+| other hosts' throughput while one withholds data credits, over without (R3) | `withhold_dc` | 1.3329 | at least 0.97 |
+| other hosts' mean read latency while one withholds data credits, over without (R3) | `withhold_dc` | 0.8257 | at most 1.10 |
+| other hosts' throughput while two hammer one line each, over without (R5) | `hammer` | 0.9986 | at least 0.97 |
+| pool throughput with half of each host's traffic on shared blocks | `perf_shared_mix` | 0.9982 of two lines a cycle | none set |
+| release with every QoS register at its reset value, the hosts flooding for the first 200,000 cycles and then at 2%, cycles from the commit to `RELEASE_DONE` over the bound of 11,000,000 | `bg_reset_release` | 0.2109 | at most 1 |
+| the same for an add of a dirty block, to `DIRTY_ADD_DONE` | `bg_reset_dirty_add` | 0.2112 | at most 1 |
+| sanitize rate while every host floods, over its programmed background share | `san_share` | 1.0000 | none set (the test fails below 0.97) |
+| scrub read rate while every host floods, over its programmed interval (32 cycles) | `scrub_share` | 1.0000 | none set (the test fails outside 0.97 to 1.03) |
+| throughput of host lines with scrub running at its reset interval | `throughput_scrub` | 0.9904 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1 with scrub running | `share_scrub` | 0.0083 | at most 0.03 |
 | idle device-added read latency with scrub running, private and shared block | `latency_scrub` | 22 and 24 cycles | at most 24 |
-| p99 read latency at 5% of a share while three flood, with scrub running | `p99_scrub` | 1.06 | at most 1.5 |
-| other hosts' throughput while all hosts hammer one line that scrub corrects, over without (R5) | `scrub_hammer` | 0.993 | at least 0.97 |
-| other hosts' throughput while one host streams at a 4 MB channel stride, over a run with that host on random lines at the same rate (C1) | `stride` | 0.996 | at least 0.97 |
-| the same, over a run without that host, which cannot pass about 0.946 because the other hosts send half their requests to each channel | `stride` | 0.943 | none set |
+| p99 read latency at 5% of a share while three flood, with scrub running | `p99_scrub` | 1.0634 | at most 1.5 |
+| other hosts' throughput while all hosts hammer one line that scrub corrects, over without (R5) | `scrub_hammer` | 0.9965 | at least 0.97 |
+| other hosts' throughput while one host streams at a 4 MB channel stride, over a run with that host on random lines at the same rate (C1) | `stride` | 0.9948 | at least 0.97 |
+| the same, over a run without that host, which cannot pass 0.9457 because the other hosts send half their requests to each channel | `stride` | 0.9427 | none set |
+
+The snoop time-out, measured in `sf_timeout` with a tick of 64 cycles, let the
+waiting write reach memory 224 cycles after the silent host's snoop, inside
+the specified three to four ticks.
+
+The same `.ci/run` gave the verification figures below.
+
+| result | target | measured |
+|---|---|---|
+| line and branch coverage of the RTL after the exclusions, and the cover points of the test plan | `make coverage` | 847 of 848 lines (99.9%), 1,208 of 1,211 branches (99.8%), every listed cover point hit |
+| proofs | `make formal` | all ten pass, seven unbounded and three bounded at depths 11, 10 and 34 |
+| planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent, M01 and M33 surviving under their waivers |
+
+The rumur models are run by `make model` and `make model-negative` outside
+CI. Their three runs end with no error and every variant of the negative runs
+fails as it must (`doc/protocol_model.rst`).
 
 `make synth` takes the whole design of the present tree through the flow's
 synthesis and times it unplaced at WC: 1,061,754 cells including 294 RAM
 macros, 245,947 um2, and 177.5 ps of setup slack at the 1875 ps clock, with no
 failing endpoint (`doc/physical.rst`).
 
-The snoop time-out, measured in `sf_timeout` with a tick of 64 cycles, let the
-waiting write reach memory 224 cycles after the silent host's snoop, inside
-the specified three to four ticks.
-
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The shared-block idle read latency is 24 cycles, exactly at the limit, and the guarantee share is 0.2504 against 0.25. | Both pass with no margin. |
+| The shared-block idle read latency is 24 cycles, with and without scrub, exactly at the limit, and the guarantee share is 0.2504 against 0.25 (0.2503 in the worst window of `make share-long`). | Both pass with no margin. |
 | Layout is not complete. `pd_dec`, `pd_csr` and `pd_map` pass `make pnr` with the present RTL and SDC (no DRC, no negative slack at WC and BC; `pd_csr` with 33.9 ps of setup slack at WC, `pd_map` with 10.0 ps of hold slack at BC). `pd_haz` has no finished layout after two runs; its best figures are those of global routing, 15.2 ps of setup and 30.8 ps of hold slack at 35,398 cells. `pd_rcfg` reached detailed routing once (142.0 ps of setup slack on the global-route estimate) and was stopped. `pd_qos`, `pd_sf`, `pd_hin`, `pd_rsp`, `pd_mem`, `pd_bg` and `pd_tel` have not been laid out. `pd_qos` comes to 75,679 cells at its reduced size, above the 50,000 past which a unit is to be reduced, and no setting of the include takes it lower. | A unit run takes two to four hours on two cores here, and detailed routing of a unit of 35,000 cells or more needs about 10 GB, so only one such unit routes at a time; see `doc/physical.rst`. |
 | `make gate-reset` and `make gate-sim` (the smoke test, seed 1) pass on a 940,874-cell netlist with 64 tag trackers per port, synthesized before the AXI ready outputs were held low in reset, the AXI ID stop of `pd_mem` and the full-tracker wake-up of `pd_sf`. The netlist of the present RTL has not been checked, and no other test or seed has run at gate level. | Synthesis takes about an hour and the two checks 45 minutes with 7 GB; see `doc/physical.rst`. |
 | The ordering proof of `pd_haz` and the coherence and ownership proofs are bounded (depths 11, 10 and 34). The coherence proof does not reach a write going to memory after its snoops or an eviction, and the ownership proof does not reach a request passing the map check. Those cases rest on the full-size simulation checkers. | abc pdr did not close them within the time limit, and no strengthening invariants were written. |
@@ -227,5 +222,5 @@ the specified three to four ticks.
 | With `PD_RD_IDS` and `PD_WR_IDS` set to 64 (`+define+PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel, because the cap-sum check and the reset caps still allow 256 requests per channel. The wrong-tag completions first seen at that size came from `pd_mem`, which took an ID at every issue without looking at its free list. It now stops the lane when its last ID is taken, which also covers scrub write-backs (they hold a write ID but no cap) at release size. `all_hosts` seed 2 and `write_flood` seed 11 pass at 64 IDs, `make unit-pd_mem_ids` runs the `pd_mem` testbench at that size, and at release size every entry of the top-level list passes with the stop at its listed seed. | The reduction turns the ID tables into flops and was not adopted, so the cap limit in `pd_csr_qos` was left at 256. See `doc/physical.rst`. |
 | Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Of the behaviour specified from the RTL in the latest review of the specification, five cases now have top-level tests, which pass: APB transfers at the first edges after `rst_n` (`apb_rst`), several ports' protocol errors meeting a nearly full `PERR_LOG` (`perr_full`), a W1C clear meeting an event (`w1c_event`), a `SAN_ERR` clear meeting error responses (`san_err_clear`) and `STATUS` in the first cycle of a port reset (`port_rst_status`). A `PERR_LOG` read that pops in the cycle in which the log takes events, an event dropped because its port passes another source's, and a write of `SF_TO_CNT` or of an enable register meeting an event have no test of their own. | Found by comparing the specification with the RTL at its ports and registers. |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
-| CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 3,757 s (63 min) on 4 shared cores; earlier trees took 2,449 s (41 min) on 6 shared cores and 4,860 s (81 min) restricted to two cores (see Running). | This machine gave 4 to 6 cores and was shared; the four sanitize tests take about 12 minutes each, 2,782 s of the 3,779 s of processor time of the top-level tests, and start first. |
+| CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 3,757 s (63 min) on 4 shared cores; earlier trees took 2,449 s (41 min) on 6 shared cores and 4,860 s (81 min) restricted to two cores (see Running). | This machine gave 4 to 6 cores and was shared. The four sanitize tests take about 12 minutes each and start first (2,782 s of the 3,779 s of processor time of the top-level tests in the two-core run). |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
