@@ -8,7 +8,8 @@ plan added the findings S1 to S6. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A covering test that
 does not exist yet says so. Unit tests run with ``make unit-NAME``, top-level
 tests with ``make test-top`` (name and seed in ``dv/tests/top_tests.txt``),
-model runs with ``make model`` and ``make model-negative``.
+proofs with ``make formal``, model runs with ``make model`` and
+``make model-negative``.
 
 First review
 ------------
@@ -77,10 +78,10 @@ First review
      - Top-level ``hammer`` (hosts hammer one line each; the other hosts keep
        their throughput) and ``scrub_hammer`` (every host hammers one line
        while scrub corrects it; no watchdog fires and the other hosts keep
-       0.993 of their throughput), ``unit-pd_qos`` (reservations against
+       0.9965 of their throughput), ``unit-pd_qos`` (reservations against
        quotas), ``unit-pd_haz`` (eight write-backs issue while the park buffer
-       is full), assertions ``a_lane_bound`` and the write-back take rule in
-       the pd_haz checker.
+       is full), assertions ``a_lane_bound`` and ``a_wb_take_rule`` in the
+       pd_haz checker.
    * - R6
      - A port reset during another host's shared write leaves a snoop
        unanswered and three requests waiting on each other; resetting counts
@@ -117,8 +118,8 @@ First review
      - Meters kept as slack with conformance after 0, 1 or 2 grants
        precomputed.
      - ``unit-pd_qos`` regulator cases against an independent cell-rate model,
-       top-level ``qos_reg``. Timing of pd_qos at 1875 ps: see the physical
-       design document.
+       top-level ``qos_reg``. Timing of pd_qos at 1875 ps: ``make synth``
+       (Physical implementation, Synthesis).
    * - R10
      - The latency plan summed wrongly and the decoder range check needed an
        add and a compare in one stage.
@@ -299,8 +300,8 @@ reproduced on the ``pd_haz`` RTL with a throwaway testbench.
        drain and the write-back is taken within three cycles while
        ``sf_stop`` is low.
      - ``unit-pd_haz`` saturated-lane and ``sf_stop`` pulse cases, the
-       write-back wait assertion in the pd_haz checker, top-level
-       ``scrub_hammer``.
+       write-back wait assertion ``a_wb_wait_bound`` in the pd_haz checker,
+       top-level ``scrub_hammer``.
    * - B2
      - The error-log interrupt bit is set by each report. Software that
        drains the log and then clears the bit loses the interrupt of a report
