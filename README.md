@@ -108,11 +108,11 @@ four at a time.
 The generated code that runs once (constructors, coverage tables, the settle
 at time zero) is compiled without optimization and the evaluation code at
 `-O1` (`VFLAGS_OPT`). That saves far more build time than it costs in run
-time: the C++ of the instrumented top-level build took 1,434 s on two build
-jobs before and 634 s after (505 s of processor time), while the `pd_sf`
-bench runs about 9% longer
-(182 s and 199 s of processor time, side by side) because the constructors of
-testbench classes are among the unoptimized code.
+time: the C++ of the instrumented top-level build (`make cov-top`) took
+1,434 s on two build jobs before and 634 s after (505 s of processor time),
+while the `pd_sf` bench (`make unit-pd_sf`) runs about 9% longer (182 s and
+199 s of processor time, side by side) because the constructors of testbench
+classes are among the unoptimized code.
 
 | run | cores | test command | whole run | closing line |
 |---|---|---|---|---|
@@ -134,10 +134,12 @@ and the test command alone took 3,758 s on two cores.
 |---|---|
 | `lint` | Verilator `-Wall` and slang on `pd_top`; every waiver carries its reason in the source |
 | `test` | every unit testbench under `dv/unit`, then every top-level test of `dv/tests/top_tests.txt` on its seed, without coverage (not in the test command) |
+| `unit-<name>` | one unit testbench, `dv/unit/<name>`, on seed `SEED` (1 unless given) |
+| `test-top` | every top-level test of `dv/tests/top_tests.txt` on its seed, two at a time, without coverage |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
 | `formal` | SymbiYosys proofs of small configurations: free lists, FIFO order, bank and arbiter rules, hazard table lookup and the invalidation tracker unbounded, same-line order through the hazard stage, coherence at the filter and exclusive block ownership as bounded checks of stated depth (`doc/formal.rst`); each property also runs as a bound checker in simulation |
 | `coverage` | the unit benches and the top-level list built with coverage and run once, with line, branch and cover-point coverage of the RTL against 90% |
-| `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`) |
+| `model` | the rumur protocol models (outside CI; needs the Debian package `rumur`), and `model-negative` the variants that must fail |
 | `share-long` | the share and guarantee tests over 1,000,000 cycles, every 20,000-cycle window checked (outside CI) |
 | `mutants` | planted one-line faults against their tests (`mutants-ci`: only units whose test passes) |
 | `synth` | the full design through the flow's synthesis and timing on ASAP7 (about an hour) |
