@@ -36,8 +36,8 @@ First review
        with ``lane_no_haz_forward`` and ``lane_no_filter_bypass`` failing as
        they must. Filter half in RTL: top-level ``sf_same_set_reads`` and
        ``sf_same_line_grants``, the ``unit-pd_sf`` set-bypass case, and the
-       assertion that no two valid ways of a set hold one line in the pd_sf
-       lane checker. The partial write against a scrub read in both orders:
+       assertions ``a_row_unique`` and ``a_write_unique`` (no two valid ways
+       of a set hold one line) in the pd_sf lane checker. The partial write against a scrub read in both orders:
        top-level ``scrub_pwr_first`` and ``scrub_pwr_second``. The hazard
        table's view of lines in flight: the ``pd_haz_tbl`` proof of
        ``make formal``.
