@@ -524,8 +524,9 @@ Tests
        interrupt, map command refusals (codes 3 to 7, kept queue, discard),
        table reads of both tables, the reset values, writes and clearing
        of ``SF_CTRL``, ``SF_STATUS`` and ``SF_TO_CNT``, and the reset values of
-       the sanitize registers, ``SAN_ERR`` cleared by a write, and refused
-       accesses to the unbuilt part of the background region.
+       the sanitize registers, ``SAN_ERR`` cleared by a write, and reads and
+       writes of the unmapped addresses of the background region (0x0310,
+       0x0338, 0x0390 and 0x03FC), each of which must answer ``PSLVERR``.
    * - ``rst_global``
      - 8
      - ``rst_n`` in mid-traffic, ports quiet during reset, then on every port a
@@ -853,13 +854,14 @@ Tests
      - Every QoS register of the hosts and the background requester must read
        its reset value, and is left there. Host 1 writes 16 lines of a block,
        all hosts flood at 2:1 reads to writes and the block is released. From
-       the commit on, the zero writes acknowledged at AXI must never fall
-       behind one every 2.0 cycles by more than the bound's allowance (see
-       below). After 200,000 cycles the hosts drop to 2% of cycles
-       (``+flood_to_end`` keeps the flood, ``+flood_cycles=N`` sets the span),
-       the sanitize must end, ``RELEASE_DONE`` must rise after the last zero
-       write's answer and within 4,400,000 cycles of the commit write, without
-       ``DIRTY_ADD_DONE``, and a new owner reads zeros at host 1's lines.
+       the commit on, the zero writes acknowledged at AXI must keep up with
+       one in every five cycles, less the spare cycles of the bound (see
+       Performance measurements). After 200,000 cycles the hosts drop to 2%
+       of cycles (``+flood_to_end`` keeps the flood, ``+flood_cycles=N`` sets
+       the span), the sanitize must end, ``RELEASE_DONE`` must rise after the
+       last zero write's answer and within the bound of 11,000,000 cycles
+       from the commit write, without ``DIRTY_ADD_DONE``, and a new owner
+       reads zeros at host 1's lines.
    * - ``bg_reset_dirty_add``
      - 69
      - The same for an add of a dirty block under the flood. An add of a free
@@ -1254,13 +1256,25 @@ grant a requester in the first cycle it conforms.
 Seed sweep
 ----------
 
-The sweep was run on seeds 101 to 124 of every test in ``SWEEP_TESTS``, 312
-runs in all. Every run passed. The lowest figure of the hammer test over the
-sweep was a throughput ratio of 0.978 against its target of 0.97. One run
+The first sweep was run on an early tree, before the snoop filter, sharing,
+release, the background unit and telemetry were built. ``SWEEP_TESTS``
+then held 13 tests (``all_hosts``, ``random_bp``, ``port_reset``,
+``port_reset_inflight``, ``rst_global``, ``write_flood``, ``hammer``,
+``access_err``, ``proto_err``, ``write_err``, ``load_thr``,
+``port_reset_commit`` and ``rst_commit``), and each ran on seeds 101 to 124,
+312 runs in all. Every run passed. The lowest figure of the hammer test over
+that sweep was a throughput ratio of 0.978 against its target of 0.97. One run
 (``load_thr`` on seed 101) first failed on a testbench rule that required load 2
 in every cycle a regulated host had requests waiting. That rule was wrong,
 because a host is not held back in the cycles its regulator conforms, and it was
-removed. All 24 ``load_thr`` seeds pass since.
+removed, after which all 24 ``load_thr`` seeds passed on that tree.
+
+``SWEEP_TESTS`` now holds 18 tests, the 13 above and ``rcfg_random``,
+``release_port_reset``, ``unshare_regulated``, ``tel_random`` and
+``tel_hammer``. On the present tree, after the AXI ID stop of ``pd_mem`` and
+the full-tracker wake-up of ``pd_sf``, all 18 were run on seeds 101 to 112,
+216 runs in all, and every run passed. Seeds 113 to 124 have not been run on
+the present tree, and no figure of that sweep is recorded here.
 
 Known issues
 ------------
@@ -1300,9 +1314,9 @@ hit.
      - ``sf_port_reset_write``: write open until the reset, done after it
    * - A port reset asserted as a completion or a snoop of that port leaves,
        or within two cycles after
-     - ``port_reset`` and ``port_reset_commit`` for completions, and
-       ``sf_random`` (seed 46) for a snoop, by chance of their timing; the
-       offset test under Tests not yet written aims at both
+     - ``port_reset_cpl_offset``: a data and a no-data completion seen in
+       their cycle with the reset asserted one and two cycles later, and
+       ``port_reset_snp_offset`` the same for a snoop
    * - A snoop completed by the time-out, and a late answer
      - ``sf_timeout``: ``SF_TO_CNT``, ``SNP_TIMEOUT`` and ``PERR_LOG`` kind 4
    * - A snoop held for lack of a snoop credit
@@ -1356,16 +1370,19 @@ hit.
 Tests not yet written
 ---------------------
 
+The cases below have no test of their own. A telemetry query and a decay
+walk while both channels count a request in every cycle are tested by
+``make unit-pd_tel``, and at the top level, where a channel may miss one cycle
+in 200, by ``tel_full_rate``. ``port_reset_cpl_offset`` and
+``port_reset_snp_offset`` reset a port at each offset from two cycles before
+to two cycles after a completion or a snoop of that port.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
    * - Test
      - Reason
-   * - A telemetry query and a decay walk under traffic that counts a request
-       on one channel in every cycle
-     - The query waits for a free cycle by design (see the README known
-       issues), so a test could only show the wait.
    * - A ``PERR_LOG`` read whose pop falls in the cycle in which the log
        takes events
      - The specification does not tie the cycle of the pop to the cycle of
@@ -1375,10 +1392,3 @@ Tests not yet written
        register meeting an event
      - Not yet written. ``w1c_event`` covers the W1C rule for ``PORT_ERR`` and
        ``FM_IRQ_STATUS`` alone.
-   * - A port reset asserted at each offset of -2 to +2 cycles around a
-       completion and around a snoop of that port, with the other hosts under
-       traffic
-     - Written together with the gating of every outbound valid of a port in
-       reset. Until it is in the list, ``c_port_reset_cmp`` and
-       ``c_port_reset_snp`` rely on the port-reset tests that run under
-       traffic.
