@@ -166,7 +166,7 @@ CI once its own test passes. At most two waivers are accepted.
 Results
 -------
 
-The table holds 102 rows, 49 control and 53 data. Thirty came from the first
+The table holds 101 rows, 48 control and 53 data. Thirty came from the first
 draw (M01 to M30), of which M05, M11 and M14 have since left the table for
 ``dropped.tsv``, because their units were rewritten and their lines are gone.
 Three draws of five control and five data rows each added the units that
@@ -186,7 +186,8 @@ reset guarantee. ``draw.sh --append 3 --unit`` gave three
 control and three data rows each to ``pd_hin`` (M81 to M86), ``pd_rsp`` (M87
 to M92) and ``pd_sf`` (M93 to M98) once the gating had landed, and to
 ``pd_csr`` (M99 to M104) once the reset values and ``DIRTY_ADD_DONE`` had
-landed. ``draw.sh --append 2 --unit pd_sf`` gave M105 to M108 after the
+landed. M100 has since left the table for ``dropped.tsv`` (see Dropped
+below). ``draw.sh --append 2 --unit pd_sf`` gave M105 to M108 after the
 release rotation of ``pd_sf_trk``, and ``draw.sh --append 2 --unit pd_csr``
 gave M109 to M112 after the change to ``pd_csr_qos``. A draw takes lines from the whole unit,
 and only M89 fell on a line that these changes wrote. They removed no drawn
@@ -195,7 +196,7 @@ from the commit that drew it, and each lands on an unchanged line with the
 row's old text, at the number the table now gives. An exact search does not
 find the text of M09, M12 and M17, because Verible aligns their columns with
 runs of blanks, which the runner compares as one. By unit the rows are
-``pd_csr`` (21, including ``pd_rcfg``), ``pd_sf`` (20), ``pd_bg`` (17),
+``pd_csr`` (20, including ``pd_rcfg``), ``pd_sf`` (20), ``pd_bg`` (17),
 ``pd_tel`` (16), ``pd_hin`` (12), ``pd_rsp`` (7), ``pd_dec`` (4), ``pd_qos``
 (3) and ``pd_haz`` (2). No line of ``pd_mem`` or ``pd_map`` was drawn. Every
 row names a unit test.
@@ -228,6 +229,9 @@ faulted file fails lint. The rows that left are these.
    * - M31, M32, M34, M37
      - ``rtl/tel/pd_tel_cm.v``
      - line gone after the sketch rows were rebuilt
+   * - M100
+     - ``rtl/csr/pd_rcfg.v``
+     - line gone after a redundant clear of the table read data was removed
 
 The figures below are from one run of ``make mutants-ci BUILD=build
 MUTANT_JOBS=4`` on the table as it then stood. It took 1,648 s of wall time on four
@@ -247,10 +251,13 @@ the ``pd_csr`` bench, and the ``pd_dec`` checker gained assertions. On that tree
 ``dv/mutants/run.sh --jobs 3`` was run on the rows of ``pd_csr`` that did not
 end killed and on the new ones: M109 to M112 were killed, M01 survived and is
 waived, and M100 survived. The other rows were not run again. No row lies in
-``pd_csr_qos``. The table below gives the result of every row, from
-``make mutants-ci`` for M01 to M108 and from the later run for M109 to M112,
-with M98 killed by a new unit test after both runs and M100 dropped (see
-below).
+``pd_csr_qos``. M98 was then killed by a new unit test and M100 was dropped
+(see below).
+
+The table below gives the result of every row of the present table, 101 rows.
+The latest CI run (the ``.ci/run`` of the README's Running section, with
+``make mutants-ci`` beside the test command) ran all of them and ended with
+99 passed and 2 failed, M01 and M33, both surviving under their waivers.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
