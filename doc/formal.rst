@@ -471,17 +471,22 @@ other assumptions of the two proofs are assertions of existing checkers
 after ``sf_stop``, ``pd_rcfg_sva`` and ``pd_csr_sva`` for sweeps and register
 requests).
 
-The coherence and ownership checkers ran in the top-level build (``make
-top-sim``) on the 25 tests of the test list whose names begin with ``sf_``,
-``release_``, ``unshare_`` and ``rcfg_random``, each with its seed from the
-list, and every test passed with no assertion failing. ``release_inflight``,
-which runs a whole sanitize of 2.1 million cycles, passed with an earlier build
-of the same assertions (before the watch limit and the counts). The ownership
-checker also passed the ``pd_csr`` unit testbench for seeds 1 and 2. These
-runs were made on the RTL before the release pick of the tracker was made
-rotating, and have not been repeated since. Run with
+The top-level build takes every checker in ``dv/sva`` (``TOP_SVA`` in
+``make top-sim`` and in the top-level build of ``make coverage``), so the
+coherence and ownership checkers run in every top-level test, and the test
+command runs every test of ``dv/tests/top_tests.txt``. The ownership checker
+is also bound in the ``pd_csr`` unit testbench.
+
+When the two checkers were written, they were run in the top-level build on
+the 25 tests of the test list whose names begin with ``sf_``, ``release_``,
+``unshare_`` and ``rcfg_random``, each with its seed from the list, and every
+test passed with no assertion failing. ``release_inflight``, which runs a
+whole sanitize of 2.1 million cycles, passed with an earlier build of the same
+assertions (before the watch limit and the counts). The ownership checker also
+passed the ``pd_csr`` unit testbench for seeds 1 and 2. Those runs were made
+on the RTL before the release pick of the tracker was made rotating. Run with
 ``+fv_counts``, the checkers print how often each antecedent was reached. The
-sums over the 25 tests and both lanes are:
+sums over those 25 tests and both lanes are:
 
 .. list-table::
    :header-rows: 1
