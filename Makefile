@@ -42,19 +42,30 @@ export CCACHE_MAXSIZE ?= 8G
 KNOWN_UNITS := $(shell grep -v -E '^\s*(\#|$$)' dv/tests/known_units.txt 2>/dev/null | awk '{print $$1}')
 UNITS := $(filter-out $(KNOWN_UNITS),$(sort $(notdir $(wildcard dv/unit/*))))
 
-.PHONY: all lint lint-verilator lint-slang test test-units test-units-known elab model coverage formal \
-	mutants synth pnr gate clean
+.PHONY: all lint lint-verilator lint-slang lint-header test test-units test-units-known elab model \
+	coverage formal mutants synth pnr gate clean
 
 all: lint test elab
 
-# lint: verilator -Wall and slang on the shipped build, waivers in the sources
-lint: lint-verilator lint-slang
+# lint: verilator -Wall and slang on the shipped build, waivers in the sources, and the
+# register header as strict C
+lint: lint-verilator lint-slang lint-header
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(TOP_F)
 
 lint-slang:
 	$(SLANG) --top $(TOP) -f $(TOP_F) -Wextra -Werror --error-limit 50
+
+# A macro body is parsed only where it is expanded, so every macro of the header is
+# used once in a generated file, with 0 for each argument.
+lint-header:
+	@mkdir -p $(BUILD)/lint
+	{ echo '#include "pd_regs.h"'; \
+	  $(CC) -std=c99 -dM -E sw/pd_regs.h | awk '$$2 ~ /^PD_/ && NF > 2 { \
+	    use = $$2; gsub(/[a-z][a-z0-9_]*/, "0", use); \
+	    print "const unsigned long long check_" ++n " = " use ";" }'; } > $(BUILD)/lint/pd_regs_use.c
+	$(CC) -std=c99 -Wall -Wextra -Wpedantic -Werror -fsyntax-only -I sw $(BUILD)/lint/pd_regs_use.c
 
 # elab: yosys reads the whole design; latches, loops, undriven and multiple drivers fail
 elab:
