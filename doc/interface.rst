@@ -426,23 +426,41 @@ port in one cycle give one kind-5 event. A request dropped for lack of a header
 credit uses no write-data credit. A snoop response that arrives with a credit
 uses it even when it is a protocol error, and the credit is returned.
 
-Each port holds one pending event per source (request, snoop response, credit
-count) and passes one of them to the log each cycle, taking the three sources
-in turn. In each cycle the log takes the events passed by all four ports, in
-port order from port 0, while it has room. A pop by a ``PERR_LOG`` read in the
-same cycle does not make room. An event is dropped and sets ``PERR_LOG.LOST``
-when its source still holds an event that is not passed on in the same cycle,
-or when it finds the log full. A snoop response without a credit and an ID
-error found by the filter in the same cycle of one port keep the filter's
-event and drop the other. An error that the port sees in cycle ``T``, other
-than a snoop ID error, which the filter finds later, is in ``PERR_LOG`` and
-sets ``PORT_ERR`` and ``PROTO_ERR`` from cycle ``T + 2`` when no other event
-of its port waits ahead of it.
-
 Every protocol error pushes an entry into the fabric-manager protocol error log
 (``PERR_LOG``), sets the port's bit in ``PORT_ERR`` and raises the
-``PROTO_ERR`` fabric-manager interrupt source. Anything sent while
-``host_ready`` is low is ignored and is not a protocol error.
+``PROTO_ERR`` fabric-manager interrupt source, except that an entry can be
+dropped as described below. Anything sent while ``host_ready`` is low is
+ignored and is not a protocol error.
+
+Each port holds one pending event per source (request, snoop response, credit
+count) and passes one of them to the log each cycle, taking the three sources
+in turn. Among the sources that hold an event, the port passes the first in
+the order request, snoop response, credit count that follows the source it
+passed last, so a held event waits at most two cycles. In each cycle the
+log takes the events passed by all four ports, in port order from port 0,
+while it has room. A pop by a ``PERR_LOG`` read in the same cycle does not make
+room. An event is dropped and sets ``PERR_LOG.LOST`` when its source still
+holds an event that is not passed on in the same cycle, or when it finds the
+log full. A snoop response without a credit and an ID error found by the
+filter in the same cycle of one port keep the filter's event and drop the
+other. An error that the port sees in cycle ``T``, other than a snoop ID
+error, which the filter finds later, is in ``PERR_LOG`` and sets ``PORT_ERR``
+and ``PROTO_ERR`` from cycle ``T + 2`` when no other event of its port waits
+ahead of it.
+
+An event passed in cycle ``X`` sets ``PORT_ERR`` and ``PROTO_ERR`` at the end
+of ``X`` whether the log takes it or finds it full. An event dropped at its
+port gets no entry and sets no status bit of its own, because the event that
+its source holds sets them when it is passed. ``LOST`` is set at the end of
+cycle ``X`` by an event that finds the log full in ``X``, and at the end of
+cycle ``T + 1`` by an event that its port saw in cycle ``T`` and dropped.
+
+A ``PERR_LOG`` read that completes with ``PREADY`` high in cycle ``D`` returns
+the head entry and ``LOST`` as they are in cycle ``D``. At the end of ``D`` it
+pops that entry and clears ``LOST``. An event taken in cycle ``D`` is therefore
+returned by a later read, even when the log was empty in ``D``, and a ``LOST``
+set at the end of ``D`` is kept for the next read. A read of an empty log
+returns ``VALID`` 0 and ``LOST``, pops nothing and clears ``LOST``.
 
 Address decode
 --------------
@@ -634,11 +652,12 @@ Time-out
    ticks after it started is completed by the block. Each host whose
    acknowledgment was missing adds one to its ``SF_TO_CNT`` for each tick at
    which any of its snoops were completed by the time-out, and the
-   ``SNP_TIMEOUT`` fabric-manager interrupt source is raised. A write waiting
-   for that invalidation then goes to memory and completes with status ok. A
-   host that missed the time-out may still hold a copy that is no longer
-   current, so the fabric manager must treat it as failed. A late response to
-   a timed-out snoop is a protocol error (kind 4), unless a new snoop with the
+   ``SNP_TIMEOUT`` fabric-manager interrupt source is raised. The count and the
+   interrupt source take the time-out as an event of the same cycle. A write
+   waiting for that invalidation then goes to memory and completes with status
+   ok. A host that missed the time-out may still hold a copy that is no longer
+   current, so the fabric manager must treat it as failed. A late response to a
+   timed-out snoop is a protocol error (kind 4), unless a new snoop with the
    same ID has been sent to that port and is unanswered, in which case it
    answers the new snoop.
 
@@ -1564,14 +1583,15 @@ set and are refused with ``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain
 registers answer with no wait state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0``
 may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
 
-A write to a plain register that completes with ``PREADY`` high in cycle ``D``
-takes effect at the end of cycle ``D + 1``, so the next transfer reads the new
-value. In a W1C register ``PSTRB`` selects the bytes whose ones clear. An
-event of cycle ``E`` sets its status bit, or counts, at the end of cycle
-``E``. A W1C write, and a write of ``SF_TO_CNT``, therefore clears what the
-register holds in cycle ``D + 1`` and keeps the events of cycle ``D + 1`` and
-later. A write of an enable register applies to the events from cycle
-``D + 2`` on.
+A read of a plain register returns the value that the register holds in the
+cycle in which ``PREADY`` is high. A write to a plain register that completes
+with ``PREADY`` high in cycle ``D`` takes effect at the end of cycle ``D + 1``,
+so the next transfer reads the new value. In a W1C register ``PSTRB`` selects
+the bytes whose ones clear. An event of cycle ``E`` sets its status bit, or
+counts, at the end of cycle ``E``. A W1C write, and a write of ``SF_TO_CNT``,
+therefore clears what the register holds in cycle ``D + 1`` and keeps the
+events of cycle ``D + 1`` and later. A write of an enable register applies to
+the events from cycle ``D + 2`` on.
 
 .. list-table:: Global and reconfiguration registers
    :header-rows: 1
@@ -1619,8 +1639,8 @@ later. A write of an enable register applies to the events from cycle
    * - 0x001C
      - ``PERR_LOG``
      - RO, read pops
-     - [0] VALID, [3:1] KIND, [5:4] HOST, [6] LOST (entries dropped on a full
-       log since the last read), [31:16] TAG; eight entries deep
+     - [0] VALID, [3:1] KIND, [5:4] HOST, [6] LOST (an event dropped since
+       the last read), [31:16] TAG; eight entries deep
    * - 0x0020
      - ``PORT_ERR``
      - W1C
