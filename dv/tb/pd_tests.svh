@@ -121,6 +121,9 @@ class pd_tests;
       "w1c_event": t_w1c_event();
       "san_err_clear": t_san_err_clear();
       "port_rst_status": t_port_rst_status();
+      "perr_pop": t_perr_pop();
+      "perr_pass": t_perr_pass();
+      "write_event": t_write_event();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();

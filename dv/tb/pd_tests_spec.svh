@@ -375,3 +375,484 @@ task t_port_rst_status();
       rd_check(R_STATUS, 32'h0F1, STATUS_PORTS);
     end
 endtask
+
+// PERR_LOG model
+
+localparam int SRC_REQ = 0;
+localparam int SRC_CDT = 2;
+
+typedef struct {
+  longint cycle;
+  int port;
+  int source;
+  bit [15:0] tag;
+} perr_event_t;
+
+// one planned step of a round: an event of a port, or a read when port is -1
+typedef struct {
+  int port;
+  int source;
+  int off;
+} perr_plan_t;
+
+perr_event_t perr_events[$];
+longint perr_read_cycle[$];
+bit [31:0] perr_read_data[$];
+
+bit [31:0] perr_model_log[$];
+bit perr_model_lost;
+bit perr_model_drop_late;
+bit [3:0] perr_model_port_err;
+perr_event_t perr_model_held[HOSTS][3];
+bit perr_model_held_vld[HOSTS][3];
+int perr_model_last[HOSTS] = '{default: -1};
+
+int cov_read_take;
+int cov_read_empty_take;
+int cov_full_at_pop;
+int cov_source_drop;
+int cov_late_pass;
+int cov_lost_read;
+
+function bit [31:0] perr_entry(perr_event_t e);
+  return {e.tag, 9'h0, 1'b0, 2'(e.port), e.source == SRC_REQ ? 3'd3 : 3'd5, 1'b1};
+endfunction
+
+// One cycle of the log: the ports pass, the log takes, the read that completes in the cycle
+// returns and pops, and the events seen at the ports in the cycle enter their sources.
+function bit [31:0] perr_step(longint c, bit read);
+  bit [31:0] head = 0;
+  bit [31:0] taken[$];
+  int room = PERR_DEPTH - perr_model_log.size();
+  bit lost = perr_model_drop_late;
+  bit drop = 0;
+
+  for (int p = 0; p < HOSTS; p++) begin
+    int held = 0;
+    int pass = -1;
+    for (int s = 0; s < 3; s++) held += int'(perr_model_held_vld[p][s]);
+    if (held > 1 && perr_model_last[p] < 0)
+      pd_log::err($sformatf("port %0d holds %0d events before its last source is known", p, held));
+    for (int i = 1; i <= 3 && pass < 0; i++) begin
+      int s = perr_model_last[p] < 0 ? i - 1 : (perr_model_last[p] + i) % 3;
+      if (perr_model_held_vld[p][s]) pass = s;
+    end
+    if (pass >= 0) begin
+      perr_event_t e = perr_model_held[p][pass];
+      perr_model_held_vld[p][pass] = 0;
+      perr_model_last[p] = pass;
+      perr_model_port_err[p] = 1;
+      if (c > e.cycle + 1) cov_late_pass++;
+      if (room > 0) begin
+        taken.push_back(perr_entry(e));
+        room--;
+      end else begin
+        lost = 1;
+        if (read) cov_full_at_pop++;
+      end
+    end
+  end
+
+  if (read) begin
+    if (perr_model_log.size() != 0) head = perr_model_log.pop_front();
+    else if (taken.size() != 0) cov_read_empty_take++;
+    if (taken.size() != 0) cov_read_take++;
+    head[6] = perr_model_lost;
+    if (perr_model_lost) cov_lost_read++;
+    perr_model_lost = 0;
+  end
+  foreach (taken[i]) perr_model_log.push_back(taken[i]);
+  perr_model_lost |= lost;
+
+  foreach (perr_events[i])
+    if (perr_events[i].cycle == c) begin
+      perr_event_t e = perr_events[i];
+      if (perr_model_held_vld[e.port][e.source]) begin
+        drop = 1;
+        cov_source_drop++;
+      end else begin
+        perr_model_held[e.port][e.source] = e;
+        perr_model_held_vld[e.port][e.source] = 1;
+      end
+    end
+  perr_model_drop_late = drop;
+  return head;
+endfunction
+
+function bit perr_read_match(bit [31:0] d, bit [31:0] exp);
+  bit [31:0] mask = exp[0] ? PERR_FIELDS : 32'h41;
+  return (d & mask) == (exp & mask);
+endfunction
+
+// the cycles of a round through the model, every read of the round against it
+task perr_check(longint from, longint to, string what);
+  int r = 0;
+  bit [31:0] exp;
+  for (longint c = from; c <= to; c++) begin
+    bit read = r < perr_read_cycle.size() && perr_read_cycle[r] == c;
+    exp = perr_step(c, read);
+    if (read) begin
+      pd_log::check(perr_read_match(perr_read_data[r], exp), $sformatf(
+                    "%s: PERR_LOG read in cycle %0d returned %h, expected %h", what, c, perr_read_data[r], exp));
+      r++;
+    end
+  end
+  pd_log::check(r == perr_read_cycle.size(), $sformatf("%s: %0d reads outside the round", what,
+                                                      perr_read_cycle.size() - r));
+  perr_events.delete();
+  perr_read_cycle.delete();
+  perr_read_data.delete();
+endtask
+
+// the log read out to empty once every event has passed, and PORT_ERR checked and cleared
+task perr_drain(string what);
+  bit [31:0] d;
+  bit [31:0] exp;
+  int n = 0;
+  do begin
+    exp = perr_model_log.size() != 0 ? perr_model_log.pop_front() : 32'h0;
+    exp[6] = perr_model_lost;
+    perr_model_lost = 0;
+    rd(R_PERR_LOG, d);
+    pd_log::check(perr_read_match(d, exp), $sformatf("%s: PERR_LOG entry %0d read out as %h, expected %h", what, n, d,
+                                                     exp));
+    n++;
+  end while (exp[0]);
+  rd_check(R_PORT_ERR, 32'(perr_model_port_err), 32'hF);
+  wr(R_PORT_ERR, 32'hF);
+  perr_model_port_err = 0;
+endtask
+
+// port 0 errors one at a time
+task perr_fill(int n);
+  pd_txn t;
+  repeat (n) begin
+    t = req(0, OP_RSVD, 52'h0);
+    wait_done(t);
+    perr_events.push_back('{t.send_cycle, 0, SRC_REQ, t.tag});
+  end
+endtask
+
+// The plan of a round from cycle base on: reserved opcodes and credit returns past 255 in the
+// cycles planned, and PERR_LOG reads whose PREADY falls in the cycles planned, at least two apart.
+task perr_play(longint base, perr_plan_t plan[$]);
+  longint last = base;
+  perr_plan_t reads[$];
+  pd_txn ts[$];
+  int ts_plan[$];
+
+  foreach (plan[i]) begin
+    if (base + longint'(plan[i].off) > last) last = base + longint'(plan[i].off);
+    if (plan[i].port < 0) reads.push_back(plan[i]);
+  end
+  for (int h = 0; h < HOSTS; h++)
+    if (env.host[h].pending != null || env.host[h].q.size() != 0 || env.host[h].give_dc != 0)
+      pd_log::err($sformatf("host%0d busy at the start of a round", h));
+
+  fork
+    foreach (reads[k]) begin
+      bit [31:0] d;
+      bit slverr;
+      longint done;
+      spec_apb(base + longint'(reads[k].off) - 1, 0, R_PERR_LOG, 0, d, slverr, done);
+      pd_log::check(!slverr && done == base + longint'(reads[k].off), $sformatf(
+                    "PERR_LOG read planned for cycle %0d ended in %0d, pslverr %0d", base + reads[k].off, done,
+                    slverr));
+      perr_read_cycle.push_back(done);
+      perr_read_data.push_back(d);
+    end
+    while (env.now < last) begin
+      foreach (plan[i])
+        if (plan[i].port >= 0 && base + longint'(plan[i].off) == env.now + 1) begin
+          if (plan[i].source == SRC_REQ) begin
+            ts.push_back(req(plan[i].port, OP_RSVD, 52'h0));
+            ts_plan.push_back(i);
+          end else env.host[plan[i].port].give_dc++;
+        end
+      cycles(1);
+      foreach (plan[i])
+        if (plan[i].port >= 0 && plan[i].source == SRC_CDT && base + longint'(plan[i].off) == env.now) begin
+          pd_log::check(env.host[plan[i].port].give_cycle == env.now && env.host[plan[i].port].give_dc == 0, $sformatf(
+                        "host%0d credit return planned for cycle %0d not sent", plan[i].port, env.now));
+          perr_events.push_back('{env.now, plan[i].port, SRC_CDT, 16'h0});
+        end
+    end
+  join
+
+  foreach (ts[i]) begin
+    longint planned = base + longint'(plan[ts_plan[i]].off);
+    wait_done(ts[i]);
+    pd_log::check(ts[i].send_cycle == planned, $sformatf("host%0d error sent in cycle %0d, planned %0d", ts[i].host,
+                                                         ts[i].send_cycle, planned));
+    perr_events.push_back('{ts[i].send_cycle, ts[i].host, SRC_REQ, ts[i].tag});
+  end
+  cycles(4);
+endtask
+
+// A round: port 0 fills the log, then the plan runs from a few cycles later.
+task perr_round_plan(int fill, perr_plan_t plan[$], string what);
+  longint from = env.now + 1;
+  perr_fill(fill);
+  perr_play(env.now + 4, plan);
+  perr_check(from, env.now, what);
+  perr_drain(what);
+endtask
+
+// events of the ports in ports, seen in cycle off
+function void perr_plan_ports(ref perr_plan_t plan[$], input bit [3:0] ports, input int source, input int off);
+  for (int h = 0; h < HOSTS; h++) if (ports[h]) plan.push_back('{h, source, off});
+endfunction
+
+// A PERR_LOG read meeting the log's events
+
+task t_perr_pop();
+  perr_plan_t plan[$];
+  int fills[4] = '{0, 7, 8, 6};
+  bit [3:0] ports;
+  int next;
+  start();
+  perr_drain("reset");
+
+  // a read completing in cycle 4, errors taken from cycle 3 to 6, and a second read in cycle 6
+  foreach (fills[f])
+    for (int take = -1; take <= 2; take++) begin
+      ports = 4'hF >> ((f + take + 1) % 3);
+      plan.delete();
+      plan.push_back('{-1, 0, 4});
+      plan.push_back('{-1, 0, 6});
+      perr_plan_ports(plan, ports, SRC_REQ, 3 + take);
+      perr_round_plan(fills[f], plan, $sformatf("fill %0d ports %b taken at read %0d", fills[f], ports, take));
+    end
+
+  // back-to-back reads against errors in every cycle
+  for (int f = 5; f <= 8; f++) begin
+    plan.delete();
+    for (int r = 2; r <= 8; r += 2) plan.push_back('{-1, 0, r});
+    for (int off = 0; off < 8; off++) perr_plan_ports(plan, 4'(1 << (off % HOSTS)), SRC_REQ, off);
+    perr_round_plan(f, plan, $sformatf("fill %0d, reads every other cycle", f));
+  end
+
+  // random rounds
+  for (int round = 0; round < 24; round++) begin
+    plan.delete();
+    next = 1 + int'(rng.below(3));
+    while (next < 10) begin
+      plan.push_back('{-1, 0, next});
+      next += 2 + int'(rng.below(3));
+    end
+    for (int off = 0; off < 6; off++) perr_plan_ports(plan, 4'(rng.next()) & 4'(rng.next()), SRC_REQ, off);
+    perr_round_plan(int'(rng.below(PERR_DEPTH + 1)), plan, $sformatf("random round %0d", round));
+  end
+
+  $display("reads in a cycle the log took events %0d, of them on an empty log %0d, drops on a full log at a pop %0d",
+           cov_read_take, cov_read_empty_take, cov_full_at_pop);
+  pd_log::check(cov_read_take != 0 && cov_read_empty_take != 0 && cov_full_at_pop != 0,
+                "a read never met the log taking events, on an empty log and on a full one");
+endtask
+
+// An event dropped because its port passes another source's
+
+// the block's data-completion credit count of a port brought to 255, so every further credit
+// is a kind-5 error
+task cdt_top(int h);
+  int n = 0;
+  env.host[h].owe_dc += OUT_CDT_MAX - env.host[h].blk_dc - env.host[h].owe_dc;
+  while (env.host[h].owe_dc != 0 && n < 1000) begin
+    cycles(1);
+    n++;
+  end
+  env.host[h].hold_dc = 1;
+  cycles(4);
+  pd_log::check(env.host[h].blk_dc == OUT_CDT_MAX, $sformatf("host%0d gave %0d data-completion credits, expected %0d",
+                                                             h, env.host[h].blk_dc, OUT_CDT_MAX));
+endtask
+
+task t_perr_pass();
+  perr_plan_t plan[$];
+  int next;
+  start();
+  for (int h = 0; h < HOSTS; h++) cdt_top(h);
+  perr_drain("credits at 255");
+
+  // a lone request of each port makes the request source the last one passed
+  plan.delete();
+  for (int h = 0; h < HOSTS; h++) plan.push_back('{h, SRC_REQ, 2 * h});
+  perr_round_plan(0, plan, "request source first");
+
+  // both sources in cycle 0, then the request source again (port 0), the credit source again
+  // (port 2), both for three cycles (port 1), and port 3 as port 0 two cycles later
+  plan.delete();
+  perr_plan_ports(plan, 4'hF, SRC_REQ, 0);
+  perr_plan_ports(plan, 4'hF, SRC_CDT, 0);
+  perr_plan_ports(plan, 4'b0011, SRC_REQ, 1);
+  perr_plan_ports(plan, 4'b0110, SRC_CDT, 1);
+  perr_plan_ports(plan, 4'b0010, SRC_REQ, 2);
+  perr_plan_ports(plan, 4'b0010, SRC_CDT, 2);
+  perr_round_plan(0, plan, "two sources");
+
+  // a request error dropped in cycle 3, and reads from one or two cycles later
+  for (int first = 4; first <= 5; first++) begin
+    plan.delete();
+    perr_plan_ports(plan, 4'b1000, SRC_REQ, 2);
+    perr_plan_ports(plan, 4'b1000, SRC_CDT, 2);
+    perr_plan_ports(plan, 4'b1000, SRC_REQ, 3);
+    for (int r = first; r <= first + 4; r += 2) plan.push_back('{-1, 0, r});
+    perr_round_plan(1, plan, $sformatf("a dropped event against reads from cycle %0d", first));
+  end
+
+  // both sources every cycle on one port while the log fills
+  for (int h = 0; h < HOSTS; h++) begin
+    plan.delete();
+    for (int off = 0; off < 6; off++) begin
+      perr_plan_ports(plan, 4'(1 << h), SRC_REQ, off);
+      perr_plan_ports(plan, 4'(1 << h), SRC_CDT, off);
+    end
+    plan.push_back('{-1, 0, 2 + h});
+    perr_round_plan(h, plan, $sformatf("port %0d flooding", h));
+  end
+
+  // random rounds
+  for (int round = 0; round < 24; round++) begin
+    bit [3:0] ports = 4'(1 << rng.below(HOSTS)) | 4'(1 << rng.below(HOSTS));
+    plan.delete();
+    next = 1 + int'(rng.below(4));
+    while (next < 10) begin
+      plan.push_back('{-1, 0, next});
+      next += 2 + int'(rng.below(4));
+    end
+    for (int off = 0; off < 5; off++) begin
+      perr_plan_ports(plan, ports & 4'(rng.next()), SRC_REQ, off);
+      perr_plan_ports(plan, ports & 4'(rng.next()), SRC_CDT, off);
+    end
+    perr_round_plan(int'(rng.below(5)), plan, $sformatf("random round %0d", round));
+  end
+
+  $display("events dropped at their port %0d, passed late %0d, reads returning LOST %0d", cov_source_drop,
+           cov_late_pass, cov_lost_read);
+  pd_log::check(cov_source_drop != 0 && cov_late_pass != 0, "no event was dropped at its port or passed late");
+endtask
+
+// SF_TO_CNT and enable writes against an event
+
+longint irq_rise;
+
+// the first cycle up to last in which irq_fm is high, or -1
+task irq_watch(longint last);
+  irq_rise = -1;
+  while (env.now < last) begin
+    cycles(1);
+    #3;
+    if (irq_rise < 0 && vif.irq_fm === 1'b1) irq_rise = env.now;
+  end
+endtask
+
+task t_write_event();
+  int tick = 16;
+  int offs[HOSTS];
+  longint done;
+  longint sent[HOSTS];
+  longint irq_lag = -1;
+  longint lag;
+  bit set;
+  int port;
+  longint first_send;
+  longint first_timeout;
+  longint send;
+  longint timeout;
+  longint plan;
+  int n;
+  int edge_before = 0;
+  int edge_at = 0;
+  bit [31:0] rdata;
+  bit slverr;
+  pd_txn w;
+  bit [34:0] k;
+  start();
+  sf_setup(2);
+
+  // FM_IRQ_ENABLE.PROTO_ERR set and cleared with an error two cycles before D to two after
+  for (int off = -2; off <= 2; off++)
+    for (int on = 1; on >= 0; on--) begin
+      port = (off + 2 + on) % HOSTS;
+      offs[port] = off;
+      wr(R_FM_IRQ_ENABLE, on ? 32'h0 : 32'h1 << FM_PROTO_ERR);
+      rd_check(R_FM_IRQ_STATUS, 0, 32'h3FF);
+      fork
+        irq_watch(env.now + 20);
+        w1c_round(R_FM_IRQ_ENABLE, on ? 32'h1 << FM_PROTO_ERR : 32'h0, 4'(1 << port), offs, done, sent);
+      join
+      set = on ? sent[port] >= done + 1 : sent[port] <= done;
+      rd_check(R_FM_IRQ_STATUS, 32'(set) << FM_PROTO_ERR, 32'h3FF);
+      pd_log::check(vif.irq_fm == set, $sformatf("irq_fm %0d with PROTO_ERR %0d", vif.irq_fm, set));
+      pd_log::check(set == (irq_rise >= 0), $sformatf("irq_fm rose in cycle %0d with PROTO_ERR %0d", irq_rise, set));
+
+      // the status bit of an error seen in cycle T is set at the end of T + 1
+      if (irq_rise >= 0) begin
+        lag = irq_rise - (sent[port] + 1);
+        if (irq_lag < 0) irq_lag = lag;
+        pd_log::check(lag == irq_lag, $sformatf("irq_fm rose %0d cycles after the status event, %0d before", lag,
+                                                irq_lag));
+      end
+      wr(R_FM_IRQ_STATUS, 32'h3FF);
+      wr(R_PORT_ERR, 32'hF);
+      spec_perr_empty(1);
+    end
+  $display("irq_fm rises %0d cycles after the event that sets its status bit", irq_lag);
+
+  // SF_TO_CNT cleared around a snoop time-out of host 1, placed by the interrupt. Every write of
+  // host 3 is sent a whole number of ticks after the first, so the time-out keeps its phase.
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_SNP_TIMEOUT);
+  sf_tick(tick);
+  env.host[1].silent = 1;
+  for (int round = 0; round <= 10; round++) begin
+    int off = round == 0 ? 0 : (round - 1) % 5 - 2;
+    k = shared_line(round % 2);
+    wait_done(rd_line(1, k));
+    wr(R_FM_IRQ_STATUS, 32'h3FF);
+    wr(R_SF_TO_CNT + 16'(4 * 1), 0);
+
+    send = env.now + 4;
+    if (round != 0) send += (longint'(tick) - (send - first_send) % longint'(tick)) % longint'(tick);
+    while (env.now < send - 1) cycles(1);
+    w = wr_line(3, k);
+    plan = round == 0 ? -1 : first_timeout + (send - first_send) + longint'(off);
+    fork
+      irq_watch(send + longint'(8 * tick));
+      if (round != 0) begin
+        spec_apb(plan - 1, 1, R_SF_TO_CNT + 16'(4 * 1), 32'(rng.next()), rdata, slverr, done);
+        pd_log::check(!slverr && done == plan, $sformatf("SF_TO_CNT write planned for %0d ended in %0d", plan, done));
+      end
+    join
+    wait_done(w, 5000);
+    pd_log::check(w.send_cycle == send, $sformatf("write sent in cycle %0d, planned %0d", w.send_cycle, send));
+    pd_log::check(irq_rise >= 0, "no SNP_TIMEOUT interrupt");
+    if (irq_rise < 0) continue;
+    timeout = irq_rise - irq_lag;
+    if (round == 0) begin
+      first_send = send;
+      first_timeout = timeout;
+      sf_to_cnt(1, n);
+      pd_log::check(n == 1, $sformatf("SF_TO_CNT[1] is %0d after one time-out", n));
+      continue;
+    end
+
+    // events of cycle D + 1 and later are kept
+    sf_to_cnt(1, n);
+    $display("round %0d: time-out in cycle %0d, SF_TO_CNT write in %0d, count %0d", round, timeout, done, n);
+    pd_log::check(n == int'(timeout >= done + 1), $sformatf(
+                  "round %0d: SF_TO_CNT[1] %0d for a time-out %0d cycles after the write", round, n, timeout - done));
+    if (timeout == done) edge_before++;
+    if (timeout == done + 1) edge_at++;
+    sf_to_cnt(2, n);
+    pd_log::check(n == 0, $sformatf("SF_TO_CNT[2] is %0d", n));
+  end
+  pd_log::check(edge_before != 0 && edge_at != 0, $sformatf(
+                "time-outs in cycles D and D + 1: %0d and %0d, the boundary was not tested", edge_before, edge_at));
+
+  // the fabric manager resets the failed host
+  env.host[1].silent = 0;
+  env.host[1].reset_req = 1;
+  cycles(20);
+  env.host[1].release_req = 1;
+  wait_port_up(1);
+endtask
