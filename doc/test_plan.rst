@@ -443,12 +443,21 @@ and ``rcfg_random_err`` about 75,000 cycles, which took 75 seconds on a loaded
 host.
 
 The register-timing tests (``apb_rst``, ``perr_full``, ``w1c_event``,
-``san_err_clear`` and ``port_rst_status``) drive their APB transfers cycle by
-cycle, so each check lands on a stated cycle. They run 2,400 to 5,700 cycles
-each and took 11 seconds together with ``smoke`` on two jobs. They also pass
-on seeds 101 to 106. In a local build that was not kept, every one of them
-failed on its seed once its rule was moved by one cycle, or the log depth by
-one entry, in either direction.
+``san_err_clear``, ``port_rst_status``, ``perr_pop``, ``perr_pass`` and
+``write_event``) drive their APB transfers cycle by cycle, so each check lands
+on a stated cycle. They run 2,400 to 7,500 cycles each. The first five took 11
+seconds together with ``smoke`` on two jobs and also pass on seeds 101 to 106.
+In a local build that was not kept, every one of them failed on its seed once
+its rule was moved by one cycle, or the log depth by one entry, in either
+direction. ``perr_pop``, ``perr_pass`` and ``write_event`` took 7 seconds
+together on two jobs and also pass on seeds 103 to 108. In a scratch build
+that was not kept, each failed on its seed once a rule of its model was moved
+by one cycle in either direction: the cycle of a ``PERR_LOG`` read, the cycle
+in which a dropped event sets ``LOST``, the first cycle to which an enable
+write applies and the first event a ``SF_TO_CNT`` write keeps. ``perr_pop``
+also failed when a pop made room in its own cycle, and ``perr_pass`` when the
+pass order started one source later or when a source freed in the cycle
+dropped its next event.
 
 Two tests run a whole sanitize of 2,097,152 lines: ``dirty_reuse`` and
 ``release_inflight``. In ``dirty_reuse`` the sanitize took about 2.1 million
@@ -1132,7 +1141,55 @@ Tests
        in reset, and the port must read ready again after it leaves reset. A
        ``PORT_READY`` that lags ``host_ready`` or a ``PORT_IN_RESET`` set a
        cycle early or late fails.
-
+   * - ``perr_pop``
+     - 100
+     - Port 0 fills ``PERR_LOG`` with 0, 6, 7 or 8 reserved-opcode errors one
+       at a time. Then one, two or four ports present an error in one cycle,
+       so that the log takes them one cycle before a read's ``PREADY``, in
+       it, or one or two cycles after, with a second read two cycles after
+       the first. Four rounds of reads every other cycle against an error
+       in every cycle, and 24 random rounds, follow. The testbench's own
+       model of the log (pass, take, pop and ``LOST``, from the
+       specification) gives every read its value, and after each round the
+       log is read out to empty against the model and ``PORT_ERR`` must
+       show every port that passed an event. The test fails unless some read
+       meets the log taking events, once on an empty log and once with events
+       dropped on a full log. A pop that makes room in its own cycle, that
+       takes an entry the read did not return, or a ``LOST`` cleared or
+       returned a cycle early or late fails.
+   * - ``perr_pass``
+     - 101
+     - The block's data-completion credit count of every port is brought to
+       255, so each further credit is a kind-5 error. A lone request error of
+       each port makes the request source the last one passed. Request and
+       credit-count errors then meet on each port in one cycle, followed by
+       the request source again, the credit source again or both for three
+       cycles. One such drop is met by reads every other cycle from one or two
+       cycles after it. Each port then has both sources in six cycles in a row
+       while the log fills, and 24 random rounds run on one or two ports.
+       Every read and the log read out after each round must match the same
+       model, including the entries of events that waited for the other
+       source and ``LOST`` for those dropped. The test fails unless some event
+       was dropped at its port and some passed late. A port that passes its
+       sources in another order, drops an event whose source is free in the
+       same cycle, or sets ``LOST`` a cycle early or late fails.
+   * - ``write_event``
+     - 102
+     - Writes that set and clear ``FM_IRQ_ENABLE.PROTO_ERR`` meet one port's
+       reserved-opcode error, presented from two cycles before the write's
+       ``PREADY`` cycle ``D`` to two after. The write must take no wait state,
+       and ``PROTO_ERR`` must be set exactly when its event, one cycle after
+       the error, falls in ``D + 2`` or later for a set enable and in
+       ``D + 1`` or earlier for a cleared one. ``irq_fm`` must rise the same
+       number of cycles after every such event. Host 1 then stays silent
+       through eleven snoop time-outs on shared lines at a tick of 16
+       cycles. The first time-out is placed by the rise of ``irq_fm`` with
+       only ``SNP_TIMEOUT`` enabled. The write that causes each later one is
+       sent a whole number of ticks after the first, and a ``SF_TO_CNT[1]``
+       write is placed from two cycles before the time-out to two after.
+       ``SF_TO_CNT[1]`` must read 1 exactly when the time-out falls in
+       ``D + 1`` or later, and ``SF_TO_CNT[2]`` must read 0. The test fails
+       unless some time-out fell in ``D`` and some in ``D + 1``.
 
 Performance measurements
 ------------------------
@@ -1383,12 +1440,12 @@ to two cycles after a completion or a snoop of that port.
 
    * - Test
      - Reason
-   * - A ``PERR_LOG`` read whose pop falls in the cycle in which the log
-       takes events
-     - The specification does not tie the cycle of the pop to the cycle of
-       the read's ``PREADY``, so a test could not aim at it.
-   * - A protocol error dropped because its port passes another source's
-       event in the same cycle, and a write of ``SF_TO_CNT`` or of an enable
-       register meeting an event
-     - Not yet written. ``w1c_event`` covers the W1C rule for ``PORT_ERR`` and
-       ``FM_IRQ_STATUS`` alone.
+   * - A ``HOST_IRQ_ENABLE`` write meeting an error-log report
+     - A report reaches the host's log about 20 cycles after its AXI
+       response, a figure the specification gives only approximately, so a
+       test could not aim the write at it. ``write_event`` covers the rule of
+       enable registers with ``FM_IRQ_ENABLE``.
+   * - Snoop-response errors (kind 4) in the pass order of a port
+     - A snoop response without a credit needs the port's 64 snoop-response
+       credits used up, and an ID error is found by the filter some cycles
+       later, so ``perr_pass`` uses the request and credit-count sources only.
