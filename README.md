@@ -222,7 +222,7 @@ failing endpoint (`doc/physical.rst`).
 | A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. | Register-visible only; the specification says nothing of it. |
 | A `pd_top` with every reduction of `PD_REDUCED` has not been simulated, and its testbench keeps release constants (8 log entries, 8 scrub slots, 2,048 blocks). Of the unit benches, `pd_sf` (`make unit-pd_sf_reduced`), `pd_qos`, `pd_bg` and `pd_bg_log` have run at the reduced sizes. | The reduced sizes serve layout only; release sizes pass every bench and test. |
 | With `PD_RD_IDS` and `PD_WR_IDS` set to 64 (`+define+PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel, because the cap-sum check and the reset caps still allow 256 requests per channel. The wrong-tag completions first seen at that size came from `pd_mem`, which took an ID at every issue without looking at its free list. It now stops the lane when its last ID is taken, which also covers scrub write-backs (they hold a write ID but no cap) at release size. `all_hosts` seed 2 and `write_flood` seed 11 pass at 64 IDs, `make unit-pd_mem_ids` runs the `pd_mem` testbench at that size, and at release size every entry of the top-level list passes with the stop at its listed seed. | The reduction turns the ID tables into flops and was not adopted, so the cap limit in `pd_csr_qos` was left at 256. See `doc/physical.rst`. |
-| Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Of the behaviour specified from the RTL in the latest review of the specification, five cases now have top-level tests, which pass: APB transfers at the first edges after `rst_n` (`apb_rst`), several ports' protocol errors meeting a nearly full `PERR_LOG` (`perr_full`), a W1C clear meeting an event (`w1c_event`), a `SAN_ERR` clear meeting error responses (`san_err_clear`) and `STATUS` in the first cycle of a port reset (`port_rst_status`). A `PERR_LOG` read that pops in the cycle in which the log takes events, an event dropped because its port passes another source's, and a write of `SF_TO_CNT` or of an enable register meeting an event have no test of their own. | Found by comparing the specification with the RTL at its ports and registers. |
+| Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Of the behaviour specified from the RTL in the latest review of the specification, eight cases now have top-level tests, which pass: APB transfers at the first edges after `rst_n` (`apb_rst`), several ports' protocol errors meeting a nearly full `PERR_LOG` (`perr_full`), a W1C clear meeting an event (`w1c_event`), a `SAN_ERR` clear meeting error responses (`san_err_clear`), `STATUS` in the first cycle of a port reset (`port_rst_status`), a `PERR_LOG` read that pops in the cycle in which the log takes events (`perr_pop`), events that wait or are dropped because their port passes another source's (`perr_pass`), and an `FM_IRQ_ENABLE` or `SF_TO_CNT` write meeting its event (`write_event`). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test, because the specification gives the time of a report only approximately. | Found by comparing the specification with the RTL at its ports and registers. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of their throughput in a run without that host (`stride`), short of the 0.97 first asked of this test in review row C1. The test now holds them to 0.97 of a run with that host on random lines at the same rate, and they keep 0.9948. | Their requests are spread evenly over both channels in order, so they run at the same rate on both and can keep at most 0.9457 whatever the design (review row T4). |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
 | CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 3,757 s (63 min) on 4 shared cores; earlier trees took 2,449 s (41 min) on 6 shared cores and 4,860 s (81 min) restricted to two cores (see Running). | This machine gave 4 to 6 cores and was shared. The four sanitize tests take about 12 minutes each and start first (2,782 s of the 3,779 s of processor time of the top-level tests in the two-core run). |
