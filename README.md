@@ -66,7 +66,7 @@ nothing. Every figure is also listed under Measured results.
 | The memory side: channel interleave at 256 B to 4 KB, 256 read and 256 write AXI IDs per port with the lane held when the last is taken, single-beat reads and writes, poison from `RRESP`, write error responses, and `axi_rready` and `axi_bready` low in reset | `make unit-pd_mem` (exactly 256 of each in flight), `make unit-pd_mem_ids` (64 of each), the `pd_mem_idlist` proof, `all_hosts` (channel granularity 1 KB and 4 KB at its two seeds), `random_bp`, `write_err`, `rst_global` | the pool throughput of `perf_throughput` |
 | Read-return buffers, data completions with poison and the load indicator, and completions sent only against the host's credits | `make unit-pd_rsp`, `withhold_dc`, `load_late`, `sf_poison`, `random_bp` | private-block idle read latency 22 cycles (`perf_latency`), and the other hosts' throughput at 1.3329 and their latency at 0.8257 of a run without a host that withholds data credits (`withhold_dc`), `make test-top` |
 | Port reset, which drains and retires only that host's tags, and global reset with the initialization sweep. No port presents or takes a transfer while the logic behind it is in reset. | `port_reset`, `port_reset_inflight`, `port_reset_cpl_offset`, `port_reset_snp_offset`, `port_reset_commit`, `sf_port_reset_write`, `port_rst_status`, `rst_global`, `rst_commit`, `init_busy`, `apb_rst`, the reset offsets of `make unit-pd_rsp` and `make unit-pd_sf` | none (`port_reset_cpl_offset` requires the other hosts to keep 0.97 of their throughput through each reset) |
-| The APB4 register file with indirect table access, the instance-ID strap, one interrupt per host and one for the fabric manager | `make unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_full`, `san_err_clear`, `port_rst_status`, `tel_regs`, `scrub_basic` | none. The register header `sw/pd_regs.h` is compiled by `make lint`, which checks its syntax only. |
+| The APB4 register file with indirect table access, the instance-ID strap, one interrupt per host and one for the fabric manager | `make unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_full`, `perr_pop`, `perr_pass`, `write_event`, `san_err_clear`, `port_rst_status`, `tel_regs`, `scrub_basic` | none. The register header `sw/pd_regs.h` is compiled by `make lint`, which checks its syntax only. |
 
 The four invariants of the block (one completion per accepted request, no
 access outside a host's blocks at AXI, no old data of another host after a
