@@ -248,9 +248,10 @@ module pd_hin (
   wire [TRK_CNT_W-1:0] trk_free_count;
 
   pd_hin_free_list #(
-      .DEPTH(PD_TRK_DEPTH),
-      .IDX_W(PD_TRK_W),
-      .FREES(TRK_FREES)
+      .DEPTH (PD_TRK_DEPTH),
+      .IDX_W (PD_TRK_W),
+      .ADDR_W(PD_TRK_ADDR_W),
+      .FREES (TRK_FREES)
   ) u_trk_list (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -265,12 +266,12 @@ module pd_hin (
 
   always @(posedge clk) begin
     if (req_vld_s1) begin
-      tag_q[trk_idx] <= req_tag_s1;
+      tag_q[trk_idx[PD_TRK_ADDR_W-1:0]] <= req_tag_s1;
     end
   end
 
-  assign hin_dc_tag  = tag_q[rsp_dc_idx];
-  assign hin_ndc_tag = tag_q[rsp_ndc_idx];
+  assign hin_dc_tag  = tag_q[rsp_dc_idx[PD_TRK_ADDR_W-1:0]];
+  assign hin_ndc_tag = tag_q[rsp_ndc_idx[PD_TRK_ADDR_W-1:0]];
 
   // write slot list of bank HOST
   wire [ PD_SLOT_W-1:0] slot_idx;

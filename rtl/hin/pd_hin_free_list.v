@@ -1,7 +1,8 @@
 module pd_hin_free_list #(
-    parameter DEPTH = 256,
-    parameter IDX_W = 8,
-    parameter FREES = 2
+    parameter DEPTH  = 256,
+    parameter IDX_W  = 8,
+    parameter ADDR_W = IDX_W,
+    parameter FREES  = 2
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -42,7 +43,7 @@ module pd_hin_free_list #(
   integer                   j;
 
   always @(*) begin
-    head_d    = pop ? next_q[head_q] : head_q;
+    head_d    = pop ? next_q[head_q[ADDR_W-1:0]] : head_q;
     tail_d    = tail_q;
     link_prev = tail_q;
     link_open = !list_empty && !(pop && (list_count_q == ONE));
@@ -69,7 +70,7 @@ module pd_hin_free_list #(
   always @(posedge clk) begin
     for (j = 0; j < FREES; j = j + 1) begin
       if (link_we[j]) begin
-        next_q[link_addr[j*IDX_W+:IDX_W]] <= free_idx[j*IDX_W+:IDX_W];
+        next_q[link_addr[j*IDX_W+:ADDR_W]] <= free_idx[j*IDX_W+:IDX_W];
       end
     end
   end
@@ -90,5 +91,15 @@ module pd_hin_free_list #(
       free_count   <= free_count - {{(CNT_W - 1) {1'b0}}, alloc} + added;
     end
   end
+
+  // a list shorter than its index range never holds an index past DEPTH, so the upper bits of a
+  // link address are zero
+  generate
+    if (ADDR_W < IDX_W) begin : g_short
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_link_upper = |link_addr;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
 endmodule

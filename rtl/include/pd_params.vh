@@ -5,6 +5,8 @@
 // PD_REDUCED gives the smaller tables of the units laid out at reduced size;
 // PD_REDUCED_TRK alone shrinks only the tag trackers, PD_REDUCED_IDS only the
 // axi id spaces
+// indexes keep their release widths, and a smaller table takes the low
+// *_ADDR_W or PD_TRK_ENTRY_W bits of its index
 `ifdef PD_REDUCED
 `ifndef PD_REDUCED_TRK
 `define PD_REDUCED_TRK
@@ -52,8 +54,10 @@ localparam PD_OUT_CDT_W = 8;
 // ingress
 `ifdef PD_REDUCED_TRK
 localparam PD_TRK_DEPTH = 64;
+localparam PD_TRK_ADDR_W = 6;
 `else
 localparam PD_TRK_DEPTH = 256;
+localparam PD_TRK_ADDR_W = 8;
 `endif
 localparam PD_TRK_W = 8;
 localparam PD_IQ_DEPTH = 32;
@@ -97,10 +101,14 @@ localparam PD_STOP_SLACK = 4;
 localparam PD_AXI_ID_W = 8;
 `ifdef PD_REDUCED_IDS
 localparam PD_RD_IDS = 64;
+localparam PD_RD_ID_ADDR_W = 6;
 localparam PD_WR_IDS = 64;
+localparam PD_WR_ID_ADDR_W = 6;
 `else
 localparam PD_RD_IDS = 256;
+localparam PD_RD_ID_ADDR_W = 8;
 localparam PD_WR_IDS = 256;
+localparam PD_WR_ID_ADDR_W = 8;
 `endif
 
 // map tables
@@ -128,8 +136,10 @@ localparam PD_SF_PARK_W = 6;
 // invalidation tracker, shared by both lanes; the snoop id is the entry index
 `ifdef PD_REDUCED
 localparam PD_TRK_ENTRIES = 8;
+localparam PD_TRK_ENTRY_W = 3;
 `else
 localparam PD_TRK_ENTRIES = 64;
+localparam PD_TRK_ENTRY_W = 6;
 `endif
 localparam PD_TRK_ID_W = 6;
 localparam PD_SF_TICK_W = 16;
