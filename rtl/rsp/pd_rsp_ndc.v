@@ -53,10 +53,11 @@ module pd_rsp_ndc (
   // first set bit of 256, in two levels of 16
   function [PD_TRK_W-1:0] first256;
     input [PD_TRK_DEPTH-1:0] bits;
-    reg [GROUPS-1:0] any;
+    reg [GROUP_W-1:0] any;
     reg [GROUP_IDX_W-1:0] group;
     integer g;
     begin
+      any = {GROUP_W{1'b0}};
       for (g = 0; g < GROUPS; g = g + 1) begin
         any[g] = |bits[g*GROUP_W+:GROUP_W];
       end
@@ -75,13 +76,13 @@ module pd_rsp_ndc (
 
   always @(posedge clk) begin
     if (b_vld[0]) begin
-      status_q[b_idx[0+:PD_TRK_W]] <= b0_status;
+      status_q[b_idx[0+:PD_TRK_ADDR_W]] <= b0_status;
     end
     if (b_vld[1]) begin
-      status_q[b_idx[PD_TRK_W+:PD_TRK_W]] <= b1_status;
+      status_q[b_idx[PD_TRK_W+:PD_TRK_ADDR_W]] <= b1_status;
     end
     if (err_vld) begin
-      status_q[err_idx] <= err_status;
+      status_q[err_idx[PD_TRK_ADDR_W-1:0]] <= err_status;
     end
   end
 
@@ -104,16 +105,16 @@ module pd_rsp_ndc (
     set_mask   = {PD_TRK_DEPTH{1'b0}};
     clear_mask = {PD_TRK_DEPTH{1'b0}};
     if (b_vld[0]) begin
-      set_mask[b_idx[0+:PD_TRK_W]] = 1'b1;
+      set_mask[b_idx[0+:PD_TRK_ADDR_W]] = 1'b1;
     end
     if (b_vld[1]) begin
-      set_mask[b_idx[PD_TRK_W+:PD_TRK_W]] = 1'b1;
+      set_mask[b_idx[PD_TRK_W+:PD_TRK_ADDR_W]] = 1'b1;
     end
     if (err_vld) begin
-      set_mask[err_idx] = 1'b1;
+      set_mask[err_idx[PD_TRK_ADDR_W-1:0]] = 1'b1;
     end
     if (sel) begin
-      clear_mask[pick] = 1'b1;
+      clear_mask[pick[PD_TRK_ADDR_W-1:0]] = 1'b1;
     end
   end
 
@@ -149,7 +150,7 @@ module pd_rsp_ndc (
   always @(posedge clk) begin
     drop_s1   <= port_rst;
     idx_s1    <= pick;
-    status_s1 <= status_q[pick];
+    status_s1 <= status_q[pick[PD_TRK_ADDR_W-1:0]];
   end
 
   assign free = vld_s1;
@@ -168,5 +169,14 @@ module pd_rsp_ndc (
     host_ndc_tag    <= tag;
     host_ndc_status <= status_s1;
   end
+
+  // a reduced tracker hands out no index past its depth, so the upper index bits are zero
+  generate
+    if (PD_TRK_ADDR_W < PD_TRK_W) begin : g_reduced
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_idx_upper = (^b_idx) ^ (^err_idx);
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
 endmodule

@@ -65,7 +65,7 @@ module pd_rsp_rbuf (
           end
         end else begin
           if (sel_vld && (sel_host == h[1:0])) begin
-            head_q[h] <= next_q[head_q[h]];
+            head_q[h] <= next_q[head_q[h][PD_RD_ID_ADDR_W-1:0]];
           end
           if (wr_vld && (wr_host == h[1:0])) begin
             tail_q[h] <= wr_rdid;
@@ -82,10 +82,10 @@ module pd_rsp_rbuf (
   // links and tracker indexes
   always @(posedge clk) begin
     if (ins_link) begin
-      next_q[tail_q[wr_host]] <= wr_rdid;
+      next_q[tail_q[wr_host][PD_RD_ID_ADDR_W-1:0]] <= wr_rdid;
     end
     if (wr_vld) begin
-      idx_q[wr_rdid] <= wr_idx;
+      idx_q[wr_rdid[PD_RD_ID_ADDR_W-1:0]] <= wr_idx;
     end
   end
 
@@ -100,19 +100,19 @@ module pd_rsp_rbuf (
   ) u_buf (
       .clk  (clk),
       .we   (wr_vld),
-      .waddr(wr_rdid),
+      .waddr(wr_rdid[PD_RD_ID_ADDR_W-1:0]),
       .wdata({wr_poison, wr_data}),
       .re   (sel_vld),
-      .raddr(sel_id),
+      .raddr(sel_id[PD_RD_ID_ADDR_W-1:0]),
       .rdata(rdata)
   );
 
   // follow the ram read
   // the tracker index is looked up a cycle after the select, off the host-select path
-  reg                vld_s2;
-  reg [         1:0] host_s2;
-  reg [    ID_W-1:0] rdid_s2;
-  reg                drop_s2;
+  reg            vld_s2;
+  reg [     1:0] host_s2;
+  reg [ID_W-1:0] rdid_s2;
+  reg            drop_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +129,7 @@ module pd_rsp_rbuf (
     rdid_s2  <= sel_id;
     drop_s2  <= sel_drop;
     out_host <= host_s2;
-    out_idx  <= idx_q[rdid_s2];
+    out_idx  <= idx_q[rdid_s2[PD_RD_ID_ADDR_W-1:0]];
     out_rdid <= rdid_s2;
     out_drop <= drop_s2;
   end
