@@ -246,8 +246,9 @@ module pd_mem #(
   reg [PD_AXI_ID_W-1:0] b_id_s1;
 
   pd_mem_idlist #(
-      .DEPTH(PD_RD_IDS),
-      .ID_W (PD_AXI_ID_W)
+      .DEPTH (PD_RD_IDS),
+      .ID_W  (PD_AXI_ID_W),
+      .ADDR_W(PD_RD_ID_ADDR_W)
   ) u_rd_ids (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -260,8 +261,9 @@ module pd_mem #(
   );
 
   pd_mem_idlist #(
-      .DEPTH(PD_WR_IDS),
-      .ID_W (PD_AXI_ID_W)
+      .DEPTH (PD_WR_IDS),
+      .ID_W  (PD_AXI_ID_W),
+      .ADDR_W(PD_WR_ID_ADDR_W)
   ) u_wr_ids (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -287,10 +289,10 @@ module pd_mem #(
   ) u_rd_table (
       .clk  (clk),
       .we   (rd_issue),
-      .waddr(rd_id),
+      .waddr(rd_id[PD_RD_ID_ADDR_W-1:0]),
       .wdata(iss_entry),
       .re   (r_vld_s1),
-      .raddr(r_id_s1),
+      .raddr(r_id_s1[PD_RD_ID_ADDR_W-1:0]),
       .rdata(r_entry)
   );
 
@@ -300,10 +302,10 @@ module pd_mem #(
   ) u_wr_table (
       .clk  (clk),
       .we   (wr_issue_q),
-      .waddr(wr_id),
+      .waddr(wr_id[PD_WR_ID_ADDR_W-1:0]),
       .wdata(wr_entry_q),
       .re   (axi_bvalid),
-      .raddr(axi_bid),
+      .raddr(axi_bid[PD_WR_ID_ADDR_W-1:0]),
       .rdata(b_entry)
   );
 

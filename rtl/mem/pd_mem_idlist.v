@@ -1,6 +1,7 @@
 module pd_mem_idlist #(
-    parameter DEPTH = 256,
-    parameter ID_W  = 8
+    parameter DEPTH  = 256,
+    parameter ID_W   = 8,
+    parameter ADDR_W = ID_W
 ) (
     input  wire            clk,
     input  wire            rst_n,
@@ -22,7 +23,8 @@ module pd_mem_idlist #(
   wire [ ID_W-1:0] list_head;
   wire             list_empty;
   wire             list_full;
-  wire [CNT_W-1:0] list_count;
+  wire [ ADDR_W:0] list_count;
+  reg  [CNT_W-1:0] list_held;
 
   pd_fifo #(
       .DEPTH(DEPTH),
@@ -47,9 +49,15 @@ module pd_mem_idlist #(
     end
   end
 
+  // the list holds at most DEPTH ids
+  always @(*) begin
+    list_held           = {CNT_W{1'b0}};
+    list_held[ADDR_W:0] = list_count;
+  end
+
   assign alloc_id = fresh_left ? fresh_q[ID_W-1:0] : list_head;
   assign avail = fresh_left || !list_empty;
-  assign taken = fresh_q - list_count;
+  assign taken = fresh_q - list_held;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // full is watched by the bound checker only
