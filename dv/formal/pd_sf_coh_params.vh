@@ -95,6 +95,7 @@ localparam PD_SF_PARK_W = 2;
 
 // invalidation tracker, shared by both lanes; the snoop id is the entry index
 localparam PD_TRK_ENTRIES = 4;
+localparam PD_TRK_ENTRY_W = 2;
 localparam PD_TRK_ID_W = 2;
 localparam PD_SF_TICK_W = 2;
 localparam PD_SF_TO_TICKS = 3;

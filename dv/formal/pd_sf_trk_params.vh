@@ -8,6 +8,7 @@ localparam PD_SF_SET_W = 1;
 localparam PD_SF_WAYS = 2;
 localparam PD_SF_WAY_W = 1;
 localparam PD_TRK_ENTRIES = 4;
+localparam PD_TRK_ENTRY_W = 2;
 localparam PD_TRK_ID_W = 2;
 localparam PD_SF_TICK_W = 2;
 localparam PD_SF_TO_TICKS = 3;

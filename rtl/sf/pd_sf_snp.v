@@ -317,7 +317,7 @@ module pd_sf_snp (
       // host line store, one array per host to stay under the flop-array limit
       always @(posedge clk) begin
         if (snp_xlt_done && snp_xlt_done_hit && (x8_host_q == g)) begin
-          store_q[x8_id_q] <= dec_xlt_line;
+          store_q[x8_id_q[PD_TRK_ENTRY_W-1:0]] <= dec_xlt_line;
         end
       end
 

@@ -226,8 +226,8 @@ module pd_sf_trk (
   // entries of a filter sweep still held
   assign trk_sweep_live = |(alloc_q & sweep_q);
 
-  assign trk_rd_line = line_q[snp_rd_id];
-  assign trk_rd_lane = lane_q[snp_rd_id];
+  assign trk_rd_line = line_q[snp_rd_id[PD_TRK_ENTRY_W-1:0]];
+  assign trk_rd_lane = lane_q[snp_rd_id[PD_TRK_ENTRY_W-1:0]];
 
   // tracker compare for the request in f1
   generate
@@ -525,5 +525,15 @@ module pd_sf_trk (
           - {{(COUNT_W - 2) {1'b0}}, rel_count};
     end
   end
+
+  // the snoop path reads only the ids of tracker entries, so the id bits above PD_TRK_ENTRY_W
+  // are zero
+  generate
+    if (PD_TRK_ENTRY_W < ID_W) begin : g_reduced
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_rd_upper = ^snp_rd_id;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
 endmodule
