@@ -223,9 +223,11 @@ else, so ``make synth``, lint and every simulation keep the release sizes.
 
 The tracker index keeps its release width (``PD_TRK_W``), because the request
 ID and the lane descriptor place their fields at fixed positions
-(``pd_defs.vh``). The reduced build uses the low six bits of each index, and
-Verilator lint with ``-Wall`` reports the narrower table addresses as width
-warnings (5 in ``pd_hin``, 10 in ``pd_rsp``, none of another kind). A port
+(``pd_defs.vh``). The tracker tables of ``pd_hin`` and ``pd_rsp`` are
+addressed by the low ``PD_TRK_ADDR_W`` bits of each index, six in the reduced
+build and all eight at release. Verilator lint with ``-Wall`` reports nothing
+in either unit at either size (``verilator --lint-only -Wall --top-module
+pd_hin -f rtl/pd_top.f +define+PD_REDUCED``, and the same for ``pd_rsp``). A port
 with 64 trackers still grants all 32 request credits, because it grants the
 smaller of its free queue entries and its free trackers. The define
 ``PD_REDUCED_TRK``, which ``PD_REDUCED`` implies, gives this tracker
@@ -345,29 +347,33 @@ cells per host) and the register file. The reduced ``pd_rcfg`` is mostly the
 decoder check (15,304 cells), which no size changes, and the valid-bit copy
 of 2,048 flops (14,523 cells).
 
-Verilator lint with ``-Wall`` of each of the three units at the reduced sizes
-reports the following, and nothing at release. The counts are from
-``verilator --lint-only -Wall +define+PD_REDUCED`` on each unit and on
-``pd_top``.
+Verilator lint with ``-Wall`` reports the following at the reduced sizes, and
+nothing at release. The counts are from ``verilator --lint-only -Wall
+--top-module <unit> -f rtl/pd_top.f +define+PD_REDUCED`` on each unit, and
+the same command on ``pd_top`` gives the 5 warnings of ``pd_map`` and
+``pd_rcfg``. A table addressed by a wider index takes its low bits, in the
+width that the include names (``PD_TRK_ADDR_W`` for the tag trackers,
+``PD_TRK_ENTRY_W`` for the invalidation tracker, ``PD_RD_ID_ADDR_W`` and
+``PD_WR_ID_ADDR_W`` for the AXI IDs). Where that leaves the upper bits of an
+index unread (``pd_hin_free_list``, ``pd_rsp_ndc`` and ``pd_sf_trk``), a
+waiver that is only elaborated at the reduced size gives the reason in the
+source. slang reports only the two port truncations of ``pd_map``
+(``slang --top pd_top -f rtl/pd_top.f -Wextra -DPD_REDUCED``).
 
 .. list-table:: Lint warnings at the reduced sizes
    :header-rows: 1
 
    * - Unit
      - Warnings
-   * - ``pd_sf``
-     - 3 width warnings, where a 6-bit snoop ID reads an 8-entry table (the
-       host line store of ``pd_sf_snp`` and the line and lane of
-       ``pd_sf_trk``), and 1 unused-bits warning on the upper bits of the
-       tracker read ID
-   * - ``pd_tel``
-     - none
    * - ``pd_rcfg``
      - 1 unused-bits warning on the upper two bits of each host's block
        number in ``pd_rcfg_dmov``
    * - ``pd_map`` (through ``PD_BLOCKS``, in a reduced ``pd_top``)
      - 2 width warnings on the reverse and forward table addresses and 2
        unused-bits warnings on their upper two bits
+   * - ``pd_hin``, ``pd_rsp``, ``pd_sf``, ``pd_mem``, ``pd_tel`` and every
+       other unit
+     - none
 
 The bound checkers of the three units take every size from the include, and
 the formal harnesses ``pd_sf_coh`` and ``pd_sf_trk`` pass unchanged. The
@@ -440,8 +446,11 @@ and the reference model do not depend on the ID count, because they match
 AXI requests by address. Note that with 64 IDs and caps summing to 256, a
 host that holds its data-completion credits can delay the other hosts of its
 channel, because the IDs run out before its cap does. ``verilator --lint-only
--Wall +define+PD_REDUCED_IDS`` of ``pd_top`` gives 11 width warnings, where an
-8-bit ID addresses a 64-entry table.
+-Wall --top-module pd_top -f rtl/pd_top.f +define+PD_REDUCED_IDS`` reports
+nothing, and neither does slang. The ID tables of ``pd_mem`` and the return
+buffers of ``pd_rsp`` take the low ``PD_RD_ID_ADDR_W`` or ``PD_WR_ID_ADDR_W``
+bits of each 8-bit ID, and an ID list counts its free IDs in the width of its
+depth.
 
 The top-level runs below used a separate build made with ``make top-sim
 BUILD=<dir> VERILATOR="verilator +define+PD_REDUCED_IDS"``.
