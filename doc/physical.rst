@@ -269,28 +269,27 @@ scrub slots would fail.
    * - ``pd_qos``
      - 75,679
      - 16 (``fakeregfile_64x64``)
-     - 111,759
+     - 111,386
    * - ``pd_bg``
      - 35,345
      - 0
-     - 67,443
+     - 67,348
    * - ``pd_sf``
      - 45,098
      - 20 (16 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``)
-     - about 136,300
+     - 136,120
    * - ``pd_tel``
      - 40,101
      - 24 (``fakeregfile_128x64``)
-     - 95,480
+     - 95,756
    * - ``pd_rcfg``
      - 39,626
      - 0
-     - about 73,900
+     - 73,654
 
-The release figures of ``pd_qos`` and ``pd_bg`` come from the same target
-with ``PD_REDUCED_UNITS`` left empty, and the ``pd_qos`` figure equals the
-count before the sizes were taken from the include. Those of ``pd_sf``,
-``pd_tel`` and ``pd_rcfg`` are the unit lines of ``make synth``. The three
+The release figures are the unit lines of ``make synth`` on the present tree
+(see Synthesis), which count the cells and RAM macros under each instance of
+the flattened netlist. The three
 reduced runs used one core each (``FLOW_CORES=1``) and took 209, 198 and 436
 seconds. Their areas are 11,673, 12,197 and 5,118 um2. The two scrub data buffers of ``pd_bg`` (4 x 512 bits
 each, in flops) take 10,875 cells each and the error logs 9,024.
