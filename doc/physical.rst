@@ -289,8 +289,8 @@ scrub slots would fail.
 
 The release figures are the unit lines of ``make synth`` on the present tree
 (see Synthesis), which count the cells and RAM macros under each instance of
-the flattened netlist. The three
-reduced runs used one core each (``FLOW_CORES=1``) and took 209, 198 and 436
+the flattened netlist. The reduced runs of ``pd_sf``, ``pd_tel`` and
+``pd_rcfg`` used one core each (``FLOW_CORES=1``) and took 209, 198 and 436
 seconds. Their areas are 11,673, 12,197 and 5,118 um2. The two scrub data buffers of ``pd_bg`` (4 x 512 bits
 each, in flops) take 10,875 cells each and the error logs 9,024.
 
