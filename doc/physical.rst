@@ -541,10 +541,11 @@ Gate-level checks
 -----------------
 
 ``make gate`` runs two checks on ``pd_top`` synthesized with the tracker
-reduction alone (``PD_REDUCED_TRK``, 64 trackers per port) through the same flow step as ``make synth`` (``make gate-netlist``, netlist
-in ``build/gate/flow``). The release netlist has about a million cells and
-its synthesis alone took 46 minutes, so the checks use the reduced
-configuration. Neither check is part of CI.
+reduction alone (``PD_REDUCED_TRK``, 64 trackers per port) through the same
+flow step as ``make synth`` (``make gate-netlist``, netlist in
+``build/gate/flow``). That netlist has 908,461 cells against 1,061,754 at
+release size (``make synth``). The release-size netlist has not been through
+either check. Neither check is part of CI.
 
 ``make gate-netlist`` always synthesizes again. The checks reuse the netlist
 in ``build/gate/flow`` and synthesize only where it is missing or older than
@@ -930,15 +931,13 @@ the IDs do not reach it.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-The netlist was synthesized by ``make gate-netlist`` on one core of the
-shared machine, when the target still passed ``PD_REDUCED`` and that define
-meant the tracker reduction alone. Its RTL is that of the tree before two
-later changes: the AXI ready outputs of ``pd_mem`` now stay low in reset (a
-flop in place of a constant), and five units now take their sizes from the
-include, which leaves their logic at these sizes as it was. The netlist of the
-present RTL has not been checked. Yosys took 52 min 46 s (49 min of
-processor time) and peaked at 2.3 GB. The checks were run on it with
-``GATE_NETLIST`` naming a copy, one at a time.
+The netlist was synthesized from the present RTL by ``make gate-netlist`` on
+one core (``FLOW_CORES=1``) of a machine shared with three layout runs, so
+the run times below are those of a loaded machine. Its RTL holds the AXI
+ready outputs low in reset and has the AXI ID stop of ``pd_mem`` and the
+full-tracker wake-up of ``pd_sf``. Yosys took 102.6 minutes (ABC 75 minutes
+of it) and peaked at 2.3 GB, and the whole target took 106 min 24 s with
+53 minutes of processor time. Each check below was run alone.
 
 .. list-table::
    :header-rows: 1
@@ -946,30 +945,43 @@ processor time) and peaked at 2.3 GB. The checks were run on it with
    * - Target
      - Design
      - Result
-   * - ``make gate-reset-rtl``
-     - RTL of ``pd_top`` at release size in Icarus
-     - passes: 56 control outputs known in each of 3,000 cycles after reset,
-       ``host_ready`` on every port from cycle 2,051
    * - ``make gate-netlist``
-     - ``pd_top`` with 64 trackers per port (``PD_REDUCED_TRK``)
-     - 940,874 standard cells and 286 RAM macros, flops of two kinds
-       (124,953 ``DFFHQx4`` and 30,058 ``DFFASRHQNx1``)
+     - ``pd_top`` with 64 trackers per port (``PD_REDUCED_TRK``), present RTL
+     - 908,461 cells including 294 RAM macros (280 ``fakeregfile_128x64``,
+       8 ``fakeregfile_64x64``, 6 ``fakeram7_2048x39``), 224,510 um2, flops of
+       two kinds (118,745 ``DFFHQx4`` and 30,062 ``DFFASRHQNx1``)
    * - ``make gate-cells``
      - the 169 combinational cells of the platform
      - passes: no difference on any of the 19,683 input combinations
    * - ``make gate-reset``
      - the netlist above in Icarus
      - passes: 56 control outputs known in each of 3,000 cycles after reset,
-       ``host_ready`` on every port from cycle 2,051. 14 min 10 s in all
-       (9.5 min to elaborate at 5.4 GB, 4 min to load and simulate at
-       1.4 GB)
+       ``host_ready`` on every port from cycle 2,051. 13 min 57 s in all
+       (8 min 49 s to elaborate at 5.2 GB, 4 min 25 s to load and simulate)
    * - ``make gate-sim``
      - the netlist above in Verilator
      - passes: ``smoke`` with seed 1, 3,107 checks and none failed over
-       8,858 cycles. 28 min 19 s in all: Verilator 13 min 53 s at 6.9 GB
-       (364 MB of C++ in 345 files), the compile about 13 min on two jobs,
-       the test 103 s. Two earlier builds were stopped when the shared
-       machine passed 18 GB in use.
+       8,858 cycles. 35 min 30 s in all: Verilator 12 min 50 s at 6.7 GB
+       (367 MB of C++ in 335 files), the compile 20 min 46 s on two jobs,
+       the test 103 s
+   * - ``make gate-sim`` build, ``csr`` run by hand
+     - the netlist above in Verilator
+     - passes: ``csr`` with seed 7, 1,382 checks and none failed over 3,859
+       cycles, 44 s
+   * - ``make gate-reset-rtl``
+     - the present RTL of ``pd_top`` at release size in Icarus
+     - passes: 56 control outputs known in each of 3,000 cycles after reset,
+       ``host_ready`` on every port from cycle 2,051. 28 s
+
+The ``csr`` run is the last step of ``make gate-sim``
+(``dv/tests/run_top.sh``) on the build of the ``smoke`` run, because the
+target builds the netlist again for every test. It checks the reset value of
+every register, the read-write fields and the byte strobes. No other test or seed
+has run at gate level.
+
+An earlier netlist of 940,874 standard cells and 286 RAM macros, synthesized
+before the three RTL changes above, passed ``make gate-reset`` and
+``make gate-sim`` (``smoke``, seed 1) with the same figures.
 
 The harness was also run by hand on the RTL with the reset left out, as a
 check that it can fail. The AXI valids, ``apb_pready`` and the interrupts
