@@ -543,9 +543,8 @@ Gate-level checks
 ``make gate`` runs two checks on ``pd_top`` synthesized with the tracker
 reduction alone (``PD_REDUCED_TRK``, 64 trackers per port) through the same
 flow step as ``make synth`` (``make gate-netlist``, netlist in
-``build/gate/flow``). That netlist has 908,461 cells against 1,061,754 at
-release size (``make synth``). The release-size netlist has not been through
-either check. Neither check is part of CI.
+``build/gate/flow``). The release-size netlist of ``make synth`` has not
+been through either check. Neither check is part of CI.
 
 ``make gate-netlist`` always synthesizes again. The checks reuse the netlist
 in ``build/gate/flow`` and synthesize only where it is missing or older than
@@ -931,11 +930,16 @@ the IDs do not reach it.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-The netlist was synthesized from the present RTL by ``make gate-netlist`` on
-one core (``FLOW_CORES=1``) of a machine shared with three layout runs, so
-the run times below are those of a loaded machine. Its RTL holds the AXI
-ready outputs low in reset and has the AXI ID stop of ``pd_mem`` and the
-full-tracker wake-up of ``pd_sf``. Yosys took 102.6 minutes (ABC 75 minutes
+The netlist was synthesized by ``make gate-netlist`` on one core
+(``FLOW_CORES=1``) of a machine shared with three layout runs, so the run
+times below are those of a loaded machine. Its RTL holds the AXI ready
+outputs low in reset and has the AXI ID stop of ``pd_mem`` and the
+full-tracker wake-up of ``pd_sf``. It predates one later change, in which the
+tables of ``pd_hin``, ``pd_rsp``, ``pd_mem`` and ``pd_sf`` at a reduced size
+are addressed with the low bits of their indices. Under ``PD_REDUCED_TRK``
+that change narrows the tracker table addresses of ``pd_hin`` and ``pd_rsp``
+from 8 to 6 bits, and at release size it leaves the logic as it was. The
+netlist of the RTL with that change has not been checked. Yosys took 102.6 minutes (ABC 75 minutes
 of it) and peaked at 2.3 GB, and the whole target took 106 min 24 s with
 53 minutes of processor time. Each check below was run alone.
 
@@ -946,7 +950,7 @@ of it) and peaked at 2.3 GB, and the whole target took 106 min 24 s with
      - Design
      - Result
    * - ``make gate-netlist``
-     - ``pd_top`` with 64 trackers per port (``PD_REDUCED_TRK``), present RTL
+     - ``pd_top`` with 64 trackers per port (``PD_REDUCED_TRK``)
      - 908,461 cells including 294 RAM macros (280 ``fakeregfile_128x64``,
        8 ``fakeregfile_64x64``, 6 ``fakeram7_2048x39``), 224,510 um2, flops of
        two kinds (118,745 ``DFFHQx4`` and 30,062 ``DFFASRHQNx1``)
@@ -969,9 +973,10 @@ of it) and peaked at 2.3 GB, and the whole target took 106 min 24 s with
      - passes: ``csr`` with seed 7, 1,382 checks and none failed over 3,859
        cycles, 44 s
    * - ``make gate-reset-rtl``
-     - the present RTL of ``pd_top`` at release size in Icarus
-     - passes: 56 control outputs known in each of 3,000 cycles after reset,
-       ``host_ready`` on every port from cycle 2,051. 28 s
+     - the RTL of ``pd_top`` at release size in Icarus, with and without the
+       change of table addresses
+     - passes both times: 56 control outputs known in each of 3,000 cycles
+       after reset, ``host_ready`` on every port from cycle 2,051. 28 s
 
 The ``csr`` run is the last step of ``make gate-sim``
 (``dv/tests/run_top.sh``) on the build of the ``smoke`` run, because the
@@ -980,7 +985,7 @@ every register, the read-write fields and the byte strobes. No other test or see
 has run at gate level.
 
 An earlier netlist of 940,874 standard cells and 286 RAM macros, synthesized
-before the three RTL changes above, passed ``make gate-reset`` and
+before the ready outputs, the ID stop and the wake-up, passed ``make gate-reset`` and
 ``make gate-sim`` (``smoke``, seed 1) with the same figures.
 
 The harness was also run by hand on the RTL with the reset left out, as a
