@@ -972,17 +972,23 @@ of it) and peaked at 2.3 GB, and the whole target took 106 min 24 s with
      - the netlist above in Verilator
      - passes: ``csr`` with seed 7, 1,382 checks and none failed over 3,859
        cycles, 44 s
+   * - ``make gate-sim`` build, ``all_hosts`` run by hand
+     - the netlist above in Verilator
+     - passes: ``all_hosts`` with seed 2, 183,868 checks and none failed over
+       43,110 cycles (61,447 requests from the four hosts, both channels),
+       427 s
    * - ``make gate-reset-rtl``
      - the RTL of ``pd_top`` at release size in Icarus, with and without the
        change of table addresses
      - passes both times: 56 control outputs known in each of 3,000 cycles
        after reset, ``host_ready`` on every port from cycle 2,051. 28 s
 
-The ``csr`` run is the last step of ``make gate-sim``
+The ``csr`` and ``all_hosts`` runs are the last step of ``make gate-sim``
 (``dv/tests/run_top.sh``) on the build of the ``smoke`` run, because the
-target builds the netlist again for every test. It checks the reset value of
-every register, the read-write fields and the byte strobes. No other test or seed
-has run at gate level.
+target builds the netlist again for every test. ``csr`` checks the reset
+value of every register, the read-write fields and the byte strobes, and
+``all_hosts`` sends random traffic from every host to both channels. No other
+test or seed has run at gate level.
 
 An earlier netlist of 940,874 standard cells and 286 RAM macros, synthesized
 before the ready outputs, the ID stop and the wake-up, passed ``make gate-reset`` and
