@@ -939,9 +939,9 @@ tables of ``pd_hin``, ``pd_rsp``, ``pd_mem`` and ``pd_sf`` at a reduced size
 are addressed with the low bits of their indices. Under ``PD_REDUCED_TRK``
 that change narrows the tracker table addresses of ``pd_hin`` and ``pd_rsp``
 from 8 to 6 bits, and at release size it leaves the logic as it was. The
-netlist of the RTL with that change has not been checked. Yosys took 102.6 minutes (ABC 75 minutes
-of it) and peaked at 2.3 GB, and the whole target took 106 min 24 s with
-53 minutes of processor time. Each check below was run alone.
+netlist of the RTL with that change has not been checked. Yosys took 102.6
+minutes (ABC 75 minutes of it) and peaked at 2.3 GB, and the whole target
+took 106 min 24 s with 53 minutes of processor time. Each check below was run alone.
 
 .. list-table::
    :header-rows: 1
