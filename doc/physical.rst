@@ -854,6 +854,14 @@ global-route estimate. The run was stopped in the first detailed-routing
 pass, because two routing runs at once did not fit in the memory of the
 machine.
 
+``pd_bg`` and ``pd_tel`` at their reduced sizes were taken through global
+routing (``make pnr-<unit> PNR_TARGET=grt``, one core each, 110 and 96
+minutes with the two runs side by side). ``pd_bg`` came to 38,233 cells with
+383.8 ps of setup slack and 30.1 ps of hold slack on the global-route
+estimate, and ``pd_tel`` to 47,202 cells and 24 macros with 220.5 ps and
+30.0 ps. Their detailed routing waits for a free slot, because only one unit
+of this size routes at a time here.
+
 A read of the logs of these runs, with no run of its own, found where the
 time goes. The router re-routes every net in its first three passes whatever
 the number of violations (79 of the 84 routing minutes of ``pd_csr``), pin
@@ -899,17 +907,17 @@ expected to shorten the macro-heavy units most; neither has been tried.
    * - ``pd_bg``
      - 35,345
      - reduced
-     - not run
+     - first run through global routing
    * - ``pd_tel``
      - 40,101 and 24 macros
      - reduced
-     - not run
+     - first run through global routing
    * - ``pd_csr``
      - 18,546
      - release
      - passes
    * - ``pd_rsp``
-     - about 90,800 at release
+     - 92,755 at release
      - reduced
      - not run
    * - ``pd_sf``
