@@ -767,8 +767,9 @@ Layout
 
 The runs below were made with ``make pnr-<unit>`` on a machine shared with
 other engineers' builds, so the times are long and vary. The RTL of every
-unit laid out is that of the present tree: the later changes to ``pd_mem``
-and ``pd_sf`` touch no unit in the table. ``syn/pnr_summary.sh`` prints the
+unit laid out is that of the present tree. The later changes to ``pd_mem``,
+``pd_sf``, ``pd_hin`` and ``pd_rsp`` touch no unit in the table, and the
+table address widths added to the include are read by none of them. ``syn/pnr_summary.sh`` prints the
 same fields.
 
 .. list-table:: Completed unit layouts (``make pnr-<unit>``), slack in ps
@@ -818,6 +819,17 @@ same fields.
      - 10.0
      - 137
      - 2
+   * - ``pd_rcfg``
+     - reduced
+     - 44,564
+     - 0
+     - 0
+     - 171.8
+     - 40.6
+     - 839.2
+     - 26.6
+     - 228
+     - 2
 
 ``pd_dec`` passes. Its figures match the earlier run exactly, because the
 unit has not changed. The 72 minutes against the earlier 37 come from the
@@ -848,11 +860,15 @@ the known issues of the README. Both runs gave the same global-route figures
 slack. Neither finished the first detailed-routing pass, which had reached
 9.6 GB, before the run was stopped.
 
-``pd_rcfg`` at its reduced size reached detailed routing in its first run
-with 44,564 cells, 142.0 ps of setup slack and 30.0 ps of hold slack on the
-global-route estimate. The run was stopped in the first detailed-routing
-pass, because two routing runs at once did not fit in the memory of the
-machine.
+``pd_rcfg`` passes at its reduced size in its second run, which took the
+placed and globally routed design of the first run (44,564 cells, 142.0 ps of
+setup slack on the global-route estimate) through detailed routing and the
+final reports. Detailed routing left 10,973 violations after its first pass,
+1,412 after its second, 924 after its third, 28 after its fourth and none
+after its seventh. It took 222 minutes and peaked at 13.0 GB on a machine
+shared with a test run and two other flows. The minutes in the table are
+those of the second run alone. The first run's steps up to global routing
+took 73 minutes.
 
 ``pd_bg`` and ``pd_tel`` at their reduced sizes were taken through global
 routing (``make pnr-<unit> PNR_TARGET=grt``, one core each, 110 and 96
@@ -927,7 +943,7 @@ expected to shorten the macro-heavy units most; neither has been tried.
    * - ``pd_rcfg``
      - 39,626
      - reduced
-     - first run stopped in detailed routing
+     - passes (second run)
 
 The synthesized counts are from the flow's synthesis step of each unit
 (``make pnr-<unit> PNR_TARGET=synth``) where one was run, and otherwise from
