@@ -45,10 +45,10 @@ The target fails when any of the following holds:
 Results
 ~~~~~~~
 
-The figures below come from one ``.ci/run`` on a clean clone restricted to
-four cores, whose test command ran ``make coverage`` whole: 17 unit
-testbenches and the 100 tests of the top-level list, every run passing and
-every figure met, merged from the 117 databases of those runs.
+The figures below come from one ``.ci/run`` of the present tree on a clean
+clone restricted to four cores, whose test command ran ``make coverage``
+whole: 17 unit testbenches and the 103 tests of the top-level list, every run
+passing and every figure met, merged from the 120 databases of those runs.
 
 .. list-table::
    :header-rows: 1
@@ -79,7 +79,7 @@ every figure met, merged from the 117 databases of those runs.
      - 12 of 12 (100%)
      - 14 of 14 (100%)
    * - ``pd_mem``
-     - 21 of 21 (100%)
+     - 22 of 22 (100%)
      - 44 of 44 (100%)
    * - ``pd_qos``
      - 40 of 40 (100%)
@@ -94,7 +94,7 @@ every figure met, merged from the 117 databases of those runs.
      - 66 of 66 (100%)
      - 137 of 138 (99.3%)
    * - Total
-     - 847 of 848 (99.9%)
+     - 848 of 849 (99.9%)
      - 1,208 of 1,211 (99.8%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
@@ -102,14 +102,13 @@ Toggle and expression coverage are not collected. Every listed cover point was
 hit, the port reset as a completion leaves 16 times and as a snoop leaves
 twice.
 
-The four-core run took 3,225 s for the test command and 3,757 s in all, with
-the planted faults beside it, on cores shared for its first 25 minutes with a
-layout run and for all of it with a synthesis run. The timing figures below
-and the hit counts of the cover points are from the earlier run on two cores,
-of the tree before the AXI ID stop of ``pd_mem``, the full-tracker wake-up of
-``pd_sf``, the reduced ``pd_sf`` and 64-ID ``pd_mem`` testbenches and five
-register-timing tests were added. The four-core run hit every listed cover
-point too.
+The four-core run took 5,401 s for the test command and 5,935 s in all, with
+the planted faults beside it, on cores shared for its first 83 minutes with a
+detailed-routing run and for its last 72 with another layout flow. The hit
+counts of the cover points are from this run. The timing figures below are
+from an earlier run on two cores, of the tree before the AXI ID stop of
+``pd_mem``, the full-tracker wake-up of ``pd_sf``, the reduced ``pd_sf`` and
+64-ID ``pd_mem`` testbenches and eight register-timing tests were added.
 
 On its two cores the test command, with the unit benches, lint, elaboration
 and the proofs and with the planted faults running beside it at a lower
@@ -140,30 +139,30 @@ filter walk checker, a filter walk step that waits for the read port.
      - Reads of different lines of one filter set in consecutive grants,
        with and without a full set
      - ``sf_same_set_reads``, ``sf_random``
-     - 559, 659
+     - 566, 574
    * - ``c_write_meets_evict`` (``pd_sf_lane``)
      - A write waiting in the lane while an eviction of its line starts
      - ``sf_evict_parked_write``, ``sf_random``
-     - 575
+     - 495
    * - ``c_evict_own_write`` (``pd_sf_lane``)
      - A filter eviction crossing the same host's write to the line: the
        write meets the eviction of its line, and the eviction snoops the
        writer
      - ``sf_random``
-     - 183
+     - 209
    * - ``c_owner_snooped``, ``c_owner_installed`` (``pd_sf_lane``)
      - Owner snooped by a sharer's write miss, owner recorded by an
        allocation
      - ``sf_omh``, ``rcfg_random``
-     - 3,161, 4,760
+     - 3,700, 5,568
    * - ``c_reset_holds_write`` (``pd_sf_trk``)
      - A write held by a snoop to a port that is then reset
      - ``sf_port_reset_write``, ``sf_random``
-     - 15
+     - 18
    * - ``c_snoop_timeout``, ``c_late_answer`` (``pd_sf_trk``)
      - A snoop completed by the time-out, and a late answer
      - ``sf_timeout``
-     - 6, 3
+     - 17, 3
    * - ``c_answer_twice``, ``c_answer_not_snooped`` (``pd_sf_trk``)
      - A snoop answered twice, and an answer from a port that was not
        snooped
@@ -172,7 +171,7 @@ filter walk checker, a filter walk step that waits for the read port.
    * - ``c_snoop_no_credit`` (``pd_sf_snp``)
      - A snoop held for lack of a snoop credit
      - ``sf_withhold_snp``, ``sf_random``
-     - 1,543
+     - 6,307
    * - ``c_sf_status_busy`` (``pd_csr``)
      - Invalidations in progress seen in ``SF_STATUS``
      - ``sf_park_quota``
@@ -180,16 +179,16 @@ filter walk checker, a filter walk step that waits for the read port.
    * - ``c_share_drain`` (``pd_rcfg``)
      - A sharing change held by its drain
      - ``sf_omh``, ``rcfg_random``
-     - 7,067
+     - 9,190
    * - ``c_release_inflight`` (``pd_rcfg``)
      - A release committed while host writes of the block wait for their
        write responses
      - ``release_inflight``, ``release_port_reset``, ``rcfg_random``
-     - 5
+     - 8
    * - ``c_release_snoop`` (``pd_top``)
      - A release committed while snoops of the block are unanswered
      - ``release_snoop``, ``release_port_reset``, ``rcfg_random``
-     - 4
+     - 6
    * - ``c_unshare_regulated`` (``pd_top``)
      - A remove sharer whose drain waits for reads held by the host's
        regulator
@@ -202,7 +201,7 @@ filter walk checker, a filter walk step that waits for the read port.
    * - ``c_poison_shared`` (``pd_top``)
      - Poisoned read of a shared line
      - ``sf_poison``, ``sf_random``
-     - 181
+     - 231
    * - ``c_dec3_gran_first``, ``c_dec3_gran_last`` (``pd_dec``)
      - A 3-way decode of the first and of the last line of a granule
      - ``decode``
@@ -216,12 +215,13 @@ filter walk checker, a filter walk step that waits for the read port.
    * - ``c_port_reset_cmp``, ``c_port_reset_snp`` (``pd_top``)
      - A port reset asserted in the cycle a completion or a snoop of that port
        leaves, or within two cycles after it
-     - ``port_reset``, ``port_reset_commit``, ``sf_random``
-     - 17, 1
+     - ``port_reset_cpl_offset``, ``port_reset_snp_offset``, ``port_reset``,
+       ``port_reset_commit``, ``sf_random``
+     - 16, 2
    * - ``c_san_reset`` (``pd_bg_san``)
      - A sanitize cut short by ``rst_n``
      - ``san_rst``, ``san_share``
-     - 3
+     - 4
 
 Three of them stand for their cover point only approximately, because the
 unit that decides does not see the whole condition. ``c_release_inflight``
@@ -259,10 +259,10 @@ ports of ``pd_bg_scrub`` and ``pd_bg_log``.
      - 38
    * - ``c_log_pop``, ``c_log_clear_ovf``
      - a pop, a clear of ``OVERFLOW``
-     - 122, 9
+     - 553, 9
    * - ``c_write_err_host``, ``c_write_err_wb``, ``c_write_err_zero``
      - a write error on a host write, a scrub write-back and a zero write
-     - 1,318, 1, 2
+     - 1,246, 1, 196
 
 ``c_scrub_slots_full`` counts a slot from the send to ``pd_qos`` to the
 return or the write-back's response, so it is held longer than the reads open

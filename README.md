@@ -118,17 +118,26 @@ classes are among the unoptimized code.
 |---|---|---|---|---|
 | clean clone, `taskset` to two cores, empty `HOME`, the other cores busy with other builds | 2 | 3,483 s | 4,860 s (81 min) | 110 passed, 0 failed |
 | clean clone, every core this machine gives, empty `HOME`, a layout run sharing the cores for the first 26 minutes and stopped for the rest | 6 | 2,230 s | 2,449 s (41 min) | 110 passed, 0 failed |
-| clean clone of the present tree, `taskset` to the four cores this machine gave, empty `HOME`, a layout run sharing them for the first 25 minutes and a synthesis run throughout | 4 | 3,225 s | 3,757 s (63 min) | 117 passed, 0 failed |
+| clean clone of an earlier tree, `taskset` to the four cores this machine gave, empty `HOME`, a layout run sharing them for the first 25 minutes and a synthesis run throughout | 4 | 3,225 s | 3,757 s (63 min) | 117 passed, 0 failed |
+| clean clone of the present tree, `taskset` to the four cores this machine gave, empty `HOME`, a detailed-routing run (two threads) sharing them for the first 83 minutes and another layout flow for the last 72 | 4 | 5,401 s | 5,935 s (99 min), failed in the planted faults | 120 passed, 0 failed |
 
-The two-core and six-core runs were made on earlier trees, before the AXI ID
+The first three runs were made on earlier trees, before the table address
+widths of the reduced units, the register-header compile and three top-level
+tests were added, and the two-core and six-core runs also before the AXI ID
 stop of `pd_mem`, the full-tracker wake-up of `pd_sf`, two unit benches
-(`pd_sf_reduced`, `pd_mem_ids`) and five top-level tests were added. In all
-three runs the planted faults ended with 99 passed and 2 failed (M01 and M33,
-both waived). The two-core run is within the 120 minutes allowed for a
-two-core machine. The 30-minute target on 8 cores has not been measured
-since these changes; on 6 shared cores the run took 41 minutes (see Known
-issues). Before these changes CI passed in 2,378 s on an 8-core CI machine,
-and the test command alone took 3,758 s on two cores.
+(`pd_sf_reduced`, `pd_mem_ids`) and five top-level tests. In those three runs
+the planted faults ended with 99 passed and 2 failed (M01 and M33, both
+waived). In the run of the present tree the test command passed, and the
+planted faults ended with 98 passed and 3 failed: M01 and M33 as before, and
+M27, whose equivalence proof (`dv/mutants/eqy/M27.eqy`, 300 partitions) had
+proved 179 partitions when its limit of 1,800 s cut it off, so the run exited
+with status 2. The same proof alone took 385 s on one core and passed, at the
+present tree and at the tree before the table address change alike, so the
+time went to the load on the machine. The two-core run is within the 120
+minutes allowed for a two-core machine. The 30-minute target on 8 cores has
+not been measured since these changes; on 6 shared cores the run took 41
+minutes (see Known issues). Before these changes CI passed in 2,378 s on an
+8-core CI machine, and the test command alone took 3,758 s on two cores.
 
 | target | what it does |
 |---|---|
@@ -225,5 +234,6 @@ failing endpoint (`doc/physical.rst`).
 | Some timings of the specification are given only as approximate figures (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. Of the behaviour specified from the RTL in the latest review of the specification, eight cases now have top-level tests, which pass: APB transfers at the first edges after `rst_n` (`apb_rst`), several ports' protocol errors meeting a nearly full `PERR_LOG` (`perr_full`), a W1C clear meeting an event (`w1c_event`), a `SAN_ERR` clear meeting error responses (`san_err_clear`), `STATUS` in the first cycle of a port reset (`port_rst_status`), a `PERR_LOG` read that pops in the cycle in which the log takes events (`perr_pop`), events that wait or are dropped because their port passes another source's (`perr_pass`), and an `FM_IRQ_ENABLE` or `SF_TO_CNT` write meeting its event (`write_event`). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test, because the specification gives the time of a report only approximately. | Found by comparing the specification with the RTL at its ports and registers. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of their throughput in a run without that host (`stride`), short of the 0.97 first asked of this test in review row C1. The test now holds them to 0.97 of a run with that host on random lines at the same rate, and they keep 0.9948. | Their requests are spread evenly over both channels in order, so they run at the same rate on both and can keep at most 0.9457 whatever the design (review row T4). |
 | The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, since a host can have at most 96 requests out. | The thresholds were left at their values when the host caps were lowered to make room for the background requester. |
-| CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 3,757 s (63 min) on 4 shared cores; earlier trees took 2,449 s (41 min) on 6 shared cores and 4,860 s (81 min) restricted to two cores (see Running). | This machine gave 4 to 6 cores and was shared. The four sanitize tests take about 12 minutes each and start first (2,782 s of the 3,779 s of processor time of the top-level tests in the two-core run). |
+| CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 5,935 s (99 min) on 4 cores shared with two layout flows; earlier trees took 3,757 s (63 min) on 4 shared cores, 2,449 s (41 min) on 6 shared cores and 4,860 s (81 min) restricted to two cores (see Running). | This machine gave 4 to 6 cores and was shared. The four sanitize tests take about 12 minutes each and start first (2,782 s of the 3,779 s of processor time of the top-level tests in the two-core run). |
+| The equivalence proof of planted fault M27 takes 385 s on one idle core, but on four cores shared with two layout flows it reached only 179 of its 300 partitions within the 1,800 s limit of a row, and CI then fails on M27 as a survivor. | The proof runs after the row's unit test, beside the other rows, and its time depends on the load. The limit was left as it is. |
 | Planted faults M01 and M33 survive and are waived: M01 adds one wait state to a register command in the first cycle after the initialization sweep, which the specification allows, and M33 changes the telemetry read data only in cycles where it is not taken. | See `doc/mutants.rst`. |
