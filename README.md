@@ -205,9 +205,9 @@ The same `.ci/run` gave the verification figures below.
 
 | result | target | measured |
 |---|---|---|
-| line and branch coverage of the RTL after the exclusions, and the cover points of the test plan | `make coverage` | 847 of 848 lines (99.9%), 1,208 of 1,211 branches (99.8%), every listed cover point hit |
+| line and branch coverage of the RTL after the exclusions, and the cover points of the test plan | `make coverage` | 848 of 849 lines (99.9%), 1,208 of 1,211 branches (99.8%), every listed cover point hit |
 | proofs | `make formal` | all ten pass, seven unbounded and three bounded at depths 11, 10 and 34 |
-| planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent, M01 and M33 surviving under their waivers |
+| planted faults | `make mutants-ci` | 98 of 101 rows killed or proved equivalent, M01 and M33 surviving under their waivers, and M27 counted as a survivor because its proof was cut off at its limit (see Running); the run before the table address change gave 99 of 101 |
 
 The rumur models are run by `make model` and `make model-negative` outside
 CI. Their three runs end with no error and every variant of the negative runs
