@@ -474,9 +474,11 @@ tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
 the logs and ``summary.txt`` go to ``$(BUILD)/top/sweep``. A seed that fails is
 added to ``dv/tests/known_tests.txt`` with its reason. After the AXI ID stop
 of ``pd_mem`` and the full-tracker wake-up of ``pd_sf``, every test of the
-sweep was run on the present tree on seeds 101 to 112
-(``SWEEP_SEEDS``), and all 216 runs passed. Seeds 113 to 124 have not been
-run on the present tree. Each test ends with the line ``N passed, N failed``, and each
+sweep was run on seeds 101 to 112 (``SWEEP_SEEDS``), and all 216 runs
+passed. That tree predates the table address widths of the reduced units,
+which leave the release logic unchanged (checked by equivalence), and the
+sweep has not been repeated since. Seeds 113 to 124 have not been run on
+either tree. Each test ends with the line ``N passed, N failed``, and each
 measurement prints ``PERF name value target PASS|FAIL`` (``FIGURE name value``
 for a figure without a target).
 
@@ -1328,10 +1330,12 @@ removed, after which all 24 ``load_thr`` seeds passed on that tree.
 
 ``SWEEP_TESTS`` now holds 18 tests, the 13 above and ``rcfg_random``,
 ``release_port_reset``, ``unshare_regulated``, ``tel_random`` and
-``tel_hammer``. On the present tree, after the AXI ID stop of ``pd_mem`` and
-the full-tracker wake-up of ``pd_sf``, all 18 were run on seeds 101 to 112,
-216 runs in all, and every run passed. Seeds 113 to 124 have not been run on
-the present tree, and no figure of that sweep is recorded here.
+``tel_hammer``. After the AXI ID stop of ``pd_mem`` and the full-tracker
+wake-up of ``pd_sf``, all 18 were run on seeds 101 to 112, 216 runs in all,
+and every run passed. That tree predates only the table address widths of
+the reduced units, whose release logic was shown equal to the earlier one.
+Seeds 113 to 124 have not been run, and no figure of that sweep is recorded
+here.
 
 Known issues
 ------------
