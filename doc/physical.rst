@@ -875,8 +875,13 @@ routing (``make pnr-<unit> PNR_TARGET=grt``, one core each, 110 and 96
 minutes with the two runs side by side). ``pd_bg`` came to 38,233 cells with
 383.8 ps of setup slack and 30.1 ps of hold slack on the global-route
 estimate, and ``pd_tel`` to 47,202 cells and 24 macros with 220.5 ps and
-30.0 ps. Their detailed routing waits for a free slot, because only one unit
-of this size routes at a time here.
+30.0 ps. ``pd_sf`` at its reduced size followed (90 minutes on one core) and
+came to 49,114 cells with 20 macros, 3.9 ps of setup slack at WC and 4.2 ps
+of hold slack at BC on the estimate. Its worst hold path ends at the write
+port of a filter macro, where the hold margin of the flow does not apply,
+and so little setup slack is likely to turn negative in detailed routing.
+The detailed routing of the three units has not been started, because only
+one unit of this size routes at a time here.
 
 A read of the logs of these runs, with no run of its own, found where the
 time goes. The router re-routes every net in its first three passes whatever
@@ -939,7 +944,7 @@ expected to shorten the macro-heavy units most; neither has been tried.
    * - ``pd_sf``
      - 45,098 and 20 macros
      - reduced
-     - not run
+     - first run through global routing
    * - ``pd_rcfg``
      - 39,626
      - reduced

@@ -223,7 +223,7 @@ failing endpoint (`doc/physical.rst`).
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, exactly at the limit, and the guarantee share is 0.2504 against 0.25 (0.2503 in the worst window of `make share-long`). | Both pass with no margin. |
-| Layout is not complete. `pd_dec`, `pd_csr`, `pd_map` and `pd_rcfg` (at its reduced size) pass `make pnr` with the present RTL and SDC (no DRC, no negative slack at WC and BC; `pd_csr` with 33.9 ps of setup slack at WC, `pd_map` with 10.0 ps of hold slack at BC). `pd_haz` has no finished layout after two runs; its best figures are those of global routing, 15.2 ps of setup and 30.8 ps of hold slack at 35,398 cells. `pd_bg` and `pd_tel` have been taken through global routing only (383.8 ps and 220.5 ps of setup slack on its estimate), and `pd_sf` was started. `pd_qos`, `pd_hin`, `pd_rsp` and `pd_mem` have not been laid out. `pd_qos` comes to 75,679 cells at its reduced size, above the 50,000 past which a unit is to be reduced, and no setting of the include takes it lower. | A unit run takes two to six hours on two shared cores here, and detailed routing of a unit of 35,000 cells or more needs 10 to 13 GB, so only one such unit routes at a time; see `doc/physical.rst`. |
+| Layout is not complete. `pd_dec`, `pd_csr`, `pd_map` and `pd_rcfg` (at its reduced size) pass `make pnr` with the present RTL and SDC (no DRC, no negative slack at WC and BC; `pd_csr` with 33.9 ps of setup slack at WC, `pd_map` with 10.0 ps of hold slack at BC). `pd_haz` has no finished layout after two runs; its best figures are those of global routing, 15.2 ps of setup and 30.8 ps of hold slack at 35,398 cells. `pd_bg`, `pd_tel` and `pd_sf` have been taken through global routing only (383.8 ps, 220.5 ps and 3.9 ps of setup slack on its estimate). `pd_qos`, `pd_hin`, `pd_rsp` and `pd_mem` have not been laid out. `pd_qos` comes to 75,679 cells at its reduced size, above the 50,000 past which a unit is to be reduced, and no setting of the include takes it lower. | A unit run takes two to six hours on two shared cores here, and detailed routing of a unit of 35,000 cells or more needs 10 to 13 GB, so only one such unit routes at a time; see `doc/physical.rst`. |
 | The gate-level checks ran on `pd_top` with 64 tag trackers per port (`PD_REDUCED_TRK`, 908,461 cells), synthesized just before the table address change of `pd_hin`, `pd_rsp`, `pd_mem` and `pd_sf`, which narrows the tracker table addresses of `pd_hin` and `pd_rsp` at this size and leaves the release logic unchanged. `make gate-reset` passes, and `make gate-sim` passes `smoke` (seed 1), with `csr` (seed 7) and `all_hosts` (seed 2) also passing on the same build. The netlist of the present RTL and the release-size netlist (1,061,754 cells) have not been checked. | The netlist took 106 minutes to synthesize on one core of a loaded machine, and the two checks 50 minutes and up to 7 GB; see `doc/physical.rst`. |
 | The ordering proof of `pd_haz` and the coherence and ownership proofs are bounded (depths 11, 10 and 34). The coherence proof does not reach a write going to memory after its snoops or an eviction, and the ownership proof does not reach a request passing the map check. Those cases rest on the full-size simulation checkers. | abc pdr did not close them within the time limit, and no strengthening invariants were written. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
