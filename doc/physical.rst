@@ -877,9 +877,9 @@ minutes with the two runs side by side). ``pd_bg`` came to 38,233 cells with
 estimate, and ``pd_tel`` to 47,202 cells and 24 macros with 220.5 ps and
 30.0 ps. ``pd_sf`` at its reduced size followed (90 minutes on one core) and
 came to 49,114 cells with 20 macros, 3.9 ps of setup slack at WC and 4.2 ps
-of hold slack at BC on the estimate. Its worst hold path ends at the write
-port of a filter macro, where the hold margin of the flow does not apply,
-and so little setup slack is likely to turn negative in detailed routing.
+of hold slack at BC on the estimate. Its worst hold path ends at a filter
+macro, below the 30 ps margin that hold repair aims for, and its setup slack
+is small enough that detailed routing may turn it negative.
 The detailed routing of the three units has not been started, because only
 one unit of this size routes at a time here.
 
