@@ -295,6 +295,20 @@ accepted. A request to a line is issued only after the response to the
 previous request to that line has been accepted, so the memory needs no
 ordering of its own.
 
+A response that the block did not ask for is accepted and dropped. This is an
+R beat whose ``axi_rid`` is not outstanding on that channel, an R beat with
+``axi_rlast`` low, or a B beat whose ``axi_bid`` is not outstanding on that
+channel. A read ID is outstanding from the cycle after its AR handshake until
+its R beat with ``axi_rlast`` high is accepted, and a write ID from the cycle
+after its AW handshake until its B beat is accepted. A dropped beat frees no
+ID, completes no request, sends nothing to a host, is not counted by
+telemetry and changes no other state of the block, except that it is
+reported as a ``MEM_PROTO`` event (see Error logs). An R beat with
+``axi_rlast`` low and an outstanding ID leaves that read outstanding, and the
+read completes with the later beat of that ID that has ``axi_rlast`` high.
+The block does not check that a B beat follows the W handshake of its write,
+so a B beat with an outstanding ID is taken as that write's response.
+
 Opcodes
 -------
 
@@ -438,8 +452,8 @@ in turn. Among the sources that hold an event, the port passes the first in
 the order request, snoop response, credit count that follows the source it
 passed last, so a held event waits at most two cycles. In each cycle the
 log takes the events passed by all four ports, in port order from port 0,
-while it has room. A pop by a ``PERR_LOG`` read in the same cycle does not make
-room. An event is dropped and sets ``PERR_LOG.LOST`` when its source still
+while it has room. A ``PERR_LOG`` read that pops the head in the same cycle
+frees that place for them, as a pop does in the error logs. An event is dropped and sets ``PERR_LOG.LOST`` when its source still
 holds an event that is not passed on in the same cycle, or when it finds the
 log full. A snoop response without a credit and an ID error found by the
 filter in the same cycle of one port keep the filter's event and drop the
@@ -653,8 +667,13 @@ Time-out
    acknowledgment was missing adds one to its ``SF_TO_CNT`` for each tick at
    which any of its snoops were completed by the time-out, and the
    ``SNP_TIMEOUT`` fabric-manager interrupt source is raised. The count and the
-   interrupt source take the time-out as an event of the same cycle. A write
-   waiting for that invalidation then goes to memory and completes with status
+   interrupt source take the time-out as an event of the same cycle. A snoop
+   to a port in reset is answered by the block and is never timed out. A host
+   whose port is in reset in the cycle of a tick, the first cycle of the reset
+   included, is not counted in ``SF_TO_CNT`` for that tick and is not named in
+   its ``SNP_TIMEOUT`` event, and a tick at which every missing acknowledgment
+   was owed by ports in reset raises no ``SNP_TIMEOUT`` source and logs no
+   event. A write waiting for that invalidation then goes to memory and completes with status
    ok. A host that missed the time-out may still hold a copy that is no longer
    current, so the fabric manager must treat it as failed. A late response to a
    timed-out snoop is a protocol error (kind 4), unless a new snoop with the
@@ -1154,10 +1173,19 @@ address space, and the fabric manager's entry gives the pool address.
      - ``SNP_TIMEOUT``
      - a tick at which the snoop time-out completed invalidations
      - the hosts whose acknowledgments were missing, one bit per host
+   * - 6
+     - ``MEM_PROTO``
+     - an R or B beat that the block did not ask for (see Top-level
+       ports), accepted and dropped
+     - [0] the channel, [1] set for a B beat, [2] set when the ID was not
+       outstanding, [3] set for an R beat with ``axi_rlast`` low
 
 A host read that returned with ``axi_ruser[0]`` set and ``axi_rresp`` OKAY is
 not logged. The address of kinds 1 to 4 is the line of the request, and the
-pool block of that line is the affected block. A time-out has no address.
+pool block of that line is the affected block. A time-out and a ``MEM_PROTO``
+event have no address. A ``MEM_PROTO`` event of an R beat is an event of the
+read returns of its channel, and one of a B beat an event of the write
+responses of its channel.
 
 Capture
    Each event source takes at most one event a cycle and holds up to 4 events
@@ -1177,7 +1205,7 @@ Routing
    ``AVALID`` 0 and no address. A block in any other state, and a host whose
    valid bit is clear, get no report. The fabric manager gets a report of
    every event, with the pool byte address for kinds 1 to 4 and ``AVALID`` 0
-   for a time-out, which goes to the fabric manager only.
+   for kinds 5 and 6, which go to the fabric manager only.
 
    Because the reverse entry is read when the event is routed, a block that is
    reassigned between the error and its routing is reported to the hosts that
@@ -1266,7 +1294,10 @@ Load indicator
    completion reflects the outstanding count three cycles before the
    completion leaves the port. A read leaves the count in the cycle its data
    completion is sent, and a write in the third cycle after the cycle in
-   which its AXI write response is accepted.
+   which its AXI write response is accepted. The reset thresholds of 24, 48 and 72
+   are a quarter, a half and three quarters of the 96 requests that the reset
+   caps allow a host on both channels, so load alone can show every level from
+   0 to 3 at reset settings.
 
 Telemetry
 ---------
@@ -1901,7 +1932,7 @@ moves. ``PREADY`` of ``COMMIT`` still rises when the checks end.
    * - 0xA4
      - ``QOS_LOAD_THR``
      - RW
-     - [8:0] T1 (64), [18:10] T2 (128), [28:20] T3 (192)
+     - [8:0] T1 (24), [18:10] T2 (48), [28:20] T3 (72)
    * - 0xC0
      - ``HOST_IRQ_STATUS``
      - W1C
