@@ -44,7 +44,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN ?= 30
 export CTS_BUF_DISTANCE ?= 30
 
-export CORE_UTILIZATION ?= 40
+# A unit may take its own floorplan, keyed by its design name, as
+# PD_CORE_UTILIZATION_<unit> or as PD_DIE_AREA_<unit> with PD_CORE_AREA_<unit>.
+# The router's time and memory follow the die area more than the cell count,
+# so a macro-heavy unit gains most from a denser core.
+PD_UTIL_DEFAULT = 40
+ifneq ($(PD_DIE_AREA_$(DESIGN_NAME)),)
+export DIE_AREA = $(PD_DIE_AREA_$(DESIGN_NAME))
+export CORE_AREA = $(PD_CORE_AREA_$(DESIGN_NAME))
+else
+export CORE_UTILIZATION ?= $(or $(PD_CORE_UTILIZATION_$(DESIGN_NAME)),$(PD_UTIL_DEFAULT))
+endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export POST_FINAL_REPORT_TCL = $(PD_SYN_DIR)/corners.tcl
