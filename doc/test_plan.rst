@@ -2,95 +2,21 @@ Paide-PMC test plan
 ===================
 
 The block is verified at the top level by a class-based SystemVerilog
-testbench that drives ``pd_top`` through its ports only. Every expected value
-comes from a transaction-level reference model written from the interface
-specification. Unit testbenches of the hardest units live beside it under
-``dv/unit`` and are described by their own files.
+testbench on Verilator 5.052 that drives ``pd_top`` through its ports only.
+Every expected value comes from a transaction-level reference model written
+from the interface specification, never from the design. The hardest units
+also have testbenches of their own under ``dv/unit``. Bound checkers under
+``dv/sva`` hold the concurrent assertions and cover properties, and run in
+every unit and top-level build. The proofs, the protocol models, the planted
+faults and the coverage measurement are described in the documents Paide-PMC
+formal proofs, Back-invalidate protocol models, Mutation testing and
+Paide-PMC coverage.
 
-The snoop-filter bench (``unit-pd_sf``) drives ``pd_sf`` through its unit
-boundary with stand-ins for ``pd_haz``, ``pd_mem``, the reverse table,
-``pd_dec_rev`` and four hosts, and compares it with its own reference model of
-the filter (set hash, pseudo-LRU victims, the decision at ``f2``, the tracker
-and the walks). Directed cases cover set bypass, a full tracker with writes
-waiting, a lane 1 write waiting on a tracker that lane 0 fills, which the
-releases of lane 0 must wake (``full_other_lane``), eviction with every way
-held, time-out, an eviction crossing a parked write, owner-may-hold, port
-reset and bad responses, and the walks: a block sweep over sets holding three
-blocks (``sweep_block``), host sweeps
-(``sweep_host``), a port reset with requests in flight (``reset_clear``), a
-sweep meeting parked writes and evictions (``sweep_parked_write``) and a
-sweep on a full tracker (``sweep_full_tracker``); random runs mix them, with
-sweeps (``random_sweep``). A port reset whose first cycle falls two cycles
-before to two cycles after the cycle in which a snoop would be presented, with
-the other hosts sending, checks that the snoop is presented only when the
-reset starts later and that the block answers it otherwise
-(``port_reset_offsets``). The bench closes ``host_ready`` one cycle before
-``hin_port_rst`` rises, as ``pd_hin`` does. Bench functions are kept out of
-line, so the bench builds in about a minute. The directed cases take the set
-count and the tracker depth from the include, and the same bench runs at the
-sizes of ``PD_REDUCED`` as ``unit-pd_sf_reduced`` (8 tracker entries and 256
-sets per lane half).
-
-The completion bench (``unit-pd_rsp``) stands in for ``pd_hin`` (tags,
-credits and the port state) and for the memory returns, and checks every
-completion against the tracker index freed a cycle before it. A completion
-freed in one cycle must be presented in the next exactly when ``host_ready``
-is high in it. Besides random
-traffic with credit gaps, scrub reads, a host that withholds credits, full
-rate and port resets in mid-traffic, it resets each port at every offset from
-two cycles before to two cycles after one data completion and one no-data
-completion while the other hosts are busy, and checks that only a completion
-before the reset is presented and that the port still leaves reset with
-nothing outstanding.
-
-The background bench (``unit-pd_bg``) drives ``pd_bg`` with a ``pd_qos``
-stand-in that grants with random pauses and a memory stand-in that answers
-out of order with random latency and errors. It checks that a sanitize writes
-every pool line of the block exactly once at every channel granularity, the
-whole descriptor, at most 32 entries in the background buffer, the busy and
-done timing, the sanitize registers, and ``rst_n`` in the middle of a
-sanitize. To reach the saturation of ``SCRUB_STATUS.PASSES``, the bench skips
-every block and starts the walk on the last line of the pool 65,543 times, so
-each start wraps once, and checks that ``PASSES`` reads 0xFFFF and stays there.
-The error-log bench (``unit-pd_bg_log``) saturates ``OVERFLOW`` of the fabric
-manager's log with a flood of time-outs and then that of every host log with
-blocks that all four hosts share and no pops, and compares every head read with
-its model, which stops at 0xFFFF.
-
-The telemetry bench (``unit-pd_tel``) drives the taps and the register bus of ``pd_tel`` directly
-and holds its own model: the hash from the constant table, the four rows of
-both sketches, the hot-page lists, the decay timer, the walk slots, and the
-per-host counters with the snapshot boundary, all written from the
-specification. Every register read, query and snapshot is compared with the
-model, and so is each of the four counters a query reads inside the sketch.
-``CM_BUSY`` is compared in every cycle, every ``CM_EST`` read must end
-seven cycles after its request, and every walk must end exactly at
-``S + 132 + q``. At each quiet point every counter of every row is compared
-with the model through the RAM contents, and each RAM copy with its RAM. It
-starts with both channels saturated from the first cycle after reset and
-reads, during the first walk, a page whose counter words the walk has just
-written. It then runs random traffic with snapshots and queries, both
-channels at full rate, a counted request on both channels in every cycle
-while back-to-back ``CM_EST`` reads, clears, halvings and the decay timer
-run, back-to-back updates of one counter and of two pages that share a row-0
-counter (both write bypasses), clears and halvings during traffic with
-refusals while a walk runs, periodic decay under traffic, the decay timer
-expiring at each cycle around a command's check, one page saturated on both
-channels and then halved twice, port resets in random windows (completions in
-them are not counted), and register refusals and strobes. The bound checkers
-cover the register handshake, the ``CM_EST`` bound, walk overlap and the walk
-bound, query slots and answers, unique list pages and timestamp collisions.
-It builds in about two minutes and runs in a few seconds
-(``make unit-pd_tel``).
-
-The release pick of the invalidation tracker has a small bench of its own
-(``make unit-pd_sf_trk_pick``). It drives ``pd_sf_trk_pick`` at 64 entries
-with the pointer taken from the last grant, as ``pd_sf_trk`` wires it, for
-200,000 picks against its own model of a rotating pick. Every grant, its
-index and the next pointer are checked, and no request may be passed over 64
-times in a row. Half of the picks come in dense phases in which the highest
-entry requests in every pick while lower ones keep requesting, the case in
-which a fixed-priority pick would hold it back.
+All results quoted here are from the ``.ci/run`` of the present tree unless
+a row says otherwise. Its test step, ``make coverage``, ran the 17 unit
+testbenches and the 103 entries of ``dv/tests/top_tests.txt`` on their seeds,
+and every run passed with every figure met. The figures it measured are in
+the README, Measured results.
 
 Testbench
 ---------
@@ -104,6 +30,9 @@ the following rising edge will complete. The APB agent drives 1 ns after the
 falling edge and samples 1 ns before the rising edge. Random values come from a
 seeded xorshift generator per component, because ``randomize()`` is slow in
 Verilator.
+A test is a task of ``pd_tests``, chosen by ``+test=NAME``, which programs
+the block through the APB agent, sets up the generators and checks its own
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +40,7 @@ Verilator.
 
    * - Component
      - Behaviour
-   * - Host agent (x4)
+   * - Host agent (``pd_host``, x4)
      - Sends reads, full writes, partial writes and reserved opcodes with
        unique tags. A credit returned by the block is used from the next cycle
        on. The host gives 64 no-data, 64 data and 16 snoop credits when
@@ -123,7 +52,7 @@ Verilator.
        make the host return data-completion credits one at a time at a fixed
        period, and checks from the first rising edge after ``host_rst_n`` falls
        that the port sends and returns nothing and ``host_ready`` is low.
-   * - Host cache (x4)
+   * - Host cache (``pd_host``, x4)
      - Keeps the lines the host read from shared blocks, with the version of
        each, and drops a random copy now and then (a dropped copy keeps its
        record in the filter). A snoop drops the copy at once, marks every own
@@ -139,12 +68,12 @@ Verilator.
        has read it, or it is the owner of a block that had owner-may-hold),
        its ID is not one the host still owes an answer for, and the port is
        not in reset.
-   * - Traffic generator (x4)
+   * - Traffic generator (``pd_gen``, x4)
      - Picks lines at random over the host's mapped blocks, from a small line
        set, or from addresses that must fail decode or map. The read share, the
        partial-write share, the error share, the issue rate or a fixed period
        are set per test.
-   * - AXI4 memory (x2)
+   * - AXI4 memory (``pd_axi_mem``, x2)
      - Accepts one line a cycle per channel (an AR or a W beat), returns R and
        B after 120 cycles plus optional jitter, keeps at most 256 reads and 256
        writes open and keeps the order of one ID. Random stalls on AR, AW and W
@@ -167,12 +96,12 @@ Verilator.
        during ``rst_n`` and high from the third edge after it, and that no
        read and write of one line are open at once. It presents no response
        before that edge.
-   * - APB agent
+   * - APB agent (``pd_apb``)
      - APB4 reads and writes with strobes and a varying ``PPROT``. The test
        layer predicts ``PSLVERR`` and ``RCFG_STATUS.LAST_ERR`` for every write.
        A transfer still open after four cycles of ``rst_n`` is abandoned, and
        ``PREADY`` must stay low while ``rst_n`` is low.
-   * - Reference model
+   * - Reference model (``pd_ref``)
      - Decoders (shadow and active), forward maps, reverse table and block
        states from the register writes the testbench issued, commit checks in
        queue order (add owned block, add sharer and clear owner-may-hold with
@@ -189,7 +118,7 @@ Verilator.
        sanitize keeps a bit per line of its block. A line whose zero write was
        seen reads zero until a host writes it. The scrub and error-log model is
        described below.
-   * - Scoreboard
+   * - Scoreboard (``pd_env``)
      - Computes the outcome of every request when it is sent. It checks the tag,
        kind, status, data and poison of every completion, that every accepted
        request completes exactly once, that a write completes only after its
@@ -213,10 +142,10 @@ Verilator.
        starts, may end either way: mapped as before, or refused with an access
        error and never at AXI. Either outcome must still be exactly one
        completion.
-   * - Watchdog
+   * - Watchdog (``pd_env``)
      - Fails a test when work is outstanding and nothing moves for 20,000
        cycles.
-   * - Telemetry model
+   * - Telemetry model (``pd_tel_model``)
      - Has its own monitor, sampled once per cycle after the environment
        has driven the inputs. It counts reads, full writes and partial writes
        accepted at each host port, no-data completions with a status other
@@ -320,6 +249,9 @@ many entries as pages (up to four) whose true count reached the threshold.
 Scrub and error-log model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The scrub model (``pd_scrub_ref``) and the error-log model (``pd_err_ref``)
+are part of the reference model.
+
 A scrub run opens when a test writes ``SCRUB_POS`` and sets
 ``SCRUB_CTRL.EN``, and closes once ``SCRUB_STATUS.ACTIVE`` has fallen after
 ``EN`` was cleared. The run's reads are then the lines from its start up to
@@ -369,7 +301,7 @@ cycle in which an interrupt output is high.
 The tests of reconfiguration with errors (``rcfg_random_err``,
 ``err_release``, ``err_unshare``, ``err_share``) route events later, because
 a report may go to the holders before or after a change of the block's
-reverse entry (review row B4). The model keeps every earlier view of a
+reverse entry (design review, row B4). The model keeps every earlier view of a
 block's entry (state, valid bits, host block indices and the active
 decoders) with the cycles between which the design may have left it. A
 commit lies between its ``COMMIT`` write and ``STATUS.COMMIT_BUSY`` read as
@@ -416,76 +348,202 @@ Checked invariants
        release no host, and after a remove sharer the removed host, may hold a
        line of the block
 
+Unit testbenches
+----------------
+
+Each unit testbench drives its unit through the unit boundary with
+stand-ins for its neighbours and compares it with a model of its own. It runs
+as ``make unit-NAME`` on seed ``SEED`` (1 unless given), and the test command
+runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Bench
+     - Checks
+   * - ``pd_hin``
+     - The four ports against a host and block model: credit accounting and
+       return, the tag tracker, the ingress queue, the reservation limit of
+       the ``pd_qos`` buffer, write data into the store (a flood from all four
+       ports), and a port reset with requests in flight while the others run.
+       Protocol errors of every kind, several in one cycle, an error flood in
+       which each is reported once or flagged as lost, and a snoop-response
+       error in every cycle while credit overflows and request errors arrive,
+       in which no error source may be starved.
+   * - ``pd_dec``
+     - The forward decode against its own model: every ways, granularity and
+       position, both sides of every chunk boundary near the start and end of
+       a decoder, the 3-way example of the specification, the largest
+       decoders at the bottom and top of the host space, and ``rst_n`` with
+       requests in flight followed by a request in the first cycle after it.
+   * - ``pd_dec_rev``
+     - The reverse path from DPA to host address against a model that must
+       invert itself (a hit decodes forward to the same DPA): addresses inside,
+       just outside and far from a decoder, every ways and granularity, and
+       the whole pool behind one decoder.
+   * - ``pd_qos``
+     - Regulators against its own model of the generic cell rate algorithm
+       in 1/256 cycle, idle latency, full rate on one and both lanes, weighted
+       shares over two windows, guarantees, caps, park quotas, restart after a
+       port reset, the load indicator, regulator holds, lane stops and the
+       background requester.
+   * - ``pd_haz``
+     - Per-line order against a model in which a request issues only from
+       the head of its line: same line back to back and one to four cycles
+       apart, chains of waiters re-injected in order under competing traffic,
+       requests to a full set queued in arrival order, a stride of 2\ :sup:`16`
+       lines, one grant a cycle, scrub write-backs on the read's entry (held
+       by ``sf_stop``, and with eight held scrub reads under 64 requests to
+       their lines), a saturated lane and random traffic over hot, grouped and
+       cold lines.
+   * - ``pd_sf``
+     - The snoop filter with stand-ins for ``pd_haz``, ``pd_mem``, the reverse
+       table, ``pd_dec_rev`` and four hosts, against its own model of the
+       filter (set hash, pseudo-LRU victims, the decision at ``f2``, the
+       tracker and the walks). Directed cases cover set bypass, a full tracker
+       with writes waiting, a lane 1 write waiting on a tracker that lane 0
+       fills, which the releases of lane 0 must wake (``full_other_lane``),
+       eviction with every way held, time-out, an eviction crossing a parked
+       write, owner-may-hold, port reset, bad responses and the walks (a block
+       sweep over sets holding three blocks, host sweeps, a sweep meeting
+       parked writes and evictions, a sweep on a full tracker). Random runs
+       mix them. A port reset whose first cycle falls from two cycles before
+       to two cycles after a snoop would be presented checks that the snoop is
+       presented only when the reset starts later and that the block answers
+       it otherwise (``port_reset_offsets``). The bench closes ``host_ready``
+       one cycle before ``hin_port_rst`` rises, as ``pd_hin`` does.
+   * - ``pd_sf_reduced``
+     - The ``pd_sf`` bench built with ``+define+PD_REDUCED`` (8 tracker
+       entries and 256 sets per lane half), the size at which the unit is laid
+       out. The directed cases take the set count and tracker depth from the
+       include.
+   * - ``pd_sf_trk_pick``
+     - The rotating pick of the invalidation tracker at 64 entries, with the
+       pointer taken from the last grant, for 200,000 picks against its own
+       model. Every grant, its index and the next pointer are checked, and no
+       request may be passed over 64 times in a row. Half of the picks come in
+       dense phases in which the highest entry requests in every pick.
+   * - ``pd_mem``
+     - AXI issue against the lane's requests: one read and one write-back
+       alone, random traffic with backpressure on every channel with scrub
+       reads and write-backs, and heavy stalls in which the ID stop holds the
+       lane. A phase with more requests than IDs must reach exactly 256 reads
+       and 256 writes in flight. No response is accepted in reset.
+   * - ``pd_mem_ids``
+     - The ``pd_mem`` bench built with ``+define+PD_REDUCED_IDS``, which must
+       reach exactly 64 reads and 64 writes in flight.
+   * - ``pd_rsp``
+     - Completions against the tracker index freed a cycle before each one,
+       with stand-ins for ``pd_hin`` and the memory returns. A completion freed
+       in one cycle must be presented in the next exactly when ``host_ready``
+       is high. Random traffic with credit gaps, scrub reads, a host that
+       withholds credits, full rate and port resets in mid-traffic. Each port
+       is also reset at every offset from two cycles before to two cycles
+       after one data and one no-data completion while the other hosts are
+       busy: only a completion before the reset may be presented, and the
+       port must leave reset with nothing outstanding.
+   * - ``pd_bg``
+     - Sanitize and scrub with a ``pd_qos`` stand-in that grants with random
+       pauses and a memory that answers out of order with random latency and
+       errors. A sanitize must write every pool line of the block exactly once
+       at every channel granularity, with the whole descriptor and at most 32
+       entries in the background buffer. Also the busy and done timing, the
+       sanitize registers and ``rst_n`` in mid-sanitize. To reach the
+       saturation of ``SCRUB_STATUS.PASSES`` the walk starts on the last line
+       of the pool 65,543 times, and ``PASSES`` must read 0xFFFF and stay.
+   * - ``pd_bg_log``
+     - The error logs against a model: a flood of time-outs saturates
+       ``OVERFLOW`` of the fabric manager's log, and blocks that all four
+       hosts share saturate every host log with no pops. Every head read is
+       compared with the model, which stops at 0xFFFF.
+   * - ``pd_csr``
+     - The register file and ``pd_rcfg`` against a reference model of the
+       shadow decoders, map commands, commit refusals, jobs (add sharer,
+       remove sharer, release, dirty add) with their drains, sweeps and
+       sanitize requests, random writes with byte strobes, and the interrupt
+       registers. The checker of the ``pd_map_own`` proof is bound in this
+       bench.
+   * - ``pd_tel``
+     - Telemetry against its own model (the hash from the constant table, the
+       four rows of both sketches, the hot-page lists, the decay timer, the
+       walk slots, and the per-host counters with the snapshot boundary).
+       Every register read, query and snapshot is compared with the model, and
+       so is each of the four counters a query reads. ``CM_BUSY`` is compared
+       in every cycle, every ``CM_EST`` read must end seven cycles after its
+       request, and every walk must end exactly at ``S + 132 + q``. At each
+       quiet point every counter of every row is compared through the RAM
+       contents. The cases include a counted request on both channels in
+       every cycle during back-to-back queries, clears, halvings and the decay
+       timer, both write bypasses, the decay timer expiring at each cycle
+       around a command's check, one page saturated and halved twice, and port
+       resets in random windows.
+   * - ``pd_ram``, ``pd_ram_macro``
+     - The RAM wrappers, behavioural and tiled onto the macro models (see
+       Physical implementation, RAM mapping).
+
 Running
 -------
 
 ``make test-top`` builds the testbench into ``$(BUILD)/top`` and runs every
-test of ``dv/tests/top_tests.txt`` on its seed, two at a time. It fails when a
-test fails, when an assertion fires or when a performance figure misses its
-target. ``make test-top-known`` runs the tests of
-``dv/tests/known_tests.txt`` and never fails the build. One test runs as
-``$(BUILD)/top/sim +test=NAME +seed=N +verilator+seed+N
-+verilator+rand+reset+2``. Every run starts from random initial state.
-``+debug`` prints the port activity, ``+windows=N`` sets the number of
-share windows, ``+long_cycles=N`` runs ``perf_share`` or ``perf_guarantee``
-for N cycles after warmup (see Performance measurements), and ``+no_zero_mask`` keeps the generated partial-write masks
-nonzero, which only serves to tell failures apart. The log of each run is ``$(BUILD)/top/NAME-SEED.log``.
+entry of ``dv/tests/top_tests.txt`` (a test and its seed) through
+``dv/tests/run_top.sh``, ``TOP_JOBS`` at a time, without coverage. It fails
+when a test fails, when an assertion fires or when a figure misses its
+target. The test command runs the same list once with coverage (``make
+coverage``), and ``make test`` runs the unit benches and the list without it.
+One test runs as::
 
-The scrub and error-log tests each run between 2,000 and 30,000 cycles, a
-few seconds, except ``scrub_hammer`` (about 73,000 cycles), ``share_scrub``
-(89,000), ``latency_scrub`` (62,000) and ``p99_scrub`` (47,000), which take
-under a minute each. Scrub runs are pointed at the lines of interest through
+   $(BUILD)/top/sim +test=NAME +seed=N +verilator+seed+N +verilator+rand+reset+2
+
+Every run starts from random initial state. Each test ends with the line
+``N passed, N failed``, and each measurement prints ``PERF name value target
+PASS|FAIL``, or ``FIGURE name value`` for a figure without a target. The log
+of each run is ``$(BUILD)/top/NAME-SEED.log`` and the verdicts are in
+``$(BUILD)/top/summary.txt``.
+
+.. list-table:: Plusargs of the top-level testbench
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Plusarg
+     - Effect
+   * - ``+debug``
+     - prints the port activity
+   * - ``+windows=N``
+     - number of share windows of ``perf_share``
+   * - ``+long_cycles=N``
+     - runs ``perf_share`` or ``perf_guarantee`` for N cycles after warmup
+       (``make share-long``)
+   * - ``+flood_to_end``, ``+flood_cycles=N``
+     - keep the flood of ``bg_reset_release`` and ``bg_reset_dirty_add`` to
+       the end, or set its span (200,000 cycles unless given)
+   * - ``+no_zero_mask``
+     - keeps the generated partial-write masks nonzero, which only serves to
+       tell failures apart
+
+Most tests run a few thousand to a few tens of thousands of cycles. The long
+ones are ``bg_reset_release`` and ``bg_reset_dirty_add`` (about 2.3 million
+cycles each), ``dirty_reuse`` and ``release_inflight`` (a whole sanitize of
+2,097,152 lines, about 2.1 million cycles), which ``make coverage`` starts
+first, and ``rcfg_random_err``, ``share_scrub``, ``scrub_hammer``,
+``latency_scrub`` and ``p99_scrub`` (47,000 to 89,000 cycles). The other
+release tests stop some 20,000 cycles into the sanitize, after every check
+that precedes it. Scrub runs are pointed at the lines of interest through
 ``SCRUB_POS`` and stopped after the few dozen to few hundred lines each test
-needs, because a whole block holds 2,097,152 lines.
+needs.
 
-The tests of errors around reconfiguration run 13,000 to 19,000 cycles each,
-and ``rcfg_random_err`` about 75,000 cycles, which took 75 seconds on a loaded
-host.
-
-The register-timing tests (``apb_rst``, ``perr_full``, ``w1c_event``,
-``san_err_clear``, ``port_rst_status``, ``perr_pop``, ``perr_pass`` and
-``write_event``) drive their APB transfers cycle by cycle, so each check lands
-on a stated cycle. They run 2,400 to 7,500 cycles each. The first five took 11
-seconds together with ``smoke`` on two jobs and also pass on seeds 101 to 106.
-In a local build that was not kept, every one of them failed on its seed once
-its rule was moved by one cycle, or the log depth by one entry, in either
-direction. ``perr_pop``, ``perr_pass`` and ``write_event`` took 7 seconds
-together on two jobs and also pass on seeds 103 to 108. In a scratch build
-that was not kept, each failed on its seed once a rule of its model was moved
-by one cycle in either direction: the cycle of a ``PERR_LOG`` read, the cycle
-in which a dropped event sets ``LOST``, the first cycle to which an enable
-write applies and the first event a ``SF_TO_CNT`` write keeps. ``perr_pop``
-also failed when a pop made room in its own cycle, and ``perr_pass`` when the
-pass order started one source later or when a source freed in the cycle
-dropped its next event.
-
-Two tests run a whole sanitize of 2,097,152 lines: ``dirty_reuse`` and
-``release_inflight``. In ``dirty_reuse`` the sanitize took about 2.1 million
-cycles, close to its floor of one zero write a cycle, and the run of 2.1
-million cycles took 618 seconds on a loaded host, which is most of the run
-time of the list. The other release tests stop some 20,000 cycles into the sanitize,
-after every check that precedes it.
-``bg_reset_release`` and ``bg_reset_dirty_add`` each run a whole sanitize as
-well, about 2.3 million cycles with the flood over the first 200,000, which
-took about 7 minutes of processor time each (11 minutes on a loaded host).
-
-``make test-sweep`` runs the random tests on further seeds, outside CI. The
-tests are in ``SWEEP_TESTS`` and the seeds in ``SWEEP_SEEDS`` (101 to 124), and
-the logs and ``summary.txt`` go to ``$(BUILD)/top/sweep``. A seed that fails is
-added to ``dv/tests/known_tests.txt`` with its reason. After the AXI ID stop
-of ``pd_mem`` and the full-tracker wake-up of ``pd_sf``, every test of the
-sweep was run on seeds 101 to 112 (``SWEEP_SEEDS``), and all 216 runs
-passed. That tree predates the table address widths of the reduced units,
-which leave the release logic unchanged (checked by equivalence), and the
-sweep has not been repeated since. Seeds 113 to 124 have not been run on
-either tree. Each test ends with the line ``N passed, N failed``, and each
-measurement prints ``PERF name value target PASS|FAIL`` (``FIGURE name value``
-for a figure without a target).
+``make test-top-known`` runs the entries of ``dv/tests/known_tests.txt``
+and ``make test-units-known`` the benches of ``dv/tests/known_units.txt``.
+Neither fails the build.
 
 Tests
 -----
 
-.. list-table::
+Every entry of ``dv/tests/top_tests.txt`` runs in the test command on the
+seed given here. The tests that measure a figure are listed under Performance
+measurements.
+
+.. list-table:: Functional tests of the top-level list
    :header-rows: 1
    :widths: 18 6 76
 
@@ -1196,13 +1254,18 @@ Tests
 Performance measurements
 ------------------------
 
-The memory runs without backpressure or jitter in these tests. Device-added
-latency is the time from ``host_req_vld`` to ``host_dc_vld`` minus the AXI
-round trip from the AR handshake to ``axi_rvalid``.
+The memory serves one line a cycle per channel with 120 cycles of base
+latency, and runs without backpressure or jitter in these tests.
+Device-added latency is the time from ``host_req_vld`` to ``host_dc_vld``
+minus the AXI round trip from the AR handshake to ``axi_rvalid``. The first
+five targets are the requirements' figures. The others are bounds set by the
+design review or by the test itself. Each test prints its figure with
+``PERF`` or ``FIGURE`` and fails when the figure misses. The values measured
+on the present tree are in the README, Measured results.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 6 44 14
+   :widths: 16 6 54 24
 
    * - Test
      - Seed
@@ -1231,124 +1294,113 @@ round trip from the AR handshake to ``axi_rvalid``.
        device, one at a time, and separately of 200 reads of a shared block
        (100 lines that each allocate a filter way, then the same lines again).
        The load indicator must read 0.
-     - at most 24, each
+     - at most 24 cycles, each
    * - ``perf_p99``
      - 17
      - p99 read latency of host 0 issuing one read every 40 cycles (5% of a
        quarter share) while three hosts flood, over that of host 0 alone, 500
        reads each
      - at most 1.5
+   * - ``withhold_dc``
+     - 18
+     - Throughput and mean read latency of hosts 0 to 2 while host 3 withholds
+       data-completion credits, over the same figures before, 10,000 cycles
+       each (design review, row R3)
+     - at least 0.97, at most 1.10
+   * - ``hammer``
+     - 19
+     - Throughput of hosts 2 and 3 while hosts 0 and 1 hammer one line each,
+       over their throughput alone (design review, row R5)
+     - at least 0.97
    * - ``stride``
      - 50
      - Throughput of hosts 1 to 3 while host 0 streams at a 4 MB channel
        stride at a cap of 8, over their throughput while host 0 reads random
        lines of the same channel at the same cap, 30,000 cycles each after
-       20,000 cycles of settling
+       20,000 cycles of settling. Also, without a target, the same throughput
+       over that with host 0 idle.
      - at least 0.97
-   * - ``withhold_dc``
-     - 18
-     - Throughput and mean read latency of hosts 0 to 2 while host 3 withholds
-       data-completion credits, over the same figures before, 10,000 cycles
-       each
-     - at least 0.97, at most 1.10
-   * - ``hammer``
-     - 19
-     - Throughput of hosts 2 and 3 while hosts 0 and 1 hammer one line each,
-       over their throughput alone
+   * - ``perf_shared_mix``
+     - 49
+     - Pool throughput with every host backlogged at 2:1 reads to writes and
+       half of each host's traffic on four shared blocks, 10,000 cycles after
+       3,000 of warmup
+     - none
+   * - ``san_share``
+     - 62
+     - Rate of zero writes while every host floods, over the programmed
+       background share of one grant every 4.0 cycles, 20,000 cycles after
+       5,000 of warmup
+     - within 0.03
+   * - ``scrub_share``
+     - 89
+     - Rate of scrub reads at ``INTERVAL`` 32 while every host floods, over
+       one every 32 cycles, 20,000 cycles after 3,000 of warmup
+     - within 0.03
+   * - ``throughput_scrub``, ``share_scrub``, ``latency_scrub``,
+       ``p99_scrub``
+     - 90 to 93
+     - The first five figures again, with scrub running over host 1's first
+       block at its reset ``INTERVAL`` of 64. Only host lines count.
+     - as without scrub
+   * - ``scrub_hammer``
+     - 84
+     - Throughput of hosts 2 and 3 while hosts 0 and 1 hammer a shared line
+       that scrub corrects, over their throughput alone
      - at least 0.97
+   * - ``bg_reset_release``, ``bg_reset_dirty_add``
+     - 68, 69
+     - Cycles from the commit to ``RELEASE_DONE`` (or ``DIRTY_ADD_DONE``)
+       with every QoS register at its reset value, over the bound of
+       11,000,000 cycles
+     - at most 1
 
-``san_share`` (seed 62) gives the background requester a sustained regulator
-and a guarantee of one grant every 4.0 cycles (tolerance and lateness limit of
-128 cycles), adds a dirty block while every host floods at 2:1 reads to
-writes, and counts the zero writes over 20,000 cycles after 5,000 cycles of
-warmup. Their rate must be within 3% of one every 4.0 cycles. ``rst_n`` then
-cuts the sanitize short.
+``san_share`` gives the background requester a sustained regulator and a
+guarantee of one grant every 4.0 cycles (tolerance and lateness limit of 128
+cycles) and adds a dirty block while the hosts flood at 2:1 reads to writes.
+``rst_n`` then cuts the sanitize short.
 
-``scrub_share`` (seed 89) sets ``SCRUB_CTRL.INTERVAL`` to 32 while every
-host floods at 2:1 reads to writes and counts the scrub reads at AXI over
-20,000 cycles after 3,000 cycles of warmup. Their rate must be within 3% of
-one every 32 cycles.
+At reset the weights give the background requester one zero write in every
+five cycles over both channels whatever the hosts send, and the bound of
+11,000,000 cycles adds about 5% to the 10,485,760 cycles of the 2,097,152
+writes. ``bg_reset_release`` and ``bg_reset_dirty_add`` therefore require,
+every 10,000 cycles, that the zero writes acknowledged since the commit are
+at least a fifth of the cycles elapsed beyond those 514,240 spare cycles.
 
-The four host targets are measured again with scrub running over host 1's
-first block at its reset ``INTERVAL`` of 64, in ``throughput_scrub`` (seed
-90), ``share_scrub`` (91), ``latency_scrub`` (92) and ``p99_scrub`` (93), with
-the same method, warmup and window as the tests without scrub and against the
-same targets. Only host lines count in the throughput and the shares. The
-latency test runs 200 reads of private blocks and 200 of a shared block, and
-checks each target separately. ``scrub_hammer`` (seed 84) also measures the
-throughput of hosts 2 and 3 while hosts 0 and 1 hammer a shared line that
-scrub corrects, over their throughput alone, against the 0.97 of
-``hammer``.
+``stride`` cannot reach 0.97 against the run with host 0 idle. Host 0 takes
+about 0.056 of its channel, and the other hosts send their requests to both
+channels evenly and in order, so in steady state they run at the same rate on
+both and keep at most about 0.946 of their rate, whatever their request
+buffers hold. The test prints that bound from the channel rates it measured.
 
-``bg_reset_release`` (seed 68) and ``bg_reset_dirty_add`` (69) check the
-bound of a sanitize with every QoS register at its reset value. At reset the
-weights give the background requester one zero write in every five cycles
-over both channels whatever the hosts send, and the bound of 11,000,000
-cycles adds about 5% to the 10,485,760 cycles of the 2,097,152 writes. Every
-10,000 cycles the zero writes acknowledged since the commit must be at least
-a fifth of the cycles elapsed beyond those 514,240 spare cycles. Each test
-reports the cycles from the commit to the interrupt over the bound.
+The regulator tests hold the limit exactly, but only ask for half the
+regulated rate as a floor, because deficit round robin need not grant a
+requester in the first cycle it conforms.
 
-``stride`` also reports, without a target, the same throughput over that of
-hosts 1 to 3 with host 0 idle. It cannot reach 0.97. Host 0 takes about 0.056
-of its channel, and the other hosts send their requests to both channels
-evenly and in order, so in steady state they run at the same rate on both and
-keep at most about 0.946 of their rate, whatever their request buffers hold.
-The test prints that bound from the channel rates it measured.
+Long share runs
+~~~~~~~~~~~~~~~
 
-``perf_shared_mix`` (seed 49) reports, without a target, the pool throughput
-with every host backlogged at 2:1 reads to writes and half of each host's
-traffic on four shared blocks, over 10,000 cycles after 3,000 of warmup.
+The share target is checked in four windows in the test list, to keep its run
+time down. ``make share-long`` runs ``perf_share`` and ``perf_guarantee`` on
+their seeds with ``+long_cycles=1000000`` (``SHARE_LONG_CYCLES``), outside
+CI. Each test then counts the lines of every requester in 10,000-cycle steps
+after the same warmup and checks every 20,000-cycle window that starts on a
+step, which gives every consecutive window and every window offset by 10,000
+cycles, against the same target. It prints the worst figure of each kind of
+window and fails on any window that misses. The logs go to
+``$(BUILD)/top/share-long``.
 
-The share target is checked in four windows only, to keep the test list under
-its run-time budget. ``make share-long`` runs ``perf_share`` and
-``perf_guarantee`` on their seeds with ``+long_cycles=1000000`` (set by
-``SHARE_LONG_CYCLES``), outside CI. Each test then counts the lines of every
-requester in 10,000-cycle steps after the same warmup and checks every
-20,000-cycle window that starts on a step, which gives every consecutive
-window and every window offset by 10,000 cycles, against the same target. It
-prints the worst figure of each kind of window and fails on any window that
-misses. The logs go to ``$(BUILD)/top/share-long``. The regulator tests hold the limit exactly, but only ask
-for half the regulated rate as a floor, because deficit round robin need not
-grant a requester in the first cycle it conforms.
-
-Seed sweep
-----------
-
-The first sweep was run on an early tree, before the snoop filter, sharing,
-release, the background unit and telemetry were built. ``SWEEP_TESTS``
-then held 13 tests (``all_hosts``, ``random_bp``, ``port_reset``,
-``port_reset_inflight``, ``rst_global``, ``write_flood``, ``hammer``,
-``access_err``, ``proto_err``, ``write_err``, ``load_thr``,
-``port_reset_commit`` and ``rst_commit``), and each ran on seeds 101 to 124,
-312 runs in all. Every run passed. The lowest figure of the hammer test over
-that sweep was a throughput ratio of 0.978 against its target of 0.97. One run
-(``load_thr`` on seed 101) first failed on a testbench rule that required load 2
-in every cycle a regulated host had requests waiting. That rule was wrong,
-because a host is not held back in the cycles its regulator conforms, and it was
-removed, after which all 24 ``load_thr`` seeds passed on that tree.
-
-``SWEEP_TESTS`` now holds 18 tests, the 13 above and ``rcfg_random``,
-``release_port_reset``, ``unshare_regulated``, ``tel_random`` and
-``tel_hammer``. After the AXI ID stop of ``pd_mem`` and the full-tracker
-wake-up of ``pd_sf``, all 18 were run on seeds 101 to 112, 216 runs in all,
-and every run passed. That tree predates only the table address widths of
-the reduced units, whose release logic was shown equal to the earlier one.
-Seeds 113 to 124 have not been run, and no figure of that sweep is recorded
-here.
-
-Known issues
-------------
-
-No top-level test is listed in ``dv/tests/known_tests.txt``.
+``make share-long`` was last run on an earlier tree, before the reset values,
+port-reset and AXI changes of the last review rounds, and passed. It has not
+been run on the present tree.
 
 Cover points
 ------------
 
 Each cover point is reached by the test named, which fails when it is not.
 The cover properties that stand for them, and the runs that hit them, are
-listed in the coverage document, and ``make coverage`` fails when one is never
-hit.
+listed in Paide-PMC coverage, Cover points, and ``make coverage`` fails when
+one is never hit.
 
 .. list-table::
    :header-rows: 1
@@ -1428,21 +1480,71 @@ hit.
    * - A write error of each source (host, write-back, zero write)
      - ``err_write``: entries with ``INFO`` 1, 0 and 4
 
-Tests not yet written
----------------------
+Seeds and the seed sweep
+------------------------
 
-The cases below have no test of their own. A telemetry query and a decay
-walk while both channels count a request in every cycle are tested by
-``make unit-pd_tel``, and at the top level, where a channel may miss one cycle
-in 200, by ``tel_full_rate``. ``port_reset_cpl_offset`` and
-``port_reset_snp_offset`` reset a port at each offset from two cycles before
-to two cycles after a completion or a snoop of that port.
+Every entry of the top-level list has a fixed seed, given in the tables
+above, and ``all_hosts``, ``random_bp``, ``sf_random`` and ``rcfg_random``
+run on two to four seeds. The seed sets the test's generators and
+Verilator's random initial state. ``all_hosts`` also takes its channel
+granularity code from its seed (the seed modulo 5), so its two seeds run at
+1 KB and 4 KB.
+
+``make test-sweep`` runs the tests of ``SWEEP_TESTS`` on the seeds of
+``SWEEP_SEEDS`` (101 to 124) outside CI, with the logs and ``summary.txt`` in
+``$(BUILD)/top/sweep``. ``SWEEP_TESTS`` holds 18 tests: ``all_hosts``,
+``random_bp``, ``port_reset``, ``port_reset_inflight``, ``rst_global``,
+``write_flood``, ``hammer``, ``access_err``, ``rcfg_random``,
+``release_port_reset``, ``unshare_regulated``, ``tel_random``,
+``tel_hammer``, ``proto_err``, ``write_err``, ``load_thr``,
+``port_reset_commit`` and ``rst_commit``. A seed that fails is added to
+``dv/tests/known_tests.txt`` with its reason.
+
+.. list-table:: Runs beyond the listed seeds
+   :header-rows: 1
+   :widths: 34 20 26 20
+
+   * - Run
+     - Seeds
+     - Tree
+     - Result
+   * - ``make test-sweep``, all 18 tests
+     - 101 to 112
+     - earlier, before the table address widths of the reduced units
+     - 216 runs, all pass
+   * - ``make test-sweep``, all 18 tests
+     - 113 to 124
+     - none
+     - not run
+   * - ``apb_rst``, ``perr_full``, ``w1c_event``, ``san_err_clear``,
+       ``port_rst_status``, run by hand
+     - 101 to 106
+     - earlier, the tree the tests were added in
+     - all pass
+   * - ``perr_pop``, ``perr_pass``, ``write_event``, run by hand
+     - 103 to 108
+     - earlier, the tree the tests were added in
+     - all pass
+
+The table address widths leave every table address at its full width at
+release size, and the release logic was shown equal to the earlier one by
+equivalence, so the sweep stands for the present release logic. It has not
+been repeated on the present tree.
+
+The register-timing tests (``apb_rst`` to ``write_event``) drive their APB
+transfers cycle by cycle, so each check lands on a stated cycle. In a scratch
+build that was not kept, each of them failed on its seed once a rule of its
+model was moved by one cycle in either direction (or the log depth by one
+entry), which shows that the checks can fail.
+
+What is not tested
+------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Test
+   * - Case
      - Reason
    * - A ``HOST_IRQ_ENABLE`` write meeting an error-log report
      - A report reaches the host's log about 20 cycles after its AXI
@@ -1453,3 +1555,32 @@ to two cycles after a completion or a snoop of that port.
      - A snoop response without a credit needs the port's 64 snoop-response
        credits used up, and an ID error is found by the filter some cycles
        later, so ``perr_pass`` uses the request and credit-count sources only.
+   * - A memory that breaks the AXI protocol
+     - The specification does not say how the block responds. The AXI memory
+       model keeps the protocol.
+   * - ``pd_top`` at the reduced layout sizes
+     - The testbench keeps release constants (see Physical implementation,
+       Reduced builds in simulation).
+   * - The release-size netlist, and the netlist of the present RTL
+     - Only a netlist of an earlier tree with ``PD_REDUCED_TRK`` has run at
+       gate level, with ``smoke``, ``csr`` and ``all_hosts`` (see Physical
+       implementation, Gate-level checks).
+   * - The share windows of a long run, and the seed sweep, on the present
+       tree
+     - Both were last run on an earlier tree (see Long share runs and Seeds
+       and the seed sweep).
+   * - Every point the coverage leaves open
+     - Listed with the test that would reach it in Paide-PMC coverage, Gaps.
+
+A telemetry query and a decay walk while both channels count a request in
+every cycle are tested by ``make unit-pd_tel``, and at the top level, where a
+channel may miss one cycle in 200, by ``tel_full_rate``.
+
+Known issues
+------------
+
+No top-level test is listed in ``dv/tests/known_tests.txt`` and no unit
+bench in ``dv/tests/known_units.txt``. A test that fails is listed there by
+name and seed with its reason, stays in the suite, and is run by ``make
+test-top-known`` or ``make test-units-known``. The known issues of the
+design are listed in the README.
