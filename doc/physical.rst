@@ -593,8 +593,11 @@ configuration and the SDC above, on a machine shared with other builds, so
 the run times are long and vary. Slack is in ps. The figures of a passing unit
 are the fields of ``syn/pnr_summary.sh``. The figures of a unit taken through
 global routing only are the cells, macros and worst setup and hold slack of
-the flow's global-route report, which are estimates. The router DRC column
-counts the violations left after detailed routing.
+the flow's global-route report, which are estimates. That report gives one
+worst setup and one worst hold slack, and the table places them in the WC
+setup and BC hold columns, the corners at which every passing unit has its
+worst slack. The router DRC column counts the violations left after detailed
+routing.
 
 .. list-table:: Layout of every unit
    :header-rows: 1
@@ -658,7 +661,7 @@ counts the violations left after detailed routing.
      - 15.2 (estimate)
      -
      -
-     - 30.8 (estimate, hold)
+     - 30.8 (estimate)
      - through global routing only; detailed routing stopped unfinished
        (``make pnr-pd_haz``)
    * - ``pd_bg``
@@ -670,7 +673,7 @@ counts the violations left after detailed routing.
      - 383.8 (estimate)
      -
      -
-     - 30.1 (estimate, hold)
+     - 30.1 (estimate)
      - through global routing only (``make pnr-pd_bg PNR_TARGET=grt``)
    * - ``pd_tel``
      - reduced (``PD_TEL_ROWS`` 2, ``PD_TEL_LANES`` 2)
@@ -680,7 +683,7 @@ counts the violations left after detailed routing.
      - 220.5 (estimate)
      -
      -
-     - 30.0 (estimate, hold)
+     - 30.0 (estimate)
      - first run through global routing (``make pnr-pd_tel
        PNR_TARGET=grt``)
    * - ``pd_sf``
