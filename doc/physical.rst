@@ -61,9 +61,9 @@ The flow's run target pipes through ``tee`` and hides the exit status, so
 ``make synth`` removes the summary first and fails afterwards when a section
 of it is missing or it holds no timed path. ``syn/pnr_summary.sh`` prints one
 line per unit (size, cells, macros, router DRC, WC and BC setup and hold
-slack, minutes and cores). It fails when a unit has no final report, no
-corner report or no run record, a router DRC violation, or a negative slack at
-either corner.
+slack, minutes and cores). It fails when a unit lacks its final report, its
+corner report, its detailed-route record, its defines or its run record, and
+on a router DRC violation or a negative slack at either corner.
 
 Configuration
 -------------
