@@ -662,7 +662,7 @@ routing.
      -
      -
      - 30.8 (estimate)
-     - through global routing only; detailed routing stopped unfinished
+     - through global routing only, detailed routing stopped unfinished
        (``make pnr-pd_haz``)
    * - ``pd_bg``
      - reduced (``PD_QBUF_BG_DEPTH`` 8, ``PD_SCRUB_SLOTS`` 4,
@@ -705,7 +705,7 @@ routing.
      -
      -
      -
-     - not run; 75,679 cells after synthesis, a listed miss of the 50,000
+     - not run, 75,679 cells after synthesis, a listed miss of the 50,000
        past which a unit is reduced
    * - ``pd_hin``
      - reduced (``PD_TRK_DEPTH`` 64, ``PD_QBUF_DEPTH`` 64)

@@ -23,7 +23,7 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Four credit-based host ports, 256-entry tag tracker and 32-entry ingress queue per port, protocol errors in `PERR_LOG` | `unit-pd_hin`, `smoke`, `all_hosts`, `random_bp`, `proto_err`, `perr_full`, `pd_hin_free_list` proof | 0.9980 of two lines a cycle (`perf_throughput`, `make test-top`) |
 | Shared write-data store, one bank of 128 slots per port | `write_flood`, `unit-pd_hin`, `unit-pd_ram`, `unit-pd_ram_macro`, `pd_wds` proof | none |
 | Four decoders per host, 1, 2, 4, 8, 3, 6 or 12 ways at 256 B to 16 KB, and the reverse path for snoops | `unit-pd_dec`, `unit-pd_dec_rev`, `decode`, `dec_move` | none |
-| Block maps and reverse ownership table; an unmapped, revoked or wrongly interleaved access ends in an access error and never reaches AXI | `access_err`, `init_busy`, `csr`, `unit-pd_csr`, the AXI monitor of every test, `pd_map_own` proof | none |
+| Block maps and reverse ownership table, with an access error for an unmapped, revoked or wrongly interleaved access, which never reaches AXI | `access_err`, `init_busy`, `csr`, `unit-pd_csr`, the AXI monitor of every test, `pd_map_own` proof | none |
 | Atomic commit of shadow decoders and up to eight map commands: add owned (sanitizing a dirty block), add sharer, remove sharer, release, clear owner-may-hold | `unit-pd_csr`, `csr`, `sf_omh`, `release_*`, `unshare_*`, `dirty_reuse`, `rcfg_random`, `port_reset_commit`, `rst_commit` | release and dirty add at reset QoS settings in 0.2109 and 0.2112 of their bound (`bg_reset_*`, `make test-top`) |
 | Request buffers, peak and sustained cell-rate regulators, guarantees, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `load_thr`, `load_late`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
 | Per-line ordering across hosts, scrub and sanitize, with park and re-injection | `unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_*`, `pd_haz_tbl` and `pd_haz` proofs | 0.9986 of the other hosts' throughput beside two hammering hosts (`hammer`, `make test-top`) |
@@ -35,7 +35,7 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Channel interleave at 256 B to 4 KB, 256 read and 256 write AXI IDs per port, poison and write errors | `unit-pd_mem`, `unit-pd_mem_ids`, `pd_mem_idlist` proof, `all_hosts`, `random_bp`, `write_err`, `rst_global` | none |
 | Completions with poison and load indicator, sent only against host credits | `unit-pd_rsp`, `withhold_dc`, `load_late`, `sf_poison` | private-block idle latency 22 cycles (`perf_latency`, `make test-top`) |
 | Port reset that retires only that host's tags, global reset with initialization sweep | `port_reset*`, `sf_port_reset_write`, `port_rst_status`, `rst_global`, `rst_commit`, `init_busy`, `apb_rst` | none |
-| APB4 register file, instance-ID strap, one interrupt per host and one for the fabric manager | `unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_pop`, `perr_pass`, `write_event`, `tel_regs` | none; `make lint` compiles `sw/pd_regs.h` for syntax only |
+| APB4 register file, instance-ID strap, one interrupt per host and one for the fabric manager | `unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_pop`, `perr_pass`, `write_event`, `tel_regs` | none (`make lint` compiles `sw/pd_regs.h` for syntax only) |
 
 The scoreboard and host models check the four invariants of the block in every top-level test: one completion per accepted request, no access outside a host's blocks at AXI, no old data of another host after a reassignment, and no valid copy elsewhere after a shared write.
 
@@ -62,7 +62,7 @@ The test figures are from the `make coverage` step of a `.ci/run` of the present
 | worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (earlier tree, not run on the present one) | `make share-long` | 0.0193 and 0.0159, 0.2503 and 0.2503 | 0.03, 0.25 |
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 848 of 849 lines, 1,208 of 1,211 branches, every point hit | 90%, every point |
 | proofs | `make formal` | ten pass, three of them bounded (depths 11, 10 and 34) | all pass |
-| planted faults | `make mutants-ci` | 98 of 101 rows killed or proved equivalent; M01 and M33 survive under waivers, and M27's proof was cut off at its time limit | every row killed or equivalent, at most two waived |
+| planted faults | `make mutants-ci` | 98 of 101 rows killed or proved equivalent, M01 and M33 surviving under waivers and M27's proof cut off at its time limit | every row killed or equivalent, at most two waived |
 | protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
 
@@ -111,7 +111,7 @@ make lint coverage elab formal
 | `mutants`, `mutants-ci` | the planted faults, or those of units whose bench passes |
 | `model`, `model-negative` | the rumur protocol models, and the variants that must fail (outside CI) |
 | `synth` | the whole design through the flow's synthesis and timing on ASAP7 (outside CI, about 70 minutes) |
-| `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours; `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED` (outside CI) |
+| `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED` (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
 The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). On 4 shared cores the present tree's test command took 5,401 s and the whole `.ci/run` 5,935 s.
