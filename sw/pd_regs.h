@@ -267,6 +267,13 @@
 #define PD_ERR_KIND_READ_POISON  3u
 #define PD_ERR_KIND_WRITE        4u
 #define PD_ERR_KIND_SNP_TIMEOUT  5u
+#define PD_ERR_KIND_MEM_PROTO    6u
+
+/* ERRLOG_HEAD.INFO of a MEM_PROTO entry */
+#define PD_MEM_PROTO_CHAN        (1u << 0)
+#define PD_MEM_PROTO_B           (1u << 1)
+#define PD_MEM_PROTO_UNKNOWN_ID  (1u << 2)
+#define PD_MEM_PROTO_RLAST_LOW   (1u << 3)
 
 /* TEL_CMD, TEL_STATUS, CM_QUERY and HOT_PAGE */
 #define PD_TEL_CMD_SNAPSHOT   (1u << 0)

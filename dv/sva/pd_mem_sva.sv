@@ -37,6 +37,12 @@ module pd_mem_sva (
     input logic [ 30:0] mem_r_line,
     input logic         mem_b_vld,
     input logic [ 30:0] mem_b_line,
+    input logic         mem_r_drop,
+    input logic         mem_r_drop_unknown,
+    input logic         mem_r_drop_partial,
+    input logic         mem_b_drop,
+    input logic         wr_free_vld,
+    input logic [  7:0] wr_free_id,
     input logic         rsp_rdid_free_vld,
     input logic [  7:0] rsp_rdid_free
 );
@@ -55,21 +61,38 @@ module pd_mem_sva (
   logic [ 7:0] b_id_s2;
   int          issues_in_stop;
 
+  // ids outstanding at the port, from the cycle after the address handshake
+  // until the response that ends them
+  logic        rd_outst       [256];
+  logic        wr_outst       [256];
+  wire         r_beat = axi_rvalid && axi_rready;
+  wire         b_beat = axi_bvalid && axi_bready;
+  wire         r_known = rd_outst[axi_rid];
+  wire         b_known = wr_outst[axi_bid];
+  wire         r_take = r_beat && r_known && axi_rlast;
+  wire         b_take = b_beat && b_known;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < 256; i++) begin
         rd_state[i] <= ID_FREE;
         wr_busy[i]  <= 1'b0;
+        rd_outst[i] <= 1'b0;
+        wr_outst[i] <= 1'b0;
       end
       issues_in_stop <= 0;
     end else begin
-      if (axi_rvalid && axi_rready) rd_state[axi_rid] <= ID_RETURNED;
+      if (r_take) rd_state[axi_rid] <= ID_RETURNED;
+      if (r_take) rd_outst[axi_rid] <= 1'b0;
+      if (axi_arvalid && axi_arready) rd_outst[axi_arid] <= 1'b1;
+      if (b_take) wr_outst[axi_bid] <= 1'b0;
+      if (axi_awvalid && axi_awready) wr_outst[axi_awid] <= 1'b1;
       if (rsp_rdid_free_vld) rd_state[rsp_rdid_free] <= ID_FREE;
       if (rd_issue) begin
         rd_state[rd_id] <= ID_ISSUED;
         rd_line[rd_id]  <= iss_cline;
       end
-      if (axi_bvalid && axi_bready) wr_busy[axi_bid] <= 1'b0;
+      if (b_take) wr_busy[axi_bid] <= 1'b0;
       if (wr_issue) begin
         wr_busy[wr_id] <= 1'b1;
         wr_line[wr_id] <= wr_cline;
@@ -136,18 +159,64 @@ module pd_mem_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (axi_arvalid |-> axi_araddr[5:0] == 6'd0) and (axi_awvalid |-> axi_awaddr[5:0] == 6'd0));
 
-  // responses match an id in flight
+  // an outstanding id belongs to a request in flight
   a_r_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_rvalid |-> rd_state[axi_rid] == ID_ISSUED);
-  a_r_single :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid |-> axi_rlast);
+      r_beat && r_known |-> rd_state[axi_rid] == ID_ISSUED);
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid |-> wr_busy[axi_bid]);
+  assert property (@(posedge clk) disable iff (!rst_n) b_beat && b_known |-> wr_busy[axi_bid]);
   a_rd_table_order :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid && rd_issue |-> axi_rid != rd_id);
+  assert property (@(posedge clk) disable iff (!rst_n) r_take && rd_issue |-> axi_rid != rd_id);
   a_wr_table_order :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && wr_issue |-> axi_bid != wr_id);
+  assert property (@(posedge clk) disable iff (!rst_n) b_take && wr_issue |-> axi_bid != wr_id);
+
+  // Every beat leaves as a return or as a drop, three cycles later for r and
+  // two for b. A dropped beat completes nothing and frees no write id.
+  logic [2:0] r_take_d;
+  logic [2:0] r_drop_d;
+  logic [2:0] r_unknown_d;
+  logic [2:0] r_partial_d;
+  logic [1:0] b_take_d;
+  logic [1:0] b_drop_d;
+  logic       wr_free_exp;
+  logic [7:0] wr_free_exp_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_take_d    <= '0;
+      r_drop_d    <= '0;
+      b_take_d    <= '0;
+      b_drop_d    <= '0;
+      wr_free_exp <= 1'b0;
+    end else begin
+      r_take_d    <= {r_take_d[1:0], r_take};
+      r_drop_d    <= {r_drop_d[1:0], r_beat && !(r_known && axi_rlast)};
+      b_take_d    <= {b_take_d[0], b_take};
+      b_drop_d    <= {b_drop_d[0], b_beat && !b_known};
+      wr_free_exp <= b_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_unknown_d    <= {r_unknown_d[1:0], !r_known};
+    r_partial_d    <= {r_partial_d[1:0], !axi_rlast};
+    wr_free_exp_id <= axi_bid;
+  end
+
+  a_r_return :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_r_vld == r_take_d[2]);
+  a_r_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_r_drop == r_drop_d[2]);
+  a_r_drop_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_r_drop |-> mem_r_drop_unknown == r_unknown_d[2] && mem_r_drop_partial == r_partial_d[2]);
+  a_b_return :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_b_vld == b_take_d[1]);
+  a_b_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_b_drop == b_drop_d[1]);
+  a_wr_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_free_vld == wr_free_exp && (!wr_free_vld || wr_free_id == wr_free_exp_id));
   a_rdid_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_rdid_free_vld |-> rd_state[rsp_rdid_free] == ID_RETURNED);
@@ -259,6 +328,12 @@ bind pd_mem pd_mem_sva u_pd_mem_sva (
     .mem_r_line       (mem_r_line),
     .mem_b_vld        (mem_b_vld),
     .mem_b_line       (mem_b_line),
+    .mem_r_drop       (mem_r_drop),
+    .mem_r_drop_unknown(mem_r_drop_unknown),
+    .mem_r_drop_partial(mem_r_drop_partial),
+    .mem_b_drop       (mem_b_drop),
+    .wr_free_vld      (b_take_s1),
+    .wr_free_id       (b_id_s1),
     .rsp_rdid_free_vld(rsp_rdid_free_vld),
     .rsp_rdid_free    (rsp_rdid_free)
 );

@@ -18,10 +18,14 @@ module pd_bg (
     mem_r_data,
     mem_r_poison,
     mem_r_corr,
+    mem_r_drop,
+    mem_r_drop_unknown,
+    mem_r_drop_partial,
     mem_b_vld,
     mem_b_rid,
     mem_b_err,
     mem_b_line,
+    mem_b_drop,
     bg_wb_vld,
     bg_wb_desc,
     bg_wb_hidx,
@@ -115,10 +119,14 @@ module pd_bg (
   input wire [CHANS*DATA_W-1:0] mem_r_data;
   input wire [CHANS-1:0] mem_r_poison;
   input wire [CHANS-1:0] mem_r_corr;
+  input wire [CHANS-1:0] mem_r_drop;
+  input wire [CHANS-1:0] mem_r_drop_unknown;
+  input wire [CHANS-1:0] mem_r_drop_partial;
   input wire [CHANS-1:0] mem_b_vld;
   input wire [CHANS*RID_W-1:0] mem_b_rid;
   input wire [CHANS-1:0] mem_b_err;
   input wire [CHANS*CLINE_W-1:0] mem_b_line;
+  input wire [CHANS-1:0] mem_b_drop;
   output wire [CHANS-1:0] bg_wb_vld;
   output wire [CHANS*LDW-1:0] bg_wb_desc;
   output wire [CHANS*HIDX_W-1:0] bg_wb_hidx;
@@ -265,10 +273,14 @@ module pd_bg (
       .mem_r_line     (mem_r_line),
       .mem_r_poison   (mem_r_poison),
       .mem_r_corr     (mem_r_corr),
+      .mem_r_drop     (mem_r_drop),
+      .mem_r_drop_unknown(mem_r_drop_unknown),
+      .mem_r_drop_partial(mem_r_drop_partial),
       .mem_b_vld      (mem_b_vld),
       .mem_b_rid      (mem_b_rid),
       .mem_b_line     (mem_b_line),
       .mem_b_err      (mem_b_err),
+      .mem_b_drop     (mem_b_drop),
       .sf_to_vld      (sf_to_vld),
       .sf_to_hosts    (sf_to_hosts),
       .log_rev_req    (log_rev_req),

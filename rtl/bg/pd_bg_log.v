@@ -7,10 +7,14 @@ module pd_bg_log (
     mem_r_line,
     mem_r_poison,
     mem_r_corr,
+    mem_r_drop,
+    mem_r_drop_unknown,
+    mem_r_drop_partial,
     mem_b_vld,
     mem_b_rid,
     mem_b_line,
     mem_b_err,
+    mem_b_drop,
     sf_to_vld,
     sf_to_hosts,
     log_rev_req,
@@ -113,10 +117,14 @@ module pd_bg_log (
   input wire [CHANS*CLINE_W-1:0] mem_r_line;
   input wire [CHANS-1:0] mem_r_poison;
   input wire [CHANS-1:0] mem_r_corr;
+  input wire [CHANS-1:0] mem_r_drop;
+  input wire [CHANS-1:0] mem_r_drop_unknown;
+  input wire [CHANS-1:0] mem_r_drop_partial;
   input wire [CHANS-1:0] mem_b_vld;
   input wire [CHANS*RID_W-1:0] mem_b_rid;
   input wire [CHANS*CLINE_W-1:0] mem_b_line;
   input wire [CHANS-1:0] mem_b_err;
+  input wire [CHANS-1:0] mem_b_drop;
   input wire sf_to_vld;
   input wire [HOSTS-1:0] sf_to_hosts;
   output reg log_rev_req;
@@ -175,6 +183,18 @@ module pd_bg_log (
       cap_data[(CHANS+c)*CAP_W+:CAP_W] = {
         PD_ERR_WRITE, 1'b0, mem_b_rid[c*RID_W+PD_LD_SRC_LSB+:SRC_W], mem_b_line[c*CLINE_W+:CLINE_W]
       };
+
+      // a dropped beat comes in place of its return, so it never meets one
+      if (mem_r_drop[c]) begin
+        cap_vld[c] = 1'b1;
+        cap_data[c*CAP_W+:CAP_W] = {
+          PD_ERR_MEM_PROTO, mem_r_drop_partial[c], mem_r_drop_unknown[c], 1'b0, c[0], {CLINE_W{1'b0}}
+        };
+      end
+      if (mem_b_drop[c]) begin
+        cap_vld[CHANS+c] = 1'b1;
+        cap_data[(CHANS+c)*CAP_W+:CAP_W] = {PD_ERR_MEM_PROTO, 2'b01, 1'b1, c[0], {CLINE_W{1'b0}}};
+      end
     end
     cap_vld[SRC_TO] = sf_to_vld;
   end
@@ -303,9 +323,12 @@ module pd_bg_log (
   reg [HOST_W-1:0] xlt_pick_host;
   reg [BLK_W-1:0] xlt_pick_block;
 
+  // a memory protocol event has no line, so it is routed as a time-out is
+  wire pick_proto = (pick_data[CAP_KIND_LSB+:KIND_W] == PD_ERR_MEM_PROTO);
+
   always @(posedge clk) begin
     if (take) begin
-      ev_timeout <= pick[SRC_TO];
+      ev_timeout <= pick[SRC_TO] || pick_proto;
       ev_chan <= pick_chan;
       ev_cline <= pick_data[CLINE_W-1:0];
       if (pick[SRC_TO]) begin

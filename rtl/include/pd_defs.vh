@@ -100,6 +100,7 @@ localparam [2:0] PD_ERR_SCRUB_UNCORR = 3'd2;
 localparam [2:0] PD_ERR_READ_POISON = 3'd3;
 localparam [2:0] PD_ERR_WRITE = 3'd4;
 localparam [2:0] PD_ERR_SNP_TIMEOUT = 3'd5;
+localparam [2:0] PD_ERR_MEM_PROTO = 3'd6;
 
 // snoop-filter walk kinds
 localparam PD_SF_WALK_W = 2;

@@ -62,12 +62,16 @@ module pd_mem #(
     mem_r_data,
     mem_r_poison,
     mem_r_corr,
+    mem_r_drop,
+    mem_r_drop_unknown,
+    mem_r_drop_partial,
     mem_b_vld,
     mem_b_rid,
     mem_b_hidx,
     mem_b_epoch,
     mem_b_line,
     mem_b_err,
+    mem_b_drop,
     mem_slot_free_vld,
     mem_slot_free,
     rsp_rdid_free_vld,
@@ -155,6 +159,11 @@ module pd_mem #(
   output wire mem_r_poison;
   output wire mem_r_corr;
 
+  // read beats dropped, beside the read return
+  output wire mem_r_drop;
+  output wire mem_r_drop_unknown;
+  output wire mem_r_drop_partial;
+
   // write return
   output wire mem_b_vld;
   output wire [10:0] mem_b_rid;
@@ -162,6 +171,9 @@ module pd_mem #(
   output wire mem_b_epoch;
   output wire [30:0] mem_b_line;
   output wire mem_b_err;
+
+  // write responses dropped, beside the write return
+  output wire mem_b_drop;
 
   // store slot release
   output wire mem_slot_free_vld;
@@ -244,6 +256,7 @@ module pd_mem #(
   wire [PD_AXI_ID_W:0] wr_ids_taken;
   reg b_vld_s1;
   reg [PD_AXI_ID_W-1:0] b_id_s1;
+  wire b_take_s1;
 
   pd_mem_idlist #(
       .DEPTH (PD_RD_IDS),
@@ -271,16 +284,18 @@ module pd_mem #(
       .alloc_id(wr_id),
       .avail   (wr_id_avail),
       .taken   (wr_ids_taken),
-      .free_vld(b_vld_s1),
+      .free_vld(b_take_s1),
       .free_id (b_id_s1)
   );
 
   // id tables
-  // an id is written at issue and read once its r or b has arrived, which is
-  // always a later cycle, so the ram never sees a read of the address it writes
+  // An id is written at issue and read once its r or b has arrived, which is
+  // always a later cycle. A b beat that was not asked for may read the entry
+  // being written, and is dropped, so the value read does not matter.
   wire [      TBL_W-1:0] r_entry;
   reg                    r_vld_s1;
   reg  [PD_AXI_ID_W-1:0] r_id_s1;
+  wire                   r_take_s1;
   wire [      TBL_W-1:0] b_entry;
 
   pd_ram_1r1w #(
@@ -291,7 +306,7 @@ module pd_mem #(
       .we   (rd_issue),
       .waddr(rd_id[PD_RD_ID_ADDR_W-1:0]),
       .wdata(iss_entry),
-      .re   (r_vld_s1),
+      .re   (r_take_s1),
       .raddr(r_id_s1[PD_RD_ID_ADDR_W-1:0]),
       .rdata(r_entry)
   );
@@ -417,10 +432,58 @@ module pd_mem #(
 
   assign mem_stop = ar_stop_q || wr_stop || id_stop_q;
 
+  // ids outstanding at the port
+  // A handshake is applied a cycle late, as a response is, so a beat in the
+  // first stage meets the ids outstanding in the cycle it was taken.
+  localparam [PD_AXI_ID_W-1:0] RD_ID_MAX = RD_ID_LAST[PD_AXI_ID_W-1:0];
+  localparam [PD_AXI_ID_W-1:0] WR_ID_MAX = WR_ID_LAST[PD_AXI_ID_W-1:0];
+  reg  [  PD_RD_IDS-1:0] rd_out_q;
+  reg  [  PD_WR_IDS-1:0] wr_out_q;
+  reg                    ar_hs_s1;
+  reg  [PD_AXI_ID_W-1:0] ar_id_s1;
+  reg                    aw_hs_s1;
+  reg  [PD_AXI_ID_W-1:0] aw_id_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_hs_s1 <= 1'b0;
+      aw_hs_s1 <= 1'b0;
+    end else begin
+      ar_hs_s1 <= ar_pop;
+      aw_hs_s1 <= axi_awvalid && axi_awready;
+    end
+  end
+
+  always @(posedge clk) begin
+    ar_id_s1 <= axi_arid;
+    aw_id_s1 <= axi_awid;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out_q <= {PD_RD_IDS{1'b0}};
+      wr_out_q <= {PD_WR_IDS{1'b0}};
+    end else begin
+      if (r_take_s1) begin
+        rd_out_q[r_id_s1[PD_RD_ID_ADDR_W-1:0]] <= 1'b0;
+      end
+      if (ar_hs_s1) begin
+        rd_out_q[ar_id_s1[PD_RD_ID_ADDR_W-1:0]] <= 1'b1;
+      end
+      if (b_take_s1) begin
+        wr_out_q[b_id_s1[PD_WR_ID_ADDR_W-1:0]] <= 1'b0;
+      end
+      if (aw_hs_s1) begin
+        wr_out_q[aw_id_s1[PD_WR_ID_ADDR_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   // r input register, then wait for the table
   reg [  PD_DATA_W-1:0] r_data_s1;
   reg                   r_poison_s1;
   reg                   r_corr_s1;
+  reg                   r_last_s1;
   reg                   r_vld_s2;
   reg [PD_AXI_ID_W-1:0] r_id_s2;
   reg [  PD_DATA_W-1:0] r_data_s2;
@@ -449,7 +512,7 @@ module pd_mem #(
       r_vld_s3 <= 1'b0;
     end else begin
       r_vld_s1 <= axi_rvalid && resp_ready_q;
-      r_vld_s2 <= r_vld_s1;
+      r_vld_s2 <= r_take_s1;
       r_vld_s3 <= r_vld_s2;
     end
   end
@@ -460,6 +523,7 @@ module pd_mem #(
       r_data_s1   <= axi_rdata;
       r_poison_s1 <= (axi_rresp != RESP_OKAY);
       r_corr_s1   <= axi_ruser[0];
+      r_last_s1   <= axi_rlast;
     end
     if (r_vld_s1) begin
       r_id_s2     <= r_id_s1;
@@ -474,6 +538,41 @@ module pd_mem #(
       r_corr_s3   <= r_corr_s2;
     end
   end
+
+  // a beat that was not asked for is dropped beside the pipeline, so it
+  // reaches the error log in the cycle a return would have
+  wire r_known_s1 = ((r_id_s1 & ~RD_ID_MAX) == {PD_AXI_ID_W{1'b0}}) &&
+      rd_out_q[r_id_s1[PD_RD_ID_ADDR_W-1:0]];
+  wire r_drop_s1 = r_vld_s1 && !(r_known_s1 && r_last_s1);
+  reg r_drop_s2;
+  reg r_drop_s3;
+  reg r_unknown_s2;
+  reg r_unknown_s3;
+  reg r_partial_s2;
+  reg r_partial_s3;
+
+  assign r_take_s1 = r_vld_s1 && r_known_s1 && r_last_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_drop_s2 <= 1'b0;
+      r_drop_s3 <= 1'b0;
+    end else begin
+      r_drop_s2 <= r_drop_s1;
+      r_drop_s3 <= r_drop_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    r_unknown_s2 <= !r_known_s1;
+    r_partial_s2 <= !r_last_s1;
+    r_unknown_s3 <= r_unknown_s2;
+    r_partial_s3 <= r_partial_s2;
+  end
+
+  assign mem_r_drop = r_drop_s3;
+  assign mem_r_drop_unknown = r_unknown_s3;
+  assign mem_r_drop_partial = r_partial_s3;
 
   assign axi_rready = resp_ready_q;
   assign mem_r_vld = r_vld_s3;
@@ -492,14 +591,21 @@ module pd_mem #(
   reg b_err_s1;
   reg b_vld_s2;
   reg b_err_s2;
+  reg b_drop_s2;
+  wire b_known_s1 = ((b_id_s1 & ~WR_ID_MAX) == {PD_AXI_ID_W{1'b0}}) &&
+      wr_out_q[b_id_s1[PD_WR_ID_ADDR_W-1:0]];
+
+  assign b_take_s1 = b_vld_s1 && b_known_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_vld_s1 <= 1'b0;
       b_vld_s2 <= 1'b0;
+      b_drop_s2 <= 1'b0;
     end else begin
       b_vld_s1 <= axi_bvalid && resp_ready_q;
-      b_vld_s2 <= b_vld_s1;
+      b_vld_s2 <= b_take_s1;
+      b_drop_s2 <= b_vld_s1 && !b_known_s1;
     end
   end
 
@@ -520,10 +626,11 @@ module pd_mem #(
   assign mem_b_epoch = b_entry[TBL_EPOCH];
   assign mem_b_line  = b_entry[TBL_LINE_LSB+:PD_CLINE_W];
   assign mem_b_err   = b_err_s2;
+  assign mem_b_drop  = b_drop_s2;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // rlast is always set on single-beat bursts, the rest is watched by the bound checker
-  wire unused_mem = axi_rlast ^ ar_full ^ rd_id_avail ^ wr_id_avail ^ (^sf_iss_desc);
+  // the rest is watched by the bound checker
+  wire unused_mem = ar_full ^ rd_id_avail ^ wr_id_avail ^ (^sf_iss_desc);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -259,11 +259,15 @@ module pd_top (
   wire [        C*512-1:0] mem_r_data;
   wire [            C-1:0] mem_r_poison;
   wire [            C-1:0] mem_r_corr;
+  wire [            C-1:0] mem_r_drop;
+  wire [            C-1:0] mem_r_drop_unknown;
+  wire [            C-1:0] mem_r_drop_partial;
   wire [            C-1:0] mem_b_vld;
   wire [   C*PD_RID_W-1:0] mem_b_rid;
   wire [   C*PD_HAZ_W-1:0] mem_b_hidx;
   wire [            C-1:0] mem_b_epoch;
   wire [            C-1:0] mem_b_err;
+  wire [            C-1:0] mem_b_drop;
   wire [            C-1:0] mem_slot_free_vld;
   wire [          C*9-1:0] mem_slot_free;
   wire [            C-1:0] rsp_rdid_free_vld;
@@ -632,12 +636,16 @@ module pd_top (
           .mem_r_poison     (mem_r_poison[c]),
           .mem_r_corr       (mem_r_corr[c]),
           .mem_r_line       (mem_r_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .mem_r_drop       (mem_r_drop[c]),
+          .mem_r_drop_unknown(mem_r_drop_unknown[c]),
+          .mem_r_drop_partial(mem_r_drop_partial[c]),
           .mem_b_vld        (mem_b_vld[c]),
           .mem_b_rid        (mem_b_rid[c*PD_RID_W+:PD_RID_W]),
           .mem_b_hidx       (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
           .mem_b_epoch      (mem_b_epoch[c]),
           .mem_b_err        (mem_b_err[c]),
           .mem_b_line       (mem_b_line[c*PD_CLINE_W+:PD_CLINE_W]),
+          .mem_b_drop       (mem_b_drop[c]),
           .mem_wb_rd_vld    (mem_wb_rd_vld[c]),
           .mem_wb_rd_slot   (mem_wb_rd_slot[c*PD_SCRUB_SLOT_W+:PD_SCRUB_SLOT_W]),
           .bg_wb_rd_data    (bg_wb_rd_data[c*512+:512]),
@@ -911,10 +919,14 @@ module pd_top (
       .mem_r_data    (mem_r_data),
       .mem_r_poison  (mem_r_poison),
       .mem_r_corr    (mem_r_corr),
+      .mem_r_drop    (mem_r_drop),
+      .mem_r_drop_unknown(mem_r_drop_unknown),
+      .mem_r_drop_partial(mem_r_drop_partial),
       .mem_b_vld     (mem_b_vld),
       .mem_b_rid     (mem_b_rid),
       .mem_b_line    (mem_b_line),
       .mem_b_err     (mem_b_err),
+      .mem_b_drop    (mem_b_drop),
       .bg_wb_vld     (bg_wb_vld),
       .bg_wb_desc    (bg_wb_desc),
       .bg_wb_hidx    (bg_wb_hidx),
