@@ -74,12 +74,16 @@ module tb_pd_mem;
   logic [511:0] mem_r_data;
   logic         mem_r_poison;
   logic         mem_r_corr;
+  logic         mem_r_drop;
+  logic         mem_r_drop_unknown;
+  logic         mem_r_drop_partial;
   logic         mem_b_vld;
   logic [ 10:0] mem_b_rid;
   logic [  9:0] mem_b_hidx;
   logic         mem_b_epoch;
   logic [ 30:0] mem_b_line;
   logic         mem_b_err;
+  logic         mem_b_drop;
   logic         mem_slot_free_vld;
   logic [  8:0] mem_slot_free;
   logic         rsp_rdid_free_vld;
@@ -122,6 +126,9 @@ module tb_pd_mem;
     logic         poison;
     logic         corr;
     logic [1:0]   bresp;
+    bit           drop;
+    bit           unknown;
+    bit           partial;
   } pend_t;
 
   req_t          rd_wait           [       $];
@@ -152,6 +159,25 @@ module tb_pd_mem;
   pend_t         r_exp_s1;
   pend_t         r_exp_s2;
   pend_t         b_exp_s1;
+
+  // ids outstanding at the port as the specification defines them: from the
+  // cycle after the address handshake until the response that ends them
+  bit            rd_port_out       [     256];
+  bit            wr_port_out       [     256];
+
+  // beats the block did not ask for
+  int            inj_rate;
+  int            inj_r_unknown;
+  int            inj_r_partial;
+  int            inj_r_both;
+  int            inj_r_dup;
+  int            inj_r_same_ar;
+  int            inj_b_unknown;
+  int            inj_b_same_aw;
+  int            r_drops;
+  int            b_drops;
+  bit            next_arready;
+  bit            next_awready;
 
   // pd_bg stand-in: write-back lines by scrub slot, read port with two cycles of latency
   logic  [511:0] wb_line           [WB_SLOTS];
@@ -221,6 +247,53 @@ module tb_pd_mem;
     return {3'b000, cline, 6'b000000};
   endfunction
 
+  // An r beat the block must drop: an id that is not outstanding (a free id,
+  // one already answered or the id of an ar taken in the beat's own cycle),
+  // or rlast low on any id. The id state seen here is that of the beat's cycle.
+  task automatic inject_r();
+    int pick;
+    int rid;
+    bit last;
+    pick = $urandom_range(4);
+    last = 1'b1;
+    rid  = $urandom_range(255);
+    if (pick == 0 && axi_arvalid && !axi_arready && next_arready) begin
+      rid = axi_arid;
+    end else if (pick == 1 && rdid_rel.size() != 0) begin
+      rid = rdid_rel[$urandom_range(rdid_rel.size() - 1)];
+    end else if (pick == 2 && r_pend.size() != 0) begin
+      rid  = r_pend[$urandom_range(r_pend.size() - 1)].id;
+      last = 1'b0;
+    end else if (pick == 3) begin
+      last = 1'b0;
+    end else begin
+      for (int i = 0; i < 8 && rd_port_out[rid]; i++) rid = $urandom_range(255);
+    end
+    if (rd_port_out[rid] && last) return;
+    axi_rvalid <= 1'b1;
+    axi_rid    <= 8'(rid);
+    axi_rdata  <= rand_line();
+    axi_rresp  <= 2'($urandom);
+    axi_rlast  <= last;
+    axi_ruser  <= 1'($urandom);
+  endtask
+
+  // a b beat with an id that is not outstanding, among them the id of an aw
+  // taken in the beat's own cycle
+  task automatic inject_b();
+    int bid;
+    bid = $urandom_range(255);
+    if ($urandom_range(2) == 0 && axi_awvalid && !axi_awready && next_awready) begin
+      bid = axi_awid;
+    end else begin
+      for (int i = 0; i < 8 && wr_port_out[bid]; i++) bid = $urandom_range(255);
+    end
+    if (wr_port_out[bid]) return;
+    axi_bvalid <= 1'b1;
+    axi_bid    <= 8'(bid);
+    axi_bresp  <= 2'($urandom);
+  endtask
+
   // variables of the clocked block are static, so none is declared with an initializer
   int           k;
   int           found;
@@ -247,8 +320,27 @@ module tb_pd_mem;
     if (rst_n) begin
       cycle++;
 
-      // read returns three cycles after r, write returns two after b
-      if (r_exp.vld) begin
+      // read returns three cycles after r, write returns two after b, and a
+      // dropped beat shows only on the drop outputs, at the same distance
+      if (r_exp.vld && r_exp.drop) begin
+        check(!mem_r_vld, $sformatf("dropped r with id %0d forwarded", r_exp.id));
+        check(mem_r_drop, $sformatf("r with id %0d not dropped", r_exp.id));
+        check(mem_r_drop_unknown == r_exp.unknown && mem_r_drop_partial == r_exp.partial,
+              $sformatf("drop of r id %0d: unknown %0d partial %0d, expected %0d %0d", r_exp.id,
+                        mem_r_drop_unknown, mem_r_drop_partial, r_exp.unknown, r_exp.partial));
+        r_drops++;
+      end else begin
+        check(!mem_r_drop, "r dropped with no beat to drop");
+      end
+      if (b_exp.vld && b_exp.drop) begin
+        check(!mem_b_vld, $sformatf("dropped b with id %0d forwarded", b_exp.id));
+        check(mem_b_drop, $sformatf("b with id %0d not dropped", b_exp.id));
+        b_drops++;
+      end else begin
+        check(!mem_b_drop, "b dropped with no beat to drop");
+      end
+      if (r_exp.vld && r_exp.drop) begin
+      end else if (r_exp.vld) begin
         check(mem_r_vld, "r not forwarded");
         check(mem_r_rdid == r_exp.id, "mem_r_rdid mismatch");
         check(mem_r_rid == rd_by_id[r_exp.id].rid, "mem_r_rid mismatch");
@@ -267,7 +359,8 @@ module tb_pd_mem;
       end else begin
         check(!mem_r_vld, "mem_r_vld with no r");
       end
-      if (b_exp.vld) begin
+      if (b_exp.vld && b_exp.drop) begin
+      end else if (b_exp.vld) begin
         check(mem_b_vld, "b not forwarded");
         check(mem_b_rid == wr_by_id[b_exp.id].rid, "mem_b_rid mismatch");
         check(mem_b_hidx == wr_by_id[b_exp.id].hidx, "mem_b_hidx mismatch");
@@ -291,8 +384,33 @@ module tb_pd_mem;
       r_exp = r_exp_s2;
       r_exp_s2 = r_exp_s1;
       b_exp = b_exp_s1;
-      r_exp_s1 = '{axi_rvalid, axi_rid, axi_rdata, axi_rresp != 2'b00, axi_ruser[0], 2'b00};
-      b_exp_s1 = '{axi_bvalid, axi_bid, '0, 0, 0, axi_bresp};
+      r_exp_s1 = '{
+          axi_rvalid,
+          axi_rid,
+          axi_rdata,
+          axi_rresp != 2'b00,
+          axi_ruser[0],
+          2'b00,
+          !(rd_port_out[axi_rid] && axi_rlast),
+          !rd_port_out[axi_rid],
+          !axi_rlast
+      };
+      b_exp_s1 = '{axi_bvalid, axi_bid, '0, 0, 0, axi_bresp, !wr_port_out[axi_bid], 1, 0};
+      if (axi_rvalid && r_exp_s1.drop) begin
+        if (r_exp_s1.unknown && r_exp_s1.partial) inj_r_both++;
+        else if (r_exp_s1.unknown) inj_r_unknown++;
+        else inj_r_partial++;
+        if (rd_id_busy[axi_rid] && !rd_port_out[axi_rid]) inj_r_dup++;
+        if (axi_arvalid && axi_arready && axi_arid == axi_rid) inj_r_same_ar++;
+      end
+      if (axi_rvalid && !r_exp_s1.drop) rd_port_out[axi_rid] = 0;
+      if (axi_bvalid && b_exp_s1.drop) begin
+        inj_b_unknown++;
+        if (axi_awvalid && axi_awready && axi_awid == axi_bid) inj_b_same_aw++;
+      end
+      if (axi_bvalid && !b_exp_s1.drop) wr_port_out[axi_bid] = 0;
+      if (axi_arvalid && axi_arready) rd_port_out[axi_arid] = 1;
+      if (axi_awvalid && axi_awready) wr_port_out[axi_awid] = 1;
 
       // slot releases, in w beat order
       if (mem_slot_free_vld) begin
@@ -423,12 +541,16 @@ module tb_pd_mem;
       wb_rd_slot[0] = mem_wb_rd_slot;
       bg_wb_rd_data <= wb_rd_vld[1] ? wb_line[wb_rd_slot[1]] : rand_line();
 
-      // memory returns, any order
+      // memory returns, any order, with beats the block did not ask for among them
+      next_arready = ($urandom_range(99) < ar_ready_rate);
+      next_awready = ($urandom_range(99) < aw_ready_rate);
       axi_rvalid <= 1'b0;
       found = -1;
       foreach (r_pend[i])
       if (found < 0 && r_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
-      if (found >= 0) begin
+      if ($urandom_range(99) < inj_rate) begin
+        inject_r();
+      end else if (found >= 0) begin
         m = r_pend[found];
         r_pend.delete(found);
         axi_rvalid <= 1'b1;
@@ -442,15 +564,17 @@ module tb_pd_mem;
       found = -1;
       foreach (b_pend[i])
       if (found < 0 && b_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
-      if (found >= 0) begin
+      if ($urandom_range(99) < inj_rate) begin
+        inject_b();
+      end else if (found >= 0) begin
         m = b_pend[found];
         b_pend.delete(found);
         axi_bvalid <= 1'b1;
         axi_bid <= 8'(m.id);
         axi_bresp <= m.resp;
       end
-      axi_arready <= ($urandom_range(99) < ar_ready_rate);
-      axi_awready <= ($urandom_range(99) < aw_ready_rate);
+      axi_arready <= next_arready;
+      axi_awready <= next_awready;
       axi_wready  <= ($urandom_range(99) < w_ready_rate);
 
       // read ids come back from the completion side, and the cap upstream sees them a cycle later
@@ -622,11 +746,14 @@ module tb_pd_mem;
     r_exp_s2.vld = 0;
     b_exp.vld = 0;
     b_exp_s1.vld = 0;
+    inj_rate = 0;
     first_ar = -1;
     for (int i = 0; i < 3; i++) gnt_vld[i] = 0;
     for (int i = 0; i < 256; i++) begin
       rd_id_busy[i] = 0;
       wr_id_busy[i] = 0;
+      rd_port_out[i] = 0;
+      wr_port_out[i] = 0;
     end
     for (int i = 0; i < 512; i++) slot_busy[i] = 0;
     knobs(0, 50, 100, 100, 100, 100);
@@ -690,6 +817,25 @@ module tb_pd_mem;
     drain("backpressure");
     check(wb_done > 100 && scrub_rd_issued > 100, $sformatf(
           "backpressure: %0d write-backs and %0d scrub reads", wb_done, scrub_rd_issued));
+
+    // beats the block did not ask for, among random traffic with backpressure:
+    // each is dropped, completes nothing and frees no id, and the traffic around
+    // it completes
+    inj_rate = 15;
+    rel_rate = 20;
+    knobs(80, 60, 60, 50, 50, 70);
+    run(8000);
+    inj_rate = 0;
+    drain("unasked beats");
+    $display(
+        "unasked beats: r %0d unknown, %0d rlast low, %0d both, %0d answered before, %0d beside their ar; b %0d unknown, %0d beside their aw; %0d r and %0d b dropped",
+        inj_r_unknown, inj_r_partial, inj_r_both, inj_r_dup, inj_r_same_ar, inj_b_unknown,
+        inj_b_same_aw, r_drops, b_drops);
+    check(r_drops == inj_r_unknown + inj_r_partial + inj_r_both && b_drops == inj_b_unknown,
+          "unasked beats: drops counted at the outputs differ from the beats sent");
+    check(inj_r_unknown > 50 && inj_r_partial > 50 && inj_r_both > 50 && inj_r_dup > 10 &&
+          inj_r_same_ar > 5 && inj_b_unknown > 50 && inj_b_same_aw > 5,
+          "unasked beats: a kind of beat was too rare");
 
     // heavy stalls fill the queues and the stop holds the lane
     slack_use = STOP_SLACK - 1;
@@ -780,6 +926,8 @@ module tb_pd_mem;
     $display("out of order: %0d of %0d reads, %0d of %0d writes; %0d scrub reads, %0d write-backs",
              r_out_of_order, rd_done, b_out_of_order, wr_done, scrub_rd_issued, wb_done);
     check(r_out_of_order > 1000 && b_out_of_order > 1000, "too few out-of-order returns");
+    check(r_drops == inj_r_unknown + inj_r_partial + inj_r_both && b_drops == inj_b_unknown,
+          "beats dropped outside the injection phase");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_mem unit test failed");
