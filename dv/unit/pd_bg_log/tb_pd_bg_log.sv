@@ -27,6 +27,7 @@ module tb_pd_bg_log;
   localparam logic [2:0] KIND_READ_POISON = 3'd3;
   localparam logic [2:0] KIND_WRITE_ERR = 3'd4;
   localparam logic [2:0] KIND_SNP_TIMEOUT = 3'd5;
+  localparam logic [2:0] KIND_MEM_PROTO = 3'd6;
 
   // unit latencies: an event enters its queue in the cycle after it is
   // presented, and its reverse read is requested at most POP_TO_REQ cycles
@@ -45,10 +46,14 @@ module tb_pd_bg_log;
   logic [   CHANS*31-1:0] mem_r_line;
   logic [      CHANS-1:0] mem_r_poison;
   logic [      CHANS-1:0] mem_r_corr;
+  logic [      CHANS-1:0] mem_r_drop;
+  logic [      CHANS-1:0] mem_r_drop_unknown;
+  logic [      CHANS-1:0] mem_r_drop_partial;
   logic [      CHANS-1:0] mem_b_vld;
   logic [CHANS*RID_W-1:0] mem_b_rid;
   logic [   CHANS*31-1:0] mem_b_line;
   logic [      CHANS-1:0] mem_b_err;
+  logic [      CHANS-1:0] mem_b_drop;
   logic                   sf_to_vld;
   logic [      HOSTS-1:0] sf_to_hosts;
   logic                   log_rev_req;
@@ -81,10 +86,14 @@ module tb_pd_bg_log;
       .mem_r_line     (mem_r_line),
       .mem_r_poison   (mem_r_poison),
       .mem_r_corr     (mem_r_corr),
+      .mem_r_drop     (mem_r_drop),
+      .mem_r_drop_unknown(mem_r_drop_unknown),
+      .mem_r_drop_partial(mem_r_drop_partial),
       .mem_b_vld      (mem_b_vld),
       .mem_b_rid      (mem_b_rid),
       .mem_b_line     (mem_b_line),
       .mem_b_err      (mem_b_err),
+      .mem_b_drop     (mem_b_drop),
       .sf_to_vld      (sf_to_vld),
       .sf_to_hosts    (sf_to_hosts),
       .log_rev_req    (log_rev_req),
@@ -136,6 +145,10 @@ module tb_pd_bg_log;
   int src_pos[int];
   int injected;
   int injected_src[SRCS];
+  int injected_proto;
+  int proto_src[SRCS];
+  int proto_events[SRCS][$];
+  int fm_proto_pos[SRCS];
 
   // reverse table and translation stand-ins
   logic [52:0] rev_table[BLOCKS];
@@ -183,6 +196,7 @@ module tb_pd_bg_log;
   bit inject;
   bit noise_only;
   bit every_host;
+  int proto_rate;
 
   int cycle;
   int grant_edge;
@@ -259,12 +273,18 @@ module tb_pd_bg_log;
     src_pos.delete();
     for (int b = 0; b < BLOCKS; b++) block_used[b] = 0;
     blocks_taken = 0;
+    // a memory protocol event carries no line, so a wrong reverse read of it names block 0
+    block_used[0] = 1;
     for (int s = 0; s < SRCS; s++) begin
       src_events[s].delete();
       last_routed_pos[s] = -1;
       injected_src[s] = 0;
+      proto_src[s] = 0;
+      proto_events[s].delete();
+      fm_proto_pos[s] = 0;
     end
     injected = 0;
+    injected_proto = 0;
     for (int h = 0; h < HOSTS; h++) begin
       reports[h] = 0;
       host_pulses[h] = 0;
@@ -339,10 +359,42 @@ module tb_pd_bg_log;
     injected_src[SRC_TO]++;
   endfunction
 
+  // a beat dropped by pd_mem: fabric manager only, no address
+  function automatic void add_proto(int src, logic [3:0] info);
+    // verilator no_inline_task
+    event_t e;
+    e.src   = src;
+    e.kind  = KIND_MEM_PROTO;
+    e.info  = info;
+    e.pool  = '0;
+    e.t_in  = cycle + 1;
+    e.t_req = -1;
+    events.push_back(e);
+    src_pos[events.size()-1] = src_events[src].size();
+    src_events[src].push_back(events.size() - 1);
+    proto_events[src].push_back(events.size() - 1);
+    injected++;
+    injected_src[src]++;
+    injected_proto++;
+    proto_src[src]++;
+  endfunction
+
   function automatic bit can_log();
     // verilator no_inline_task
     return !noise_only && blocks_taken < BLOCKS_PER_BURST;
   endfunction
+
+  // a dropped read beat with either reason or both, the return buses carrying noise
+  task automatic drive_read_drop(int c);
+    int why = $urandom_range(0, 2);
+    bit unknown = why != 1;
+    bit partial = why != 0;
+    mem_r_drop[c] <= 1'b1;
+    mem_r_drop_unknown[c] <= unknown;
+    mem_r_drop_partial[c] <= partial;
+    mem_r_line[c*31+:31] <= 31'($urandom);
+    add_proto(c, {partial, unknown, 1'b0, 1'(c)});
+  endtask
 
   // one read return on a channel: host read or scrub read, logged or not
   task automatic drive_read(int c);
@@ -353,6 +405,10 @@ module tb_pd_bg_log;
     bit corr = $urandom_range(0, 1);
     bit logged = can_log() && $urandom_range(0, 99) < err_rate;
     logic [2:0] kind;
+    if (!noise_only && $urandom_range(0, 99) < proto_rate) begin
+      drive_read_drop(c);
+      return;
+    end
     if (scrub) rid = {PD_SRC_BG, 1'b1, 4'd0, 3'($urandom)};
     else rid = {1'b0, 2'($urandom), 8'($urandom)};
     if (logged) begin
@@ -375,6 +431,12 @@ module tb_pd_bg_log;
     logic [30:0] cline = 31'($urandom);
     logic [10:0] rid;
     bit logged = can_log() && $urandom_range(0, 99) < err_rate;
+    if (!noise_only && $urandom_range(0, 99) < proto_rate) begin
+      mem_b_drop[c] <= 1'b1;
+      mem_b_line[c*31+:31] <= cline;
+      add_proto(CHANS + c, {2'b01, 1'b1, 1'(c)});
+      return;
+    end
     case ($urandom_range(
         0, 2
     ))
@@ -505,6 +567,8 @@ module tb_pd_bg_log;
       dec_bg_xlt_vld <= 1'b0;
       mem_r_vld <= '0;
       mem_b_vld <= '0;
+      mem_r_drop <= '0;
+      mem_b_drop <= '0;
       sf_to_vld <= 1'b0;
       gnt_allow <= 1'b0;
     end else begin
@@ -609,6 +673,10 @@ module tb_pd_bg_log;
       // new events
       mem_r_vld <= '0;
       mem_b_vld <= '0;
+      mem_r_drop <= '0;
+      mem_b_drop <= '0;
+      mem_r_drop_unknown <= 2'($urandom);
+      mem_r_drop_partial <= 2'($urandom);
       sf_to_vld <= 1'b0;
       mem_r_rid <= {2{11'($urandom)}};
       mem_b_rid <= {2{11'($urandom)}};
@@ -736,6 +804,22 @@ module tb_pd_bg_log;
   // expected entry of the fabric manager's log for the head just read
   function automatic bit fm_expected(logic [31:0] head, output entry_t e);
     // verilator no_inline_task
+    int s;
+    if (head[3:1] == KIND_MEM_PROTO) begin
+      // dropped beats keep their order per source, and one lost to a full queue is skipped
+      s = head[5] ? CHANS + int'(head[4]) : int'(head[4]);
+      while (fm_proto_pos[s] < proto_events[s].size() &&
+             events[proto_events[s][fm_proto_pos[s]]].info != head[7:4]) begin
+        fm_proto_pos[s]++;
+      end
+      if (fm_proto_pos[s] >= proto_events[s].size()) return 0;
+      e.kind   = KIND_MEM_PROTO;
+      e.info   = events[proto_events[s][fm_proto_pos[s]]].info;
+      e.avalid = 0;
+      e.line   = '0;
+      fm_proto_pos[s]++;
+      return 1;
+    end
     if (head[3:1] == KIND_SNP_TIMEOUT) begin
       // time-outs keep their order, and one lost to a full queue is skipped
       while (fm_to_pos < src_events[SRC_TO].size() &&
@@ -803,6 +887,7 @@ module tb_pd_bg_log;
         if (l == LOG_FM) fm_held--;
       end else if (l == LOG_FM) begin
         if (e.kind == KIND_SNP_TIMEOUT) fm_to_pos--;
+        else if (e.kind == KIND_MEM_PROTO) fm_proto_pos[e.info[1] ? CHANS + int'(e.info[0]) : int'(e.info[0])]--;
         else fm_line_pos--;
       end
     end
@@ -829,6 +914,7 @@ module tb_pd_bg_log;
     // verilator no_inline_task
     int routed_to;
     int kept;
+    bit proto_kept;
     int lost_line = 0;
     int order[$] = '{0, 1, 2, 3, 4};
     phase = name;
@@ -839,14 +925,22 @@ module tb_pd_bg_log;
             "host %0d: %0d event pulses, %0d reports expected", h, host_pulses[h], reports[h]));
     end
     routed_to = fm_pulses - grants;
-    check(routed_to >= 0 && routed_to <= injected_src[SRC_TO], $sformatf(
-          "%0d fabric manager pulses for %0d routed line events and %0d time-outs",
+    check(routed_to >= 0 && routed_to <= injected_src[SRC_TO] + injected_proto, $sformatf(
+          "%0d fabric manager pulses for %0d routed line events, %0d time-outs and %0d dropped beats",
           fm_pulses,
           grants,
-          injected_src[SRC_TO]
+          injected_src[SRC_TO],
+          injected_proto
           ));
-    if (injected_src[SRC_TO] <= 4) begin
-      check(routed_to == injected_src[SRC_TO], $sformatf(
+    // a source that held at most its queue depth of events lost none
+    proto_kept = 1;
+    for (int s = 0; s < SRC_TO; s++) if (proto_src[s] != 0 && injected_src[s] > CAP_DEPTH) proto_kept = 0;
+    if (injected_src[SRC_TO] <= 4 && proto_kept) begin
+      check(routed_to == injected_src[SRC_TO] + injected_proto, $sformatf(
+            "%0d of %0d time-outs and %0d dropped beats reported", routed_to,
+            injected_src[SRC_TO], injected_proto));
+    end else if (injected_src[SRC_TO] <= 4) begin
+      check(routed_to >= injected_src[SRC_TO], $sformatf(
             "%0d of %0d time-outs reported", routed_to, injected_src[SRC_TO]));
     end
     check_losses();
@@ -854,7 +948,10 @@ module tb_pd_bg_log;
     fm_held = kept;
     ovf_model[LOG_FM] = add_sat(ovf_model[LOG_FM], injected - kept);
     for (int s = 0; s < SRC_TO; s++) begin
-      foreach (src_events[s][i]) lost_line += int'(events[src_events[s][i]].t_req < 0);
+      foreach (src_events[s][i]) begin
+        lost_line += int'(events[src_events[s][i]].t_req < 0 &&
+                          events[src_events[s][i]].kind != KIND_MEM_PROTO);
+      end
     end
 
     order.shuffle();
@@ -863,24 +960,33 @@ module tb_pd_bg_log;
       check(fm_line_pos == grants, $sformatf(
             "%0d line events in the fabric manager's log, %0d routed", fm_line_pos, grants));
     end
-    $display("%s: %0d events, %0d routed, %0d line events lost, %0d time-outs lost, %0d reports",
-             name, injected, fm_pulses, lost_line, injected_src[SRC_TO] - routed_to,
-             reports[0] + reports[1] + reports[2] + reports[3]);
+    $display(
+        "%s: %0d events, %0d routed, %0d line events lost, %0d time-outs and dropped beats lost, %0d reports",
+        name, injected, fm_pulses, lost_line, injected_src[SRC_TO] + injected_proto - routed_to,
+        reports[0] + reports[1] + reports[2] + reports[3]);
   endtask
 
   // An event may be lost only when a full queue of older events of its source
   // was still held, and must be lost when one certainly was. A reverse
   // read after the event's capture cycle proves the older event queued then.
+  // A dropped beat is routed with no reverse read, so any older one may still
+  // have been queued, and its own loss is counted in check_burst.
   function automatic void check_losses();
     // verilator no_inline_task
     int routed[$];
     int after_in;
     int after_late;
+    int older_proto;
     for (int s = 0; s < SRC_TO; s++) begin
       routed.delete();
+      older_proto = 0;
       foreach (src_events[s][i]) begin
         event_t e = events[src_events[s][i]];
-        after_in   = 0;
+        if (e.kind == KIND_MEM_PROTO) begin
+          older_proto++;
+          continue;
+        end
+        after_in   = older_proto;
         after_late = 0;
         for (int k = routed.size() - 1; k >= 0 && k >= routed.size() - CAP_DEPTH - 2; k--) begin
           if (events[routed[k]].t_req > e.t_in) after_in++;
@@ -999,6 +1105,11 @@ module tb_pd_bg_log;
     mem_b_rid = 0;
     mem_b_line = 0;
     mem_b_err = 0;
+    mem_r_drop = 0;
+    mem_r_drop_unknown = 0;
+    mem_r_drop_partial = 0;
+    mem_b_drop = 0;
+    proto_rate = 0;
     sf_to_vld = 0;
     sf_to_hosts = 0;
     map_rev_rdata = 0;
@@ -1035,6 +1146,23 @@ module tb_pd_bg_log;
     for (int i = 0; i < 8; i++) begin
       burst($sformatf("flood %0d", i), 300 + 100 * i, 60, 50, 10 * i, i >= 3, i % 3 == 2, i % 2);
     end
+
+    // beats dropped by pd_mem: fabric manager only, with no address, alone and
+    // among line events and time-outs
+    for (int i = 0; i < 4; i++) begin
+      proto_rate = 40;
+      burst($sformatf("dropped beats sparse %0d", i), 400, 2, 30, 20, 0, i % 2, i >= 2);
+    end
+    proto_rate = 100;
+    burst("dropped beats only", 600, 2, 0, 0, 0, 0, 0);
+    for (int i = 0; i < 4; i++) begin
+      proto_rate = 30;
+      burst($sformatf("dropped beats flood %0d", i), 400 + 100 * i, 60, 50, 20 * i, i >= 2, i % 2,
+            i % 2);
+    end
+    proto_rate = 100;
+    burst("dropped beats only flood", 800, 60, 0, 0, 0, 1, 0);
+    proto_rate = 0;
 
     pop_at_push(6);
 
