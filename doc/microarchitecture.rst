@@ -398,6 +398,17 @@ pd_mem (one per channel)
         - 1, 3
         - read of the write-back line that ``pd_bg`` holds in scrub slot
           ``mem_wb_rd_slot`` (request index [2:0]); always granted
+      * - ``mem_r_drop``, ``mem_r_drop_unknown``, ``mem_r_drop_partial``
+        - out
+        - 1, 1, 1
+        - an R beat that was not asked for, three cycles after its handshake,
+          in place of ``mem_r_vld``. The flags give its ID not outstanding and
+          ``axi_rlast`` low, and are valid with ``mem_r_drop``.
+      * - ``mem_b_drop``
+        - out
+        - 1
+        - a B beat whose ID was not outstanding, two cycles after its
+          handshake, in place of ``mem_b_vld``
       * - ``bg_wb_rd_data``
         - in
         - 512
@@ -474,6 +485,11 @@ pd_bg
         - write responses of both channels; sanitize counts source 4 with index
           bit 7 clear, scrub frees the slot of source 4 with bit 7 set, the
           logs take every error
+      * - ``mem_r_drop``, ``mem_r_drop_unknown``, ``mem_r_drop_partial``,
+          ``mem_b_drop``
+        - in
+        - 2 each
+        - beats dropped by ``pd_mem``, taken by the logs only
       * - ``bg_wb_vld``, ``bg_wb_desc``, ``bg_wb_hidx``
         - out
         - 2, 2 x ``PD_LD_W``, 2 x 10
@@ -1343,6 +1359,23 @@ pd_mem
    registered conditions: the AR queue, the write queue and the ID lists. An
    ID freed by ``rsp_rdid_free`` can be allocated from the next cycle.
 
+   The free lists cannot tell which IDs the memory may answer, because a read
+   ID stays allocated until its data completion is sent. Each channel
+   therefore keeps one flop per read ID and one per write ID, set by the AR or
+   AW handshake and cleared by the R beat with ``axi_rlast`` high or the B beat
+   that ends it. The handshakes are registered and applied one cycle late, as
+   the responses are from their first stage, so a beat in the first R or B
+   stage is checked against the IDs outstanding in its own cycle. The check is
+   one 256-to-1 select of a flop vector by the registered ID. An R beat whose
+   ID bit is clear or whose ``axi_rlast`` is low, and a B beat whose ID bit is
+   clear, do not enter the second stage. Such a beat reads no table entry,
+   frees no write ID and changes no flop, and it leaves on ``mem_r_drop`` or
+   ``mem_b_drop`` in the cycle its return would have left, so the error log
+   never sees a drop and a return of one channel in the same cycle. ID bits
+   above the list size (``PD_REDUCED_IDS``) count as not outstanding. A B beat
+   with an unknown ID may read the write table at the address written in that
+   cycle, and the value read is not used.
+
    The ID condition rises when the last read or write ID is taken, counting
    the write held before allocation. It has no slack, because every ID must
    remain usable, and it relies on ``pd_sf`` never issuing while ``mem_stop``
@@ -1478,7 +1511,9 @@ pd_bg_log
    queue, a ``pd_fifo`` of 4 entries. A read return is an event when it is
    poisoned, or when it is a scrub read (source 4, index bit 7) returned
    corrected. A capture entry holds the kind, the request source and the
-   channel line. Events lost on a full queue are registered and added to the
+   channel line. A beat dropped by ``pd_mem`` arrives in place of a return of
+   its channel and is captured by the same queue as a ``MEM_PROTO`` entry
+   with its INFO bits and no line. Events lost on a full queue are registered and added to the
    fabric manager's ``OVERFLOW`` one cycle later, together with that log's own
    drop.
 
@@ -1497,7 +1532,8 @@ pd_bg_log
         - the channel bit is inserted at pool line bit ``2 + csr_chan_gran``
           and the pool line registered
       * - fabric manager
-        - the fabric manager's report is pushed; a time-out returns to idle
+        - the fabric manager's report is pushed; a time-out or a ``MEM_PROTO``
+          event returns to idle with ``AVALID`` 0 and no address
       * - reverse read
         - ``log_rev_req`` with the pool block on ``log_rev_addr``, held until
           ``log_rev_gnt``
@@ -1517,7 +1553,7 @@ pd_bg_log
    next cycle with ``AVALID`` equal to the hit and a zero address on a miss.
    With an immediate grant an event takes 9 cycles from its pop to the next
    pick when no host is reported, and 12 cycles plus one for each reporting
-   host otherwise. A time-out takes 3 cycles. The queues and the state
+   host otherwise. A time-out or a ``MEM_PROTO`` event takes 3 cycles. The queues and the state
    machine hold at most 21 events, so a backlog clears within about 350
    cycles when the reverse port is free.
 
