@@ -821,12 +821,17 @@ module tb_pd_mem;
     // beats the block did not ask for, among random traffic with backpressure:
     // each is dropped, completes nothing and frees no id, and the traffic around
     // it completes
-    inj_rate = 15;
-    rel_rate = 20;
+    // read ids are released slowly so that answered ids wait for release, and
+    // the lane stops at once because the ids can run out
+    inj_rate     = 15;
+    rel_rate     = 20;
+    slack_use    = 0;
+    stop_at_once = 1;
     knobs(80, 60, 60, 50, 50, 70);
     run(8000);
     inj_rate = 0;
     drain("unasked beats");
+    stop_at_once = 0;
     $display(
         "unasked beats: r %0d unknown, %0d rlast low, %0d both, %0d answered before, %0d beside their ar; b %0d unknown, %0d beside their aw; %0d r and %0d b dropped",
         inj_r_unknown, inj_r_partial, inj_r_both, inj_r_dup, inj_r_same_ar, inj_b_unknown,
