@@ -22,8 +22,16 @@ module pd_bg_log_sva (
     input logic        bg_fm_event,
     input logic        log_reg_req,
     input logic        log_reg_done,
-    input logic        log_reg_err
+    input logic        log_reg_err,
+    input logic [ 1:0] mem_r_vld,
+    input logic [ 1:0] mem_r_drop,
+    input logic [ 1:0] mem_b_vld,
+    input logic [ 1:0] mem_b_drop,
+    input logic [ 2:0] ev_kind,
+    input logic        ev_timeout
 );
+
+  localparam logic [2:0] KindMemProto = 3'd6;
 
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StFm = 3'd2;
@@ -98,6 +106,16 @@ module pd_bg_log_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {log_empty, cap_empty, route_state, log_rev_req, bg_xlt_vld}
   ));
+
+  // a dropped beat comes in place of its channel's return, and its event
+  // goes to the fabric manager alone, with no reverse read
+  a_drop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mem_r_vld & mem_r_drop) == 2'd0 && (mem_b_vld & mem_b_drop) == 2'd0);
+
+  a_proto_fm_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      route_state != StIdle && ev_kind == KindMemProto |-> ev_timeout && !log_rev_req);
 
   // register answers
   a_reg_answer :
