@@ -102,7 +102,7 @@ module pd_bg (
 
   input wire clk;
   input wire rst_n;
-  input wire [2:0] csr_chan_gran;
+  input wire [PD_CHAN_GRAN_W-1:0] csr_chan_gran;
   input wire rcfg_san_vld;
   input wire [BLK_W-1:0] rcfg_san_block;
   input wire rcfg_epoch;
@@ -151,10 +151,10 @@ module pd_bg (
   input wire csr_bg_req;
   input wire csr_bg_we;
   input wire [ADDR_W-1:0] csr_bg_addr;
-  input wire [31:0] csr_bg_wdata;
-  input wire [3:0] csr_bg_strb;
+  input wire [PD_APB_DATA_W-1:0] csr_bg_wdata;
+  input wire [PD_APB_STRB_W-1:0] csr_bg_strb;
   output reg bg_csr_done;
-  output reg [31:0] bg_csr_rdata;
+  output reg [PD_APB_DATA_W-1:0] bg_csr_rdata;
   output reg bg_csr_err;
 
   wire [   BLK_W-1:0] san_block;
@@ -265,44 +265,44 @@ module pd_bg (
 
   // error logs
   pd_bg_log u_log (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .csr_chan_gran  (csr_chan_gran),
-      .mem_r_vld      (mem_r_vld),
-      .mem_r_rid      (mem_r_rid),
-      .mem_r_line     (mem_r_line),
-      .mem_r_poison   (mem_r_poison),
-      .mem_r_corr     (mem_r_corr),
-      .mem_r_drop     (mem_r_drop),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_chan_gran     (csr_chan_gran),
+      .mem_r_vld         (mem_r_vld),
+      .mem_r_rid         (mem_r_rid),
+      .mem_r_line        (mem_r_line),
+      .mem_r_poison      (mem_r_poison),
+      .mem_r_corr        (mem_r_corr),
+      .mem_r_drop        (mem_r_drop),
       .mem_r_drop_unknown(mem_r_drop_unknown),
       .mem_r_drop_partial(mem_r_drop_partial),
-      .mem_b_vld      (mem_b_vld),
-      .mem_b_rid      (mem_b_rid),
-      .mem_b_line     (mem_b_line),
-      .mem_b_err      (mem_b_err),
-      .mem_b_drop     (mem_b_drop),
-      .sf_to_vld      (sf_to_vld),
-      .sf_to_hosts    (sf_to_hosts),
-      .log_rev_req    (log_rev_req),
-      .log_rev_addr   (log_rev_addr),
-      .log_rev_gnt    (log_rev_gnt),
-      .map_rev_rdata  (map_rev_rdata),
-      .bg_xlt_vld     (bg_xlt_vld),
-      .bg_xlt_host    (bg_xlt_host),
-      .bg_xlt_dpa_line(bg_xlt_dpa_line),
-      .dec_bg_xlt_vld (dec_bg_xlt_vld),
-      .dec_bg_xlt_hit (dec_bg_xlt_hit),
-      .dec_bg_xlt_line(dec_bg_xlt_line),
-      .bg_err_event   (bg_err_event),
-      .bg_fm_event    (bg_fm_event),
-      .log_reg_req    (log_reg_req),
-      .log_reg_we     (csr_bg_we),
-      .log_reg_addr   (csr_bg_addr),
-      .log_reg_wdata  (csr_bg_wdata),
-      .log_reg_strb   (csr_bg_strb),
-      .log_reg_done   (log_reg_done),
-      .log_reg_rdata  (log_reg_rdata),
-      .log_reg_err    (log_reg_err)
+      .mem_b_vld         (mem_b_vld),
+      .mem_b_rid         (mem_b_rid),
+      .mem_b_line        (mem_b_line),
+      .mem_b_err         (mem_b_err),
+      .mem_b_drop        (mem_b_drop),
+      .sf_to_vld         (sf_to_vld),
+      .sf_to_hosts       (sf_to_hosts),
+      .log_rev_req       (log_rev_req),
+      .log_rev_addr      (log_rev_addr),
+      .log_rev_gnt       (log_rev_gnt),
+      .map_rev_rdata     (map_rev_rdata),
+      .bg_xlt_vld        (bg_xlt_vld),
+      .bg_xlt_host       (bg_xlt_host),
+      .bg_xlt_dpa_line   (bg_xlt_dpa_line),
+      .dec_bg_xlt_vld    (dec_bg_xlt_vld),
+      .dec_bg_xlt_hit    (dec_bg_xlt_hit),
+      .dec_bg_xlt_line   (dec_bg_xlt_line),
+      .bg_err_event      (bg_err_event),
+      .bg_fm_event       (bg_fm_event),
+      .log_reg_req       (log_reg_req),
+      .log_reg_we        (csr_bg_we),
+      .log_reg_addr      (csr_bg_addr),
+      .log_reg_wdata     (csr_bg_wdata),
+      .log_reg_strb      (csr_bg_strb),
+      .log_reg_done      (log_reg_done),
+      .log_reg_rdata     (log_reg_rdata),
+      .log_reg_err       (log_reg_err)
   );
 
   // background buffer of pd_qos

@@ -55,7 +55,7 @@ module pd_bg_log (
   localparam BLK_LINE_W = PLINE_W - BLK_W;
   localparam OFF_W = PD_LINE_OFF_W;
   localparam ADDR_W = 8;
-  localparam GRAN_W = 3;
+  localparam GRAN_W = PD_CHAN_GRAN_W;
   localparam POS_W = 4;
   localparam [POS_W-1:0] CHAN_POS_MIN = 4'd2;
 
@@ -144,11 +144,11 @@ module pd_bg_log (
   input wire [ADDR_W-1:0] log_reg_addr;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the two action bits of ERRLOG_CTRL and their byte strobe are used
-  input wire [31:0] log_reg_wdata;
-  input wire [3:0] log_reg_strb;
+  input wire [PD_APB_DATA_W-1:0] log_reg_wdata;
+  input wire [PD_APB_STRB_W-1:0] log_reg_strb;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg log_reg_done;
-  output reg [31:0] log_reg_rdata;
+  output reg [PD_APB_DATA_W-1:0] log_reg_rdata;
   output reg log_reg_err;
 
   genvar g;
@@ -188,7 +188,12 @@ module pd_bg_log (
       if (mem_r_drop[c]) begin
         cap_vld[c] = 1'b1;
         cap_data[c*CAP_W+:CAP_W] = {
-          PD_ERR_MEM_PROTO, mem_r_drop_partial[c], mem_r_drop_unknown[c], 1'b0, c[0], {CLINE_W{1'b0}}
+          PD_ERR_MEM_PROTO,
+          mem_r_drop_partial[c],
+          mem_r_drop_unknown[c],
+          1'b0,
+          c[0],
+          {CLINE_W{1'b0}}
         };
       end
       if (mem_b_drop[c]) begin

@@ -111,6 +111,21 @@ localparam PD_WR_IDS = 256;
 localparam PD_WR_ID_ADDR_W = 8;
 `endif
 
+// axi and apb fields
+localparam PD_AXI_LEN_W = 8;
+localparam PD_AXI_SIZE_W = 3;
+localparam PD_AXI_BURST_W = 2;
+localparam PD_AXI_CACHE_W = 4;
+localparam PD_AXI_PROT_W = 3;
+localparam PD_AXI_RESP_W = 2;
+localparam PD_AXI_USER_W = 1;
+localparam PD_APB_ADDR_W = 16;
+localparam PD_APB_DATA_W = 32;
+localparam PD_APB_STRB_W = 4;
+localparam PD_APB_PROT_W = 3;
+localparam PD_INSTANCE_W = 2;
+localparam PD_CHAN_GRAN_W = 3;
+
 // map tables
 localparam PD_FWD_W = 16;
 localparam PD_REV_W = 53;

@@ -89,73 +89,73 @@ module pd_mem #(
 
   // issue from the snoop filter
   input wire sf_iss_vld;
-  input wire [69:0] sf_iss_desc;
-  input wire [9:0] sf_iss_hidx;
+  input wire [PD_LD_W-1:0] sf_iss_desc;
+  input wire [PD_HAZ_W-1:0] sf_iss_hidx;
   output wire mem_stop;
 
   // axi write address and data
   output wire axi_awvalid;
   input wire axi_awready;
-  output wire [7:0] axi_awid;
-  output wire [39:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
-  output wire [3:0] axi_awcache;
-  output wire [2:0] axi_awprot;
+  output wire [PD_AXI_ID_W-1:0] axi_awid;
+  output wire [PD_AXI_ADDR_W-1:0] axi_awaddr;
+  output wire [PD_AXI_LEN_W-1:0] axi_awlen;
+  output wire [PD_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [PD_AXI_BURST_W-1:0] axi_awburst;
+  output wire [PD_AXI_CACHE_W-1:0] axi_awcache;
+  output wire [PD_AXI_PROT_W-1:0] axi_awprot;
   output wire axi_wvalid;
   input wire axi_wready;
-  output wire [511:0] axi_wdata;
-  output wire [63:0] axi_wstrb;
+  output wire [PD_DATA_W-1:0] axi_wdata;
+  output wire [PD_MASK_W-1:0] axi_wstrb;
   output wire axi_wlast;
 
   // axi write response
   input wire axi_bvalid;
   output wire axi_bready;
-  input wire [7:0] axi_bid;
-  input wire [1:0] axi_bresp;
+  input wire [PD_AXI_ID_W-1:0] axi_bid;
+  input wire [PD_AXI_RESP_W-1:0] axi_bresp;
 
   // axi read address
   output wire axi_arvalid;
   input wire axi_arready;
-  output wire [7:0] axi_arid;
-  output wire [39:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
-  output wire [3:0] axi_arcache;
-  output wire [2:0] axi_arprot;
+  output wire [PD_AXI_ID_W-1:0] axi_arid;
+  output wire [PD_AXI_ADDR_W-1:0] axi_araddr;
+  output wire [PD_AXI_LEN_W-1:0] axi_arlen;
+  output wire [PD_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [PD_AXI_BURST_W-1:0] axi_arburst;
+  output wire [PD_AXI_CACHE_W-1:0] axi_arcache;
+  output wire [PD_AXI_PROT_W-1:0] axi_arprot;
 
   // axi read data
   input wire axi_rvalid;
   output wire axi_rready;
-  input wire [7:0] axi_rid;
-  input wire [511:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [PD_AXI_ID_W-1:0] axi_rid;
+  input wire [PD_DATA_W-1:0] axi_rdata;
+  input wire [PD_AXI_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
-  input wire [0:0] axi_ruser;
+  input wire [PD_AXI_USER_W-1:0] axi_ruser;
 
   // write-data store read
   output wire mem_wd_rd_vld;
-  output wire [8:0] mem_wd_rd_slot;
+  output wire [PD_WSLOT_W-1:0] mem_wd_rd_slot;
   input wire wds_wd_rd_gnt;
   input wire wds_wd_rd_dvld;
-  input wire [511:0] wds_wd_rd_data;
-  input wire [63:0] wds_wd_rd_mask;
+  input wire [PD_DATA_W-1:0] wds_wd_rd_data;
+  input wire [PD_MASK_W-1:0] wds_wd_rd_mask;
 
   // scrub write-back data in pd_bg
   output wire mem_wb_rd_vld;
   output wire [PD_SCRUB_SLOT_W-1:0] mem_wb_rd_slot;
-  input wire [511:0] bg_wb_rd_data;
+  input wire [PD_DATA_W-1:0] bg_wb_rd_data;
 
   // read return
   output wire mem_r_vld;
-  output wire [7:0] mem_r_rdid;
-  output wire [10:0] mem_r_rid;
-  output wire [9:0] mem_r_hidx;
+  output wire [PD_AXI_ID_W-1:0] mem_r_rdid;
+  output wire [PD_RID_W-1:0] mem_r_rid;
+  output wire [PD_HAZ_W-1:0] mem_r_hidx;
   output wire mem_r_epoch;
-  output wire [30:0] mem_r_line;
-  output wire [511:0] mem_r_data;
+  output wire [PD_CLINE_W-1:0] mem_r_line;
+  output wire [PD_DATA_W-1:0] mem_r_data;
   output wire mem_r_poison;
   output wire mem_r_corr;
 
@@ -166,10 +166,10 @@ module pd_mem #(
 
   // write return
   output wire mem_b_vld;
-  output wire [10:0] mem_b_rid;
-  output wire [9:0] mem_b_hidx;
+  output wire [PD_RID_W-1:0] mem_b_rid;
+  output wire [PD_HAZ_W-1:0] mem_b_hidx;
   output wire mem_b_epoch;
-  output wire [30:0] mem_b_line;
+  output wire [PD_CLINE_W-1:0] mem_b_line;
   output wire mem_b_err;
 
   // write responses dropped, beside the write return
@@ -177,11 +177,11 @@ module pd_mem #(
 
   // store slot release
   output wire mem_slot_free_vld;
-  output wire [8:0] mem_slot_free;
+  output wire [PD_WSLOT_W-1:0] mem_slot_free;
 
   // read id release from pd_rsp
   input wire rsp_rdid_free_vld;
-  input wire [7:0] rsp_rdid_free;
+  input wire [PD_AXI_ID_W-1:0] rsp_rdid_free;
 
   localparam AR_DEPTH = 16;
   localparam AR_CNT_W = 5;
@@ -437,12 +437,12 @@ module pd_mem #(
   // first stage meets the ids outstanding in the cycle it was taken.
   localparam [PD_AXI_ID_W-1:0] RD_ID_MAX = RD_ID_LAST[PD_AXI_ID_W-1:0];
   localparam [PD_AXI_ID_W-1:0] WR_ID_MAX = WR_ID_LAST[PD_AXI_ID_W-1:0];
-  reg  [  PD_RD_IDS-1:0] rd_out_q;
-  reg  [  PD_WR_IDS-1:0] wr_out_q;
-  reg                    ar_hs_s1;
-  reg  [PD_AXI_ID_W-1:0] ar_id_s1;
-  reg                    aw_hs_s1;
-  reg  [PD_AXI_ID_W-1:0] aw_id_s1;
+  reg [  PD_RD_IDS-1:0] rd_out_q;
+  reg [  PD_WR_IDS-1:0] wr_out_q;
+  reg                   ar_hs_s1;
+  reg [PD_AXI_ID_W-1:0] ar_id_s1;
+  reg                   aw_hs_s1;
+  reg [PD_AXI_ID_W-1:0] aw_id_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -599,12 +599,12 @@ module pd_mem #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_vld_s1 <= 1'b0;
-      b_vld_s2 <= 1'b0;
+      b_vld_s1  <= 1'b0;
+      b_vld_s2  <= 1'b0;
       b_drop_s2 <= 1'b0;
     end else begin
-      b_vld_s1 <= axi_bvalid && resp_ready_q;
-      b_vld_s2 <= b_take_s1;
+      b_vld_s1  <= axi_bvalid && resp_ready_q;
+      b_vld_s2  <= b_take_s1;
       b_drop_s2 <= b_vld_s1 && !b_known_s1;
     end
   end

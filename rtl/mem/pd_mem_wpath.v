@@ -47,45 +47,45 @@ module pd_mem_wpath (
   // writes from the issue stage
   input wire wr_pend;
   input wire wr_push;
-  input wire [7:0] wr_push_id;
-  input wire [30:0] wr_push_cline;
-  input wire [8:0] wr_push_slot;
+  input wire [PD_AXI_ID_W-1:0] wr_push_id;
+  input wire [PD_CLINE_W-1:0] wr_push_cline;
+  input wire [PD_WSLOT_W-1:0] wr_push_slot;
   input wire wr_push_zero;
   input wire wr_push_wb;
   output wire wr_stop;
 
   // write-data store read
   output wire mem_wd_rd_vld;
-  output wire [8:0] mem_wd_rd_slot;
+  output wire [PD_WSLOT_W-1:0] mem_wd_rd_slot;
   input wire wds_wd_rd_gnt;
   input wire wds_wd_rd_dvld;
-  input wire [511:0] wds_wd_rd_data;
-  input wire [63:0] wds_wd_rd_mask;
+  input wire [PD_DATA_W-1:0] wds_wd_rd_data;
+  input wire [PD_MASK_W-1:0] wds_wd_rd_mask;
 
   // scrub write-back data in pd_bg, always granted
   output wire mem_wb_rd_vld;
   output wire [PD_SCRUB_SLOT_W-1:0] mem_wb_rd_slot;
-  input wire [511:0] bg_wb_rd_data;
+  input wire [PD_DATA_W-1:0] bg_wb_rd_data;
 
   // axi write address and data
   output wire axi_awvalid;
   input wire axi_awready;
-  output wire [7:0] axi_awid;
-  output wire [39:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
-  output wire [3:0] axi_awcache;
-  output wire [2:0] axi_awprot;
+  output wire [PD_AXI_ID_W-1:0] axi_awid;
+  output wire [PD_AXI_ADDR_W-1:0] axi_awaddr;
+  output wire [PD_AXI_LEN_W-1:0] axi_awlen;
+  output wire [PD_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [PD_AXI_BURST_W-1:0] axi_awburst;
+  output wire [PD_AXI_CACHE_W-1:0] axi_awcache;
+  output wire [PD_AXI_PROT_W-1:0] axi_awprot;
   output wire axi_wvalid;
   input wire axi_wready;
-  output wire [511:0] axi_wdata;
-  output wire [63:0] axi_wstrb;
+  output wire [PD_DATA_W-1:0] axi_wdata;
+  output wire [PD_MASK_W-1:0] axi_wstrb;
   output wire axi_wlast;
 
   // store slot release
   output reg mem_slot_free_vld;
-  output reg [8:0] mem_slot_free;
+  output reg [PD_WSLOT_W-1:0] mem_slot_free;
 
   localparam WQ_DEPTH = 8;
   localparam WQ_CNT_W = 4;

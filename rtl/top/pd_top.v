@@ -1,98 +1,178 @@
 module pd_top (
-    input wire clk,
-    input wire rst_n,
-    input wire [3:0] host_rst_n,
-    input wire [1:0] instance_id,
-
-    // host ports, inbound
-    input wire [    4-1:0] host_req_vld,
-    input wire [  4*2-1:0] host_req_op,
-    input wire [ 4*16-1:0] host_req_tag,
-    input wire [ 4*52-1:0] host_req_addr,
-    input wire [4*512-1:0] host_req_data,
-    input wire [ 4*64-1:0] host_req_mask,
-    input wire [    4-1:0] host_snp_rsp_vld,
-    input wire [  4*6-1:0] host_snp_rsp_id,
-    input wire [  4*2-1:0] host_cdt_ndc,
-    input wire [  4*2-1:0] host_cdt_dc,
-    input wire [  4*2-1:0] host_cdt_snp,
-
-    // host ports, outbound
-    output wire [    4-1:0] host_ready,
-    output wire [  4*2-1:0] pd_cdt_req,
-    output wire [  4*2-1:0] pd_cdt_wd,
-    output wire [  4*2-1:0] pd_cdt_snp_rsp,
-    output wire [    4-1:0] host_ndc_vld,
-    output wire [ 4*16-1:0] host_ndc_tag,
-    output wire [  4*2-1:0] host_ndc_status,
-    output wire [    4-1:0] host_dc_vld,
-    output wire [ 4*16-1:0] host_dc_tag,
-    output wire [4*512-1:0] host_dc_data,
-    output wire [    4-1:0] host_dc_poison,
-    output wire [  4*2-1:0] host_dc_load,
-    output wire [    4-1:0] host_snp_vld,
-    output wire [  4*6-1:0] host_snp_id,
-    output wire [ 4*46-1:0] host_snp_addr,
-
-    // axi managers
-    output wire [    2-1:0] axi_awvalid,
-    input  wire [    2-1:0] axi_awready,
-    output wire [  2*8-1:0] axi_awid,
-    output wire [ 2*40-1:0] axi_awaddr,
-    output wire [  2*8-1:0] axi_awlen,
-    output wire [  2*3-1:0] axi_awsize,
-    output wire [  2*2-1:0] axi_awburst,
-    output wire [  2*4-1:0] axi_awcache,
-    output wire [  2*3-1:0] axi_awprot,
-    output wire [    2-1:0] axi_wvalid,
-    input  wire [    2-1:0] axi_wready,
-    output wire [2*512-1:0] axi_wdata,
-    output wire [ 2*64-1:0] axi_wstrb,
-    output wire [    2-1:0] axi_wlast,
-    input  wire [    2-1:0] axi_bvalid,
-    output wire [    2-1:0] axi_bready,
-    input  wire [  2*8-1:0] axi_bid,
-    input  wire [  2*2-1:0] axi_bresp,
-    output wire [    2-1:0] axi_arvalid,
-    input  wire [    2-1:0] axi_arready,
-    output wire [  2*8-1:0] axi_arid,
-    output wire [ 2*40-1:0] axi_araddr,
-    output wire [  2*8-1:0] axi_arlen,
-    output wire [  2*3-1:0] axi_arsize,
-    output wire [  2*2-1:0] axi_arburst,
-    output wire [  2*4-1:0] axi_arcache,
-    output wire [  2*3-1:0] axi_arprot,
-    input  wire [    2-1:0] axi_rvalid,
-    output wire [    2-1:0] axi_rready,
-    input  wire [  2*8-1:0] axi_rid,
-    input  wire [2*512-1:0] axi_rdata,
-    input  wire [  2*2-1:0] axi_rresp,
-    input  wire [    2-1:0] axi_rlast,
-    input  wire [    2-1:0] axi_ruser,
-
-    // apb4 subordinate
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [15:0] apb_paddr,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    input  wire [ 2:0] apb_pprot,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pready,
-    output wire        apb_pslverr,
-
-    // interrupts
-    output wire [3:0] irq_host,
-    output wire       irq_fm
+    clk,
+    rst_n,
+    host_rst_n,
+    instance_id,
+    host_req_vld,
+    host_req_op,
+    host_req_tag,
+    host_req_addr,
+    host_req_data,
+    host_req_mask,
+    host_snp_rsp_vld,
+    host_snp_rsp_id,
+    host_cdt_ndc,
+    host_cdt_dc,
+    host_cdt_snp,
+    host_ready,
+    pd_cdt_req,
+    pd_cdt_wd,
+    pd_cdt_snp_rsp,
+    host_ndc_vld,
+    host_ndc_tag,
+    host_ndc_status,
+    host_dc_vld,
+    host_dc_tag,
+    host_dc_data,
+    host_dc_poison,
+    host_dc_load,
+    host_snp_vld,
+    host_snp_id,
+    host_snp_addr,
+    axi_awvalid,
+    axi_awready,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awcache,
+    axi_awprot,
+    axi_wvalid,
+    axi_wready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_bvalid,
+    axi_bready,
+    axi_bid,
+    axi_bresp,
+    axi_arvalid,
+    axi_arready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arcache,
+    axi_arprot,
+    axi_rvalid,
+    axi_rready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_ruser,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    irq_host,
+    irq_fm
 );
 
   `include "pd_params.vh"
   `include "pd_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire [PD_HOSTS-1:0] host_rst_n;
+  input wire [PD_INSTANCE_W-1:0] instance_id;
+
+  // host ports, inbound
+  input wire [PD_HOSTS-1:0] host_req_vld;
+  input wire [PD_HOSTS*PD_OP_W-1:0] host_req_op;
+  input wire [PD_HOSTS*PD_TAG_W-1:0] host_req_tag;
+  input wire [PD_HOSTS*PD_HPA_W-1:0] host_req_addr;
+  input wire [PD_HOSTS*PD_DATA_W-1:0] host_req_data;
+  input wire [PD_HOSTS*PD_MASK_W-1:0] host_req_mask;
+  input wire [PD_HOSTS-1:0] host_snp_rsp_vld;
+  input wire [PD_HOSTS*PD_SNP_ID_W-1:0] host_snp_rsp_id;
+  input wire [PD_HOSTS*PD_CDT_W-1:0] host_cdt_ndc;
+  input wire [PD_HOSTS*PD_CDT_W-1:0] host_cdt_dc;
+  input wire [PD_HOSTS*PD_CDT_W-1:0] host_cdt_snp;
+
+  // host ports, outbound
+  output wire [PD_HOSTS-1:0] host_ready;
+  output wire [PD_HOSTS*PD_CDT_W-1:0] pd_cdt_req;
+  output wire [PD_HOSTS*PD_CDT_W-1:0] pd_cdt_wd;
+  output wire [PD_HOSTS*PD_CDT_W-1:0] pd_cdt_snp_rsp;
+  output wire [PD_HOSTS-1:0] host_ndc_vld;
+  output wire [PD_HOSTS*PD_TAG_W-1:0] host_ndc_tag;
+  output wire [PD_HOSTS*PD_STATUS_W-1:0] host_ndc_status;
+  output wire [PD_HOSTS-1:0] host_dc_vld;
+  output wire [PD_HOSTS*PD_TAG_W-1:0] host_dc_tag;
+  output wire [PD_HOSTS*PD_DATA_W-1:0] host_dc_data;
+  output wire [PD_HOSTS-1:0] host_dc_poison;
+  output wire [PD_HOSTS*PD_LOAD_W-1:0] host_dc_load;
+  output wire [PD_HOSTS-1:0] host_snp_vld;
+  output wire [PD_HOSTS*PD_SNP_ID_W-1:0] host_snp_id;
+  output wire [PD_HOSTS*PD_HLINE_W-1:0] host_snp_addr;
+
+  // axi managers
+  output wire [PD_CHANS-1:0] axi_awvalid;
+  input wire [PD_CHANS-1:0] axi_awready;
+  output wire [PD_CHANS*PD_AXI_ID_W-1:0] axi_awid;
+  output wire [PD_CHANS*PD_AXI_ADDR_W-1:0] axi_awaddr;
+  output wire [PD_CHANS*PD_AXI_LEN_W-1:0] axi_awlen;
+  output wire [PD_CHANS*PD_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [PD_CHANS*PD_AXI_BURST_W-1:0] axi_awburst;
+  output wire [PD_CHANS*PD_AXI_CACHE_W-1:0] axi_awcache;
+  output wire [PD_CHANS*PD_AXI_PROT_W-1:0] axi_awprot;
+  output wire [PD_CHANS-1:0] axi_wvalid;
+  input wire [PD_CHANS-1:0] axi_wready;
+  output wire [PD_CHANS*PD_DATA_W-1:0] axi_wdata;
+  output wire [PD_CHANS*PD_MASK_W-1:0] axi_wstrb;
+  output wire [PD_CHANS-1:0] axi_wlast;
+  input wire [PD_CHANS-1:0] axi_bvalid;
+  output wire [PD_CHANS-1:0] axi_bready;
+  input wire [PD_CHANS*PD_AXI_ID_W-1:0] axi_bid;
+  input wire [PD_CHANS*PD_AXI_RESP_W-1:0] axi_bresp;
+  output wire [PD_CHANS-1:0] axi_arvalid;
+  input wire [PD_CHANS-1:0] axi_arready;
+  output wire [PD_CHANS*PD_AXI_ID_W-1:0] axi_arid;
+  output wire [PD_CHANS*PD_AXI_ADDR_W-1:0] axi_araddr;
+  output wire [PD_CHANS*PD_AXI_LEN_W-1:0] axi_arlen;
+  output wire [PD_CHANS*PD_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [PD_CHANS*PD_AXI_BURST_W-1:0] axi_arburst;
+  output wire [PD_CHANS*PD_AXI_CACHE_W-1:0] axi_arcache;
+  output wire [PD_CHANS*PD_AXI_PROT_W-1:0] axi_arprot;
+  input wire [PD_CHANS-1:0] axi_rvalid;
+  output wire [PD_CHANS-1:0] axi_rready;
+  input wire [PD_CHANS*PD_AXI_ID_W-1:0] axi_rid;
+  input wire [PD_CHANS*PD_DATA_W-1:0] axi_rdata;
+  input wire [PD_CHANS*PD_AXI_RESP_W-1:0] axi_rresp;
+  input wire [PD_CHANS-1:0] axi_rlast;
+  input wire [PD_CHANS*PD_AXI_USER_W-1:0] axi_ruser;
+
+  // apb4 subordinate
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [PD_APB_ADDR_W-1:0] apb_paddr;
+  input wire [PD_APB_DATA_W-1:0] apb_pwdata;
+  input wire [PD_APB_STRB_W-1:0] apb_pstrb;
+  input wire [PD_APB_PROT_W-1:0] apb_pprot;
+  output wire [PD_APB_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  // interrupts
+  output wire [PD_HOSTS-1:0] irq_host;
+  output wire irq_fm;
+
   localparam H = PD_HOSTS;
   localparam C = PD_CHANS;
   localparam LDW = PD_LD_W;
+  // slot release sources
+  localparam SLOT_SRCS = C + 1;
+  localparam SLOT_FREE_W = SLOT_SRCS * PD_SLOT_W;
 
   // resets
   wire                     core_rst_n;
@@ -100,35 +180,35 @@ module pd_top (
 
   // ingress to decode
   wire [            H-1:0] hin_req_vld;
-  wire [          H*8-1:0] hin_req_idx;
-  wire [          H*2-1:0] hin_req_op;
-  wire [         H*46-1:0] hin_req_line;
-  wire [          H*7-1:0] hin_req_slot;
+  wire [H*PD_TRK_W-1:0] hin_req_idx;
+  wire [H*PD_OP_W-1:0] hin_req_op;
+  wire [H*PD_HLINE_W-1:0] hin_req_line;
+  wire [H*PD_SLOT_W-1:0] hin_req_slot;
   wire [            H-1:0] hin_req_perr;
 
   // write data into the store
   wire [            H-1:0] hin_wd_vld;
-  wire [          H*7-1:0] hin_wd_slot;
-  wire [        H*512-1:0] hin_wd_data;
-  wire [         H*64-1:0] hin_wd_mask;
+  wire [H*PD_SLOT_W-1:0] hin_wd_slot;
+  wire [H*PD_DATA_W-1:0] hin_wd_data;
+  wire [H*PD_MASK_W-1:0] hin_wd_mask;
 
   // store reads
   wire [            C-1:0] mem_wd_rd_vld;
-  wire [          C*9-1:0] mem_wd_rd_slot;
+  wire [C*PD_WSLOT_W-1:0] mem_wd_rd_slot;
   wire [            C-1:0] wds_wd_rd_gnt;
   wire [            C-1:0] wds_wd_rd_dvld;
-  wire [        C*512-1:0] wds_wd_rd_data;
-  wire [         C*64-1:0] wds_wd_rd_mask;
+  wire [C*PD_DATA_W-1:0] wds_wd_rd_data;
+  wire [C*PD_MASK_W-1:0] wds_wd_rd_mask;
 
   // slot release per host: channel 0, channel 1, map error
-  wire [          H*3-1:0] slot_free_vld;
-  wire [         H*21-1:0] slot_free;
+  wire [  H*SLOT_SRCS-1:0] slot_free_vld;
+  wire [H*SLOT_FREE_W-1:0] slot_free;
 
   // tracker and credits between pd_rsp and pd_hin
-  wire [          H*8-1:0] rsp_dc_idx;
-  wire [          H*8-1:0] rsp_ndc_idx;
-  wire [         H*16-1:0] hin_dc_tag;
-  wire [         H*16-1:0] hin_ndc_tag;
+  wire [H*PD_TRK_W-1:0] rsp_dc_idx;
+  wire [H*PD_TRK_W-1:0] rsp_ndc_idx;
+  wire [H*PD_TAG_W-1:0] hin_dc_tag;
+  wire [H*PD_TAG_W-1:0] hin_ndc_tag;
   wire [            H-1:0] rsp_dc_free;
   wire [            H-1:0] rsp_ndc_free;
   wire [            H-1:0] hin_dc_cdt_ok;
@@ -138,20 +218,20 @@ module pd_top (
   wire [            H-1:0] rsp_ndc_take;
   wire [            H-1:0] hin_port_rst;
   wire [            H-1:0] hin_srsp_vld;
-  wire [          H*6-1:0] hin_srsp_id;
+  wire [H*PD_SNP_ID_W-1:0] hin_srsp_id;
   wire [            H-1:0] hin_perr_vld;
   wire [          H*3-1:0] hin_perr_kind;
-  wire [         H*16-1:0] hin_perr_tag;
+  wire [H*PD_TAG_W-1:0] hin_perr_tag;
   wire [            H-1:0] hin_perr_lost;
 
   // decode to map
   wire [            H-1:0] dec_vld;
-  wire [          H*8-1:0] dec_idx;
-  wire [          H*2-1:0] dec_op;
-  wire [          H*7-1:0] dec_slot;
+  wire [H*PD_TRK_W-1:0] dec_idx;
+  wire [H*PD_OP_W-1:0] dec_op;
+  wire [H*PD_SLOT_W-1:0] dec_slot;
   wire [            H-1:0] dec_perr;
   wire [            H-1:0] dec_err;
-  wire [         H*32-1:0] dec_dpa_line;
+  wire [H*PD_PLINE_W-1:0] dec_dpa_line;
   wire [            H-1:0] dec_busy;
 
   // map to arbitration and completions
@@ -159,28 +239,28 @@ module pd_top (
   wire [            H-1:0] map_req_chan;
   wire [        H*LDW-1:0] map_req_desc;
   wire [            H-1:0] map_err_vld;
-  wire [          H*8-1:0] map_err_idx;
-  wire [          H*2-1:0] map_err_status;
+  wire [H*PD_TRK_W-1:0] map_err_idx;
+  wire [H*PD_STATUS_W-1:0] map_err_status;
   wire [            H-1:0] map_slot_free_vld;
-  wire [          H*7-1:0] map_slot_free;
+  wire [H*PD_SLOT_W-1:0] map_slot_free;
   wire [            H-1:0] map_busy;
 
   // configuration
   wire [            H-1:0] rcfg_hold;
   wire                     rcfg_init_done;
   wire [H*4*PD_DCFG_W-1:0] rcfg_dcfg;
-  wire [              2:0] rcfg_chan_gran;
+  wire [PD_CHAN_GRAN_W-1:0] rcfg_chan_gran;
   wire                     rcfg_epoch;
 
   // map table ports
   wire [            H-1:0] rcfg_fwd_en;
   wire                     rcfg_fwd_we;
-  wire [           H*11-1:0] rcfg_fwd_addr;
+  wire [H*PD_BLK_W-1:0] rcfg_fwd_addr;
   wire [   H*PD_FWD_W-1:0] rcfg_fwd_wdata;
   wire [   H*PD_FWD_W-1:0] map_fwd_rdata;
   wire                     rcfg_rev_en;
   wire                     rcfg_rev_we;
-  wire [             10:0] rcfg_rev_addr;
+  wire [PD_BLK_W-1:0] rcfg_rev_addr;
   wire [     PD_REV_W-1:0] rcfg_rev_wdata;
   wire [     PD_REV_W-1:0] map_rev_rdata;
 
@@ -197,30 +277,30 @@ module pd_top (
   wire [        4*3*9-1:0] csr_qos_load_thr;
 
   // arbitration to lanes
-  wire [          H*2-1:0] qos_buf_pop;
-  wire [          H*2-1:0] qos_load;
+  wire [H*C-1:0] qos_buf_pop;
+  wire [H*PD_LOAD_W-1:0] qos_load;
   wire [          H*2-1:0] qos_reg_held;
   wire [            C-1:0] qos_gnt_vld;
   wire [        C*LDW-1:0] qos_gnt_desc;
   wire [            C-1:0] haz_stop;
   wire [            C-1:0] sf_pass_vld;
-  wire [          C*3-1:0] sf_pass_src;
+  wire [C*PD_SRC_W-1:0] sf_pass_src;
   // background requester
   wire                     qos_bg_pop;
   wire                     bg_req_vld;
   wire                     bg_req_chan;
   wire [          LDW-1:0] bg_req_desc;
   wire                     rcfg_san_vld;
-  wire [             10:0] rcfg_san_block;
+  wire [PD_BLK_W-1:0] rcfg_san_block;
   wire                     bg_san_busy;
   wire                     bg_san_done;
   wire                     csr_bg_req;
   wire                     csr_bg_we;
   wire [              7:0] csr_bg_addr;
-  wire [             31:0] csr_bg_wdata;
-  wire [              3:0] csr_bg_strb;
+  wire [PD_APB_DATA_W-1:0] csr_bg_wdata;
+  wire [PD_APB_STRB_W-1:0] csr_bg_strb;
   wire                     bg_csr_done;
-  wire [             31:0] bg_csr_rdata;
+  wire [PD_APB_DATA_W-1:0] bg_csr_rdata;
   wire                     bg_csr_err;
 
   // hazard stage to snoop filter
@@ -241,9 +321,9 @@ module pd_top (
   // snoops, responses and the reverse table
   wire [            H-1:0] sf_snp_take;
   wire [            H-1:0] sf_srsp_bad;
-  wire [          H*6-1:0] sf_srsp_bad_id;
+  wire [H*PD_SNP_ID_W-1:0] sf_srsp_bad_id;
   wire                     sf_rev_req;
-  wire [             10:0] sf_rev_addr;
+  wire [PD_BLK_W-1:0] sf_rev_addr;
   wire                     map_rev_gnt;
   wire                     sf_to_vld;
   wire [            H-1:0] sf_to_hosts;
@@ -252,11 +332,11 @@ module pd_top (
 
   // memory returns
   wire [            C-1:0] mem_r_vld;
-  wire [          C*8-1:0] mem_r_rdid;
+  wire [C*PD_AXI_ID_W-1:0] mem_r_rdid;
   wire [   C*PD_RID_W-1:0] mem_r_rid;
   wire [   C*PD_HAZ_W-1:0] mem_r_hidx;
   wire [            C-1:0] mem_r_epoch;
-  wire [        C*512-1:0] mem_r_data;
+  wire [C*PD_DATA_W-1:0] mem_r_data;
   wire [            C-1:0] mem_r_poison;
   wire [            C-1:0] mem_r_corr;
   wire [            C-1:0] mem_r_drop;
@@ -269,11 +349,11 @@ module pd_top (
   wire [            C-1:0] mem_b_err;
   wire [            C-1:0] mem_b_drop;
   wire [            C-1:0] mem_slot_free_vld;
-  wire [          C*9-1:0] mem_slot_free;
+  wire [C*PD_WSLOT_W-1:0] mem_slot_free;
   wire [            C-1:0] rsp_rdid_free_vld;
-  wire [          C*8-1:0] rsp_rdid_free;
+  wire [C*PD_AXI_ID_W-1:0] rsp_rdid_free;
   wire [            C-1:0] rsp_rd_retire_vld;
-  wire [          C*3-1:0] rsp_rd_retire_src;
+  wire [C*PD_SRC_W-1:0] rsp_rd_retire_src;
 
   // scrub write-back, error log sources and the background table ports
   wire [            C-1:0] mem_r_keep;
@@ -287,32 +367,32 @@ module pd_top (
   wire [            C-1:0] haz_wb_take;
   wire [            C-1:0] mem_wb_rd_vld;
   wire [C*PD_SCRUB_SLOT_W-1:0] mem_wb_rd_slot;
-  wire [        C*512-1:0] bg_wb_rd_data;
+  wire [C*PD_DATA_W-1:0] bg_wb_rd_data;
   wire                     bg_rev_req;
-  wire [             10:0] bg_rev_addr;
+  wire [PD_BLK_W-1:0] bg_rev_addr;
   wire                     map_rev_bg_gnt;
   wire                     bg_xlt_vld;
-  wire [              1:0] bg_xlt_host;
-  wire [             31:0] bg_xlt_dpa_line;
+  wire [PD_HOST_W-1:0] bg_xlt_host;
+  wire [PD_PLINE_W-1:0] bg_xlt_dpa_line;
   wire                     dec_bg_xlt_vld;
   wire                     dec_bg_xlt_hit;
-  wire [             45:0] dec_bg_xlt_line;
+  wire [PD_HLINE_W-1:0] dec_bg_xlt_line;
   wire [            H-1:0] bg_err_event;
   wire                     bg_fm_event;
 
   // reverse translation for snoops
   wire                     sf_xlt_vld;
-  wire [              1:0] sf_xlt_host;
-  wire [             31:0] sf_xlt_dpa_line;
+  wire [PD_HOST_W-1:0] sf_xlt_host;
+  wire [PD_PLINE_W-1:0] sf_xlt_dpa_line;
   wire                     dec_xlt_vld;
   wire                     dec_xlt_hit;
-  wire [             45:0] dec_xlt_line;
+  wire [PD_HLINE_W-1:0] dec_xlt_line;
 
   // filter sweeps and reconfiguration events
   wire                     rcfg_sw_vld;
-  wire [             10:0] rcfg_sw_block;
+  wire [PD_BLK_W-1:0] rcfg_sw_block;
   wire                     rcfg_sw_host_only;
-  wire [              1:0] rcfg_sw_host;
+  wire [PD_HOST_W-1:0] rcfg_sw_host;
   wire                     sf_sw_busy;
   wire                     sf_sw_done;
   wire                     rcfg_release_done;
@@ -323,10 +403,10 @@ module pd_top (
   wire                     csr_tel_req;
   wire                     csr_tel_we;
   wire [              9:0] csr_tel_addr;
-  wire [             31:0] csr_tel_wdata;
-  wire [              3:0] csr_tel_strb;
+  wire [PD_APB_DATA_W-1:0] csr_tel_wdata;
+  wire [PD_APB_STRB_W-1:0] csr_tel_strb;
   wire                     tel_csr_done;
-  wire [             31:0] tel_csr_rdata;
+  wire [PD_APB_DATA_W-1:0] tel_csr_rdata;
   wire                     tel_csr_err;
 
   // reset synchronizers
@@ -349,12 +429,14 @@ module pd_top (
       );
 
       // slot release routed to the owning bank
-      assign slot_free_vld[h*3+0]  = mem_slot_free_vld[0] && (mem_slot_free[0*9+7+:2] == h);
-      assign slot_free_vld[h*3+1]  = mem_slot_free_vld[1] && (mem_slot_free[1*9+7+:2] == h);
-      assign slot_free_vld[h*3+2]  = map_slot_free_vld[h];
-      assign slot_free[h*21+0+:7]  = mem_slot_free[0*9+:7];
-      assign slot_free[h*21+7+:7]  = mem_slot_free[1*9+:7];
-      assign slot_free[h*21+14+:7] = map_slot_free[h*7+:7];
+      assign slot_free_vld[h*SLOT_SRCS+0] = mem_slot_free_vld[0] &&
+          (mem_slot_free[0*PD_WSLOT_W+PD_SLOT_W+:PD_HOST_W] == h);
+      assign slot_free_vld[h*SLOT_SRCS+1] = mem_slot_free_vld[1] &&
+          (mem_slot_free[1*PD_WSLOT_W+PD_SLOT_W+:PD_HOST_W] == h);
+      assign slot_free_vld[h*SLOT_SRCS+2] = map_slot_free_vld[h];
+      assign slot_free[h*SLOT_FREE_W+0*PD_SLOT_W+:PD_SLOT_W] = mem_slot_free[0*PD_WSLOT_W+:PD_SLOT_W];
+      assign slot_free[h*SLOT_FREE_W+1*PD_SLOT_W+:PD_SLOT_W] = mem_slot_free[1*PD_WSLOT_W+:PD_SLOT_W];
+      assign slot_free[h*SLOT_FREE_W+2*PD_SLOT_W+:PD_SLOT_W] = map_slot_free[h*PD_SLOT_W+:PD_SLOT_W];
 
       pd_hin #(
           .HOST(h)
@@ -364,39 +446,39 @@ module pd_top (
           .port_rst_n      (port_rst_n[h]),
           .rcfg_init_done  (rcfg_init_done),
           .host_req_vld    (host_req_vld[h]),
-          .host_req_op     (host_req_op[h*2+:2]),
-          .host_req_tag    (host_req_tag[h*16+:16]),
-          .host_req_addr   (host_req_addr[h*52+:52]),
-          .host_req_data   (host_req_data[h*512+:512]),
-          .host_req_mask   (host_req_mask[h*64+:64]),
+          .host_req_op     (host_req_op[h*PD_OP_W+:PD_OP_W]),
+          .host_req_tag    (host_req_tag[h*PD_TAG_W+:PD_TAG_W]),
+          .host_req_addr   (host_req_addr[h*PD_HPA_W+:PD_HPA_W]),
+          .host_req_data   (host_req_data[h*PD_DATA_W+:PD_DATA_W]),
+          .host_req_mask   (host_req_mask[h*PD_MASK_W+:PD_MASK_W]),
           .host_snp_rsp_vld(host_snp_rsp_vld[h]),
-          .host_snp_rsp_id (host_snp_rsp_id[h*6+:6]),
-          .host_cdt_ndc    (host_cdt_ndc[h*2+:2]),
-          .host_cdt_dc     (host_cdt_dc[h*2+:2]),
-          .host_cdt_snp    (host_cdt_snp[h*2+:2]),
+          .host_snp_rsp_id (host_snp_rsp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]),
+          .host_cdt_ndc    (host_cdt_ndc[h*PD_CDT_W+:PD_CDT_W]),
+          .host_cdt_dc     (host_cdt_dc[h*PD_CDT_W+:PD_CDT_W]),
+          .host_cdt_snp    (host_cdt_snp[h*PD_CDT_W+:PD_CDT_W]),
           .host_ready      (host_ready[h]),
-          .pd_cdt_req      (pd_cdt_req[h*2+:2]),
-          .pd_cdt_wd       (pd_cdt_wd[h*2+:2]),
-          .pd_cdt_snp_rsp  (pd_cdt_snp_rsp[h*2+:2]),
+          .pd_cdt_req      (pd_cdt_req[h*PD_CDT_W+:PD_CDT_W]),
+          .pd_cdt_wd       (pd_cdt_wd[h*PD_CDT_W+:PD_CDT_W]),
+          .pd_cdt_snp_rsp  (pd_cdt_snp_rsp[h*PD_CDT_W+:PD_CDT_W]),
           .hin_req_vld     (hin_req_vld[h]),
-          .hin_req_idx     (hin_req_idx[h*8+:8]),
-          .hin_req_op      (hin_req_op[h*2+:2]),
-          .hin_req_line    (hin_req_line[h*46+:46]),
-          .hin_req_slot    (hin_req_slot[h*7+:7]),
+          .hin_req_idx     (hin_req_idx[h*PD_TRK_W+:PD_TRK_W]),
+          .hin_req_op      (hin_req_op[h*PD_OP_W+:PD_OP_W]),
+          .hin_req_line    (hin_req_line[h*PD_HLINE_W+:PD_HLINE_W]),
+          .hin_req_slot    (hin_req_slot[h*PD_SLOT_W+:PD_SLOT_W]),
           .hin_req_perr    (hin_req_perr[h]),
           .rcfg_hold       (rcfg_hold[h]),
-          .qos_buf_pop     (qos_buf_pop[h*2+:2]),
+          .qos_buf_pop     (qos_buf_pop[h*C+:C]),
           .map_drop        (map_err_vld[h]),
           .hin_wd_vld      (hin_wd_vld[h]),
-          .hin_wd_slot     (hin_wd_slot[h*7+:7]),
-          .hin_wd_data     (hin_wd_data[h*512+:512]),
-          .hin_wd_mask     (hin_wd_mask[h*64+:64]),
-          .slot_free_vld   (slot_free_vld[h*3+:3]),
-          .slot_free       (slot_free[h*21+:21]),
-          .rsp_dc_idx      (rsp_dc_idx[h*8+:8]),
-          .rsp_ndc_idx     (rsp_ndc_idx[h*8+:8]),
-          .hin_dc_tag      (hin_dc_tag[h*16+:16]),
-          .hin_ndc_tag     (hin_ndc_tag[h*16+:16]),
+          .hin_wd_slot     (hin_wd_slot[h*PD_SLOT_W+:PD_SLOT_W]),
+          .hin_wd_data     (hin_wd_data[h*PD_DATA_W+:PD_DATA_W]),
+          .hin_wd_mask     (hin_wd_mask[h*PD_MASK_W+:PD_MASK_W]),
+          .slot_free_vld   (slot_free_vld[h*SLOT_SRCS+:SLOT_SRCS]),
+          .slot_free       (slot_free[h*SLOT_FREE_W+:SLOT_FREE_W]),
+          .rsp_dc_idx      (rsp_dc_idx[h*PD_TRK_W+:PD_TRK_W]),
+          .rsp_ndc_idx     (rsp_ndc_idx[h*PD_TRK_W+:PD_TRK_W]),
+          .hin_dc_tag      (hin_dc_tag[h*PD_TAG_W+:PD_TAG_W]),
+          .hin_ndc_tag     (hin_ndc_tag[h*PD_TAG_W+:PD_TAG_W]),
           .rsp_dc_free     (rsp_dc_free[h]),
           .rsp_ndc_free    (rsp_ndc_free[h]),
           .hin_dc_cdt_ok   (hin_dc_cdt_ok[h]),
@@ -407,12 +489,12 @@ module pd_top (
           .snp_take        (sf_snp_take[h]),
           .hin_port_rst    (hin_port_rst[h]),
           .hin_srsp_vld    (hin_srsp_vld[h]),
-          .hin_srsp_id     (hin_srsp_id[h*6+:6]),
+          .hin_srsp_id     (hin_srsp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]),
           .sf_srsp_bad     (sf_srsp_bad[h]),
-          .sf_srsp_bad_id  (sf_srsp_bad_id[h*6+:6]),
+          .sf_srsp_bad_id  (sf_srsp_bad_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]),
           .hin_perr_vld    (hin_perr_vld[h]),
           .hin_perr_kind   (hin_perr_kind[h*3+:3]),
-          .hin_perr_tag    (hin_perr_tag[h*16+:16]),
+          .hin_perr_tag    (hin_perr_tag[h*PD_TAG_W+:PD_TAG_W]),
           .hin_perr_lost   (hin_perr_lost[h])
       );
 
@@ -421,18 +503,18 @@ module pd_top (
           .rst_n       (core_rst_n),
           .rcfg_dcfg   (rcfg_dcfg[h*4*PD_DCFG_W+:4*PD_DCFG_W]),
           .hin_req_vld (hin_req_vld[h]),
-          .hin_req_idx (hin_req_idx[h*8+:8]),
-          .hin_req_op  (hin_req_op[h*2+:2]),
-          .hin_req_line(hin_req_line[h*46+:46]),
-          .hin_req_slot(hin_req_slot[h*7+:7]),
+          .hin_req_idx (hin_req_idx[h*PD_TRK_W+:PD_TRK_W]),
+          .hin_req_op  (hin_req_op[h*PD_OP_W+:PD_OP_W]),
+          .hin_req_line(hin_req_line[h*PD_HLINE_W+:PD_HLINE_W]),
+          .hin_req_slot(hin_req_slot[h*PD_SLOT_W+:PD_SLOT_W]),
           .hin_req_perr(hin_req_perr[h]),
           .dec_vld     (dec_vld[h]),
-          .dec_idx     (dec_idx[h*8+:8]),
-          .dec_op      (dec_op[h*2+:2]),
-          .dec_slot    (dec_slot[h*7+:7]),
+          .dec_idx     (dec_idx[h*PD_TRK_W+:PD_TRK_W]),
+          .dec_op      (dec_op[h*PD_OP_W+:PD_OP_W]),
+          .dec_slot    (dec_slot[h*PD_SLOT_W+:PD_SLOT_W]),
           .dec_perr    (dec_perr[h]),
           .dec_err     (dec_err[h]),
-          .dec_dpa_line(dec_dpa_line[h*32+:32]),
+          .dec_dpa_line(dec_dpa_line[h*PD_PLINE_W+:PD_PLINE_W]),
           .dec_busy    (dec_busy[h])
       );
     end
@@ -589,50 +671,50 @@ module pd_top (
           .mem_stop         (mem_stop[c]),
           .axi_awvalid      (axi_awvalid[c]),
           .axi_awready      (axi_awready[c]),
-          .axi_awid         (axi_awid[c*8+:8]),
-          .axi_awaddr       (axi_awaddr[c*40+:40]),
-          .axi_awlen        (axi_awlen[c*8+:8]),
-          .axi_awsize       (axi_awsize[c*3+:3]),
-          .axi_awburst      (axi_awburst[c*2+:2]),
-          .axi_awcache      (axi_awcache[c*4+:4]),
-          .axi_awprot       (axi_awprot[c*3+:3]),
+          .axi_awid         (axi_awid[c*PD_AXI_ID_W+:PD_AXI_ID_W]),
+          .axi_awaddr       (axi_awaddr[c*PD_AXI_ADDR_W+:PD_AXI_ADDR_W]),
+          .axi_awlen        (axi_awlen[c*PD_AXI_LEN_W+:PD_AXI_LEN_W]),
+          .axi_awsize       (axi_awsize[c*PD_AXI_SIZE_W+:PD_AXI_SIZE_W]),
+          .axi_awburst      (axi_awburst[c*PD_AXI_BURST_W+:PD_AXI_BURST_W]),
+          .axi_awcache      (axi_awcache[c*PD_AXI_CACHE_W+:PD_AXI_CACHE_W]),
+          .axi_awprot       (axi_awprot[c*PD_AXI_PROT_W+:PD_AXI_PROT_W]),
           .axi_wvalid       (axi_wvalid[c]),
           .axi_wready       (axi_wready[c]),
-          .axi_wdata        (axi_wdata[c*512+:512]),
-          .axi_wstrb        (axi_wstrb[c*64+:64]),
+          .axi_wdata        (axi_wdata[c*PD_DATA_W+:PD_DATA_W]),
+          .axi_wstrb        (axi_wstrb[c*PD_MASK_W+:PD_MASK_W]),
           .axi_wlast        (axi_wlast[c]),
           .axi_bvalid       (axi_bvalid[c]),
           .axi_bready       (axi_bready[c]),
-          .axi_bid          (axi_bid[c*8+:8]),
-          .axi_bresp        (axi_bresp[c*2+:2]),
+          .axi_bid          (axi_bid[c*PD_AXI_ID_W+:PD_AXI_ID_W]),
+          .axi_bresp        (axi_bresp[c*PD_AXI_RESP_W+:PD_AXI_RESP_W]),
           .axi_arvalid      (axi_arvalid[c]),
           .axi_arready      (axi_arready[c]),
-          .axi_arid         (axi_arid[c*8+:8]),
-          .axi_araddr       (axi_araddr[c*40+:40]),
-          .axi_arlen        (axi_arlen[c*8+:8]),
-          .axi_arsize       (axi_arsize[c*3+:3]),
-          .axi_arburst      (axi_arburst[c*2+:2]),
-          .axi_arcache      (axi_arcache[c*4+:4]),
-          .axi_arprot       (axi_arprot[c*3+:3]),
+          .axi_arid         (axi_arid[c*PD_AXI_ID_W+:PD_AXI_ID_W]),
+          .axi_araddr       (axi_araddr[c*PD_AXI_ADDR_W+:PD_AXI_ADDR_W]),
+          .axi_arlen        (axi_arlen[c*PD_AXI_LEN_W+:PD_AXI_LEN_W]),
+          .axi_arsize       (axi_arsize[c*PD_AXI_SIZE_W+:PD_AXI_SIZE_W]),
+          .axi_arburst      (axi_arburst[c*PD_AXI_BURST_W+:PD_AXI_BURST_W]),
+          .axi_arcache      (axi_arcache[c*PD_AXI_CACHE_W+:PD_AXI_CACHE_W]),
+          .axi_arprot       (axi_arprot[c*PD_AXI_PROT_W+:PD_AXI_PROT_W]),
           .axi_rvalid       (axi_rvalid[c]),
           .axi_rready       (axi_rready[c]),
-          .axi_rid          (axi_rid[c*8+:8]),
-          .axi_rdata        (axi_rdata[c*512+:512]),
-          .axi_rresp        (axi_rresp[c*2+:2]),
+          .axi_rid          (axi_rid[c*PD_AXI_ID_W+:PD_AXI_ID_W]),
+          .axi_rdata        (axi_rdata[c*PD_DATA_W+:PD_DATA_W]),
+          .axi_rresp        (axi_rresp[c*PD_AXI_RESP_W+:PD_AXI_RESP_W]),
           .axi_rlast        (axi_rlast[c]),
-          .axi_ruser        (axi_ruser[c]),
+          .axi_ruser        (axi_ruser[c*PD_AXI_USER_W+:PD_AXI_USER_W]),
           .mem_wd_rd_vld    (mem_wd_rd_vld[c]),
-          .mem_wd_rd_slot   (mem_wd_rd_slot[c*9+:9]),
+          .mem_wd_rd_slot   (mem_wd_rd_slot[c*PD_WSLOT_W+:PD_WSLOT_W]),
           .wds_wd_rd_gnt    (wds_wd_rd_gnt[c]),
           .wds_wd_rd_dvld   (wds_wd_rd_dvld[c]),
-          .wds_wd_rd_data   (wds_wd_rd_data[c*512+:512]),
-          .wds_wd_rd_mask   (wds_wd_rd_mask[c*64+:64]),
+          .wds_wd_rd_data   (wds_wd_rd_data[c*PD_DATA_W+:PD_DATA_W]),
+          .wds_wd_rd_mask   (wds_wd_rd_mask[c*PD_MASK_W+:PD_MASK_W]),
           .mem_r_vld        (mem_r_vld[c]),
-          .mem_r_rdid       (mem_r_rdid[c*8+:8]),
+          .mem_r_rdid       (mem_r_rdid[c*PD_AXI_ID_W+:PD_AXI_ID_W]),
           .mem_r_rid        (mem_r_rid[c*PD_RID_W+:PD_RID_W]),
           .mem_r_hidx       (mem_r_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
           .mem_r_epoch      (mem_r_epoch[c]),
-          .mem_r_data       (mem_r_data[c*512+:512]),
+          .mem_r_data       (mem_r_data[c*PD_DATA_W+:PD_DATA_W]),
           .mem_r_poison     (mem_r_poison[c]),
           .mem_r_corr       (mem_r_corr[c]),
           .mem_r_line       (mem_r_line[c*PD_CLINE_W+:PD_CLINE_W]),
@@ -648,11 +730,11 @@ module pd_top (
           .mem_b_drop       (mem_b_drop[c]),
           .mem_wb_rd_vld    (mem_wb_rd_vld[c]),
           .mem_wb_rd_slot   (mem_wb_rd_slot[c*PD_SCRUB_SLOT_W+:PD_SCRUB_SLOT_W]),
-          .bg_wb_rd_data    (bg_wb_rd_data[c*512+:512]),
+          .bg_wb_rd_data    (bg_wb_rd_data[c*PD_DATA_W+:PD_DATA_W]),
           .mem_slot_free_vld(mem_slot_free_vld[c]),
-          .mem_slot_free    (mem_slot_free[c*9+:9]),
+          .mem_slot_free    (mem_slot_free[c*PD_WSLOT_W+:PD_WSLOT_W]),
           .rsp_rdid_free_vld(rsp_rdid_free_vld[c]),
-          .rsp_rdid_free    (rsp_rdid_free[c*8+:8])
+          .rsp_rdid_free    (rsp_rdid_free[c*PD_AXI_ID_W+:PD_AXI_ID_W])
       );
     end
   endgenerate
@@ -756,15 +838,15 @@ module pd_top (
   // configuration
   wire         csr_rc_req;
   wire [  1:0] csr_rc_kind;
-  wire [ 31:0] csr_rc_wdata;
-  wire [ 10:0] csr_tbl_index;
-  wire [  1:0] csr_tbl_host;
+  wire [PD_APB_DATA_W-1:0] csr_rc_wdata;
+  wire [PD_BLK_W-1:0] csr_tbl_index;
+  wire [PD_HOST_W-1:0] csr_tbl_host;
   wire         csr_tbl_sel;
   wire         rcfg_rc_done;
   wire         rcfg_rc_err;
   wire [  3:0] rcfg_rc_code;
   wire [  3:0] rcfg_rc_index;
-  wire [ 31:0] rcfg_rc_rdata;
+  wire [PD_APB_DATA_W-1:0] rcfg_rc_rdata;
   wire [ 20:0] rcfg_tbl_data1;
   wire [ 15:0] csr_dec_en;
   wire [ 47:0] csr_dec_ways;
@@ -773,7 +855,7 @@ module pd_top (
   wire [383:0] csr_dec_base;
   wire [175:0] csr_dec_size;
   wire [159:0] csr_dec_dbase;
-  wire [  2:0] csr_chan_gran;
+  wire [PD_CHAN_GRAN_W-1:0] csr_chan_gran;
   wire         rcfg_commit_busy;
   wire [  3:0] rcfg_queued;
   wire         rcfg_chan_lock;
