@@ -1368,12 +1368,13 @@ pd_mem
    stage is checked against the IDs outstanding in its own cycle. The check is
    one 256-to-1 select of a flop vector by the registered ID. An R beat whose
    ID bit is clear or whose ``axi_rlast`` is low, and a B beat whose ID bit is
-   clear, do not enter the second stage. Such a beat reads no table entry,
-   frees no write ID and changes no flop, and it leaves on ``mem_r_drop`` or
-   ``mem_b_drop`` in the cycle its return would have left, so the error log
-   never sees a drop and a return of one channel in the same cycle. ID bits
-   above the list size (``PD_REDUCED_IDS``) count as not outstanding. A B beat
-   with an unknown ID may read the write table at the address written in that
+   clear, do not enter the second stage. Such a beat frees no write ID and
+   changes no ID flop, and it leaves on ``mem_r_drop`` or ``mem_b_drop`` in
+   the cycle its return would have left, so the error log never sees a drop
+   and a return of one channel in the same cycle. ID bits above the list size
+   (``PD_REDUCED_IDS``) count as not outstanding. A dropped R beat does not
+   read the read table. The write table is read at the B handshake, before the
+   check, so a B beat with an unknown ID may read the address written in that
    cycle, and the value read is not used.
 
    The ID condition rises when the last read or write ID is taken, counting
