@@ -398,7 +398,7 @@ pd_mem (one per channel)
         - 1, 3
         - read of the write-back line that ``pd_bg`` holds in scrub slot
           ``mem_wb_rd_slot`` (request index [2:0]); always granted
-      * - ``mem_r_drop``, ``mem_r_drop_unknown``, ``mem_r_drop_partial``
+      * - ``mem_r_drop``, ``mem_r_drop_id``, ``mem_r_drop_last``
         - out
         - 1, 1, 1
         - an R beat that was not asked for, three cycles after its handshake,
@@ -485,7 +485,7 @@ pd_bg
         - write responses of both channels; sanitize counts source 4 with index
           bit 7 clear, scrub frees the slot of source 4 with bit 7 set, the
           logs take every error
-      * - ``mem_r_drop``, ``mem_r_drop_unknown``, ``mem_r_drop_partial``,
+      * - ``mem_r_drop``, ``mem_r_drop_id``, ``mem_r_drop_last``,
           ``mem_b_drop``
         - in
         - 2 each

@@ -38,8 +38,8 @@ module pd_mem_sva (
     input logic         mem_b_vld,
     input logic [ 30:0] mem_b_line,
     input logic         mem_r_drop,
-    input logic         mem_r_drop_unknown,
-    input logic         mem_r_drop_partial,
+    input logic         mem_r_drop_id,
+    input logic         mem_r_drop_last,
     input logic         mem_b_drop,
     input logic         wr_free_vld,
     input logic [  7:0] wr_free_id,
@@ -209,7 +209,7 @@ module pd_mem_sva (
   assert property (@(posedge clk) disable iff (!rst_n) mem_r_drop == r_drop_d[2]);
   a_r_drop_info :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_r_drop |-> mem_r_drop_unknown == r_unknown_d[2] && mem_r_drop_partial == r_partial_d[2]);
+      mem_r_drop |-> mem_r_drop_id == r_unknown_d[2] && mem_r_drop_last == r_partial_d[2]);
   a_b_return :
   assert property (@(posedge clk) disable iff (!rst_n) mem_b_vld == b_take_d[1]);
   a_b_drop :
@@ -329,8 +329,8 @@ bind pd_mem pd_mem_sva u_pd_mem_sva (
     .mem_b_vld        (mem_b_vld),
     .mem_b_line       (mem_b_line),
     .mem_r_drop       (mem_r_drop),
-    .mem_r_drop_unknown(mem_r_drop_unknown),
-    .mem_r_drop_partial(mem_r_drop_partial),
+    .mem_r_drop_id(mem_r_drop_id),
+    .mem_r_drop_last(mem_r_drop_last),
     .mem_b_drop       (mem_b_drop),
     .wr_free_vld      (b_take_s1),
     .wr_free_id       (b_id_s1),

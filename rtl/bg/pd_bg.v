@@ -19,8 +19,8 @@ module pd_bg (
     mem_r_poison,
     mem_r_corr,
     mem_r_drop,
-    mem_r_drop_unknown,
-    mem_r_drop_partial,
+    mem_r_drop_id,
+    mem_r_drop_last,
     mem_b_vld,
     mem_b_rid,
     mem_b_err,
@@ -120,8 +120,8 @@ module pd_bg (
   input wire [CHANS-1:0] mem_r_poison;
   input wire [CHANS-1:0] mem_r_corr;
   input wire [CHANS-1:0] mem_r_drop;
-  input wire [CHANS-1:0] mem_r_drop_unknown;
-  input wire [CHANS-1:0] mem_r_drop_partial;
+  input wire [CHANS-1:0] mem_r_drop_id;
+  input wire [CHANS-1:0] mem_r_drop_last;
   input wire [CHANS-1:0] mem_b_vld;
   input wire [CHANS*RID_W-1:0] mem_b_rid;
   input wire [CHANS-1:0] mem_b_err;
@@ -265,44 +265,44 @@ module pd_bg (
 
   // error logs
   pd_bg_log u_log (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .csr_chan_gran     (csr_chan_gran),
-      .mem_r_vld         (mem_r_vld),
-      .mem_r_rid         (mem_r_rid),
-      .mem_r_line        (mem_r_line),
-      .mem_r_poison      (mem_r_poison),
-      .mem_r_corr        (mem_r_corr),
-      .mem_r_drop        (mem_r_drop),
-      .mem_r_drop_unknown(mem_r_drop_unknown),
-      .mem_r_drop_partial(mem_r_drop_partial),
-      .mem_b_vld         (mem_b_vld),
-      .mem_b_rid         (mem_b_rid),
-      .mem_b_line        (mem_b_line),
-      .mem_b_err         (mem_b_err),
-      .mem_b_drop        (mem_b_drop),
-      .sf_to_vld         (sf_to_vld),
-      .sf_to_hosts       (sf_to_hosts),
-      .log_rev_req       (log_rev_req),
-      .log_rev_addr      (log_rev_addr),
-      .log_rev_gnt       (log_rev_gnt),
-      .map_rev_rdata     (map_rev_rdata),
-      .bg_xlt_vld        (bg_xlt_vld),
-      .bg_xlt_host       (bg_xlt_host),
-      .bg_xlt_dpa_line   (bg_xlt_dpa_line),
-      .dec_bg_xlt_vld    (dec_bg_xlt_vld),
-      .dec_bg_xlt_hit    (dec_bg_xlt_hit),
-      .dec_bg_xlt_line   (dec_bg_xlt_line),
-      .bg_err_event      (bg_err_event),
-      .bg_fm_event       (bg_fm_event),
-      .log_reg_req       (log_reg_req),
-      .log_reg_we        (csr_bg_we),
-      .log_reg_addr      (csr_bg_addr),
-      .log_reg_wdata     (csr_bg_wdata),
-      .log_reg_strb      (csr_bg_strb),
-      .log_reg_done      (log_reg_done),
-      .log_reg_rdata     (log_reg_rdata),
-      .log_reg_err       (log_reg_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_chan_gran  (csr_chan_gran),
+      .mem_r_vld      (mem_r_vld),
+      .mem_r_rid      (mem_r_rid),
+      .mem_r_line     (mem_r_line),
+      .mem_r_poison   (mem_r_poison),
+      .mem_r_corr     (mem_r_corr),
+      .mem_r_drop     (mem_r_drop),
+      .mem_r_drop_id  (mem_r_drop_id),
+      .mem_r_drop_last(mem_r_drop_last),
+      .mem_b_vld      (mem_b_vld),
+      .mem_b_rid      (mem_b_rid),
+      .mem_b_line     (mem_b_line),
+      .mem_b_err      (mem_b_err),
+      .mem_b_drop     (mem_b_drop),
+      .sf_to_vld      (sf_to_vld),
+      .sf_to_hosts    (sf_to_hosts),
+      .log_rev_req    (log_rev_req),
+      .log_rev_addr   (log_rev_addr),
+      .log_rev_gnt    (log_rev_gnt),
+      .map_rev_rdata  (map_rev_rdata),
+      .bg_xlt_vld     (bg_xlt_vld),
+      .bg_xlt_host    (bg_xlt_host),
+      .bg_xlt_dpa_line(bg_xlt_dpa_line),
+      .dec_bg_xlt_vld (dec_bg_xlt_vld),
+      .dec_bg_xlt_hit (dec_bg_xlt_hit),
+      .dec_bg_xlt_line(dec_bg_xlt_line),
+      .bg_err_event   (bg_err_event),
+      .bg_fm_event    (bg_fm_event),
+      .log_reg_req    (log_reg_req),
+      .log_reg_we     (csr_bg_we),
+      .log_reg_addr   (csr_bg_addr),
+      .log_reg_wdata  (csr_bg_wdata),
+      .log_reg_strb   (csr_bg_strb),
+      .log_reg_done   (log_reg_done),
+      .log_reg_rdata  (log_reg_rdata),
+      .log_reg_err    (log_reg_err)
   );
 
   // background buffer of pd_qos

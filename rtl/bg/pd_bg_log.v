@@ -8,8 +8,8 @@ module pd_bg_log (
     mem_r_poison,
     mem_r_corr,
     mem_r_drop,
-    mem_r_drop_unknown,
-    mem_r_drop_partial,
+    mem_r_drop_id,
+    mem_r_drop_last,
     mem_b_vld,
     mem_b_rid,
     mem_b_line,
@@ -118,8 +118,8 @@ module pd_bg_log (
   input wire [CHANS-1:0] mem_r_poison;
   input wire [CHANS-1:0] mem_r_corr;
   input wire [CHANS-1:0] mem_r_drop;
-  input wire [CHANS-1:0] mem_r_drop_unknown;
-  input wire [CHANS-1:0] mem_r_drop_partial;
+  input wire [CHANS-1:0] mem_r_drop_id;
+  input wire [CHANS-1:0] mem_r_drop_last;
   input wire [CHANS-1:0] mem_b_vld;
   input wire [CHANS*RID_W-1:0] mem_b_rid;
   input wire [CHANS*CLINE_W-1:0] mem_b_line;
@@ -188,12 +188,7 @@ module pd_bg_log (
       if (mem_r_drop[c]) begin
         cap_vld[c] = 1'b1;
         cap_data[c*CAP_W+:CAP_W] = {
-          PD_ERR_MEM_PROTO,
-          mem_r_drop_partial[c],
-          mem_r_drop_unknown[c],
-          1'b0,
-          c[0],
-          {CLINE_W{1'b0}}
+          PD_ERR_MEM_PROTO, mem_r_drop_last[c], mem_r_drop_id[c], 1'b0, c[0], {CLINE_W{1'b0}}
         };
       end
       if (mem_b_drop[c]) begin

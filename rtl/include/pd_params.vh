@@ -120,16 +120,18 @@ localparam PD_AXI_PROT_W = 3;
 localparam PD_AXI_RESP_W = 2;
 localparam PD_AXI_USER_W = 1;
 localparam PD_APB_ADDR_W = 16;
-localparam PD_APB_DATA_W = 32;
-localparam PD_APB_STRB_W = 4;
 localparam PD_APB_PROT_W = 3;
 localparam PD_INSTANCE_W = 2;
-localparam PD_CHAN_GRAN_W = 3;
 
 // map tables
 localparam PD_FWD_W = 16;
 localparam PD_REV_W = 53;
 localparam PD_MAP_CMDS = 8;
+
+// widths at unit ports: register side, settings, counts and codes
+localparam PD_APB_DATA_W = 32;
+localparam PD_APB_STRB_W = PD_APB_DATA_W / 8;
+localparam PD_CHAN_GRAN_W = 3;
 
 // snoop filter, per lane half
 `ifdef PD_REDUCED

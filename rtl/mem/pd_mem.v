@@ -63,8 +63,8 @@ module pd_mem #(
     mem_r_poison,
     mem_r_corr,
     mem_r_drop,
-    mem_r_drop_unknown,
-    mem_r_drop_partial,
+    mem_r_drop_id,
+    mem_r_drop_last,
     mem_b_vld,
     mem_b_rid,
     mem_b_hidx,
@@ -161,8 +161,8 @@ module pd_mem #(
 
   // read beats dropped, beside the read return
   output wire mem_r_drop;
-  output wire mem_r_drop_unknown;
-  output wire mem_r_drop_partial;
+  output wire mem_r_drop_id;
+  output wire mem_r_drop_last;
 
   // write return
   output wire mem_b_vld;
@@ -571,8 +571,8 @@ module pd_mem #(
   end
 
   assign mem_r_drop = r_drop_s3;
-  assign mem_r_drop_unknown = r_unknown_s3;
-  assign mem_r_drop_partial = r_partial_s3;
+  assign mem_r_drop_id = r_unknown_s3;
+  assign mem_r_drop_last = r_partial_s3;
 
   assign axi_rready = resp_ready_q;
   assign mem_r_vld = r_vld_s3;

@@ -340,8 +340,8 @@ module pd_top (
   wire [            C-1:0] mem_r_poison;
   wire [            C-1:0] mem_r_corr;
   wire [            C-1:0] mem_r_drop;
-  wire [            C-1:0] mem_r_drop_unknown;
-  wire [            C-1:0] mem_r_drop_partial;
+  wire [            C-1:0] mem_r_drop_id;
+  wire [            C-1:0] mem_r_drop_last;
   wire [            C-1:0] mem_b_vld;
   wire [   C*PD_RID_W-1:0] mem_b_rid;
   wire [   C*PD_HAZ_W-1:0] mem_b_hidx;
@@ -719,8 +719,8 @@ module pd_top (
           .mem_r_corr       (mem_r_corr[c]),
           .mem_r_line       (mem_r_line[c*PD_CLINE_W+:PD_CLINE_W]),
           .mem_r_drop       (mem_r_drop[c]),
-          .mem_r_drop_unknown(mem_r_drop_unknown[c]),
-          .mem_r_drop_partial(mem_r_drop_partial[c]),
+          .mem_r_drop_id    (mem_r_drop_id[c]),
+          .mem_r_drop_last  (mem_r_drop_last[c]),
           .mem_b_vld        (mem_b_vld[c]),
           .mem_b_rid        (mem_b_rid[c*PD_RID_W+:PD_RID_W]),
           .mem_b_hidx       (mem_b_hidx[c*PD_HAZ_W+:PD_HAZ_W]),
@@ -1002,8 +1002,8 @@ module pd_top (
       .mem_r_poison  (mem_r_poison),
       .mem_r_corr    (mem_r_corr),
       .mem_r_drop    (mem_r_drop),
-      .mem_r_drop_unknown(mem_r_drop_unknown),
-      .mem_r_drop_partial(mem_r_drop_partial),
+      .mem_r_drop_id (mem_r_drop_id),
+      .mem_r_drop_last(mem_r_drop_last),
       .mem_b_vld     (mem_b_vld),
       .mem_b_rid     (mem_b_rid),
       .mem_b_line    (mem_b_line),

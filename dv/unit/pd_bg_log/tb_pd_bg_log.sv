@@ -47,8 +47,8 @@ module tb_pd_bg_log;
   logic [      CHANS-1:0] mem_r_poison;
   logic [      CHANS-1:0] mem_r_corr;
   logic [      CHANS-1:0] mem_r_drop;
-  logic [      CHANS-1:0] mem_r_drop_unknown;
-  logic [      CHANS-1:0] mem_r_drop_partial;
+  logic [      CHANS-1:0] mem_r_drop_id;
+  logic [      CHANS-1:0] mem_r_drop_last;
   logic [      CHANS-1:0] mem_b_vld;
   logic [CHANS*RID_W-1:0] mem_b_rid;
   logic [   CHANS*31-1:0] mem_b_line;
@@ -87,8 +87,8 @@ module tb_pd_bg_log;
       .mem_r_poison   (mem_r_poison),
       .mem_r_corr     (mem_r_corr),
       .mem_r_drop     (mem_r_drop),
-      .mem_r_drop_unknown(mem_r_drop_unknown),
-      .mem_r_drop_partial(mem_r_drop_partial),
+      .mem_r_drop_id(mem_r_drop_id),
+      .mem_r_drop_last(mem_r_drop_last),
       .mem_b_vld      (mem_b_vld),
       .mem_b_rid      (mem_b_rid),
       .mem_b_line     (mem_b_line),
@@ -390,8 +390,8 @@ module tb_pd_bg_log;
     bit unknown = why != 1;
     bit partial = why != 0;
     mem_r_drop[c] <= 1'b1;
-    mem_r_drop_unknown[c] <= unknown;
-    mem_r_drop_partial[c] <= partial;
+    mem_r_drop_id[c] <= unknown;
+    mem_r_drop_last[c] <= partial;
     mem_r_line[c*31+:31] <= 31'($urandom);
     add_proto(c, {partial, unknown, 1'b0, 1'(c)});
   endtask
@@ -675,8 +675,8 @@ module tb_pd_bg_log;
       mem_b_vld <= '0;
       mem_r_drop <= '0;
       mem_b_drop <= '0;
-      mem_r_drop_unknown <= 2'($urandom);
-      mem_r_drop_partial <= 2'($urandom);
+      mem_r_drop_id <= 2'($urandom);
+      mem_r_drop_last <= 2'($urandom);
       sf_to_vld <= 1'b0;
       mem_r_rid <= {2{11'($urandom)}};
       mem_b_rid <= {2{11'($urandom)}};
@@ -1106,8 +1106,8 @@ module tb_pd_bg_log;
     mem_b_line = 0;
     mem_b_err = 0;
     mem_r_drop = 0;
-    mem_r_drop_unknown = 0;
-    mem_r_drop_partial = 0;
+    mem_r_drop_id = 0;
+    mem_r_drop_last = 0;
     mem_b_drop = 0;
     proto_rate = 0;
     sf_to_vld = 0;

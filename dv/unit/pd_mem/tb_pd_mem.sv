@@ -75,8 +75,8 @@ module tb_pd_mem;
   logic         mem_r_poison;
   logic         mem_r_corr;
   logic         mem_r_drop;
-  logic         mem_r_drop_unknown;
-  logic         mem_r_drop_partial;
+  logic         mem_r_drop_id;
+  logic         mem_r_drop_last;
   logic         mem_b_vld;
   logic [ 10:0] mem_b_rid;
   logic [  9:0] mem_b_hidx;
@@ -325,9 +325,9 @@ module tb_pd_mem;
       if (r_exp.vld && r_exp.drop) begin
         check(!mem_r_vld, $sformatf("dropped r with id %0d forwarded", r_exp.id));
         check(mem_r_drop, $sformatf("r with id %0d not dropped", r_exp.id));
-        check(mem_r_drop_unknown == r_exp.unknown && mem_r_drop_partial == r_exp.partial,
+        check(mem_r_drop_id == r_exp.unknown && mem_r_drop_last == r_exp.partial,
               $sformatf("drop of r id %0d: unknown %0d partial %0d, expected %0d %0d", r_exp.id,
-                        mem_r_drop_unknown, mem_r_drop_partial, r_exp.unknown, r_exp.partial));
+                        mem_r_drop_id, mem_r_drop_last, r_exp.unknown, r_exp.partial));
         r_drops++;
       end else begin
         check(!mem_r_drop, "r dropped with no beat to drop");
