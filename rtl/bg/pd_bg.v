@@ -18,10 +18,14 @@ module pd_bg (
     mem_r_data,
     mem_r_poison,
     mem_r_corr,
+    mem_r_drop,
+    mem_r_drop_id,
+    mem_r_drop_last,
     mem_b_vld,
     mem_b_rid,
     mem_b_err,
     mem_b_line,
+    mem_b_drop,
     bg_wb_vld,
     bg_wb_desc,
     bg_wb_hidx,
@@ -98,7 +102,7 @@ module pd_bg (
 
   input wire clk;
   input wire rst_n;
-  input wire [2:0] csr_chan_gran;
+  input wire [PD_CHAN_GRAN_W-1:0] csr_chan_gran;
   input wire rcfg_san_vld;
   input wire [BLK_W-1:0] rcfg_san_block;
   input wire rcfg_epoch;
@@ -115,10 +119,14 @@ module pd_bg (
   input wire [CHANS*DATA_W-1:0] mem_r_data;
   input wire [CHANS-1:0] mem_r_poison;
   input wire [CHANS-1:0] mem_r_corr;
+  input wire [CHANS-1:0] mem_r_drop;
+  input wire [CHANS-1:0] mem_r_drop_id;
+  input wire [CHANS-1:0] mem_r_drop_last;
   input wire [CHANS-1:0] mem_b_vld;
   input wire [CHANS*RID_W-1:0] mem_b_rid;
   input wire [CHANS-1:0] mem_b_err;
   input wire [CHANS*CLINE_W-1:0] mem_b_line;
+  input wire [CHANS-1:0] mem_b_drop;
   output wire [CHANS-1:0] bg_wb_vld;
   output wire [CHANS*LDW-1:0] bg_wb_desc;
   output wire [CHANS*HIDX_W-1:0] bg_wb_hidx;
@@ -143,10 +151,10 @@ module pd_bg (
   input wire csr_bg_req;
   input wire csr_bg_we;
   input wire [ADDR_W-1:0] csr_bg_addr;
-  input wire [31:0] csr_bg_wdata;
-  input wire [3:0] csr_bg_strb;
+  input wire [PD_APB_DATA_W-1:0] csr_bg_wdata;
+  input wire [PD_APB_STRB_W-1:0] csr_bg_strb;
   output reg bg_csr_done;
-  output reg [31:0] bg_csr_rdata;
+  output reg [PD_APB_DATA_W-1:0] bg_csr_rdata;
   output reg bg_csr_err;
 
   wire [   BLK_W-1:0] san_block;
@@ -265,10 +273,14 @@ module pd_bg (
       .mem_r_line     (mem_r_line),
       .mem_r_poison   (mem_r_poison),
       .mem_r_corr     (mem_r_corr),
+      .mem_r_drop     (mem_r_drop),
+      .mem_r_drop_id  (mem_r_drop_id),
+      .mem_r_drop_last(mem_r_drop_last),
       .mem_b_vld      (mem_b_vld),
       .mem_b_rid      (mem_b_rid),
       .mem_b_line     (mem_b_line),
       .mem_b_err      (mem_b_err),
+      .mem_b_drop     (mem_b_drop),
       .sf_to_vld      (sf_to_vld),
       .sf_to_hosts    (sf_to_hosts),
       .log_rev_req    (log_rev_req),

@@ -7,10 +7,14 @@ module pd_bg_log (
     mem_r_line,
     mem_r_poison,
     mem_r_corr,
+    mem_r_drop,
+    mem_r_drop_id,
+    mem_r_drop_last,
     mem_b_vld,
     mem_b_rid,
     mem_b_line,
     mem_b_err,
+    mem_b_drop,
     sf_to_vld,
     sf_to_hosts,
     log_rev_req,
@@ -51,7 +55,7 @@ module pd_bg_log (
   localparam BLK_LINE_W = PLINE_W - BLK_W;
   localparam OFF_W = PD_LINE_OFF_W;
   localparam ADDR_W = 8;
-  localparam GRAN_W = 3;
+  localparam GRAN_W = PD_CHAN_GRAN_W;
   localparam POS_W = 4;
   localparam [POS_W-1:0] CHAN_POS_MIN = 4'd2;
 
@@ -113,10 +117,14 @@ module pd_bg_log (
   input wire [CHANS*CLINE_W-1:0] mem_r_line;
   input wire [CHANS-1:0] mem_r_poison;
   input wire [CHANS-1:0] mem_r_corr;
+  input wire [CHANS-1:0] mem_r_drop;
+  input wire [CHANS-1:0] mem_r_drop_id;
+  input wire [CHANS-1:0] mem_r_drop_last;
   input wire [CHANS-1:0] mem_b_vld;
   input wire [CHANS*RID_W-1:0] mem_b_rid;
   input wire [CHANS*CLINE_W-1:0] mem_b_line;
   input wire [CHANS-1:0] mem_b_err;
+  input wire [CHANS-1:0] mem_b_drop;
   input wire sf_to_vld;
   input wire [HOSTS-1:0] sf_to_hosts;
   output reg log_rev_req;
@@ -136,11 +144,11 @@ module pd_bg_log (
   input wire [ADDR_W-1:0] log_reg_addr;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the two action bits of ERRLOG_CTRL and their byte strobe are used
-  input wire [31:0] log_reg_wdata;
-  input wire [3:0] log_reg_strb;
+  input wire [PD_APB_DATA_W-1:0] log_reg_wdata;
+  input wire [PD_APB_STRB_W-1:0] log_reg_strb;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg log_reg_done;
-  output reg [31:0] log_reg_rdata;
+  output reg [PD_APB_DATA_W-1:0] log_reg_rdata;
   output reg log_reg_err;
 
   genvar g;
@@ -175,6 +183,18 @@ module pd_bg_log (
       cap_data[(CHANS+c)*CAP_W+:CAP_W] = {
         PD_ERR_WRITE, 1'b0, mem_b_rid[c*RID_W+PD_LD_SRC_LSB+:SRC_W], mem_b_line[c*CLINE_W+:CLINE_W]
       };
+
+      // a dropped beat comes in place of its return, so it never meets one
+      if (mem_r_drop[c]) begin
+        cap_vld[c] = 1'b1;
+        cap_data[c*CAP_W+:CAP_W] = {
+          PD_ERR_MEM_PROTO, mem_r_drop_last[c], mem_r_drop_id[c], 1'b0, c[0], {CLINE_W{1'b0}}
+        };
+      end
+      if (mem_b_drop[c]) begin
+        cap_vld[CHANS+c] = 1'b1;
+        cap_data[(CHANS+c)*CAP_W+:CAP_W] = {PD_ERR_MEM_PROTO, 2'b01, 1'b1, c[0], {CLINE_W{1'b0}}};
+      end
     end
     cap_vld[SRC_TO] = sf_to_vld;
   end
@@ -303,9 +323,12 @@ module pd_bg_log (
   reg [HOST_W-1:0] xlt_pick_host;
   reg [BLK_W-1:0] xlt_pick_block;
 
+  // a memory protocol event has no line, so it is routed as a time-out is
+  wire pick_proto = (pick_data[CAP_KIND_LSB+:KIND_W] == PD_ERR_MEM_PROTO);
+
   always @(posedge clk) begin
     if (take) begin
-      ev_timeout <= pick[SRC_TO];
+      ev_timeout <= pick[SRC_TO] || pick_proto;
       ev_chan <= pick_chan;
       ev_cline <= pick_data[CLINE_W-1:0];
       if (pick[SRC_TO]) begin
