@@ -806,6 +806,8 @@ class pd_err_seen;
   pd_err_event ev;
 endclass
 
+localparam int EK_MEM_PROTO = 6;
+
 // error logs of the four hosts and the fabric manager (index LOG_FM)
 class pd_err_ref;
   pd_ref ref_model;
@@ -814,7 +816,7 @@ class pd_err_ref;
   int irq_reports[5];
   pd_err_rec sent[5][$];
   longint events;
-  longint by_kind[6];
+  longint by_kind[8];
 
   // routing check for blocks whose holders change: events and the entries software read, matched
   // once every event is old enough to have been routed
@@ -881,6 +883,16 @@ class pd_err_ref;
     report(LOG_FM, make(EK_SNP_TIMEOUT, int'(hosts), 4, 0, '0));
   endfunction
 
+  // a response the block did not ask for goes to the fabric manager alone, as an event of the read
+  // returns or the write responses of its channel
+  function void mem_proto_event(int c, int info);
+    int src = (info & 2) != 0 ? 2 + c : c;
+    events++;
+    by_kind[EK_MEM_PROTO]++;
+    if (keep_events) keep(EK_MEM_PROTO, info, src, 0);
+    report(LOG_FM, make(EK_MEM_PROTO, info, src, 0, '0));
+  endfunction
+
   // an entry read at the head is the earliest held entry with its content, and no earlier entry of its
   // source may be passed over, because only the order among sources is free
   function string take(int g, pd_err_rec r);
@@ -928,13 +940,13 @@ class pd_err_ref;
     seen[g].push_back(s);
   endfunction
 
-  // the distinct host report sets the views allow; a time-out goes to no host
+  // the distinct host report sets the views allow; a time-out or a stray beat goes to no host
   function void candidates(pd_err_event e);
     pd_route_view vs[$];
     e.cand_hosts.delete();
     e.cand_avalid.delete();
     e.cand_addr.delete();
-    if (e.kind == EK_SNP_TIMEOUT) begin
+    if (e.kind == EK_SNP_TIMEOUT || e.kind == EK_MEM_PROTO) begin
       e.cand_hosts.push_back(0);
       e.cand_avalid.push_back('{default: 0});
       e.cand_addr.push_back('{default: 0});
@@ -965,7 +977,7 @@ class pd_err_ref;
 
   function bit allows(pd_err_event e, int g, pd_err_rec r);
     if (r.kind != e.kind || r.info != e.info) return 0;
-    if (g == LOG_FM) return e.kind == EK_SNP_TIMEOUT ? !r.avalid : r.avalid && r.addr == {14'h0, e.pline, 6'h0};
+    if (g == LOG_FM) return e.kind == EK_SNP_TIMEOUT || e.kind == EK_MEM_PROTO ? !r.avalid : r.avalid && r.addr == {14'h0, e.pline, 6'h0};
     foreach (e.cand_hosts[j])
       if (e.cand_hosts[j][g] && e.cand_avalid[j][g] == r.avalid && (!r.avalid || e.cand_addr[j][g] == r.addr)) return 1;
     return 0;
