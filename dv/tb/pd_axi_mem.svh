@@ -14,6 +14,24 @@ class pd_axi_ent;
   bit inj;
   longint cycle;
   pd_txn txn;
+  longint early = -1;
+  longint last = -1;
+endclass
+
+// kinds of stray beats: an R beat with an ID not outstanding, an R beat with rlast low on an open
+// read, a B beat with an ID not outstanding, and an R beat with both faults
+localparam int STRAY_R_UNKNOWN = 0;
+localparam int STRAY_R_EARLY = 1;
+localparam int STRAY_B_UNKNOWN = 2;
+localparam int STRAY_R_BOTH = 3;
+
+// one stray beat as sent, with the open read an early beat named
+class pd_axi_stray;
+  int kind;
+  int info;
+  bit [7:0] id;
+  longint cycle;
+  pd_axi_ent ent;
 endclass
 
 // AXI4 subordinate, one per channel
@@ -44,6 +62,18 @@ class pd_axi_mem;
   bit corrupt_b_next;
   bit one_read_per_line;
 
+  // Stray beats are sent only when a test sets stray_pm or queues kinds in stray_q. The gap spaces
+  // them over both channels, and stray_left counts them down when it is not negative.
+  int stray_pm;
+  bit [3:0] stray_kinds = 4'hF;
+  int stray_gap = 64;
+  int stray_left = -1;
+  int stray_q[$];
+  static longint stray_last = -1000;
+  pd_rand stray_rng;
+  pd_axi_stray strays[$];
+  longint n_stray[4];
+
   // contents survive rst_n
   bit [511:0] mem[bit [33:0]];
   bit fail_write[bit [33:0]];
@@ -70,6 +100,12 @@ class pd_axi_mem;
   bit [7:0] line_wr_id[bit [33:0]];
   bit prefer_w;
 
+  // IDs outstanding as the block sees them, and the last ones freed
+  bit rid_open[bit [7:0]];
+  bit wid_open[bit [7:0]];
+  bit [7:0] rid_freed[$];
+  bit [7:0] wid_freed[$];
+
   // handshake stability
   bit ar_wait;
   bit [47:0] ar_prev;
@@ -92,6 +128,7 @@ class pd_axi_mem;
     this.env = env;
     this.c = c;
     rng = new(seed);
+    stray_rng = new(seed ^ 64'h5757_A7E5);
   endfunction
 
   function bit [511:0] peek(bit [39:0] addr);
@@ -118,6 +155,10 @@ class pd_axi_mem;
     line_rd.delete();
     line_wr.delete();
     line_wr_id.delete();
+    rid_open.delete();
+    wid_open.delete();
+    rid_freed.delete();
+    wid_freed.delete();
     rd_out = 0;
     wr_out = 0;
     san_out = 0;
@@ -208,8 +249,10 @@ class pd_axi_mem;
     while (aw_q.size() != 0 && w_q.size() != 0) pair_write(now);
 
     if (live) begin
-      send_r(now);
-      send_b(now);
+      int r_kind, b_kind;
+      stray_pick(now, r_kind, b_kind);
+      if (r_kind < 0 || !stray_r(now, r_kind)) send_r(now);
+      if (b_kind < 0 || !stray_b(now)) send_b(now);
     end else begin
       vif.axi_rvalid[c] = 0;
       vif.axi_bvalid[c] = 0;
@@ -227,6 +270,8 @@ class pd_axi_mem;
       pd_log::err($sformatf("axi%0d: AR to line %h while a write to it is in flight", c, addr));
     if (one_read_per_line && line_rd.exists(addr[39:6]) && line_rd[addr[39:6]] > 0)
       pd_log::err($sformatf("axi%0d: second AR to line %h while a read of it is in flight", c, addr));
+    if (rid_open.exists(id)) pd_log::err($sformatf("axi%0d: AR with ID %h, whose read is still outstanding", c, id));
+    rid_open[id] = 1;
     n_ar++;
     rd_out++;
     if (line_rd.exists(addr[39:6])) line_rd[addr[39:6]]++;
@@ -274,6 +319,8 @@ class pd_axi_mem;
       pd_log::err($sformatf("axi%0d: AW to line %h while a read of it is in flight", c, addr));
     if (line_wr.exists(addr[39:6]) && line_wr[addr[39:6]] > 0 && line_wr_id[addr[39:6]] != id)
       pd_log::err($sformatf("axi%0d: two writes to line %h in flight under different IDs", c, addr));
+    if (wid_open.exists(id)) pd_log::err($sformatf("axi%0d: AW with ID %h, whose write is still outstanding", c, id));
+    wid_open[id] = 1;
     wr_out++;
     if (line_wr.exists(addr[39:6])) line_wr[addr[39:6]]++;
     else line_wr[addr[39:6]] = 1;
@@ -366,6 +413,8 @@ class pd_axi_mem;
       vif.axi_ruser[c] = e.user;
       rd_out--;
       line_rd[e.addr[39:6]]--;
+      e.last = now;
+      id_free(rid_open, rid_freed, e.id);
       n_r++;
       env.on_r(c, e.txn, now);
       env.bg_on_r(c, e);
@@ -387,6 +436,7 @@ class pd_axi_mem;
       vif.axi_bresp[c*2+:2] = e.resp;
       wr_out--;
       line_wr[e.addr[39:6]]--;
+      id_free(wid_open, wid_freed, e.id);
       n_b++;
       if (e.san) begin
         san_out--;
@@ -397,5 +447,105 @@ class pd_axi_mem;
         env.bg_on_host_b(c, e);
       end
     end
+  endfunction
+  function void id_free(ref bit open[bit [7:0]], ref bit [7:0] freed[$], input bit [7:0] id);
+    void'(open.delete(id));
+    freed.push_back(id);
+    if (freed.size() > 8) void'(freed.pop_front());
+  endfunction
+
+  // at most one stray beat a cycle over both channels unless the gap is zero, queued kinds first
+  function void stray_pick(longint now, output int r_kind, output int b_kind);
+    r_kind = -1;
+    b_kind = -1;
+    if (stray_pm == 0 && stray_q.size() == 0) return;
+    if (stray_left == 0 || now - stray_last < stray_gap) return;
+    if (stray_q.size() != 0) begin
+      if (stray_q[0] == STRAY_B_UNKNOWN) b_kind = STRAY_B_UNKNOWN;
+      else r_kind = stray_q[0];
+      return;
+    end
+    if ((stray_kinds & 4'b1011) != 0 && stray_rng.chance(stray_pm))
+      do r_kind = int'(stray_rng.below(4)); while (r_kind == STRAY_B_UNKNOWN || !stray_kinds[r_kind]);
+    if (stray_kinds[STRAY_B_UNKNOWN] && stray_rng.chance(stray_pm)) b_kind = STRAY_B_UNKNOWN;
+    if (stray_gap > 0 && r_kind >= 0 && b_kind >= 0) begin
+      if (stray_rng.chance(500)) r_kind = -1;
+      else b_kind = -1;
+    end
+  endfunction
+
+  // An ID the block has not got outstanding is the one waiting on AR or AW, one just freed or any
+  // other. An ID whose request is handshaken in this cycle counts as open.
+  function bit pick_free_id(ref bit open[bit [7:0]], ref bit [7:0] freed[$], input bit wait_valid,
+                            input bit [7:0] wait_id, output bit [7:0] id);
+    int way = int'(stray_rng.below(4));
+    if (way == 0 && wait_valid && !open.exists(wait_id)) begin
+      id = wait_id;
+      return 1;
+    end
+    if (way == 1)
+      for (int i = freed.size() - 1; i >= 0; i--)
+        if (!open.exists(freed[i])) begin
+          id = freed[i];
+          return 1;
+        end
+    id = 8'(stray_rng.below(256));
+    for (int i = 0; i < 256; i++) begin
+      if (!open.exists(id)) return 1;
+      id++;
+    end
+    return 0;
+  endfunction
+
+  function void stray_note(int kind, bit [7:0] id, longint now, pd_axi_ent e);
+    pd_axi_stray s = new();
+    s.kind = kind;
+    s.id = id;
+    s.cycle = now;
+    s.ent = e;
+    s.info = c | (kind == STRAY_B_UNKNOWN ? 2 : 0) | (kind != STRAY_R_EARLY ? 4 : 0) |
+             (kind == STRAY_R_EARLY || kind == STRAY_R_BOTH ? 8 : 0);
+    strays.push_back(s);
+    n_stray[kind]++;
+    stray_last = now;
+    if (stray_left > 0) stray_left--;
+    if (stray_q.size() != 0) void'(stray_q.pop_front());
+    env.err_ref.mem_proto_event(c, s.info);
+  endfunction
+
+  // an early beat names a read handshaken in an earlier cycle and holds its proper beat back a while
+  function bit stray_r(longint now, int kind);
+    bit [7:0] id;
+    pd_axi_ent e = null;
+    if (kind == STRAY_R_EARLY) begin
+      int n = 0;
+      foreach (r_q[i])
+        if (r_q[i].cycle < now) begin
+          n++;
+          if (stray_rng.below(n) == 0) e = r_q[i];
+        end
+      if (e == null) return 0;
+      id = e.id;
+      if (e.early < 0) e.early = now;
+      if (e.due < now + 4) e.due = now + stray_rng.range(4, 60);
+    end else if (!pick_free_id(rid_open, rid_freed, ar_wait, ar_prev[47:40], id)) return 0;
+    vif.axi_rvalid[c] = 1;
+    vif.axi_rid[c*8+:8] = id;
+    vif.axi_rdata[c*512+:512] = stray_rng.line();
+    vif.axi_rresp[c*2+:2] = 2'(stray_rng.below(4));
+    vif.axi_rlast[c] = kind == STRAY_R_UNKNOWN;
+    vif.axi_ruser[c] = stray_rng.below(2) != 0;
+    stray_note(kind, id, now, e);
+    return 1;
+  endfunction
+
+  function bit stray_b(longint now);
+    bit [7:0] id;
+    if (!pick_free_id(wid_open, wid_freed, aw_wait, aw_prev[47:40], id)) return 0;
+    vif.axi_bvalid[c] = 1;
+    vif.axi_bid[c*8+:8] = id;
+    vif.axi_bresp[c*2+:2] = 2'(stray_rng.below(4));
+    stray_note(STRAY_B_UNKNOWN, id, now, null);
+    return 1;
   endfunction
 endclass
