@@ -124,6 +124,7 @@ class pd_tests;
       "perr_pop": t_perr_pop();
       "perr_pass": t_perr_pass();
       "write_event": t_write_event();
+      "mem_proto": t_mem_proto();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -761,4 +762,5 @@ class pd_tests;
   `include "pd_tests_bg.svh"
   `include "pd_tests_reset.svh"
   `include "pd_tests_spec.svh"
+  `include "pd_tests_mem.svh"
 endclass
