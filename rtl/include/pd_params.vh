@@ -116,6 +116,42 @@ localparam PD_FWD_W = 16;
 localparam PD_REV_W = 53;
 localparam PD_MAP_CMDS = 8;
 
+// widths at unit ports: register side, settings, counts and codes
+localparam PD_APB_DATA_W = 32;
+localparam PD_APB_STRB_W = PD_APB_DATA_W / 8;
+localparam PD_CHAN_GRAN_W = 3;
+localparam PD_WAYS_K_W = 2;
+localparam PD_WAYS_LO_W = 3;
+localparam PD_MOD3_W = 2;
+localparam PD_CHAN_CNT_W = 2;
+localparam PD_SLOT_FREES = 3;
+localparam PD_PERR_KIND_W = 3;
+localparam PD_BLK_STATE_W = 3;
+localparam PD_CMD_W = 3;
+localparam PD_CMD_IDX_W = 3;
+localparam PD_CMD_CNT_W = PD_CMD_IDX_W + 1;
+localparam PD_JOB_STEPS = 5;
+localparam PD_RC_KIND_W = 2;
+localparam PD_RC_CODE_W = 4;
+localparam PD_RC_INDEX_W = 4;
+localparam PD_EPOCH_CNT_W = 16;
+localparam PD_QOS_WEIGHT_W = 8;
+localparam PD_QOS_INT_W = 16;
+localparam PD_QOS_TOL_W = 24;
+localparam PD_QOS_PARK_CNT_W = PD_PARK_W + 1;
+localparam PD_QOS_HELD_W = 2;
+localparam PD_LOAD_THRS = 3;
+localparam PD_BG_ADDR_W = 8;
+localparam PD_SAN_ERR_W = 16;
+localparam PD_SCRUB_INT_W = 16;
+localparam PD_SCRUB_PASS_W = 16;
+localparam PD_SCRUB_CNT_W = 32;
+localparam PD_TEL_REG_ADDR_W = 10;
+localparam PD_TEL_TIME_W = 24;
+localparam PD_TEL_SNAP_WORDS = 11;
+localparam PD_TEL_HOT = 4;
+localparam PD_TEL_PAGE_W = PD_CLINE_W - 6;
+
 // snoop filter, per lane half
 `ifdef PD_REDUCED
 localparam PD_SF_SETS = 256;
