@@ -1,63 +1,107 @@
 module pd_rsp (
-    input wire clk,
-    input wire rst_n,
-
-    // read and write returns of both channels
-    input wire [   2-1:0] mem_r_vld,
-    input wire [ 2*8-1:0] mem_r_rdid,
-    input wire [2*11-1:0] mem_r_rid,
-    input wire [2*10-1:0] mem_r_hidx,
-    input wire [   2-1:0] mem_r_epoch,
-    input wire [2*512-1:0] mem_r_data,
-    input wire [   2-1:0] mem_r_poison,
-    input wire [   2-1:0] mem_r_corr,
-    input wire [   2-1:0] mem_b_vld,
-    input wire [2*11-1:0] mem_b_rid,
-    input wire [2*10-1:0] mem_b_hidx,
-    input wire [   2-1:0] mem_b_epoch,
-    input wire [   2-1:0] mem_b_err,
-
-    // read id and cap release per channel
-    output wire [  2-1:0] rsp_rdid_free_vld,
-    output wire [2*8-1:0] rsp_rdid_free,
-    output wire [  2-1:0] rsp_rd_retire_vld,
-    output wire [2*3-1:0] rsp_rd_retire_src,
-
-    // map errors per host
-    input wire [  4-1:0] map_err_vld,
-    input wire [4*8-1:0] map_err_idx,
-    input wire [4*2-1:0] map_err_status,
-
-    // tracker and credits in pd_hin
-    output reg  [ 4*8-1:0] rsp_dc_idx,
-    output wire [ 4*8-1:0] rsp_ndc_idx,
-    input  wire [4*16-1:0] hin_dc_tag,
-    input  wire [4*16-1:0] hin_ndc_tag,
-    output wire [   4-1:0] rsp_dc_free,
-    output wire [   4-1:0] rsp_ndc_free,
-    input  wire [   4-1:0] hin_dc_cdt_ok,
-    input  wire [   4-1:0] hin_ndc_cdt_ok,
-    output wire [   4-1:0] rsp_dc_take,
-    output wire [   4-1:0] rsp_ndc_take,
-    input  wire [   4-1:0] hin_port_rst,
-    input  wire [   4-1:0] host_ready,
-    input  wire [ 4*2-1:0] qos_load,
-
-    // host completion ports
-    output wire [    4-1:0] host_ndc_vld,
-    output wire [ 4*16-1:0] host_ndc_tag,
-    output wire [  4*2-1:0] host_ndc_status,
-    output wire [    4-1:0] host_dc_vld,
-    output reg  [ 4*16-1:0] host_dc_tag,
-    output reg  [4*512-1:0] host_dc_data,
-    output reg  [    4-1:0] host_dc_poison,
-    output reg  [  4*2-1:0] host_dc_load
+    clk,
+    rst_n,
+    mem_r_vld,
+    mem_r_rdid,
+    mem_r_rid,
+    mem_r_hidx,
+    mem_r_epoch,
+    mem_r_data,
+    mem_r_poison,
+    mem_r_corr,
+    mem_b_vld,
+    mem_b_rid,
+    mem_b_hidx,
+    mem_b_epoch,
+    mem_b_err,
+    rsp_rdid_free_vld,
+    rsp_rdid_free,
+    rsp_rd_retire_vld,
+    rsp_rd_retire_src,
+    map_err_vld,
+    map_err_idx,
+    map_err_status,
+    rsp_dc_idx,
+    rsp_ndc_idx,
+    hin_dc_tag,
+    hin_ndc_tag,
+    rsp_dc_free,
+    rsp_ndc_free,
+    hin_dc_cdt_ok,
+    hin_ndc_cdt_ok,
+    rsp_dc_take,
+    rsp_ndc_take,
+    hin_port_rst,
+    host_ready,
+    qos_load,
+    host_ndc_vld,
+    host_ndc_tag,
+    host_ndc_status,
+    host_dc_vld,
+    host_dc_tag,
+    host_dc_data,
+    host_dc_poison,
+    host_dc_load
 );
 
   // shared sizes, not every one is used here
   /* verilator lint_off UNUSEDPARAM */
   `include "pd_params.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // read and write returns of both channels
+  input wire [PD_CHANS-1:0] mem_r_vld;
+  input wire [PD_CHANS*PD_AXI_ID_W-1:0] mem_r_rdid;
+  input wire [PD_CHANS*PD_RID_W-1:0] mem_r_rid;
+  input wire [PD_CHANS*PD_HAZ_W-1:0] mem_r_hidx;
+  input wire [PD_CHANS-1:0] mem_r_epoch;
+  input wire [PD_CHANS*PD_DATA_W-1:0] mem_r_data;
+  input wire [PD_CHANS-1:0] mem_r_poison;
+  input wire [PD_CHANS-1:0] mem_r_corr;
+  input wire [PD_CHANS-1:0] mem_b_vld;
+  input wire [PD_CHANS*PD_RID_W-1:0] mem_b_rid;
+  input wire [PD_CHANS*PD_HAZ_W-1:0] mem_b_hidx;
+  input wire [PD_CHANS-1:0] mem_b_epoch;
+  input wire [PD_CHANS-1:0] mem_b_err;
+
+  // read id and cap release per channel
+  output wire [PD_CHANS-1:0] rsp_rdid_free_vld;
+  output wire [PD_CHANS*PD_AXI_ID_W-1:0] rsp_rdid_free;
+  output wire [PD_CHANS-1:0] rsp_rd_retire_vld;
+  output wire [PD_CHANS*PD_SRC_W-1:0] rsp_rd_retire_src;
+
+  // map errors per host
+  input wire [PD_HOSTS-1:0] map_err_vld;
+  input wire [PD_HOSTS*PD_TRK_W-1:0] map_err_idx;
+  input wire [PD_HOSTS*PD_STATUS_W-1:0] map_err_status;
+
+  // tracker and credits in pd_hin
+  output reg [PD_HOSTS*PD_TRK_W-1:0] rsp_dc_idx;
+  output wire [PD_HOSTS*PD_TRK_W-1:0] rsp_ndc_idx;
+  input wire [PD_HOSTS*PD_TAG_W-1:0] hin_dc_tag;
+  input wire [PD_HOSTS*PD_TAG_W-1:0] hin_ndc_tag;
+  output wire [PD_HOSTS-1:0] rsp_dc_free;
+  output wire [PD_HOSTS-1:0] rsp_ndc_free;
+  input wire [PD_HOSTS-1:0] hin_dc_cdt_ok;
+  input wire [PD_HOSTS-1:0] hin_ndc_cdt_ok;
+  output wire [PD_HOSTS-1:0] rsp_dc_take;
+  output wire [PD_HOSTS-1:0] rsp_ndc_take;
+  input wire [PD_HOSTS-1:0] hin_port_rst;
+  input wire [PD_HOSTS-1:0] host_ready;
+  input wire [PD_HOSTS*PD_LOAD_W-1:0] qos_load;
+
+  // host completion ports
+  output wire [PD_HOSTS-1:0] host_ndc_vld;
+  output wire [PD_HOSTS*PD_TAG_W-1:0] host_ndc_tag;
+  output wire [PD_HOSTS*PD_STATUS_W-1:0] host_ndc_status;
+  output wire [PD_HOSTS-1:0] host_dc_vld;
+  output reg [PD_HOSTS*PD_TAG_W-1:0] host_dc_tag;
+  output reg [PD_HOSTS*PD_DATA_W-1:0] host_dc_data;
+  output reg [PD_HOSTS-1:0] host_dc_poison;
+  output reg [PD_HOSTS*PD_LOAD_W-1:0] host_dc_load;
 
   localparam C = PD_CHANS;
   localparam H = PD_HOSTS;

@@ -1,29 +1,21 @@
 module pd_rsp_ndc (
-    input wire clk,
-    input wire rst_n,
-
-    // write responses of this host from both channels
-    input wire [ 1:0] b_vld,
-    input wire [15:0] b_idx,
-    input wire [ 1:0] b_err,
-
-    // map error of this host
-    input wire       err_vld,
-    input wire [7:0] err_idx,
-    input wire [1:0] err_status,
-
-    // credits and tag lookup in pd_hin
-    input  wire        cdt_ok,
-    input  wire        port_rst,
-    output wire        take,
-    output wire        free,
-    output wire [ 7:0] free_idx,
-    input  wire [15:0] tag,
-
-    // host port
-    output reg        host_ndc_vld,
-    output reg [15:0] host_ndc_tag,
-    output reg [ 1:0] host_ndc_status
+    clk,
+    rst_n,
+    b_vld,
+    b_idx,
+    b_err,
+    err_vld,
+    err_idx,
+    err_status,
+    cdt_ok,
+    port_rst,
+    take,
+    free,
+    free_idx,
+    tag,
+    host_ndc_vld,
+    host_ndc_tag,
+    host_ndc_status
 );
 
   // shared sizes and encodings, not every one is used here
@@ -31,6 +23,32 @@ module pd_rsp_ndc (
   `include "pd_params.vh"
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // write responses of this host from both channels
+  input wire [PD_CHANS-1:0] b_vld;
+  input wire [PD_CHANS*PD_TRK_W-1:0] b_idx;
+  input wire [PD_CHANS-1:0] b_err;
+
+  // map error of this host
+  input wire err_vld;
+  input wire [PD_TRK_W-1:0] err_idx;
+  input wire [PD_STATUS_W-1:0] err_status;
+
+  // credits and tag lookup in pd_hin
+  input wire cdt_ok;
+  input wire port_rst;
+  output wire take;
+  output wire free;
+  output wire [PD_TRK_W-1:0] free_idx;
+  input wire [PD_TAG_W-1:0] tag;
+
+  // host port
+  output reg host_ndc_vld;
+  output reg [PD_TAG_W-1:0] host_ndc_tag;
+  output reg [PD_STATUS_W-1:0] host_ndc_status;
 
   localparam GROUP_W = 16;
   localparam GROUPS = PD_TRK_DEPTH / GROUP_W;

@@ -1,35 +1,55 @@
 module pd_rsp_rbuf (
-    input wire clk,
-    input wire rst_n,
-
-    // read data in, written at the read id
-    input wire         wr_vld,
-    input wire [  7:0] wr_rdid,
-    input wire [  1:0] wr_host,
-    input wire [  7:0] wr_idx,
-    input wire [511:0] wr_data,
-    input wire         wr_poison,
-
-    // per-host ready lists and the select
-    output wire [3:0] ready,
-    input  wire       sel_vld,
-    input  wire [1:0] sel_host,
-    input  wire       sel_drop,
-
-    // entry read out, three cycles after the select
-    output reg          out_vld,
-    output reg  [  1:0] out_host,
-    output reg  [  7:0] out_idx,
-    output reg  [  7:0] out_rdid,
-    output reg          out_drop,
-    output wire [511:0] out_data,
-    output wire         out_poison
+    clk,
+    rst_n,
+    wr_vld,
+    wr_rdid,
+    wr_host,
+    wr_idx,
+    wr_data,
+    wr_poison,
+    ready,
+    sel_vld,
+    sel_host,
+    sel_drop,
+    out_vld,
+    out_host,
+    out_idx,
+    out_rdid,
+    out_drop,
+    out_data,
+    out_poison
 );
 
   // shared sizes, not every one is used here
   /* verilator lint_off UNUSEDPARAM */
   `include "pd_params.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // read data in, written at the read id
+  input wire wr_vld;
+  input wire [PD_AXI_ID_W-1:0] wr_rdid;
+  input wire [PD_HOST_W-1:0] wr_host;
+  input wire [PD_TRK_W-1:0] wr_idx;
+  input wire [PD_DATA_W-1:0] wr_data;
+  input wire wr_poison;
+
+  // per-host ready lists and the select
+  output wire [PD_HOSTS-1:0] ready;
+  input wire sel_vld;
+  input wire [PD_HOST_W-1:0] sel_host;
+  input wire sel_drop;
+
+  // entry read out, three cycles after the select
+  output reg out_vld;
+  output reg [PD_HOST_W-1:0] out_host;
+  output reg [PD_TRK_W-1:0] out_idx;
+  output reg [PD_AXI_ID_W-1:0] out_rdid;
+  output reg out_drop;
+  output wire [PD_DATA_W-1:0] out_data;
+  output wire out_poison;
 
   localparam ID_W = PD_AXI_ID_W;
   localparam ENTRY_W = PD_DATA_W + 1;
