@@ -1,32 +1,26 @@
 module pd_tel (
-    input wire clk,
-    input wire rst_n,
-
-    // launches and completions per host
-    input wire [  4-1:0] hin_req_vld,
-    input wire [4*8-1:0] hin_req_idx,
-    input wire [4*2-1:0] hin_req_op,
-    input wire [4*8-1:0] rsp_dc_idx,
-    input wire [  4-1:0] host_dc_vld,
-    input wire [  4-1:0] host_dc_poison,
-    input wire [  4-1:0] host_ndc_vld,
-    input wire [4*2-1:0] host_ndc_status,
-    input wire [4*2-1:0] qos_reg_held,
-    input wire [  4-1:0] hin_port_rst,
-
-    // requests leaving the filter per channel
-    input wire [   2-1:0] sf_iss_vld,
-    input wire [2*70-1:0] sf_iss_desc,
-
-    // register access from pd_csr
-    input  wire        csr_tel_req,
-    input  wire        csr_tel_we,
-    input  wire [ 9:0] csr_tel_addr,
-    input  wire [31:0] csr_tel_wdata,
-    input  wire [ 3:0] csr_tel_strb,
-    output reg         tel_csr_done,
-    output reg  [31:0] tel_csr_rdata,
-    output reg         tel_csr_err
+    clk,
+    rst_n,
+    hin_req_vld,
+    hin_req_idx,
+    hin_req_op,
+    rsp_dc_idx,
+    host_dc_vld,
+    host_dc_poison,
+    host_ndc_vld,
+    host_ndc_status,
+    qos_reg_held,
+    hin_port_rst,
+    sf_iss_vld,
+    sf_iss_desc,
+    csr_tel_req,
+    csr_tel_we,
+    csr_tel_addr,
+    csr_tel_wdata,
+    csr_tel_strb,
+    tel_csr_done,
+    tel_csr_rdata,
+    tel_csr_err
 );
 
   // shared sizes and encodings, not every one is used here
@@ -35,14 +29,43 @@ module pd_tel (
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // launches and completions per host
+  input wire [PD_HOSTS-1:0] hin_req_vld;
+  input wire [PD_HOSTS*PD_TRK_W-1:0] hin_req_idx;
+  input wire [PD_HOSTS*PD_OP_W-1:0] hin_req_op;
+  input wire [PD_HOSTS*PD_TRK_W-1:0] rsp_dc_idx;
+  input wire [PD_HOSTS-1:0] host_dc_vld;
+  input wire [PD_HOSTS-1:0] host_dc_poison;
+  input wire [PD_HOSTS-1:0] host_ndc_vld;
+  input wire [PD_HOSTS*PD_STATUS_W-1:0] host_ndc_status;
+  input wire [PD_HOSTS*PD_QOS_HELD_W-1:0] qos_reg_held;
+  input wire [PD_HOSTS-1:0] hin_port_rst;
+
+  // requests leaving the filter per channel
+  input wire [PD_CHANS-1:0] sf_iss_vld;
+  input wire [PD_CHANS*PD_LD_W-1:0] sf_iss_desc;
+
+  // register access from pd_csr
+  input wire csr_tel_req;
+  input wire csr_tel_we;
+  input wire [PD_TEL_REG_ADDR_W-1:0] csr_tel_addr;
+  input wire [PD_APB_DATA_W-1:0] csr_tel_wdata;
+  input wire [PD_APB_STRB_W-1:0] csr_tel_strb;
+  output reg tel_csr_done;
+  output reg [PD_APB_DATA_W-1:0] tel_csr_rdata;
+  output reg tel_csr_err;
+
   localparam H = PD_HOSTS;
   localparam C = PD_CHANS;
   localparam LDW = PD_LD_W;
-  localparam TIME_W = 24;
-  localparam WORDS = 11;
-  localparam HOT = 4;
-  localparam PAGE_W = 25;
-  localparam EST_W = 16;
+  localparam TIME_W = PD_TEL_TIME_W;
+  localparam WORDS = PD_TEL_SNAP_WORDS;
+  localparam HOT = PD_TEL_HOT;
+  localparam PAGE_W = PD_TEL_PAGE_W;
+  localparam EST_W = PD_TEL_CNT_W;
 
   // register offsets in the telemetry region
   localparam [9:0] A_CMD = 10'h000;

@@ -1,28 +1,19 @@
 module pd_tel_cm (
-    input wire clk,
-    input wire rst_n,
-
-    // requests leaving the filter on this channel
-    input wire        iss_vld,
-    input wire [69:0] iss_desc,
-
-    // clear or halving of every counter, one pulse
-    input  wire walk_start,
-    input  wire walk_halve,
-    output wire busy,
-
-    input wire [15:0] thresh,
-
-    // estimate query
-    input  wire        qry_vld,
-    input  wire [24:0] qry_page,
-    output reg         qry_done,
-    output reg  [15:0] qry_est,
-
-    // hot-page list
-    output wire [4-1:0] hot_vld,
-    output wire [4*25-1:0] hot_page,
-    output wire [4*16-1:0] hot_est
+    clk,
+    rst_n,
+    iss_vld,
+    iss_desc,
+    walk_start,
+    walk_halve,
+    busy,
+    thresh,
+    qry_vld,
+    qry_page,
+    qry_done,
+    qry_est,
+    hot_vld,
+    hot_page,
+    hot_est
 );
 
   // shared sizes and encodings, not every one is used here
@@ -31,9 +22,34 @@ module pd_tel_cm (
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // requests leaving the filter on this channel
+  input wire iss_vld;
+  input wire [PD_LD_W-1:0] iss_desc;
+
+  // clear or halving of every counter, one pulse
+  input wire walk_start;
+  input wire walk_halve;
+  output wire busy;
+
+  input wire [PD_TEL_CNT_W-1:0] thresh;
+
+  // estimate query
+  input wire qry_vld;
+  input wire [PD_TEL_PAGE_W-1:0] qry_page;
+  output reg qry_done;
+  output reg [PD_TEL_CNT_W-1:0] qry_est;
+
+  // hot-page list
+  output wire [PD_TEL_HOT-1:0] hot_vld;
+  output wire [PD_TEL_HOT*PD_TEL_PAGE_W-1:0] hot_page;
+  output wire [PD_TEL_HOT*PD_TEL_CNT_W-1:0] hot_est;
+
   localparam ROWS = PD_TEL_ROWS;
   localparam IDX_W = PD_TEL_IDX_W;
-  localparam PAGE_W = 25;
+  localparam PAGE_W = PD_TEL_PAGE_W;
   localparam PAGE_LSB = PD_LD_CLINE_LSB + 6;
   localparam CNT_W = PD_TEL_CNT_W;
   localparam LANE_W = PD_TEL_LANE_W;

@@ -1,29 +1,19 @@
 module pd_tel_host (
-    input wire clk,
-    input wire rst_n,
-
-    // cycle count shared by every host
-    input wire [23:0] now,
-
-    // launch from pd_hin
-    input wire       req_vld,
-    input wire [7:0] req_idx,
-    input wire [1:0] req_op,
-
-    // completions at the port, the index one cycle ahead
-    input wire [7:0] dc_idx,
-    input wire       dc_vld,
-    input wire       dc_poison,
-    input wire       ndc_vld,
-    input wire [1:0] ndc_status,
-    input wire       port_rst,
-
-    // regulator holds: peak in bit 0, sustained in bit 1
-    input wire [1:0] held,
-
-    // snapshot and clear, and the snapshot words in register order
-    input  wire             snap,
-    output wire [11*32-1:0] snap_words
+    clk,
+    rst_n,
+    now,
+    req_vld,
+    req_idx,
+    req_op,
+    dc_idx,
+    dc_vld,
+    dc_poison,
+    ndc_vld,
+    ndc_status,
+    port_rst,
+    held,
+    snap,
+    snap_words
 );
 
   // shared sizes and encodings, not every one is used here
@@ -32,8 +22,34 @@ module pd_tel_host (
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // cycle count shared by every host
+  input wire [PD_TEL_TIME_W-1:0] now;
+
+  // launch from pd_hin
+  input wire req_vld;
+  input wire [PD_TRK_W-1:0] req_idx;
+  input wire [PD_OP_W-1:0] req_op;
+
+  // completions at the port, the index one cycle ahead
+  input wire [PD_TRK_W-1:0] dc_idx;
+  input wire dc_vld;
+  input wire dc_poison;
+  input wire ndc_vld;
+  input wire [PD_STATUS_W-1:0] ndc_status;
+  input wire port_rst;
+
+  // regulator holds: peak in bit 0, sustained in bit 1
+  input wire [PD_QOS_HELD_W-1:0] held;
+
+  // snapshot and clear, and the snapshot words in register order
+  input wire snap;
+  output wire [PD_TEL_SNAP_WORDS*PD_APB_DATA_W-1:0] snap_words;
+
   localparam CNT_W = 32;
-  localparam TIME_W = 24;
+  localparam TIME_W = PD_TEL_TIME_W;
   localparam SUM_HI_W = 16;
   localparam EVENTS = 8;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};

@@ -1,24 +1,37 @@
 module pd_tel_hot (
-    input wire clk,
-    input wire rst_n,
-
-    // page whose estimate reached the threshold
-    input wire        cand_vld,
-    input wire [24:0] cand_page,
-    input wire [15:0] cand_est,
-
-    // clear or halving, applied after this cycle's candidate
-    input wire op_vld,
-    input wire op_halve,
-
-    output reg [   4-1:0] hot_vld,
-    output reg [4*25-1:0] hot_page,
-    output reg [4*16-1:0] hot_est
+    clk,
+    rst_n,
+    cand_vld,
+    cand_page,
+    cand_est,
+    op_vld,
+    op_halve,
+    hot_vld,
+    hot_page,
+    hot_est
 );
 
-  localparam ENTRIES = 4;
-  localparam PAGE_W = 25;
-  localparam EST_W = 16;
+  `include "pd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // page whose estimate reached the threshold
+  input wire cand_vld;
+  input wire [PD_TEL_PAGE_W-1:0] cand_page;
+  input wire [PD_TEL_CNT_W-1:0] cand_est;
+
+  // clear or halving, applied after this cycle's candidate
+  input wire op_vld;
+  input wire op_halve;
+
+  output reg [PD_TEL_HOT-1:0] hot_vld;
+  output reg [PD_TEL_HOT*PD_TEL_PAGE_W-1:0] hot_page;
+  output reg [PD_TEL_HOT*PD_TEL_CNT_W-1:0] hot_est;
+
+  localparam ENTRIES = PD_TEL_HOT;
+  localparam PAGE_W = PD_TEL_PAGE_W;
+  localparam EST_W = PD_TEL_CNT_W;
 
   // page match and free entries
   wire [ENTRIES-1:0] match;
