@@ -1,27 +1,21 @@
 module pd_dec (
-    input wire clk,
-    input wire rst_n,
-
-    // active decoder settings of this host
-    input wire [4*80-1:0] rcfg_dcfg,
-
-    // request from pd_hin
-    input wire        hin_req_vld,
-    input wire [ 7:0] hin_req_idx,
-    input wire [ 1:0] hin_req_op,
-    input wire [45:0] hin_req_line,
-    input wire [ 6:0] hin_req_slot,
-    input wire        hin_req_perr,
-
-    // decoded request to pd_map
-    output reg         dec_vld,
-    output reg  [ 7:0] dec_idx,
-    output reg  [ 1:0] dec_op,
-    output reg  [ 6:0] dec_slot,
-    output reg         dec_perr,
-    output reg         dec_err,
-    output reg  [31:0] dec_dpa_line,
-    output wire        dec_busy
+    clk,
+    rst_n,
+    rcfg_dcfg,
+    hin_req_vld,
+    hin_req_idx,
+    hin_req_op,
+    hin_req_line,
+    hin_req_slot,
+    hin_req_perr,
+    dec_vld,
+    dec_idx,
+    dec_op,
+    dec_slot,
+    dec_perr,
+    dec_err,
+    dec_dpa_line,
+    dec_busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -30,14 +24,38 @@ module pd_dec (
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // active decoder settings of this host
+  input wire [PD_DECS*PD_DCFG_W-1:0] rcfg_dcfg;
+
+  // request from pd_hin
+  input wire hin_req_vld;
+  input wire [PD_TRK_W-1:0] hin_req_idx;
+  input wire [PD_OP_W-1:0] hin_req_op;
+  input wire [PD_HLINE_W-1:0] hin_req_line;
+  input wire [PD_SLOT_W-1:0] hin_req_slot;
+  input wire hin_req_perr;
+
+  // decoded request to pd_map
+  output reg dec_vld;
+  output reg [PD_TRK_W-1:0] dec_idx;
+  output reg [PD_OP_W-1:0] dec_op;
+  output reg [PD_SLOT_W-1:0] dec_slot;
+  output reg dec_perr;
+  output reg dec_err;
+  output reg [PD_PLINE_W-1:0] dec_dpa_line;
+  output wire dec_busy;
+
   // line address fields
   localparam UNIT_LSB = 28 - PD_LINE_OFF_W;
   localparam DPA_UNIT_LSB = UNIT_LSB;
   localparam GRAN_MIN_SHIFT = 8 - PD_LINE_OFF_W;
   localparam GRAN_MAX_CODE = 6;
   localparam GOFS_W = GRAN_MIN_SHIFT + GRAN_MAX_CODE;
-  localparam WAY_LO_W = 3;
-  localparam K_W = 2;
+  localparam WAY_LO_W = PD_WAYS_LO_W;
+  localparam K_W = PD_WAYS_K_W;
   localparam SHIFT_W = 4;
   localparam DLIMIT_W = PD_DCFG_W - PD_DCFG_DLIMIT_LSB;
 

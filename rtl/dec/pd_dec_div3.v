@@ -1,11 +1,18 @@
 module pd_dec_div3 #(
     parameter DIGITS = 8
 ) (
-    input  wire [         1:0] rem_in,
-    input  wire [2*DIGITS-1:0] dividend,
-    output wire [2*DIGITS-1:0] quotient,
-    output wire [         1:0] rem_out
+    rem_in,
+    dividend,
+    quotient,
+    rem_out
 );
+
+  `include "pd_params.vh"
+
+  input wire [PD_MOD3_W-1:0] rem_in;
+  input wire [2*DIGITS-1:0] dividend;
+  output wire [2*DIGITS-1:0] quotient;
+  output wire [PD_MOD3_W-1:0] rem_out;
 
   // remainder chain, most significant digit first
   wire [2*DIGITS+1:0] rem_chain;

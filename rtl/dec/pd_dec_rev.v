@@ -1,19 +1,13 @@
 module pd_dec_rev (
-    input wire clk,
-    input wire rst_n,
-
-    // active decoder settings of every host
-    input wire [4*4*80-1:0] rcfg_dcfg,
-
-    // translation request
-    input wire        sf_xlt_vld,
-    input wire [ 1:0] sf_xlt_host,
-    input wire [31:0] sf_xlt_dpa_line,
-
-    // host line address
-    output reg        dec_xlt_vld,
-    output reg        dec_xlt_hit,
-    output reg [45:0] dec_xlt_line
+    clk,
+    rst_n,
+    rcfg_dcfg,
+    sf_xlt_vld,
+    sf_xlt_host,
+    sf_xlt_dpa_line,
+    dec_xlt_vld,
+    dec_xlt_hit,
+    dec_xlt_line
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -22,13 +16,29 @@ module pd_dec_rev (
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // active decoder settings of every host
+  input wire [PD_HOSTS*PD_DECS*PD_DCFG_W-1:0] rcfg_dcfg;
+
+  // translation request
+  input wire sf_xlt_vld;
+  input wire [PD_HOST_W-1:0] sf_xlt_host;
+  input wire [PD_PLINE_W-1:0] sf_xlt_dpa_line;
+
+  // host line address
+  output reg dec_xlt_vld;
+  output reg dec_xlt_hit;
+  output reg [PD_HLINE_W-1:0] dec_xlt_line;
+
   // line address fields
   localparam UNIT_LSB = 28 - PD_LINE_OFF_W;
   localparam GRAN_MIN_SHIFT = 8 - PD_LINE_OFF_W;
   localparam GRAN_MAX_CODE = 6;
   localparam GOFS_W = GRAN_MIN_SHIFT + GRAN_MAX_CODE;
-  localparam WAY_LO_W = 3;
-  localparam K_W = 2;
+  localparam WAY_LO_W = PD_WAYS_LO_W;
+  localparam K_W = PD_WAYS_K_W;
   localparam SHIFT_W = 4;
   localparam HOST_CFG_W = PD_DECS * PD_DCFG_W;
   localparam DLIMIT_W = PD_DCFG_W - PD_DCFG_DLIMIT_LSB;

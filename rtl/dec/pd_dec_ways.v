@@ -1,8 +1,8 @@
 module pd_dec_ways (
-    input  wire [2:0] ways_code,
-    output reg        is3,
-    output reg  [1:0] k,
-    output reg  [2:0] low_mask
+    ways_code,
+    is3,
+    k,
+    low_mask
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -10,6 +10,11 @@ module pd_dec_ways (
   `include "pd_params.vh"
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [PD_WAYS_CODE_W-1:0] ways_code;
+  output reg is3;
+  output reg [PD_WAYS_K_W-1:0] k;
+  output reg [PD_WAYS_LO_W-1:0] low_mask;
 
   // ways = 2^k, or 3 * 2^k when is3
   always @(*) begin
