@@ -45,9 +45,9 @@ module pd_qos (
   localparam LDW = PD_LD_W;
   localparam SRC_W = PD_SRC_W;
   localparam CAP_W = PD_CAP_W;
-  localparam PARK_W = 7;
+  localparam PARK_W = PD_QOS_PARK_CNT_W;
   localparam LOAD_SUM_W = CAP_W + 1;
-  localparam THR_W = 9;
+  localparam THR_W = PD_CAP_W;
 
   input wire clk;
   input wire rst_n;
@@ -70,20 +70,20 @@ module pd_qos (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CHANS-1:0] rsp_rd_retire_vld;
   input wire [CHANS*SRC_W-1:0] rsp_rd_retire_src;
-  output reg [HOSTS*2-1:0] qos_buf_pop;
+  output reg [HOSTS*PD_CHAN_CNT_W-1:0] qos_buf_pop;
   output reg [HOSTS*PD_LOAD_W-1:0] qos_load;
-  output reg [HOSTS*2-1:0] qos_reg_held;
+  output reg [HOSTS*PD_QOS_HELD_W-1:0] qos_reg_held;
   input wire [HOSTS-1:0] hin_port_rst;
-  input wire [REQS*8-1:0] csr_qos_weight;
-  input wire [REQS*16-1:0] csr_qos_peak_int;
-  input wire [REQS*24-1:0] csr_qos_peak_tol;
-  input wire [REQS*16-1:0] csr_qos_sust_int;
-  input wire [REQS*24-1:0] csr_qos_sust_tol;
-  input wire [REQS*16-1:0] csr_qos_guar_int;
-  input wire [REQS*24-1:0] csr_qos_guar_lim;
+  input wire [REQS*PD_QOS_WEIGHT_W-1:0] csr_qos_weight;
+  input wire [REQS*PD_QOS_INT_W-1:0] csr_qos_peak_int;
+  input wire [REQS*PD_QOS_TOL_W-1:0] csr_qos_peak_tol;
+  input wire [REQS*PD_QOS_INT_W-1:0] csr_qos_sust_int;
+  input wire [REQS*PD_QOS_TOL_W-1:0] csr_qos_sust_tol;
+  input wire [REQS*PD_QOS_INT_W-1:0] csr_qos_guar_int;
+  input wire [REQS*PD_QOS_TOL_W-1:0] csr_qos_guar_lim;
   input wire [REQS*CHANS*CAP_W-1:0] csr_qos_cap;
-  input wire [REQS*CHANS*PARK_W-1:0] csr_qos_park;
-  input wire [HOSTS*3*THR_W-1:0] csr_qos_load_thr;
+  input wire [REQS*CHANS*PD_QOS_PARK_CNT_W-1:0] csr_qos_park;
+  input wire [HOSTS*PD_LOAD_THRS*PD_CAP_W-1:0] csr_qos_load_thr;
 
   wire [             REQS-1:0] arr_vld = {bg_req_vld, map_req_vld};
   wire [             REQS-1:0] arr_chan = {bg_req_chan, map_req_chan};

@@ -23,9 +23,9 @@ module pd_qos_buf (
   input wire arr_vld;
   input wire arr_chan;
   input wire [PD_LD_W-1:0] arr_desc;
-  input wire [1:0] pop;
-  output wire [1:0] head_rdy;
-  output wire [2*PD_LD_W-1:0] head_desc;
+  input wire [PD_CHANS-1:0] pop;
+  output wire [PD_CHANS-1:0] head_rdy;
+  output wire [PD_CHANS*PD_LD_W-1:0] head_desc;
   output wire backlog;
 
   localparam IDX_W = $clog2(DEPTH);

@@ -1,14 +1,24 @@
 module pd_qos_cnt #(
     parameter WIDTH = 9
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             inc,
-    input  wire [      1:0] dec,
-    input  wire [WIDTH-1:0] limit,
-    output reg  [WIDTH-1:0] count,
-    output reg              below
+    clk,
+    rst_n,
+    inc,
+    dec,
+    limit,
+    count,
+    below
 );
+
+  `include "pd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire inc;
+  input wire [PD_CHAN_CNT_W-1:0] dec;
+  input wire [WIDTH-1:0] limit;
+  output reg [WIDTH-1:0] count;
+  output reg below;
 
   wire [WIDTH-1:0] count_dec = count - {{(WIDTH - 2) {1'b0}}, dec};
   wire [WIDTH-1:0] count_next = count_dec + {{(WIDTH - 1) {1'b0}}, inc};

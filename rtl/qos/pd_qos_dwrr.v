@@ -1,14 +1,24 @@
 module pd_qos_dwrr #(
     parameter REQS = 5
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire [  REQS-1:0] elig_any,
-    input  wire [REQS*8-1:0] weight,
-    input  wire [REQS*2-1:0] gnt_cnt,
-    input  wire [  REQS-1:0] restart,
-    output wire [  REQS-1:0] credit
+    clk,
+    rst_n,
+    elig_any,
+    weight,
+    gnt_cnt,
+    restart,
+    credit
 );
+
+  `include "pd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [REQS-1:0] elig_any;
+  input wire [REQS*PD_QOS_WEIGHT_W-1:0] weight;
+  input wire [REQS*PD_CHAN_CNT_W-1:0] gnt_cnt;
+  input wire [REQS-1:0] restart;
+  output wire [REQS-1:0] credit;
 
   localparam DEF_W = 10;
   localparam [DEF_W-1:0] DEF_FLOOR = -10'sd4;

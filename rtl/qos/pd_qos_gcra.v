@@ -1,13 +1,24 @@
 module pd_qos_gcra (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [15:0] cfg_int,
-    input  wire [23:0] cfg_tol,
-    input  wire        restart,
-    input  wire [ 1:0] gnt_cnt,
-    output reg         conf_one,
-    output reg         conf_two
+    clk,
+    rst_n,
+    cfg_int,
+    cfg_tol,
+    restart,
+    gnt_cnt,
+    conf_one,
+    conf_two
 );
+
+  `include "pd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PD_QOS_INT_W-1:0] cfg_int;
+  input wire [PD_QOS_TOL_W-1:0] cfg_tol;
+  input wire restart;
+  input wire [PD_CHAN_CNT_W-1:0] gnt_cnt;
+  output reg conf_one;
+  output reg conf_two;
 
   localparam SLACK_W = 26;
   localparam SUM_W = 28;

@@ -1,13 +1,24 @@
 module pd_qos_guar (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [15:0] cfg_int,
-    input  wire [23:0] cfg_lim,
-    input  wire        restart,
-    input  wire        backlog,
-    input  wire [ 1:0] gnt_cnt,
-    output reg         behind
+    clk,
+    rst_n,
+    cfg_int,
+    cfg_lim,
+    restart,
+    backlog,
+    gnt_cnt,
+    behind
 );
+
+  `include "pd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PD_QOS_INT_W-1:0] cfg_int;
+  input wire [PD_QOS_TOL_W-1:0] cfg_lim;
+  input wire restart;
+  input wire backlog;
+  input wire [PD_CHAN_CNT_W-1:0] gnt_cnt;
+  output reg behind;
 
   localparam SLACK_W = 27;
   localparam SUM_W = 28;
