@@ -67,9 +67,9 @@ module pd_hin (
   parameter HOST = 0;
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SLOT_FREES = 3;
+  localparam SLOT_FREES = PD_SLOT_FREES;
   localparam TRK_FREES = 2;
-  localparam PERR_KIND_W = 3;
+  localparam PERR_KIND_W = PD_PERR_KIND_W;
   localparam HDR_CDT_W = PD_IQ_W + 1;
   localparam WD_CDT_W = PD_SLOT_W + 1;
   localparam SNP_CDT_W = 7;
@@ -125,7 +125,7 @@ module pd_hin (
   output wire [PD_SLOT_W-1:0] hin_req_slot;
   output wire hin_req_perr;
   input wire rcfg_hold;
-  input wire [1:0] qos_buf_pop;
+  input wire [PD_CHAN_CNT_W-1:0] qos_buf_pop;
   input wire map_drop;
 
   output wire hin_wd_vld;
