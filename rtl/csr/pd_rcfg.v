@@ -72,7 +72,7 @@ module pd_rcfg (
 
   localparam H = PD_HOSTS;
   localparam NDEC = PD_HOSTS * PD_DECS;
-  localparam QW = 4;
+  localparam QW = PD_CMD_CNT_W;
   localparam IW = QW - 1;
   localparam DATA1_W = PD_REV_W - 32;
 
@@ -120,7 +120,7 @@ module pd_rcfg (
   localparam [3:0] ST_JOB_REV = 4'd11;
 
   // job steps, in the order taken
-  localparam JOB_STEPS = 5;
+  localparam JOB_STEPS = PD_JOB_STEPS;
   localparam [2:0] STEP_SWEEP = 3'd0;
   localparam [2:0] STEP_REV_MID = 3'd1;
   localparam [2:0] STEP_SANITIZE = 3'd2;
@@ -136,16 +136,16 @@ module pd_rcfg (
 
   // requests from pd_csr
   input wire csr_rc_req;
-  input wire [1:0] csr_rc_kind;
-  input wire [31:0] csr_rc_wdata;
+  input wire [PD_RC_KIND_W-1:0] csr_rc_kind;
+  input wire [PD_APB_DATA_W-1:0] csr_rc_wdata;
   input wire [PD_BLK_W-1:0] csr_tbl_index;
   input wire [PD_HOST_W-1:0] csr_tbl_host;
   input wire csr_tbl_sel;
   output reg rcfg_rc_done;
   output reg rcfg_rc_err;
-  output reg [3:0] rcfg_rc_code;
-  output reg [3:0] rcfg_rc_index;
-  output reg [31:0] rcfg_rc_rdata;
+  output reg [PD_RC_CODE_W-1:0] rcfg_rc_code;
+  output reg [PD_RC_INDEX_W-1:0] rcfg_rc_index;
+  output reg [PD_APB_DATA_W-1:0] rcfg_rc_rdata;
   output reg [DATA1_W-1:0] rcfg_tbl_data1;
 
   // shadow decoders and channel granularity
@@ -156,7 +156,7 @@ module pd_rcfg (
   input wire [NDEC*PD_HPA_UNIT_W-1:0] csr_dec_base;
   input wire [NDEC*PD_BLK_W-1:0] csr_dec_size;
   input wire [NDEC*PD_DPA_UNIT_W-1:0] csr_dec_dbase;
-  input wire [2:0] csr_chan_gran;
+  input wire [PD_CHAN_GRAN_W-1:0] csr_chan_gran;
 
   // status to pd_csr
   output reg rcfg_init_done;
@@ -169,13 +169,13 @@ module pd_rcfg (
   output wire [QW-1:0] rcfg_queued;
   output reg rcfg_chan_lock;
   output reg rcfg_commit_done;
-  output wire [15:0] rcfg_epoch_cnt0;
-  output wire [15:0] rcfg_epoch_cnt1;
+  output wire [PD_EPOCH_CNT_W-1:0] rcfg_epoch_cnt0;
+  output wire [PD_EPOCH_CNT_W-1:0] rcfg_epoch_cnt1;
 
   // to the request path
   output reg [H-1:0] rcfg_hold;
   output wire [NDEC*PD_DCFG_W-1:0] rcfg_dcfg;
-  output reg [2:0] rcfg_chan_gran;
+  output reg [PD_CHAN_GRAN_W-1:0] rcfg_chan_gran;
   output reg rcfg_epoch;
   input wire [H-1:0] dec_busy;
   input wire [H-1:0] map_busy;
@@ -220,8 +220,8 @@ module pd_rcfg (
 
   // pending request
   reg req_pend_q;
-  reg [1:0] req_kind_q;
-  reg [31:0] req_wdata_q;
+  reg [PD_RC_KIND_W-1:0] req_kind_q;
+  reg [PD_APB_DATA_W-1:0] req_wdata_q;
   reg [PD_BLK_W-1:0] tbl_index_q;
   reg [PD_HOST_W-1:0] tbl_host_q;
   reg tbl_sel_q;
@@ -265,7 +265,7 @@ module pd_rcfg (
   reg [QW-1:0] q_count;
   reg [IW-1:0] cmd_q;
   reg [2:0] step_q;
-  reg [3:0] code_q;
+  reg [PD_RC_CODE_W-1:0] code_q;
   reg wait_q;
 
   assign rcfg_queued = q_count;
@@ -279,7 +279,7 @@ module pd_rcfg (
   wire [PD_HOST_W-1:0] cmd_host;
   wire [PD_HOST_W-1:0] own_host;
   wire [PD_BLK_W-1:0] own_hblk;
-  wire [3:0] chk_code;
+  wire [PD_RC_CODE_W-1:0] chk_code;
   wire [H-1:0] apply_fwd_en;
   wire [H*PD_BLK_W-1:0] apply_fwd_addr;
   wire [H*PD_FWD_W-1:0] apply_fwd_wdata;
@@ -289,7 +289,7 @@ module pd_rcfg (
   wire [PD_MAP_CMDS-1:0] jobs;
   wire drain_need;
   reg [IW-1:0] job_idx;
-  wire [2:0] job_op;
+  wire [PD_CMD_W-1:0] job_op;
   wire [PD_BLK_W-1:0] job_pool;
   wire [PD_HOST_W-1:0] job_host;
   wire [JOB_STEPS-1:0] job_steps;
@@ -359,8 +359,8 @@ module pd_rcfg (
   wire dchk_start;
   wire dchk_done;
   wire dchk_fail;
-  wire [3:0] dchk_code;
-  wire [3:0] dchk_index;
+  wire [PD_RC_CODE_W-1:0] dchk_code;
+  wire [PD_RC_INDEX_W-1:0] dchk_index;
   wire dcfg_load;
   wire [NDEC*PD_DCFG_W-1:0] dcfg_next;
 
@@ -388,7 +388,7 @@ module pd_rcfg (
   wire mov_start;
   wire mov_done;
   wire mov_fail;
-  wire [3:0] mov_index;
+  wire [PD_RC_INDEX_W-1:0] mov_index;
 
   pd_rcfg_dmov u_dmov (
       .clk           (clk),

@@ -44,7 +44,7 @@ module pd_rcfg_cmd (
   `include "pd_defs.vh"
 
   localparam N = PD_MAP_CMDS;
-  localparam IW = 3;
+  localparam IW = PD_CMD_IDX_W;
   localparam H = PD_HOSTS;
 
   localparam [3:0] ERR_NOT_FREE = 4'd5;
@@ -53,7 +53,7 @@ module pd_rcfg_cmd (
   localparam [3:0] ERR_SHARE = 4'd15;
 
   // job steps, taken in this order and skipped where the command has none
-  localparam JOB_STEPS = 5;
+  localparam JOB_STEPS = PD_JOB_STEPS;
   localparam STEP_SWEEP = 0;
   localparam STEP_REV_MID = 1;
   localparam STEP_SANITIZE = 2;
@@ -65,7 +65,7 @@ module pd_rcfg_cmd (
   // queue write
   input wire push_vld;
   input wire [IW-1:0] push_idx;
-  input wire [2:0] push_op;
+  input wire [PD_CMD_W-1:0] push_op;
   input wire [PD_BLK_W-1:0] push_pool;
   input wire [PD_BLK_W-1:0] push_hblk;
   input wire [PD_HOST_W-1:0] push_host;
@@ -85,7 +85,7 @@ module pd_rcfg_cmd (
   input wire [PD_REV_W-1:0] map_rev_rdata;
   output wire [PD_HOST_W-1:0] own_host;
   output wire [PD_BLK_W-1:0] own_hblk;
-  output reg [3:0] chk_code;
+  output reg [PD_RC_CODE_W-1:0] chk_code;
 
   // table writes of the command at apply
   output reg [H-1:0] apply_fwd_en;
@@ -99,7 +99,7 @@ module pd_rcfg_cmd (
   output reg [N-1:0] jobs;
   output wire drain_need;
   input wire [IW-1:0] job_idx;
-  output wire [2:0] job_op;
+  output wire [PD_CMD_W-1:0] job_op;
   output wire [PD_BLK_W-1:0] job_pool;
   output wire [PD_HOST_W-1:0] job_host;
   output reg [JOB_STEPS-1:0] job_steps;

@@ -43,8 +43,8 @@ module pd_rcfg_dchk (
   input wire chk_start;
   output reg chk_done;
   output reg chk_fail;
-  output reg [3:0] chk_code;
-  output reg [3:0] chk_index;
+  output reg [PD_RC_CODE_W-1:0] chk_code;
+  output reg [PD_RC_INDEX_W-1:0] chk_index;
   input wire dcfg_load;
 
   output reg [NDEC*PD_DCFG_W-1:0] dcfg_next;

@@ -42,7 +42,7 @@ module pd_rcfg_dmov (
   input wire chk_start;
   output reg chk_done;
   output reg chk_fail;
-  output reg [3:0] chk_index;
+  output reg [PD_RC_INDEX_W-1:0] chk_index;
 
   // a copy of every forward entry's valid bit
   reg [PD_BLOCKS-1:0] mapped_q[0:H-1];

@@ -1,17 +1,30 @@
 module pd_rcfg_epoch (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [3:0] map_req_vld,
-    input wire [3:0] map_req_epoch,
-    input wire [1:0] mem_r_vld,
-    input wire [1:0] mem_r_epoch,
-    input wire [1:0] mem_b_vld,
-    input wire [1:0] mem_b_epoch,
-
-    output reg [15:0] rcfg_epoch_cnt0,
-    output reg [15:0] rcfg_epoch_cnt1
+    clk,
+    rst_n,
+    map_req_vld,
+    map_req_epoch,
+    mem_r_vld,
+    mem_r_epoch,
+    mem_b_vld,
+    mem_b_epoch,
+    rcfg_epoch_cnt0,
+    rcfg_epoch_cnt1
 );
+
+  `include "pd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PD_HOSTS-1:0] map_req_vld;
+  input wire [PD_HOSTS-1:0] map_req_epoch;
+  input wire [PD_CHANS-1:0] mem_r_vld;
+  input wire [PD_CHANS-1:0] mem_r_epoch;
+  input wire [PD_CHANS-1:0] mem_b_vld;
+  input wire [PD_CHANS-1:0] mem_b_epoch;
+
+  output reg [PD_EPOCH_CNT_W-1:0] rcfg_epoch_cnt0;
+  output reg [PD_EPOCH_CNT_W-1:0] rcfg_epoch_cnt1;
 
   // input register
   reg [3:0] map_vld_q;
