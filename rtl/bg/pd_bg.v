@@ -71,11 +71,11 @@ module pd_bg (
   localparam BUF_DEPTH = PD_QBUF_BG_DEPTH;
   localparam BUF_W = $clog2(BUF_DEPTH + 1);
   localparam SLOT_W = PD_SCRUB_SLOT_W;
-  localparam STATE_W = 3;
-  localparam ERR_W = 16;
-  localparam ADDR_W = 8;
-  localparam INT_W = 16;
-  localparam PASS_W = 16;
+  localparam STATE_W = PD_BLK_STATE_W;
+  localparam ERR_W = PD_SAN_ERR_W;
+  localparam ADDR_W = PD_BG_ADDR_W;
+  localparam INT_W = PD_SCRUB_INT_W;
+  localparam PASS_W = PD_SCRUB_PASS_W;
   localparam FLIGHT_W = $clog2(CHANS * PD_SCRUB_SLOTS + 1);
 
   // register offsets in the background region
@@ -98,7 +98,7 @@ module pd_bg (
 
   input wire clk;
   input wire rst_n;
-  input wire [2:0] csr_chan_gran;
+  input wire [PD_CHAN_GRAN_W-1:0] csr_chan_gran;
   input wire rcfg_san_vld;
   input wire [BLK_W-1:0] rcfg_san_block;
   input wire rcfg_epoch;
@@ -143,50 +143,50 @@ module pd_bg (
   input wire csr_bg_req;
   input wire csr_bg_we;
   input wire [ADDR_W-1:0] csr_bg_addr;
-  input wire [31:0] csr_bg_wdata;
-  input wire [3:0] csr_bg_strb;
+  input wire [PD_APB_DATA_W-1:0] csr_bg_wdata;
+  input wire [PD_APB_STRB_W-1:0] csr_bg_strb;
   output reg bg_csr_done;
-  output reg [31:0] bg_csr_rdata;
+  output reg [PD_APB_DATA_W-1:0] bg_csr_rdata;
   output reg bg_csr_err;
 
-  wire [   BLK_W-1:0] san_block;
-  wire [ COUNT_W-1:0] san_sent;
-  wire [ COUNT_W-1:0] san_acked;
-  wire [   ERR_W-1:0] san_err_count;
-  wire [   BLK_W-1:0] san_err_block;
-  wire                san_err_clear;
-  wire                san_want;
-  wire                san_chan;
-  wire [     LDW-1:0] san_desc;
-  wire                san_go;
+  wire [         BLK_W-1:0] san_block;
+  wire [       COUNT_W-1:0] san_sent;
+  wire [       COUNT_W-1:0] san_acked;
+  wire [         ERR_W-1:0] san_err_count;
+  wire [         BLK_W-1:0] san_err_block;
+  wire                      san_err_clear;
+  wire                      san_want;
+  wire                      san_chan;
+  wire [           LDW-1:0] san_desc;
+  wire                      san_go;
 
-  wire                scrub_ctrl_we;
-  wire                scrub_pos_we;
-  wire [        31:0] scrub_wdata;
-  wire                scrub_en;
-  wire [   INT_W-1:0] scrub_interval;
-  wire [ PLINE_W-1:0] scrub_pos;
-  wire                scrub_active;
-  wire [FLIGHT_W-1:0] scrub_in_flight;
-  wire [  PASS_W-1:0] scrub_passes;
-  wire [        31:0] scrub_reads;
-  wire [        31:0] scrub_corr;
-  wire [        31:0] scrub_uncorr;
-  wire                scrub_rev_req;
-  wire [   BLK_W-1:0] scrub_rev_addr;
-  wire                scrub_rev_gnt;
-  wire                scrub_want;
-  wire                scrub_chan;
-  wire [     LDW-1:0] scrub_desc;
-  wire                scrub_go;
+  wire                      scrub_ctrl_we;
+  wire                      scrub_pos_we;
+  wire [ PD_APB_DATA_W-1:0] scrub_wdata;
+  wire                      scrub_en;
+  wire [         INT_W-1:0] scrub_interval;
+  wire [       PLINE_W-1:0] scrub_pos;
+  wire                      scrub_active;
+  wire [      FLIGHT_W-1:0] scrub_in_flight;
+  wire [        PASS_W-1:0] scrub_passes;
+  wire [PD_SCRUB_CNT_W-1:0] scrub_reads;
+  wire [PD_SCRUB_CNT_W-1:0] scrub_corr;
+  wire [PD_SCRUB_CNT_W-1:0] scrub_uncorr;
+  wire                      scrub_rev_req;
+  wire [         BLK_W-1:0] scrub_rev_addr;
+  wire                      scrub_rev_gnt;
+  wire                      scrub_want;
+  wire                      scrub_chan;
+  wire [           LDW-1:0] scrub_desc;
+  wire                      scrub_go;
 
-  wire                log_rev_req;
-  wire [   BLK_W-1:0] log_rev_addr;
-  wire                log_rev_gnt;
-  wire                log_reg_req;
-  wire                log_reg_done;
-  wire [        31:0] log_reg_rdata;
-  wire                log_reg_err;
+  wire                      log_rev_req;
+  wire [         BLK_W-1:0] log_rev_addr;
+  wire                      log_rev_gnt;
+  wire                      log_reg_req;
+  wire                      log_reg_done;
+  wire [ PD_APB_DATA_W-1:0] log_reg_rdata;
+  wire                      log_reg_err;
 
   // sanitize engine
   pd_bg_san u_san (

@@ -30,7 +30,7 @@ module pd_bg_san (
   localparam LINE_W = PD_BLOCK_OFF_W - PD_LINE_OFF_W;
   localparam LOW_W = LINE_W - 1;
   localparam COUNT_W = LINE_W + 1;
-  localparam ERR_W = 16;
+  localparam ERR_W = PD_SAN_ERR_W;
   localparam IDX_W = 8;
   localparam LOP_W = 3;
   localparam [IDX_W-1:0] SAN_IDX = 8'h00;

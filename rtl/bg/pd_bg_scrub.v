@@ -56,10 +56,10 @@ module pd_bg_scrub (
   localparam SLOT_W = PD_SCRUB_SLOT_W;
   localparam FLIGHT_W = $clog2(CHANS * SLOTS + 1);
   localparam LOP_W = 3;
-  localparam STATE_W = 3;
-  localparam INT_W = 16;
-  localparam PASS_W = 16;
-  localparam COUNT_W = 32;
+  localparam STATE_W = PD_BLK_STATE_W;
+  localparam INT_W = PD_SCRUB_INT_W;
+  localparam PASS_W = PD_SCRUB_PASS_W;
+  localparam COUNT_W = PD_SCRUB_CNT_W;
   localparam GRANS = 5;
   localparam CHAN_LSB = 2;
   localparam SCRUB_IDX_BIT = PD_IDX_SCRUB;
@@ -75,11 +75,11 @@ module pd_bg_scrub (
 
   input wire clk;
   input wire rst_n;
-  input wire [2:0] csr_chan_gran;
+  input wire [PD_CHAN_GRAN_W-1:0] csr_chan_gran;
   input wire rcfg_epoch;
   input wire scrub_ctrl_we;
   input wire scrub_pos_we;
-  input wire [31:0] scrub_wdata;
+  input wire [PD_APB_DATA_W-1:0] scrub_wdata;
   output reg scrub_en;
   output reg [INT_W-1:0] scrub_interval;
   output reg [PLINE_W-1:0] scrub_pos;
