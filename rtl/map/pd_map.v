@@ -55,7 +55,7 @@ module pd_map (
   input wire [H*PD_PLINE_W-1:0] dec_dpa_line;
 
   // configuration
-  input wire [2:0] rcfg_chan_gran;
+  input wire [PD_CHAN_GRAN_W-1:0] rcfg_chan_gran;
   input wire rcfg_epoch;
 
   // to pd_qos
