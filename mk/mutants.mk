@@ -3,6 +3,8 @@
 
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 1800
+# processor seconds of an equivalence proof, all its processes together
+MUTANT_PROOF_LIMIT ?= 600
 
 .PHONY: mutants mutants-ci
 
@@ -19,8 +21,9 @@ endif
 MUTANT_BASELINE ?=
 
 mutants:
-	dv/mutants/run.sh --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants
+	dv/mutants/run.sh --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --proof-limit $(MUTANT_PROOF_LIMIT) \
+		--work $(BUILD)/mutants
 
 mutants-ci:
-	dv/mutants/run.sh --ci --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants \
-		$(MUTANT_BASELINE)
+	dv/mutants/run.sh --ci --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --proof-limit $(MUTANT_PROOF_LIMIT) \
+		--work $(BUILD)/mutants $(MUTANT_BASELINE)

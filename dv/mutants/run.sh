@@ -12,6 +12,8 @@ ci=0
 jobs=4
 work=build/mutants
 limit=1800
+proof_limit=600
+proofs_only=0
 verdicts=""
 producer=""
 units=()
@@ -23,6 +25,8 @@ while [ $# -gt 0 ]; do
     --jobs) jobs=$2; shift ;;
     --work) work=$2; shift ;;
     --timeout) limit=$2; shift ;;
+    --proof-limit) proof_limit=$2; shift ;;
+    --proofs) proofs_only=1 ;;
     --verdicts) verdicts=$2; shift ;;
     --while) producer=$2; shift ;;
     --unit) units+=("$2"); shift ;;
@@ -53,6 +57,7 @@ while IFS=$'\t' read -r id file line unit class op old new test; do
   listed "$id" ${ids[@]+"${ids[@]}"} || continue
   listed "$unit" ${units[@]+"${units[@]}"} || continue
   listed "$test" ${tests[@]+"${tests[@]}"} || continue
+  [ "$proofs_only" = 0 ] || [ -e "dv/mutants/eqy/$id.eqy" ] || continue
   rows+=("$id")
   r_file[$id]=$file
   r_line[$id]=$line
@@ -128,14 +133,102 @@ first_error() {
   printf "%s" "${line:0:120}"
 }
 
-# a survivor with a proof script in dv/mutants/eqy/ is checked for equivalence
+# processor seconds used so far by a process and its descendants, counting the
+# children they have already reaped
+tree_cpu() {
+  perl -e '
+    my ($root, $hz) = @ARGV;
+    my (%parent, %ticks, %inside);
+    for my $file (glob "/proc/[0-9]*/stat") {
+      open(my $fh, "<", $file) or next;
+      my $line = <$fh>;
+      close($fh);
+      next unless defined $line && $line =~ /^(\d+) \(.*\) (.*)$/s;
+      my @field = split / /, $2;
+      $parent{$1} = $field[1];
+      $ticks{$1} = $field[11] + $field[12] + $field[13] + $field[14];
+    }
+    $inside{$root} = 1;
+    my $grew = 1;
+    while ($grew) {
+      $grew = 0;
+      for my $pid (keys %parent) {
+        next if $inside{$pid} || !$inside{$parent{$pid}};
+        $inside{$pid} = 1;
+        $grew = 1;
+      }
+    }
+    my $sum = 0;
+    $sum += $ticks{$_} // 0 for keys %inside;
+    printf "%d\n", $sum / $hz;
+  ' "$1" "$(getconf CLK_TCK)"
+}
+
+# every process of a tree, parents first
+tree_pids() {
+  local pid
+  echo "$1"
+  for pid in $(pgrep -P "$1"); do
+    tree_pids "$pid"
+  done
+}
+
+# stop the whole tree first, so that no process starts another while it is killed
+tree_kill() {
+  local pid
+  for pid in $(tree_pids "$1"); do
+    kill -STOP "$pid" 2>/dev/null || true
+  done
+  for pid in $(tree_pids "$1"); do
+    kill -KILL "$pid" 2>/dev/null || true
+  done
+}
+
+# A survivor with a proof script in dv/mutants/eqy/ is checked for equivalence.
+# The proof is limited by the processor time of all its processes together, so
+# a busy machine makes it slower but cannot change its verdict. Wall time is
+# only a backstop, as for the tests. A proof stopped at a limit proves nothing.
+# The outcome goes to the row's proof file.
 prove() {
-  local id=$1 dir=$2 rc=0
+  local id=$1 dir=$2 rc=0 pid used=0 begin waited=0 cpu
   [ -e "$root/dv/mutants/eqy/$id.eqy" ] || return 1
   ln -s ../tree "$dir/gold"
-  (cd "$dir" && timeout -k 30 "$limit" eqy -j "$jobs" -f "$root/dv/mutants/eqy/$id.eqy" -d eqy) \
-    > "$dir/eqy.log" 2>&1 || rc=$?
-  [ "$rc" = 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"
+  rm -f "$dir/proof"
+  (
+    cd "$dir" || exit 1
+    ulimit -t "$proof_limit"
+    status=0
+    eqy -j "$jobs" -f "$root/dv/mutants/eqy/$id.eqy" -d eqy || status=$?
+    times > eqy.times
+    exit "$status"
+  ) > "$dir/eqy.log" 2>&1 &
+  pid=$!
+  begin=$(date +%s)
+  while kill -0 "$pid" 2>/dev/null; do
+    used=$(tree_cpu "$pid")
+    waited=$(($(date +%s) - begin))
+    if [ "$used" -ge "$proof_limit" ]; then
+      tree_kill "$pid"
+      echo "proof stopped at its limit of ${proof_limit}s of processor time" > "$dir/proof"
+    elif [ "$waited" -ge "$((limit * 4))" ]; then
+      tree_kill "$pid"
+      echo "proof stopped after ${waited}s of wall time, with ${used}s of processor time used" > "$dir/proof"
+    fi
+    [ -e "$dir/proof" ] && break
+    sleep 2
+  done
+  wait "$pid" 2>/dev/null || rc=$?
+  [ -e "$dir/proof" ] && return 1
+
+  # children's user and system time, as printed by times (0m12.345s 0m1.234s)
+  cpu=$(awk 'NR == 2 { t = 0; for (i = 1; i <= 2; i++) { split($i, p, /[ms]/); t += p[1] * 60 + p[2] }
+    printf "%d", t + 0.5 }' "$dir/eqy.times" 2>/dev/null || true)
+  if [ "$rc" = 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+    echo "proved by eqy in ${cpu:-?}s of processor time, dv/mutants/eqy/$id.eqy" > "$dir/proof"
+    return 0
+  fi
+  echo "proof failed after ${cpu:-?}s of processor time (eqy exit status $rc)" > "$dir/proof"
+  return 1
 }
 
 # The baseline is either this run's own build of the unmutated snapshot, or the
@@ -219,7 +312,9 @@ mutant() {
   case "$status" in
     pass)
       if prove "$id" "$dir"; then
-        printf "equivalent\t%s\n" "${detail}proved by eqy, dv/mutants/eqy/$id.eqy"
+        printf "equivalent\t%s\n" "${detail}$(cat "$dir/proof")"
+      elif [ -e "$dir/proof" ]; then
+        printf "survived\t%s\n" "${detail}test passed, $(cat "$dir/proof")"
       else
         printf "survived\t%s\n" "${detail}test passed"
       fi
