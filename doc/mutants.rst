@@ -137,7 +137,8 @@ waivers.
        module equivalent to the original
      - passed
    * - survived
-     - the test passed
+     - the test passed, and no proof script proved the faulted module
+       equivalent within its limit
      - failed
    * - survived, waived
      - the test passed and ``dv/mutants/waivers.tsv`` gives a reason
@@ -162,6 +163,74 @@ exits non-zero when a row that was run ends other than killed, equivalent or
 waived. ``make mutants`` also fails when a row could not run because its test
 fails unmutated. ``make mutants-ci`` leaves those rows out, so a unit's rows join
 CI once its own test passes. At most two waivers are accepted.
+
+Equivalence proofs
+------------------
+
+A row whose test passes is then proved equivalent by eqy if
+``dv/mutants/eqy/<id>.eqy`` exists. The proof is limited by processor time,
+never by wall time alone. The runner adds up the processor time of eqy and of
+every process below it, including those that have ended, and stops the proof
+when the sum reaches ``MUTANT_PROOF_LIMIT`` (600 s). Each of those processes
+is also held to that limit by ``ulimit -t``. Four times ``MUTANT_TIMEOUT`` of
+wall time is a backstop, as for the tests. A busy machine therefore makes a
+proof slower but does not change its verdict. A proof that fails, is stopped
+or does not end with every partition proved leaves the row survived, and the
+row's detail says which, with the processor time used. ``run.sh --proofs``
+runs only the rows that have a proof script, with the baselines of their
+tests.
+
+A proof is kept small enough to finish in about a minute of one core, so that
+its limit holds with a wide margin. ``M27.eqy`` proves ``pd_hin_free_list``
+at eight entries, three-bit indexes and three frees a cycle, the widest free
+port that ``pd_hin`` gives it. The faulted default of ``link_addr`` is the same
+line at every size, and the argument that it is never read does not depend on
+the sizes. At the module's default size (256 entries, two frees) the memory
+maps to 300 partitions instead of 52. That proof took 133 s of processor time,
+but its wall time grew with the number of processes waiting for a core, and
+in a CI run on four shared cores it was cut off at a wall-time limit of
+1,800 s with 179 partitions proved. ``M92.eqy`` is unchanged.
+
+Each proof was also run against a faulted copy that its unit test kills, to
+show that it can fail: ``M27.eqy`` against M85 and ``M92.eqy`` against M89
+both ended with partitions not equivalent.
+
+The figures below were taken on an eight-core machine shared with other
+builds and a layout run, and give processor time with wall time in
+parentheses. Alone is eqy on one job at ``nice 5`` with no other run of ours
+beside it, at a load average near 29 from the other work on the machine.
+Under load is the row run by ``run.sh --proofs --jobs 2``, unit test
+included, beside a ``make top-sim`` build and unit benches of ours, at a load
+average of 28 to 35. Two busy cores is the same run with the runner and a
+``make top-sim JOBS=2`` build both held by ``taskset`` to the same two cores.
+The processor time of a proof changes little with the load, while its wall
+time grows with it. The proof at the default size ran alone at a load average
+of 6 to 22, beside short lint runs of ours, and on the two busy cores on two
+jobs, with the build beside it for the first two of its three minutes.
+
+.. list-table:: Equivalence proofs, processor time and wall time
+   :header-rows: 1
+
+   * - Proof
+     - Partitions
+     - Alone
+     - Under load
+     - Two busy cores
+   * - ``M27.eqy``
+     - 52
+     - 18 s (44 s)
+     - 21 s (78 s)
+     - 23 s (47 s)
+   * - ``M92.eqy``
+     - 151
+     - 66 s (115 s)
+     - 81 s (258 s)
+     - 83 s (133 s)
+   * - ``M27.eqy`` at the default size, before this change
+     - 300
+     - 133 s (313 s)
+     - not run
+     - 178 s (177 s)
 
 Results
 -------
@@ -308,7 +377,8 @@ error is reported are allowed. That case kills M81.
 Equivalent
    M27 changes the default of ``link_addr`` in ``pd_hin_free_list``. That value
    is read only where ``link_we`` is set, and the row is proved equivalent by
-   ``dv/mutants/eqy/M27.eqy`` (every partition proved).
+   ``dv/mutants/eqy/M27.eqy`` (every partition proved) at the reduced size
+   given under Equivalence proofs.
 
    M92 changes one reduction in ``unused_rsp`` of ``pd_rsp``, a wire that only
    collects signals the unit does not read and drives nothing.

@@ -1,7 +1,7 @@
 # the default of link_addr is read only where link_we is clear
 # Proved at eight entries, three-bit indexes and three frees a cycle, the widest free port of
-# pd_hin. The fault does not depend on the sizes, and the full tracker list maps to some 300
-# partitions, which take tens of minutes of wall time on a loaded machine.
+# pd_hin, because the fault does not depend on the sizes. At the default size the memory maps
+# to 300 partitions, which ran past half an hour of wall time on four loaded cores.
 [gold]
 read_verilog -sv gold/rtl/hin/pd_hin_free_list.v
 hierarchy -top pd_hin_free_list -chparam DEPTH 8 -chparam IDX_W 3 -chparam FREES 3
