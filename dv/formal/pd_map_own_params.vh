@@ -80,6 +80,18 @@ localparam PD_FWD_W = 16;
 localparam PD_REV_W = 33;
 localparam PD_MAP_CMDS = 2;
 
+// widths at unit ports, as in the release include
+localparam PD_APB_DATA_W = 32;
+localparam PD_CHAN_GRAN_W = 3;
+localparam PD_CMD_W = 3;
+localparam PD_CMD_IDX_W = 3;
+localparam PD_CMD_CNT_W = PD_CMD_IDX_W + 1;
+localparam PD_JOB_STEPS = 5;
+localparam PD_RC_KIND_W = 2;
+localparam PD_RC_CODE_W = 4;
+localparam PD_RC_INDEX_W = 4;
+localparam PD_EPOCH_CNT_W = 16;
+
 // snoop filter, per lane half
 localparam PD_SF_SETS = 1024;
 localparam PD_SF_SET_W = 10;
