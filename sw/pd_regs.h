@@ -344,9 +344,9 @@
 #define PD_QOS_CAP_BG_RESET       64u
 #define PD_QOS_PARK_HOST_RESET    14u
 #define PD_QOS_PARK_BG_RESET      8u
-#define PD_QOS_LOAD_THR_T1_RESET  64u
-#define PD_QOS_LOAD_THR_T2_RESET  128u
-#define PD_QOS_LOAD_THR_T3_RESET  192u
+#define PD_QOS_LOAD_THR_T1_RESET  24u
+#define PD_QOS_LOAD_THR_T2_RESET  48u
+#define PD_QOS_LOAD_THR_T3_RESET  72u
 
 /* cycles within which a sanitize, a release or an add of a dirty block ends while every
    QoS register holds its reset value, whatever the hosts send */

@@ -84,9 +84,9 @@ module pd_csr_qos (
   localparam [PARK_W-1:0] HOST_PARK = 7'd14;
   localparam [PD_CAP_W-1:0] BG_CAP = 9'd64;
   localparam [PARK_W-1:0] BG_PARK = 7'd8;
-  localparam [PD_CAP_W-1:0] THR1 = 9'd64;
-  localparam [PD_CAP_W-1:0] THR2 = 9'd128;
-  localparam [PD_CAP_W-1:0] THR3 = 9'd192;
+  localparam [PD_CAP_W-1:0] THR1 = 9'd24;
+  localparam [PD_CAP_W-1:0] THR2 = 9'd48;
+  localparam [PD_CAP_W-1:0] THR3 = 9'd72;
 
   reg [7:0] weight_q[0:R-1];
   reg [15:0] peak_int_q[0:R-1];
