@@ -1015,6 +1015,110 @@ Each request is stamped at map time with the current epoch bit
 requests of each epoch that have been mapped and have not yet received their AXI
 response.
 
+Completion bounds
+   The figures below bound the time from the cycle ``P`` in which ``PREADY``
+   of a passing ``COMMIT`` write is high to the end of the cycle in which a
+   command's done source is raised. ``RCFG_BUSY`` ensures that no work of an
+   earlier commit is left at ``P``. With ``n`` commands queued,
+   ``COMMIT_DONE`` is raised by the end of cycle ``P + n + 1``, and an add
+   owned of a free block and a clear owner-may-hold are then done.
+
+   The work of the other commands runs one command at a time in queue
+   order, so the work of a command starts when the work of every command
+   queued before it has ended, and its done source is raised when its own
+   work ends. The work of the first command starts by cycle ``P + n + 2``
+   when the commit does not flip the epoch. When it does, the work starts
+   after the drain, which ends no later than 16 cycles after the later of
+   cycle ``P + n + 1`` and the last AXI response (an R beat with
+   ``axi_rlast`` high or a B beat) to a request that a host port accepted
+   before ``P`` and that was issued to AXI.
+
+   .. list-table:: Work of a command
+      :header-rows: 1
+
+      * - Command
+        - Work
+        - Cycles at most
+      * - add sharer
+        - the new sharer's forward entry
+        - 128
+      * - remove sharer
+        - a sweep of the removed host's lines of the block, or of the whole
+          block for the last sharer, then the reverse entry and, for the last
+          sharer, the owner's forward entry
+        - ``S + 128``
+      * - release
+        - a sweep of the whole block, a sanitize, then the reverse entry
+        - ``S + Z + 128``
+      * - add owned of a dirty block
+        - a sanitize, then the reverse entry and the owner's forward entry
+        - ``Z + 128``
+
+   ``SHARE_DONE`` is raised when the work of the last add sharer of the
+   commit ends. The 128 cycles of each command cover its table writes, the
+   hold of a host at the decoder input for a forward entry, and one
+   ``TBL_DATA0`` read served between any two of its steps.
+
+   A sweep takes ``S = K + 21 * (F + m) + (ceil(m / 64) + 1) * E`` cycles at
+   most, where ``F`` is the number of sets in a filter half (1,024), ``m``
+   the number of filter lines that the sweep snoops (lines of the block
+   recorded for any host, or for the removed host only, in both halves
+   together, at most 16,384), and ``E`` the time for which a tracker entry
+   can be held. ``K`` is 21,504 when the filter is clearing the records of a
+   port in reset at the start of the sweep, because that walk finishes
+   first, and 0 otherwise. With the time-out on, ``E`` is
+   ``4 * SF_CTRL.TICK + 64``, whatever the hosts do. With the time-out off,
+   ``E`` is set by the hosts: an entry is held until every snooped host has
+   answered or its port is reset, so a host that never answers, or never
+   returns snoop credits, holds the sweep until its port is reset. The
+   figure assumes that no host request takes a tracker entry while the sweep
+   runs (a write to a shared line recorded for another host, or an eviction
+   from the filter). Such invalidations compete with the sweep for the 64
+   tracker entries, and a write in flight to a line of the block makes the
+   sweep wait for its invalidation. Each of them ends within ``E``, but no
+   figure is given for a sweep that runs beside a stream of them.
+
+   A sanitize takes ``Z = N * I + L + 16`` cycles at most, where ``N`` is the
+   number of lines in a block (2,097,152), ``L`` the longest time from the
+   grant of a zero write to its AXI write response, and ``I`` the interval in
+   cycles that the background requester can count on between its grants.
+   ``I`` is the largest of these terms, from the QoS registers of the
+   background requester (``bg``) and the weights of all five requesters:
+
+   * The sum of ``QOS_WEIGHT`` over the four hosts and ``bg``, divided by
+     ``QOS_WEIGHT`` of ``bg``. Every deficit round gives ``bg`` its weight in
+     grants, and a round lasts at most as many cycles as the sum of the
+     weights, because it makes at least one grant a cycle. When ``bg``
+     has a nonzero ``QOS_GUAR_INT``, the smaller of this term and
+     ``QOS_GUAR_INT / 256`` is taken, because ``bg`` goes first while it is
+     behind its guarantee.
+   * ``QOS_PEAK_INT / 256`` and ``QOS_SUST_INT / 256`` of ``bg``.
+   * ``L`` divided by the smaller of the two ``QOS_CAP`` fields of ``bg``,
+     because a zero write holds its place in the cap until its write
+     response.
+
+   ``I`` is doubled while ``SCRUB_CTRL.EN`` is 1, because scrub reads and
+   zero writes take turns in the background request buffer. The figure
+   holds while no host has a nonzero ``QOS_GUAR_INT``, because the grants of
+   a host behind its guarantee come before the deficit rounds, and while
+   both ``QOS_CAP`` fields and both ``QOS_PARK`` fields of ``bg`` are at
+   least 1. A cap or quota of zero stops the sanitize until it is raised.
+   With every QoS register at its reset value ``I`` is 5 for ``L`` up to 320
+   cycles, so ``Z`` is at most 10,486,096 cycles. The bound that the Sanitize
+   section gives for a release at reset values then leaves 513,776 cycles for
+   the drain and the sweep. At the reset tick of 4,096 a sweep of up to 1,500
+   lines fits in 490,000 of them, even while a port-reset clear walk runs.
+
+   The drain depends on the traffic in flight at ``P``. The requests of the
+   old epoch are those that ``EPOCH_CNT0`` or ``EPOCH_CNT1`` of that epoch
+   counts at ``P``. They are granted under their hosts' QoS registers, and
+   each ends with its AXI response, which a host cannot delay. A read still
+   counts against its host's cap until its data completion is sent, so a
+   host that returns no data credits keeps its cap full, and its buffered
+   requests of the old epoch are not granted until it returns credits or its
+   port is reset. A port reset drops its completions and lets those requests
+   run to completion.
+
 Sanitize
 --------
 
@@ -1052,7 +1156,9 @@ for a release and for an add of a dirty block, from the ``PREADY`` of the
 ``COMMIT`` write to the ``RELEASE_DONE`` or ``DIRTY_ADD_DONE`` event, provided
 no work of an earlier command is left. The bound is five cycles for each of
 the 2,097,152 zero writes plus about 5% for the drain, the filter sweep and the
-last write responses. When software lowers the background weight or cap, or
+last write responses, so it holds when the drain and the filter sweep fit
+in that allowance (see Completion bounds under Reconfiguration). When
+software lowers the background weight or cap, or
 gives the hosts guarantees or more weight, the bound no longer holds and a
 sanitize runs at the share programmed.
 
