@@ -15,6 +15,7 @@ module pd_csr_sva (
     input logic [3:0] perr_count,
     input logic [3:0] perr_room,
     input logic [3:0] perr_taken,
+    input logic       perr_pop,
     input logic       csr_bg_req,
     input logic       bg_csr_done,
     input logic       csr_tel_req,
@@ -94,6 +95,14 @@ module pd_csr_sva (
 
   a_log_room :
   assert property (@(posedge clk) disable iff (!rst_n) perr_taken <= perr_room);
+
+  // a pop frees the head for the events of its own cycle
+  a_log_pop_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perr_room == 4'd8 - perr_count + {3'd0, perr_pop});
+  a_log_count_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 perr_count == $past(perr_count) + $past(perr_taken) - {3'd0, $past(perr_pop)});
 
 endmodule
 
@@ -316,6 +325,7 @@ bind pd_csr pd_csr_sva u_pd_csr_sva (
     .perr_count  (u_perr.count_q),
     .perr_room   (u_perr.room),
     .perr_taken  (u_perr.taken),
+    .perr_pop    (u_perr.pop),
     .csr_bg_req  (csr_bg_req),
     .bg_csr_done (bg_csr_done),
     .csr_tel_req (csr_tel_req),

@@ -24,8 +24,11 @@ module pd_csr_perr (
   reg [CNT_W-1:0] count_q;
   reg lost_q;
 
-  // same-cycle events take consecutive places in host order
-  wire [CNT_W-1:0] room = DEPTH[CNT_W-1:0] - count_q;
+  wire empty = (count_q == {CNT_W{1'b0}});
+  wire pop = log_pop & ~empty;
+
+  // same-cycle events take consecutive places in host order; a pop frees the head for them
+  wire [CNT_W-1:0] room = DEPTH[CNT_W-1:0] - count_q + {{(CNT_W - 1) {1'b0}}, pop};
   reg [CNT_W-1:0] place[0:PD_HOSTS-1];
   reg [PD_HOSTS-1:0] take;
   reg [CNT_W-1:0] taken;
@@ -41,8 +44,6 @@ module pd_csr_perr (
   end
 
   wire dropped = |(hin_perr_vld & ~take) | (|hin_perr_lost);
-  wire empty = (count_q == {CNT_W{1'b0}});
-  wire pop = log_pop & ~empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

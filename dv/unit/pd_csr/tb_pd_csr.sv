@@ -900,6 +900,70 @@ module tb_pd_csr;
     apb(0, a, 32'd0, 4'h0, d, err);
   endtask
 
+  // Fill PERR_LOG to `fill` entries, then present events of ports 1 and 2 in the cycle in
+  // which a PERR_LOG read completes. The read's pop frees one place, so the log has
+  // 9 - fill places for them, taken in port order; an event without a place sets LOST at
+  // the end of that cycle, and the read returns LOST as it was before.
+  task automatic perr_pop_room(input int fill, input string what);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    int room;
+    int lost;
+    logic [15:0] tags[$];
+    int hosts[$];
+    int kinds[$];
+    logic [11:0] kind_before = hin_perr_kind;
+    logic [63:0] tag_before = hin_perr_tag;
+
+    for (int n = 0; n < fill; n++) begin
+      @(negedge clk);
+      hin_perr_vld  = 4'b0001 << (n % 4);
+      hin_perr_kind = {4{3'(n % 5 + 1)}};
+      hin_perr_tag  = {4{16'h6000 + 16'(n)}};
+      tags.push_back(16'h6000 + 16'(n));
+      hosts.push_back(n % 4);
+      kinds.push_back(n % 5 + 1);
+    end
+    @(negedge clk);
+    hin_perr_vld = 4'b0000;
+
+    room = 9 - fill;
+    lost = (room < 2) ? 1 : 0;
+    fork
+      rd(A_PERR_LOG, d, err);
+      begin
+        // the access phase is the second cycle of rd
+        @(negedge clk);
+        @(negedge clk);
+        hin_perr_vld  = 4'b0110;
+        hin_perr_kind = {3'd0, 3'd3, 3'd2, 3'd0};
+        hin_perr_tag  = {16'h0, 16'h7202, 16'h7101, 16'h0};
+        @(negedge clk);
+        hin_perr_vld = 4'b0000;
+      end
+    join
+    check(!err && d == {tags[0], 9'd0, 1'b0, 2'(hosts[0]), 3'(kinds[0]), 1'b1}, $sformatf(
+          "%s: popping read 0x%08h", what, d));
+    void'(tags.pop_front());
+    void'(hosts.pop_front());
+    void'(kinds.pop_front());
+    tags.push_back(16'h7101);
+    hosts.push_back(1);
+    kinds.push_back(2);
+    if (room >= 2) begin
+      tags.push_back(16'h7202);
+      hosts.push_back(2);
+      kinds.push_back(3);
+    end
+    for (int n = 0; n < tags.size(); n++)
+      expect_read(A_PERR_LOG, {tags[n], 9'd0, 1'((n == 0) && (lost != 0)), 2'(hosts[n]),
+                               3'(kinds[n]), 1'b1}, $sformatf("%s: entry %0d", what, n));
+    expect_read(A_PERR_LOG, 0, $sformatf("%s: empty", what));
+    hin_perr_kind = kind_before;
+    hin_perr_tag  = tag_before;
+  endtask
+
   task automatic expect_read(input logic [15:0] a, input logic [31:0] exp, input string what);
     // verilator no_inline_task
     logic [31:0] d;
@@ -2285,6 +2349,12 @@ module tb_pd_csr;
     expect_read(A_PERR_LOG, 0, "PERR_LOG empty after overflow");
     expect_write(A_PORT_ERR, 32'hf, 0, 0, "clear PORT_ERR");
     expect_write(A_FM_STATUS, 32'hf, 0, 0, "clear PROTO_ERR");
+
+    // a pop frees the head for the events of its own cycle
+    perr_pop_room(8, "full log");
+    perr_pop_room(7, "log one short of full");
+    expect_write(A_PORT_ERR, 32'hf, 0, 0, "clear PORT_ERR after pops");
+    expect_write(A_FM_STATUS, 32'hf, 0, 0, "clear PROTO_ERR after pops");
 
     // an event lost inside a port still counts as a protocol error
     @(negedge clk);
