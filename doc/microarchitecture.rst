@@ -848,7 +848,10 @@ Tracker
    ticks since its allocation, and on the tick after ``PD_SF_TO_TICKS`` of
    them the block completes every host state that is not idle and reports
    those hosts on ``sf_to_hosts``, except a host whose response is accepted
-   in that cycle. An entry whose states are all idle, with no translation in
+   in that cycle. The tracker's own mask uses ``hin_port_rst``, which rises a
+   cycle after ``host_ready`` falls, so ``pd_sf`` registers ``host_ready`` of
+   the tick cycle and removes from the report every host whose port was in
+   reset then. A report left with no host is not sent. An entry whose states are all idle, with no translation in
    flight, is released at the earliest three cycles later. The release pick
    of each lane rotates from the entry it released last, so an idle entry
    waits for at most 63 other releases of its lane.
@@ -1394,7 +1397,8 @@ pd_rcfg and pd_csr
    reach zero, then writes each new sharer's forward entry with only that host
    held. ``pd_csr`` decodes the APB address in the setup phase and applies an
    accepted write one cycle after its access phase. The error log takes up
-   to four events a cycle.
+   to four events a cycle, and its room counts the head as free in a cycle in
+   which a ``PERR_LOG`` read pops it.
 
 pd_bg
    The background buffer count rises when a request is sent and falls with

@@ -344,3 +344,40 @@ bind pd_sf_snp pd_sf_snp_sva u_pd_sf_snp_sva (
     .sf_xlt_vld    (sf_xlt_vld),
     .dec_xlt_vld   (dec_xlt_vld)
 );
+
+module pd_sf_to_sva (
+    clk,
+    rst_n,
+    host_ready,
+    sf_to_vld,
+    sf_to_hosts
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int H = PD_HOSTS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [H-1:0] host_ready;
+  input logic sf_to_vld;
+  input logic [H-1:0] sf_to_hosts;
+
+  // a time-out report names no host whose port was in reset at its tick
+  a_to_not_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_to_vld |-> (sf_to_hosts & ~$past(host_ready)) == '0);
+  a_to_names_host :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_to_vld |-> sf_to_hosts != '0);
+
+endmodule
+
+bind pd_sf pd_sf_to_sva u_pd_sf_to_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .host_ready (host_ready),
+    .sf_to_vld  (sf_to_vld),
+    .sf_to_hosts(sf_to_hosts)
+);

@@ -136,6 +136,9 @@ module pd_sf (
   wire [C-1:0] lane_alloc_sweep;
   wire trk_sweep_live;
 
+  wire trk_to_vld;
+  wire [H-1:0] trk_to_hosts;
+
   // walks
   wire walk_go;
   wire [KIND_W-1:0] walk_kind;
@@ -241,8 +244,8 @@ module pd_sf (
       .sf_srsp_bad       (sf_srsp_bad),
       .sf_srsp_bad_id    (sf_srsp_bad_id),
       .csr_sf_tick       (csr_sf_tick),
-      .sf_to_vld         (sf_to_vld),
-      .sf_to_hosts       (sf_to_hosts),
+      .sf_to_vld         (trk_to_vld),
+      .sf_to_hosts       (trk_to_hosts),
       .sf_trk_count      (sf_trk_count),
       .trk_need          (trk_need),
       .trk_queued        (trk_queued),
@@ -316,5 +319,21 @@ module pd_sf (
       .sf_snp_line       (sf_snp_line),
       .sf_snp_take       (sf_snp_take)
   );
+
+  // time-out report
+  // The tracker's report is one cycle after its tick, and its port-reset mask misses the first
+  // cycle of a reset, so a host whose port was in reset at the tick is taken out here.
+  reg [H-1:0] tick_in_rst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_in_rst_q <= {H{1'b1}};
+    end else begin
+      tick_in_rst_q <= ~host_ready;
+    end
+  end
+
+  assign sf_to_hosts = trk_to_hosts & ~tick_in_rst_q;
+  assign sf_to_vld = trk_to_vld && (|sf_to_hosts);
 
 endmodule
