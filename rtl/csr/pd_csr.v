@@ -92,11 +92,12 @@ module pd_csr (
   localparam H = PD_HOSTS;
   localparam R = PD_REQS;
   localparam NDEC = PD_HOSTS * PD_DECS;
-  localparam PARK_W = PD_PARK_W + 1;
+  localparam PARK_W = PD_QOS_PARK_CNT_W;
   localparam TRK_CNT_W = PD_TRK_ID_W + 1;
-  localparam QOS_DATA_W = 29;
-  localparam BG_ADDR_W = 8;
-  localparam TEL_ADDR_W = 10;
+  localparam QOS_DATA_W = PD_QOS_DATA_W;
+  localparam BG_ADDR_W = PD_BG_ADDR_W;
+  localparam TEL_ADDR_W = PD_TEL_REG_ADDR_W;
+  localparam DATA1_W = PD_REV_W - PD_APB_DATA_W;
   localparam [31:0] ID_VALUE = 32'h5044_0001;
 
   input wire clk;
@@ -106,23 +107,23 @@ module pd_csr (
   input wire apb_psel;
   input wire apb_penable;
   input wire apb_pwrite;
-  input wire [15:0] apb_paddr;
-  input wire [31:0] apb_pwdata;
-  input wire [3:0] apb_pstrb;
+  input wire [PD_APB_ADDR_W-1:0] apb_paddr;
+  input wire [PD_APB_DATA_W-1:0] apb_pwdata;
+  input wire [PD_APB_STRB_W-1:0] apb_pstrb;
   /* verilator lint_off UNUSEDSIGNAL */
   // pprot is ignored
-  input wire [2:0] apb_pprot;
+  input wire [PD_APB_PROT_W-1:0] apb_pprot;
   /* verilator lint_on UNUSEDSIGNAL */
-  output reg [31:0] apb_prdata;
+  output reg [PD_APB_DATA_W-1:0] apb_prdata;
   output wire apb_pready;
   output wire apb_pslverr;
 
   // block status and events
-  input wire [1:0] instance_id;
+  input wire [PD_INST_W-1:0] instance_id;
   input wire [H-1:0] host_ready;
   input wire [H-1:0] hin_port_rst;
   input wire [H-1:0] hin_perr_vld;
-  input wire [H*3-1:0] hin_perr_kind;
+  input wire [H*PD_PERR_KIND_W-1:0] hin_perr_kind;
   input wire [H*PD_TAG_W-1:0] hin_perr_tag;
   input wire [H-1:0] hin_perr_lost;
   input wire [H-1:0] bg_err_event;
@@ -135,16 +136,16 @@ module pd_csr (
   output wire irq_fm;
 
   // quality of service and snoop filter settings
-  output wire [R*8-1:0] csr_qos_weight;
-  output wire [R*16-1:0] csr_qos_peak_int;
-  output wire [R*24-1:0] csr_qos_peak_tol;
-  output wire [R*16-1:0] csr_qos_sust_int;
-  output wire [R*24-1:0] csr_qos_sust_tol;
-  output wire [R*16-1:0] csr_qos_guar_int;
-  output wire [R*24-1:0] csr_qos_guar_lim;
+  output wire [R*PD_QOS_WEIGHT_W-1:0] csr_qos_weight;
+  output wire [R*PD_QOS_INT_W-1:0] csr_qos_peak_int;
+  output wire [R*PD_QOS_TOL_W-1:0] csr_qos_peak_tol;
+  output wire [R*PD_QOS_INT_W-1:0] csr_qos_sust_int;
+  output wire [R*PD_QOS_TOL_W-1:0] csr_qos_sust_tol;
+  output wire [R*PD_QOS_INT_W-1:0] csr_qos_guar_int;
+  output wire [R*PD_QOS_TOL_W-1:0] csr_qos_guar_lim;
   output wire [R*PD_CHANS*PD_CAP_W-1:0] csr_qos_cap;
   output wire [R*PD_CHANS*PARK_W-1:0] csr_qos_park;
-  output wire [H*3*PD_CAP_W-1:0] csr_qos_load_thr;
+  output wire [H*PD_LOAD_THRS*PD_CAP_W-1:0] csr_qos_load_thr;
   output reg [PD_SF_TICK_W-1:0] csr_sf_tick;
 
   // shadow decoders, decoder i = host * 4 + d
@@ -155,21 +156,21 @@ module pd_csr (
   output reg [NDEC*PD_HPA_UNIT_W-1:0] csr_dec_base;
   output reg [NDEC*PD_BLK_W-1:0] csr_dec_size;
   output reg [NDEC*PD_DPA_UNIT_W-1:0] csr_dec_dbase;
-  output reg [2:0] csr_chan_gran;
+  output reg [PD_CHAN_GRAN_W-1:0] csr_chan_gran;
 
   // requests to pd_rcfg
   output reg csr_rc_req;
-  output reg [1:0] csr_rc_kind;
-  output reg [31:0] csr_rc_wdata;
+  output reg [PD_RC_KIND_W-1:0] csr_rc_kind;
+  output reg [PD_APB_DATA_W-1:0] csr_rc_wdata;
   output reg [PD_BLK_W-1:0] csr_tbl_index;
   output reg [PD_HOST_W-1:0] csr_tbl_host;
   output reg csr_tbl_sel;
   input wire rcfg_rc_done;
   input wire rcfg_rc_err;
-  input wire [3:0] rcfg_rc_code;
-  input wire [3:0] rcfg_rc_index;
-  input wire [31:0] rcfg_rc_rdata;
-  input wire [PD_REV_W-33:0] rcfg_tbl_data1;
+  input wire [PD_RC_CODE_W-1:0] rcfg_rc_code;
+  input wire [PD_RC_INDEX_W-1:0] rcfg_rc_index;
+  input wire [PD_APB_DATA_W-1:0] rcfg_rc_rdata;
+  input wire [DATA1_W-1:0] rcfg_tbl_data1;
 
   // status from pd_rcfg
   input wire rcfg_init_done;
@@ -180,29 +181,29 @@ module pd_csr (
   input wire rcfg_unshare_done;
   input wire rcfg_dirty_add_done;
   input wire bg_fm_event;
-  input wire [3:0] rcfg_queued;
+  input wire [PD_CMD_CNT_W-1:0] rcfg_queued;
   input wire rcfg_chan_lock;
   input wire rcfg_commit_done;
   input wire rcfg_epoch;
-  input wire [15:0] rcfg_epoch_cnt0;
-  input wire [15:0] rcfg_epoch_cnt1;
+  input wire [PD_EPOCH_CNT_W-1:0] rcfg_epoch_cnt0;
+  input wire [PD_EPOCH_CNT_W-1:0] rcfg_epoch_cnt1;
 
   // forwarded regions
   output reg csr_bg_req;
   output reg csr_bg_we;
   output reg [BG_ADDR_W-1:0] csr_bg_addr;
-  output reg [31:0] csr_bg_wdata;
-  output reg [3:0] csr_bg_strb;
+  output reg [PD_APB_DATA_W-1:0] csr_bg_wdata;
+  output reg [PD_APB_STRB_W-1:0] csr_bg_strb;
   input wire bg_csr_done;
-  input wire [31:0] bg_csr_rdata;
+  input wire [PD_APB_DATA_W-1:0] bg_csr_rdata;
   input wire bg_csr_err;
   output reg csr_tel_req;
   output reg csr_tel_we;
   output reg [TEL_ADDR_W-1:0] csr_tel_addr;
-  output reg [31:0] csr_tel_wdata;
-  output reg [3:0] csr_tel_strb;
+  output reg [PD_APB_DATA_W-1:0] csr_tel_wdata;
+  output reg [PD_APB_STRB_W-1:0] csr_tel_strb;
   input wire tel_csr_done;
-  input wire [31:0] tel_csr_rdata;
+  input wire [PD_APB_DATA_W-1:0] tel_csr_rdata;
   input wire tel_csr_err;
 
   // registers

@@ -1,22 +1,31 @@
 module pd_csr_perr (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [   4-1:0] hin_perr_vld,
-    input wire [ 4*3-1:0] hin_perr_kind,
-    input wire [4*16-1:0] hin_perr_tag,
-    input wire [   4-1:0] hin_perr_lost,
-
-    input  wire        log_pop,
-    output wire [31:0] log_rdata
+    clk,
+    rst_n,
+    hin_perr_vld,
+    hin_perr_kind,
+    hin_perr_tag,
+    hin_perr_lost,
+    log_pop,
+    log_rdata
 );
 
   `include "pd_params.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PD_HOSTS-1:0] hin_perr_vld;
+  input wire [PD_HOSTS*PD_PERR_KIND_W-1:0] hin_perr_kind;
+  input wire [PD_HOSTS*PD_TAG_W-1:0] hin_perr_tag;
+  input wire [PD_HOSTS-1:0] hin_perr_lost;
+
+  input wire log_pop;
+  output wire [PD_APB_DATA_W-1:0] log_rdata;
+
   localparam DEPTH = 8;
   localparam PTR_W = 3;
   localparam CNT_W = 4;
-  localparam ENTRY_W = 3 + PD_HOST_W + PD_TAG_W;
+  localparam ENTRY_W = PD_PERR_KIND_W + PD_HOST_W + PD_TAG_W;
 
   reg [ENTRY_W-1:0] entry_q[0:DEPTH-1];
   reg [PTR_W-1:0] rd_ptr_q;
@@ -68,7 +77,7 @@ module pd_csr_perr (
     for (h = 0; h < PD_HOSTS; h = h + 1) begin
       if (take[h]) begin
         entry_q[wr_ptr_q+place[h][PTR_W-1:0]] <= {
-          hin_perr_tag[h*PD_TAG_W+:PD_TAG_W], h[PD_HOST_W-1:0], hin_perr_kind[h*3+:3]
+          hin_perr_tag[h*PD_TAG_W+:PD_TAG_W], h[PD_HOST_W-1:0], hin_perr_kind[h*PD_PERR_KIND_W+:PD_PERR_KIND_W]
         };
       end
     end

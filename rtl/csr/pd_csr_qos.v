@@ -27,9 +27,9 @@ module pd_csr_qos (
   `include "pd_params.vh"
 
   localparam R = PD_REQS;
-  localparam PARK_W = PD_PARK_W + 1;
+  localparam PARK_W = PD_QOS_PARK_CNT_W;
   localparam SUM_W = PD_CAP_W + 3;
-  localparam DATA_W = 29;
+  localparam DATA_W = PD_QOS_DATA_W;
 
   input wire clk;
   input wire rst_n;
@@ -37,29 +37,29 @@ module pd_csr_qos (
   // addressed register in the access phase: requester 0 to 4, register 0 (QOS_WEIGHT) to 9
   // (QOS_LOAD_THR)
   input wire [PD_SRC_W-1:0] qos_req;
-  input wire [3:0] qos_reg;
+  input wire [PD_QOS_REG_W-1:0] qos_reg;
   input wire [DATA_W-1:0] qos_wdata;
-  input wire [3:0] qos_strb;
-  output reg [31:0] qos_rdata;
+  input wire [PD_APB_STRB_W-1:0] qos_strb;
+  output reg [PD_APB_DATA_W-1:0] qos_rdata;
   output wire [DATA_W-1:0] qos_merged;
-  output reg [3:0] qos_code;
+  output reg [PD_RC_CODE_W-1:0] qos_code;
 
   // accepted write, one cycle after its access phase
   input wire qos_wr;
   input wire [PD_SRC_W-1:0] qos_wr_req;
-  input wire [3:0] qos_wr_reg;
+  input wire [PD_QOS_REG_W-1:0] qos_wr_reg;
   input wire [DATA_W-1:0] qos_wr_data;
 
-  output wire [R*8-1:0] csr_qos_weight;
-  output wire [R*16-1:0] csr_qos_peak_int;
-  output wire [R*24-1:0] csr_qos_peak_tol;
-  output wire [R*16-1:0] csr_qos_sust_int;
-  output wire [R*24-1:0] csr_qos_sust_tol;
-  output wire [R*16-1:0] csr_qos_guar_int;
-  output wire [R*24-1:0] csr_qos_guar_lim;
+  output wire [R*PD_QOS_WEIGHT_W-1:0] csr_qos_weight;
+  output wire [R*PD_QOS_INT_W-1:0] csr_qos_peak_int;
+  output wire [R*PD_QOS_TOL_W-1:0] csr_qos_peak_tol;
+  output wire [R*PD_QOS_INT_W-1:0] csr_qos_sust_int;
+  output wire [R*PD_QOS_TOL_W-1:0] csr_qos_sust_tol;
+  output wire [R*PD_QOS_INT_W-1:0] csr_qos_guar_int;
+  output wire [R*PD_QOS_TOL_W-1:0] csr_qos_guar_lim;
   output wire [R*PD_CHANS*PD_CAP_W-1:0] csr_qos_cap;
   output wire [R*PD_CHANS*PARK_W-1:0] csr_qos_park;
-  output wire [PD_HOSTS*3*PD_CAP_W-1:0] csr_qos_load_thr;
+  output wire [PD_HOSTS*PD_LOAD_THRS*PD_CAP_W-1:0] csr_qos_load_thr;
 
   localparam [3:0] REG_WEIGHT = 4'd0;
   localparam [3:0] REG_PEAK_INT = 4'd1;

@@ -57,7 +57,7 @@ module pd_sf (
   localparam H = PD_HOSTS;
   localparam ID_W = PD_TRK_ID_W;
   localparam PAIRS = H * PD_TRK_ENTRIES;
-  localparam CHAN_GRAN_W = 3;
+  localparam CHAN_GRAN_W = PD_CHAN_GRAN_W;
   localparam COUNT_W = ID_W + 1;
   localparam KIND_W = PD_SF_WALK_W;
 

@@ -45,7 +45,7 @@ module pd_sf_snp (
   localparam H = PD_HOSTS;
   localparam ID_W = PD_TRK_ID_W;
   localparam PAIRS = H * E;
-  localparam CHAN_GRAN_W = 3;
+  localparam CHAN_GRAN_W = PD_CHAN_GRAN_W;
   localparam POOL_LO_W = PD_PLINE_W - PD_BLK_W;
 
   input wire clk;
