@@ -1205,7 +1205,10 @@ module tb_pd_sf;
         if ((model.active[i].open & model.active[i].sent) != 0) lower++;
       end
       upper = model.active.size();
-      foreach (model.done[i]) if (model.done[i].resolved > cycle - RELEASE_WINDOW) upper++;
+      // a sweep entry may wait for its translation long after the reference resolved it
+      foreach (model.done[i])
+      if (model.done[i].resolved > cycle - RELEASE_WINDOW || (model.done[i].sweep && sweep_on))
+        upper++;
       check(int'(sf_trk_count) >= lower && int'(sf_trk_count) <= upper, $sformatf(
             "sf_trk_count %0d, reference between %0d and %0d", sf_trk_count, lower, upper));
     end
@@ -1766,6 +1769,7 @@ module tb_pd_sf;
     if (run("full_other_lane")) test_full_other_lane();
     if (run("evict_all_held")) test_evict_all_held();
     if (run("timeout")) test_timeout();
+    if (run("timeout_port_reset")) test_timeout_port_reset();
     if (run("evict_parked_write")) test_evict_parked_write();
     if (run("owner_may_hold")) test_owner_may_hold();
     if (run("own_entry_wake")) test_own_entry_wake();

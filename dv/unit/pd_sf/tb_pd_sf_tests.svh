@@ -412,6 +412,70 @@
     drain("no time-out");
   endtask
 
+  // directed: a port reset whose first cycle falls 2 cycles before to 2 cycles after the tick
+  // that times out the snoop it owes; a host in reset at the tick is not counted, and a tick
+  // whose only missing answer was owed by a port in reset reports no time-out
+  task automatic test_timeout_port_reset();
+    // verilator no_inline_task
+    localparam int TICK = 40;
+    line_t line;
+    int seq;
+    int entry;
+    int until_tick;
+    int timeouts0;
+    bit found;
+    phase = "time-out port reset";
+    for (int offset = -2; offset <= 2; offset++) begin
+      int lane = (offset + 2) % LANES;
+      reset_dut(0, TICK, 1);
+      line = block_line(lane, BLK_PLAIN, rand_offset());
+      read_by(lane, line, 4'b0010);
+      host_mode(1, 0, 1, 4, 0, 0);
+      to_cycle = -1;
+      to_hosts_seen = '0;
+      timeouts0 = n_timeouts;
+      seq = send(lane, 0, PD_LOP_WR, line);
+
+      // find the tick at which the write's entry times out; the tracker is the only place
+      // that holds the tick phase
+      entry = -1;
+      found = 0;
+      for (int waited = 0; waited < 8 * TICK && !found; waited++) begin
+        tick();
+        if (entry < 0)
+          for (int e = 0; e < PD_TRK_ENTRIES; e++) if (u_dut.u_trk.alloc_q[e]) entry = e;
+        if (entry >= 0 && u_dut.u_trk.age_q[entry] == 2'd3 && !u_dut.u_trk.tick_q) begin
+          until_tick = TICK - int'(u_dut.u_trk.tick_cnt_q) + 1;
+          if (until_tick >= 3) found = 1;
+        end
+      end
+      check(found, $sformatf("time-out port reset offset %0d: the entry never aged", offset));
+
+      // the first cycle of the reset is until_tick + offset cycles ahead
+      idle(until_tick + offset - 1);
+      rst_req[1] = 1;
+      idle(8);
+      check(n_timeouts - timeouts0 == int'(offset > 0), $sformatf(
+            "time-out port reset offset %0d: %0d time-outs reported, expected %0d",
+            offset,
+            n_timeouts - timeouts0,
+            int'(offset > 0)
+            ));
+      if (offset > 0)
+        check(to_hosts_seen == 4'b0010, $sformatf(
+              "time-out port reset offset %0d: hosts %b, expected 0010", offset, to_hosts_seen));
+      wait_done(seq, 400);
+      check(reqs[seq].state == ST_DONE, $sformatf(
+            "time-out port reset offset %0d: the write still waits", offset));
+      $display("time-out port reset offset %0d: %0d time-outs, hosts %b", offset,
+               n_timeouts - timeouts0, to_hosts_seen);
+      rst_req[1] = 0;
+      host_mode(1, 60, 1, 12, 0, 0);
+      idle(4);
+      drain("time-out port reset");
+    end
+  endtask
+
   // directed: a write held in pd_haz behind host 0's read meets the eviction
   // of its line and issues only after host 0 answers
   task automatic test_evict_parked_write();
