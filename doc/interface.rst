@@ -1064,10 +1064,10 @@ Completion bounds
    the number of filter lines that the sweep snoops (lines of the block
    recorded for any host, or for the removed host only, in both halves
    together, at most 16,384), and ``E`` the time for which a tracker entry
-   can be held. ``K`` is 21,504 when the filter is clearing the records of a
-   port in reset at the start of the sweep, because that walk finishes
+   can be held. ``K`` is ``21 * F`` when the filter is clearing the records
+   of a port in reset at the start of the sweep, because that walk finishes
    first, and 0 otherwise. With the time-out on, ``E`` is
-   ``4 * SF_CTRL.TICK + 64``, whatever the hosts do. With the time-out off,
+   ``4 * SF_CTRL.TICK + 96``, whatever the hosts do. With the time-out off,
    ``E`` is set by the hosts: an entry is held until every snooped host has
    answered or its port is reset, so a host that never answers, or never
    returns snoop credits, holds the sweep until its port is reset. The
@@ -1107,7 +1107,8 @@ Completion bounds
    cycles, so ``Z`` is at most 10,486,096 cycles. The bound that the Sanitize
    section gives for a release at reset values then leaves 513,776 cycles for
    the drain and the sweep. At the reset tick of 4,096 a sweep of up to 1,500
-   lines fits in 490,000 of them, even while a port-reset clear walk runs.
+   lines takes at most 486,508 of them, even while a port-reset clear walk
+   runs.
 
    The drain depends on the traffic in flight at ``P``. The requests of the
    old epoch are those that ``EPOCH_CNT0`` or ``EPOCH_CNT1`` of that epoch
@@ -1158,9 +1159,9 @@ no work of an earlier command is left. The bound is five cycles for each of
 the 2,097,152 zero writes plus about 5% for the drain, the filter sweep and the
 last write responses, so it holds when the drain and the filter sweep fit
 in that allowance (see Completion bounds under Reconfiguration). When
-software lowers the background weight or cap, or
-gives the hosts guarantees or more weight, the bound no longer holds and a
-sanitize runs at the share programmed.
+software lowers the background weight or cap, or gives the hosts guarantees
+or more weight, the bound no longer holds and a sanitize runs at the share
+programmed.
 
 A zero write answered with ``axi_bresp`` other than OKAY still counts as done
 for its line. It adds one to ``SAN_ERR.COUNT`` and records its pool block in
