@@ -1068,15 +1068,16 @@ Completion bounds
    of a port in reset at the start of the sweep, because that walk finishes
    first, and 0 otherwise. With the time-out on, ``E`` is
    ``4 * SF_CTRL.TICK + 96``, whatever the hosts do. With the time-out off,
-   ``E`` is set by the hosts: an entry is held until every snooped host has
-   answered or its port is reset, so a host that never answers, or never
-   returns snoop credits, holds the sweep until its port is reset. The
-   figure assumes that no host request takes a tracker entry while the sweep
-   runs (a write to a shared line recorded for another host, or an eviction
-   from the filter). Such invalidations compete with the sweep for the 64
-   tracker entries, and a write in flight to a line of the block makes the
-   sweep wait for its invalidation. Each of them ends within ``E``, but no
-   figure is given for a sweep that runs beside a stream of them.
+   ``E`` is set by the hosts, because an entry is held until every snooped
+   host has answered or its port is reset. A host that never answers, or
+   never returns snoop credits, then holds the sweep until its port is
+   reset. The figure assumes that no host request takes a tracker entry
+   while the sweep runs (a write to a shared line recorded for another host,
+   or an eviction from the filter). Such invalidations compete with the
+   sweep for the 64 tracker entries, and a write in flight to a line of the
+   block makes the sweep wait for its invalidation. Each of them ends within
+   ``E``, but no figure is given for a sweep that runs beside a stream of
+   them.
 
    A sanitize takes ``Z = N * I + L + 16`` cycles at most, where ``N`` is the
    number of lines in a block (2,097,152), ``L`` the longest time from the
