@@ -119,7 +119,7 @@ module pd_csr (
   output wire apb_pslverr;
 
   // block status and events
-  input wire [PD_INST_W-1:0] instance_id;
+  input wire [PD_INSTANCE_W-1:0] instance_id;
   input wire [H-1:0] host_ready;
   input wire [H-1:0] hin_port_rst;
   input wire [H-1:0] hin_perr_vld;

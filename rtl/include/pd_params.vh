@@ -224,27 +224,7 @@ localparam PD_TEL_WORDS = 128;
 localparam PD_TEL_ADDR_W = 7;
 localparam PD_TEL_IDX_W = PD_TEL_LANE_W + PD_TEL_ADDR_W;
 localparam PD_TEL_CNT_W = 16;
-// widths at the register-file and snoop-filter ports
-localparam PD_APB_ADDR_W = 16;
-localparam PD_APB_DATA_W = 32;
-localparam PD_APB_STRB_W = PD_APB_DATA_W / 8;
-localparam PD_APB_PROT_W = 3;
-localparam PD_INST_W = 2;
-localparam PD_CHAN_GRAN_W = 3;
-localparam PD_PERR_KIND_W = 3;
-localparam PD_RC_KIND_W = 2;
-localparam PD_RC_CODE_W = 4;
-localparam PD_RC_INDEX_W = 4;
-localparam PD_CMD_IDX_W = 3;
-localparam PD_CMD_CNT_W = PD_CMD_IDX_W + 1;
-localparam PD_EPOCH_CNT_W = 16;
-localparam PD_QOS_WEIGHT_W = 8;
-localparam PD_QOS_INT_W = 16;
-localparam PD_QOS_TOL_W = 24;
-localparam PD_QOS_PARK_CNT_W = PD_PARK_W + 1;
+// widths at the register-file ports
 localparam PD_QOS_REG_W = 4;
 localparam PD_QOS_DATA_W = 29;
-localparam PD_LOAD_THRS = 3;
-localparam PD_BG_ADDR_W = 8;
-localparam PD_TEL_REG_ADDR_W = 10;
 /* verilator lint_on UNUSEDPARAM */
