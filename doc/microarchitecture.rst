@@ -865,9 +865,11 @@ Tracker
    them the block completes every host state that is not idle and reports
    those hosts on ``sf_to_hosts``, except a host whose response is accepted
    in that cycle. The tracker's own mask uses ``hin_port_rst``, which rises a
-   cycle after ``host_ready`` falls, so ``pd_sf`` registers ``host_ready`` of
-   the tick cycle and removes from the report every host whose port was in
-   reset then. A report left with no host is not sent. An entry whose states are all idle, with no translation in
+   cycle after ``host_ready`` falls, and its report leaves a cycle after the
+   tick, in the cycle the registers count it. ``pd_sf`` removes from the
+   report every host whose ``host_ready`` is low in that cycle, and a report
+   left with no host is not sent. An entry whose states are all idle, with no
+   translation in
    flight, is released at the earliest three cycles later. The release pick
    of each lane rotates from the entry it released last, so an idle entry
    waits for at most 63 other releases of its lane.

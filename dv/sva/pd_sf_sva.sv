@@ -365,10 +365,10 @@ module pd_sf_to_sva (
   input logic sf_to_vld;
   input logic [H-1:0] sf_to_hosts;
 
-  // a time-out report names no host whose port was in reset at its tick
+  // a time-out report names no host whose port is in reset in the cycle it is counted
   a_to_not_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sf_to_vld |-> (sf_to_hosts & ~$past(host_ready)) == '0);
+      sf_to_vld |-> (sf_to_hosts & ~host_ready) == '0);
   a_to_names_host :
   assert property (@(posedge clk) disable iff (!rst_n) sf_to_vld |-> sf_to_hosts != '0);
 

@@ -321,19 +321,9 @@ module pd_sf (
   );
 
   // time-out report
-  // The tracker's report is one cycle after its tick, and its port-reset mask misses the first
-  // cycle of a reset, so a host whose port was in reset at the tick is taken out here.
-  reg [H-1:0] tick_in_rst_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_in_rst_q <= {H{1'b1}};
-    end else begin
-      tick_in_rst_q <= ~host_ready;
-    end
-  end
-
-  assign sf_to_hosts = trk_to_hosts & ~tick_in_rst_q;
+  // The tracker reports a tick one cycle late, in the cycle the registers count it, and
+  // a port reset that starts in that cycle must still take its host out of the report.
+  assign sf_to_hosts = trk_to_hosts & host_ready;
   assign sf_to_vld = trk_to_vld && (|sf_to_hosts);
 
 endmodule
