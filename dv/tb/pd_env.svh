@@ -219,7 +219,7 @@ class pd_env;
 
   function void qos_reset();
     for (int h = 0; h < HOSTS; h++) begin
-      load_thr[h] = '{9'd64, 9'd128, 9'd192};
+      load_thr[h] = '{9'd24, 9'd48, 9'd72};
       regulated[h] = 0;
       peak_int[h] = 0;
       sust_int[h] = 0;

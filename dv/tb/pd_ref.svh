@@ -881,6 +881,15 @@ class pd_err_ref;
     report(LOG_FM, make(EK_SNP_TIMEOUT, int'(hosts), 4, 0, '0));
   endfunction
 
+  // A tick of the snoop time-out with acknowledgments of the hosts in missing outstanding. A host
+  // whose port is in reset in the cycle of the tick is neither counted nor named, and a tick that
+  // names nobody is no event. Returns the hosts whose SF_TO_CNT counts.
+  function bit [3:0] timeout_tick(bit [3:0] missing, bit [3:0] in_reset);
+    bit [3:0] counted = missing & ~in_reset;
+    if (counted != 0) timeout_event(counted);
+    return counted;
+  endfunction
+
   // an entry read at the head is the earliest held entry with its content, and no earlier entry of its
   // source may be passed over, because only the order among sources is free
   function string take(int g, pd_err_rec r);

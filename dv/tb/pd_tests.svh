@@ -124,6 +124,9 @@ class pd_tests;
       "perr_pop": t_perr_pop();
       "perr_pass": t_perr_pass();
       "write_event": t_write_event();
+      "load_reset": t_load_reset();
+      "perr_pop_full": t_perr_pop_full();
+      "sf_timeout_port_reset": t_sf_timeout_port_reset();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();

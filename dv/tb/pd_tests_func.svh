@@ -400,7 +400,7 @@ task t_csr();
     rd_check(hreg(h, O_QOS_GUAR_LIM), 0, 32'hFF_FFFF);
     rd_check(hreg(h, O_QOS_CAP), 32'h0030_0030, 32'h01FF_01FF);
     rd_check(hreg(h, O_QOS_PARK), 32'h000E_000E, 32'h007F_007F);
-    rd_check(hreg(h, O_QOS_LOAD_THR), 32'h0C02_0040, 32'h1FF7_FDFF);
+    rd_check(hreg(h, O_QOS_LOAD_THR), QOS_LOAD_THR_RESET, 32'h1FF7_FDFF);
     rd_check(hreg(h, O_HOST_IRQ_STATUS), 0, 32'h1);
     rd_check(hreg(h, O_HOST_IRQ_ENABLE), 0, 32'h1);
     rd_check(hreg(h, O_HOST_IRQ_MASK), 0, 32'h1);
@@ -423,7 +423,7 @@ task t_csr();
       rd_check(hreg(h, regs[i]), v & masks[i]);
       wr(hreg(h, regs[i]), 0);
     end
-    wr(hreg(h, O_QOS_LOAD_THR), 32'h0C02_0040);
+    wr(hreg(h, O_QOS_LOAD_THR), QOS_LOAD_THR_RESET);
   end
 
   // byte strobes
@@ -731,6 +731,7 @@ endtask
 // the environment must see a corrupted read, a corrupted write and an access outside the owned blocks
 task t_sb_selfcheck();
   bit [51:0] a;
+  bit [8:0] t1;
   int chan;
   bit [39:0] axi;
   bit [10:0] pb;
@@ -780,12 +781,71 @@ task t_sb_selfcheck();
   void'(req(0, OP_WR, a, rng.line()));
   drain();
 
+  t1 = env.load_thr[0][0];
   env.load_thr[0][0] = 9'd0;
   void'(req(0, OP_RD, a));
   drain();
-  env.load_thr[0][0] = 9'd64;
+  env.load_thr[0][0] = t1;
   pd_log::check_caught(1, "wrong load indicator");
   pd_log::expecting = 0;
   void'(req(0, OP_RD, a));
   drain();
+endtask
+
+// at reset thresholds and caps, host 0's load alone shows every level on its data completions
+task t_load_reset();
+  pd_host hp = env.host[0];
+  int n = 2 * QOS_CAP_RESET;
+  int expect_seen[4] = '{0, 0, 0, 0};
+  int prior[4];
+  int checks, exact, wait_n;
+  start();
+  std_setup(8);
+  env.gen[0].set_pm = 0;
+  for (int h = 0; h < HOSTS; h++) rd_check(hreg(h, O_QOS_LOAD_THR), QOS_LOAD_THR_RESET);
+
+  // one completion at a time, each seeing the count before it leaves, n down to 1
+  hold_reads(n);
+  for (int k = n; k >= 1; k--) expect_seen[env.load_level(0, k)]++;
+  for (int v = 0; v < 4; v++)
+    pd_log::check(expect_seen[v] != 0, $sformatf("the model's reset thresholds give no completion at load %0d", v));
+  prior = env.load_seen[0];
+  checks = env.load_checks[0];
+  exact = env.load_exact[0];
+  hp.dc_period = 12;
+  hp.hold_dc = 0;
+  wait_n = 0;
+  while (hp.outst.num() != 0 && wait_n < 20 * n + 2000) begin
+    cycles(10);
+    wait_n += 10;
+  end
+  hp.dc_period = 0;
+  $display("%0d reads released one at a time: loads %0d %0d %0d %0d, expected %0d %0d %0d %0d", n,
+           env.load_seen[0][0] - prior[0], env.load_seen[0][1] - prior[1], env.load_seen[0][2] - prior[2],
+           env.load_seen[0][3] - prior[3], expect_seen[0], expect_seen[1], expect_seen[2], expect_seen[3]);
+  for (int v = 0; v < 4; v++)
+    pd_log::check(env.load_seen[0][v] - prior[v] == expect_seen[v], $sformatf(
+                  "%0d completions with load %0d, expected %0d", env.load_seen[0][v] - prior[v], v, expect_seen[v]));
+  pd_log::check(env.load_checks[0] - checks == n && env.load_exact[0] - exact == n,
+                "load indicator checks were not exact for every completion");
+
+  // back to back while the count falls, each against the count exactly three cycles before it
+  env.load_late_min = 3;
+  env.load_late_max = 3;
+  hold_reads(n);
+  prior = env.load_seen[0];
+  checks = env.load_checks[0];
+  exact = env.load_exact[0];
+  hp.hold_dc = 0;
+  wait_n = 0;
+  while (hp.outst.num() != 0 && wait_n < 2000) begin
+    cycles(1);
+    wait_n++;
+  end
+  $display("%0d reads released at once: loads %0d %0d %0d %0d, %0d of %0d checks exact", n,
+           env.load_seen[0][0] - prior[0], env.load_seen[0][1] - prior[1], env.load_seen[0][2] - prior[2],
+           env.load_seen[0][3] - prior[3], env.load_exact[0] - exact, env.load_checks[0] - checks);
+  for (int v = 0; v < 4; v++)
+    pd_log::check(env.load_seen[0][v] - prior[v] != 0, $sformatf("no completion with load %0d in the burst", v));
+  pd_log::check(env.load_checks[0] - checks == n, $sformatf("%0d of %0d completions checked", env.load_checks[0] - checks, n));
 endtask

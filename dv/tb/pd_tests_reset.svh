@@ -328,3 +328,146 @@ task t_port_reset_snp_offset();
   rst_others_check(u);
   sf_quiet_check();
 endtask
+
+// Snoop time-out against a port reset
+
+localparam int SPTO_TICK = 64;
+
+longint spto_send0;
+longint spto_tick0;
+longint spto_lag;
+
+// irq_fm rises spto_lag cycles after the cycle of a status event. A reserved opcode seen at the
+// port in cycle T is a PROTO_ERR event of cycle T + 1.
+task spto_lag_measure();
+  pd_txn t;
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_PROTO_ERR);
+  wr(R_FM_IRQ_STATUS, 32'h3FF);
+  t = req(3, OP_RSVD, 52'h0);
+  irq_watch(env.now + 30);
+  wait_done(t);
+  pd_log::check(irq_rise >= 0, "no PROTO_ERR interrupt for a reserved opcode");
+  spto_lag = irq_rise - (t.send_cycle + 1);
+  $display("irq_fm rises %0d cycles after the cycle of its event", spto_lag);
+  wr(R_FM_IRQ_STATUS, 32'h3FF);
+  wr(R_PORT_ERR, 32'hF);
+  spec_perr_empty(1);
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_SNP_TIMEOUT);
+endtask
+
+// Host 3 writes a line that the hosts in silent have read and never answer for. With trial set,
+// host u's port reset is asserted off cycles from the tick at which the time-out is due; a
+// round without a trial finds that tick. Writes are sent a whole number of ticks after the first,
+// so every round has the same phase against the tick.
+task spto_round(bit [3:0] silent, bit trial, int u, int off, string what);
+  bit [34:0] k = shared_line(int'(rng.below(2)));
+  pd_txn reads[$];
+  pd_txn w;
+  longint send, due, rst_at, seen, acked;
+  bit [3:0] counted;
+  bit [31:0] d;
+  int n;
+  for (int h = 0; h < HOSTS; h++) if (silent[h]) reads.push_back(rd_line(h, k));
+  wait_all(reads);
+  for (int h = 0; h < HOSTS; h++) env.host[h].silent = silent[h];
+  wr(R_FM_IRQ_STATUS, 32'h3FF);
+  for (int h = 0; h < HOSTS; h++) wr(R_SF_TO_CNT + 16'(4 * h), 0);
+
+  send = env.now + 4;
+  if (spto_send0 >= 0)
+    send += (longint'(SPTO_TICK) - (send - spto_send0) % longint'(SPTO_TICK)) % longint'(SPTO_TICK);
+  due = spto_send0 >= 0 ? spto_tick0 + (send - spto_send0) : -1;
+  rst_at = due + longint'(off);
+  if (trial && due < 0) pd_log::err("a trial round before the tick is known");
+  while (env.now < send - 1) cycles(1);
+  w = wr_line(3, k);
+  fork
+    irq_watch(send + longint'(8 * SPTO_TICK));
+    if (trial) begin
+      while (env.now < rst_at - 1) cycles(1);
+      env.host[u].reset_req = 1;
+      cycles(1);
+      pd_log::check(env.host[u].rst_assert_cycle == rst_at, $sformatf(
+                    "%s: port reset asserted in cycle %0d, planned %0d", what, env.host[u].rst_assert_cycle, rst_at));
+    end
+  join
+  wait_done(w, 5000);
+  pd_log::check(w.send_cycle == send, $sformatf("%s: write sent in cycle %0d, planned %0d", what, w.send_cycle, send));
+  seen = irq_rise >= 0 ? irq_rise - spto_lag : -1;
+
+  // the port is in reset at the tick from its first cycle on
+  counted = env.err_ref.timeout_tick(silent, trial && rst_at <= due ? 4'(1 << u) : 4'h0);
+  if (spto_send0 < 0) begin
+    spto_send0 = send;
+    spto_tick0 = seen;
+    due = seen;
+    pd_log::check(seen >= 0, "no time-out in the first round");
+  end
+  $display("%s: write sent %0d, time-out due %0d, port reset %0d, SNP_TIMEOUT seen %0d, write at memory %0d", what,
+           send, due, trial ? rst_at : -1, seen, w.w_cycle);
+  if (counted != 0) pd_log::check(seen == due, $sformatf("%s: time-out in cycle %0d, due in %0d", what, seen, due));
+  else pd_log::check(seen < 0, $sformatf("%s: SNP_TIMEOUT raised in cycle %0d with every missing host in reset", what, seen));
+  for (int h = 0; h < HOSTS; h++) begin
+    sf_to_cnt(h, n);
+    pd_log::check(n == int'(counted[h]), $sformatf("%s: SF_TO_CNT[%0d] is %0d, expected %0d", what, h, n, counted[h]));
+  end
+  rd(R_FM_IRQ_STATUS, d);
+  pd_log::check(d[FM_SNP_TIMEOUT] == (counted != 0), $sformatf("%s: FM_IRQ_STATUS.SNP_TIMEOUT %0d, expected %0d", what,
+                                                               d[FM_SNP_TIMEOUT], counted != 0));
+
+  // the write waits for every snoop until the time-out or the reset answers it
+  acked = -1;
+  for (int h = 0; h < HOSTS; h++)
+    if (silent[h]) begin
+      longint a = trial && h == u && rst_at <= due ? rst_at : due;
+      if (a > acked) acked = a;
+    end
+  pd_log::check(w.w_cycle >= acked, $sformatf("%s: write at memory in cycle %0d, before its last snoop was answered in %0d",
+                                              what, w.w_cycle, acked));
+
+  // the failed hosts are reset
+  for (int h = 0; h < HOSTS; h++) if (silent[h] && !env.host[h].in_reset) env.host[h].reset_req = 1;
+  cycles(20);
+  for (int h = 0; h < HOSTS; h++)
+    if (silent[h]) begin
+      env.host[h].silent = 0;
+      env.host[h].release_req = 1;
+    end
+  for (int h = 0; h < HOSTS; h++) if (silent[h]) wait_port_up(h);
+  logs_expect_some(int'(counted != 0), what);
+endtask
+
+// every log against the model, with n entries in all, and the model emptied with the logs so a
+// mismatch is reported in its own round only
+task logs_expect_some(int want, string what);
+  int n;
+  cycles(400);
+  logs_check(1, n);
+  pd_log::check(n == want, $sformatf("%s: %0d log entries read, expected %0d", what, n, want));
+  for (int g = 0; g <= LOG_FM; g++) env.err_ref.sync(g);
+endtask
+
+task t_sf_timeout_port_reset();
+  int offs[9] = '{-8, -3, -2, -1, 0, 1, 2, 3, 8};
+  start();
+  sf_setup(2);
+  spto_lag_measure();
+  sf_tick(SPTO_TICK);
+  spto_send0 = -1;
+  spto_round(4'b0010, 0, 0, 0, "first time-out");
+
+  // host 1 alone silent; a round without a reset before each keeps the tick checked
+  foreach (offs[i]) begin
+    spto_round(4'b0010, 0, 0, 0, $sformatf("control before offset %0d", offs[i]));
+    spto_round(4'b0010, 1, 1, offs[i], $sformatf("host 1 reset %0d cycles from the tick", offs[i]));
+  end
+
+  // hosts 1 and 2 silent and one of them reset, so the tick still times out the other
+  for (int off = -1; off <= 1; off++)
+    for (int u = 1; u <= 2; u++) begin
+      spto_round(4'b0110, 0, 0, 0, $sformatf("control before host %0d at offset %0d", u, off));
+      spto_round(4'b0110, 1, u, off, $sformatf("hosts 1 and 2 silent, host %0d reset %0d cycles from the tick", u, off));
+    end
+  drain();
+  sf_quiet_check(4'b0110);
+endtask

@@ -413,6 +413,7 @@ int cov_full_at_pop;
 int cov_source_drop;
 int cov_late_pass;
 int cov_lost_read;
+int cov_pop_room;
 
 function bit [31:0] perr_entry(perr_event_t e);
   return {e.tag, 9'h0, 1'b0, 2'(e.port), e.source == SRC_REQ ? 3'd3 : 3'd5, 1'b1};
@@ -426,6 +427,9 @@ function bit [31:0] perr_step(longint c, bit read);
   int room = PERR_DEPTH - perr_model_log.size();
   bit lost = perr_model_drop_late;
   bit drop = 0;
+
+  // a read that pops the head frees its place for this cycle's events
+  if (read && perr_model_log.size() != 0) room++;
 
   for (int p = 0; p < HOSTS; p++) begin
     int held = 0;
@@ -444,6 +448,7 @@ function bit [31:0] perr_step(longint c, bit read);
       perr_model_port_err[p] = 1;
       if (c > e.cycle + 1) cov_late_pass++;
       if (room > 0) begin
+        if (read && perr_model_log.size() == PERR_DEPTH) cov_pop_room++;
         taken.push_back(perr_entry(e));
         room--;
       end else begin
@@ -648,6 +653,58 @@ task t_perr_pop();
            cov_read_take, cov_read_empty_take, cov_full_at_pop);
   pd_log::check(cov_read_take != 0 && cov_read_empty_take != 0 && cov_full_at_pop != 0,
                 "a read never met the log taking events, on an empty log and on a full one");
+endtask
+
+// A full PERR_LOG popped by a read in the cycle its events arrive
+
+task t_perr_pop_full();
+  perr_plan_t plan[$];
+  int kept0, drops0, next;
+  start();
+  perr_drain("reset");
+  kept0 = cov_pop_room;
+  drops0 = cov_full_at_pop;
+
+  // every set of ports passing an event in the cycle of the pop, on a full log and on one place free
+  for (int fill = PERR_DEPTH; fill >= PERR_DEPTH - 1; fill--)
+    for (int ports = 1; ports < 16; ports++) begin
+      plan.delete();
+      plan.push_back('{-1, 0, 4});
+      perr_plan_ports(plan, 4'(ports), SRC_REQ, 3);
+      perr_round_plan(fill, plan, $sformatf("fill %0d, ports %b passed at the pop", fill, 4'(ports)));
+    end
+
+  // the cycle before and after the pop, and events on both sides of it
+  for (int off = 2; off <= 4; off++) begin
+    plan.delete();
+    plan.push_back('{-1, 0, 4});
+    perr_plan_ports(plan, 4'b0101, SRC_REQ, off);
+    if (off == 3) perr_plan_ports(plan, 4'b1010, SRC_REQ, off + 1);
+    perr_round_plan(PERR_DEPTH, plan, $sformatf("full log, events passed %0d cycles after the pop", off - 3));
+  end
+
+  // a pop every other cycle against an event of every port each cycle
+  plan.delete();
+  for (int r = 2; r <= 10; r += 2) plan.push_back('{-1, 0, r});
+  for (int off = 0; off < 10; off++) perr_plan_ports(plan, 4'hF, SRC_REQ, off);
+  perr_round_plan(PERR_DEPTH, plan, "full log, four events a cycle, reads every other cycle");
+
+  // random rounds from a full log
+  for (int round = 0; round < 16; round++) begin
+    plan.delete();
+    next = 2 + int'(rng.below(2));
+    while (next < 10) begin
+      plan.push_back('{-1, 0, next});
+      next += 2 + int'(rng.below(3));
+    end
+    for (int off = 0; off < 8; off++) perr_plan_ports(plan, 4'(rng.next()), SRC_REQ, off);
+    perr_round_plan(PERR_DEPTH, plan, $sformatf("full log, random round %0d", round));
+  end
+
+  $display("events kept in the place a pop freed %0d, dropped beyond it %0d", cov_pop_room - kept0,
+           cov_full_at_pop - drops0);
+  pd_log::check(cov_pop_room - kept0 >= 30 && cov_full_at_pop - drops0 >= 30,
+                "too few events met a pop of a full log");
 endtask
 
 // An event dropped because its port passes another source's
