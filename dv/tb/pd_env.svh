@@ -141,6 +141,14 @@ class pd_env;
   bit last_w_san;
   longint n_san_w;
 
+  // completion bounds of reconfiguration: registers as written, shared requests that may take a
+  // tracker entry, lines of each block that hosts read as shared, and zero write latency
+  bit [31:0] reg_val[bit [15:0]];
+  longint n_sh_live;
+  bit [3:0] rec_keys[bit [10:0]][bit [34:0]];
+  longint san_w_at[bit [34:0]];
+  longint san_lat_max;
+
   // scrub reads and write-backs, error logs and the interrupts they raise
   pd_scrub_ref scrub_ref;
   pd_err_ref err_ref;
@@ -211,6 +219,9 @@ class pd_env;
     scrub_ref.reset();
     err_ref.clear();
     touched.delete();
+    reg_val.delete();
+    rec_keys.delete();
+    san_w_at.delete();
     qos_reset();
     b_leave.delete();
     b_leave_late.delete();
@@ -233,6 +244,7 @@ class pd_env;
   function void note_reg_write(bit [15:0] addr, bit [31:0] data);
     int h;
     bit [7:0] off;
+    reg_val[addr] = data;
     if (addr < R_HOST_BASE || addr >= R_BG_BASE) return;
     h = int'((addr - R_HOST_BASE) >> 8);
     off = addr[7:0];
@@ -517,6 +529,7 @@ class pd_env;
     void'(uncertain.delete(k));
     lines_by_host[4]++;
     n_san_w++;
+    san_w_at[k] = now;
     return 1;
   endfunction
 
@@ -524,6 +537,10 @@ class pd_env;
     last_progress = now;
     if (resp != 2'b00 && !injected) pd_log::err($sformatf("axi%0d: zero write to %h answered %0d", c, addr, resp));
     if (resp != 2'b00) err_ref.line_event(EK_WRITE_ERR, 4, 2 + c, ref_model.pool_line(c, addr));
+    if (san_w_at.exists(pd_ref::key_of(c, addr))) begin
+      if (now - san_w_at[pd_ref::key_of(c, addr)] > san_lat_max) san_lat_max = now - san_w_at[pd_ref::key_of(c, addr)];
+      void'(san_w_at.delete(pd_ref::key_of(c, addr)));
+    end
     ref_model.san_ack(pd_ref::key_of(c, addr));
   endfunction
 
@@ -619,10 +636,12 @@ class pd_env;
     bit [36:0] k = own_key(t);
     pd_host hp = host[t.host];
     int last = ref_model.hist_last(t.key);
+    if (!t.either) n_sh_live++;
     if (t.op == OP_RD) begin
       t.exp_dc = 1;
       t.cacheable = 1;
       t.ver_send = last;
+      rec_keys[t.pool_block][t.key] |= 4'(1 << t.host);
 
       // poison comes only from the line, because racing reads of one line are not told apart at AXI
       t.exp_poison = mem[t.chan].bad_line(t.axi_addr);

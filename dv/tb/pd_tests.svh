@@ -225,6 +225,9 @@ class pd_tests;
         pd_log::err($sformatf("commit refused with code %0d index %0d, expected acceptance", d[11:8], d[15:12]));
         return;
       end
+
+      // PREADY was high in the cycle before the write returned
+      rb_commit(env.now - 1);
       wait_commit_done();
       env.ref_model.commit_apply();
       env.touched.delete();

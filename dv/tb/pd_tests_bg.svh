@@ -1156,6 +1156,7 @@ task t_bg_reset_release();
   release_block(pb, 0);
   san_watch(pb, t0, "release", done_at);
   bound_check("release", t0, done_at, irq_fm_rose);
+  rb_done(FM_RELEASE_DONE, "release at reset QoS");
   rd(R_FM_IRQ_STATUS, d);
   pd_log::check(d[FM_RELEASE_DONE] && !d[FM_DIRTY_ADD_DONE],
                 $sformatf("FM_IRQ_STATUS %h after a release, expected RELEASE_DONE alone", d));
@@ -1208,6 +1209,7 @@ task t_bg_reset_dirty_add();
   check_rev_state(pb, BLK_SANITIZING);
   san_watch(pb, t0, "dirty_add", done_at, FM_DIRTY_ADD_DONE);
   bound_check("dirty_add", t0, done_at, irq_fm_rose);
+  rb_done(FM_DIRTY_ADD_DONE, "dirty add at reset QoS");
 
   // the bit is W1C: a write of the other bits leaves it, a write of 1 clears it and irq_fm falls
   rd(R_FM_IRQ_STATUS, d);

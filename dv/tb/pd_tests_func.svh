@@ -485,6 +485,7 @@ task t_csr();
   // interrupts
   wr(R_FM_IRQ_ENABLE, 32'h2);
   commit();
+  rb_done(FM_COMMIT_DONE, "empty commit");
   rd_check(R_FM_IRQ_STATUS, 32'h2, 32'h1FF);
   cycles(2);
   pd_log::check(vif.irq_fm == 1, "irq_fm low with COMMIT_DONE pending");
@@ -550,6 +551,18 @@ task t_csr();
   end
   wr(R_TBL_ADDR, {15'h0, 1'b0, 2'b0, 2'd2, 1'b0, 11'd77});
   rd_check(R_TBL_DATA0, 0, 32'h3FFF);
+
+  // COMMIT_DONE within the bound for one to eight queued adds
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_COMMIT_DONE);
+  for (int n = 1; n <= 8; n++) begin
+    rb_quiet();
+    for (int i = 0; i < n; i++) map_cmd(map_word(i % HOSTS, 11'(200 + 8 * n + i), alloc_pool()));
+    commit();
+    rb_done(FM_COMMIT_DONE, $sformatf("commit of %0d adds", n));
+  end
+  wr(R_FM_IRQ_ENABLE, 32'h0);
+  wr(R_FM_IRQ_STATUS, 32'h3FF);
+  pd_log::check(rb_checked == 9, $sformatf("%0d commit bounds checked, expected 9", rb_checked));
 endtask
 
 task t_rst_global();

@@ -125,6 +125,7 @@ task t_dirty_reuse();
   check_rev_state(pb, BLK_DIRTY);
   bg_enable();
   set_dec(1, 0, std_dec(1));
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_DIRTY_ADD_DONE);
   map_cmd(map_word(1, std_hblk(1, 0), pb));
   commit(0);
   check_rev_state(pb, BLK_SANITIZING);
@@ -136,6 +137,7 @@ task t_dirty_reuse();
   foreach (early[i]) pd_log::check(early[i].exp_status == ST_ACC_ERR, "read of a block being sanitized expected to succeed");
   san_progress();
   wait_rcfg_done();
+  rb_done(FM_DIRTY_ADD_DONE, "dirty add");
   check_tables(pb);
   foreach (dpa[i]) void'(req(1, OP_RD, env.ref_model.hpa_of(1, 0, {std_hblk(1, 0), dpa[i][26:0]})));
   drain();
@@ -242,6 +244,7 @@ task t_release_inflight();
     foreach (late[i]) if (!late[i].either && late[i].exp_status == ST_ACC_ERR) n++;
     pd_log::check(n > 10, $sformatf("only %0d requests sent after the release took effect", n));
   end
+  rb_done(FM_RELEASE_DONE, "release with writes in flight");
   check_irq(FM_RELEASE_DONE);
   check_tables(pb);
   $display("writes in flight %0d, requests cut off and refused %0d of %0d", wr_ts.size(), env.n_either_refused,
@@ -393,6 +396,7 @@ task t_unshare_regulated();
   foreach (after[i]) pd_log::check(after[i].exp_status == ST_ACC_ERR, "read after the removal expected to succeed");
   foreach (keys[i])
     pd_log::check(snoops_of(1, keys[i], from) != 0, $sformatf("removed sharer never snooped for line %h it read", keys[i]));
+  rb_done(FM_UNSHARE_DONE, "remove sharer behind a regulator");
   check_irq(FM_UNSHARE_DONE);
   check_tables(pb);
   wr(hreg(1, O_QOS_SUST_INT), 0);
@@ -427,6 +431,7 @@ task t_unshare_last();
   for (int h = 1; h < HOSTS; h++) begin
     cycles(1500);
     remove_sharer(h, pb);
+    rb_done(FM_UNSHARE_DONE, $sformatf("host %0d leaves under traffic", h));
     check_irq(FM_UNSHARE_DONE);
     check_tables(pb);
     for (int k = 0; k < HOSTS; k++) std_traffic(k);
@@ -434,6 +439,19 @@ task t_unshare_last();
   pd_log::check(env.ref_model.rev_state[pb] == BLK_OWNED, "model does not hold the block as owned");
   cycles(3000);
   drain();
+
+  // with no traffic beside it the sweep has its bound: host 1 shares the block again and leaves it
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_UNSHARE_DONE | 32'h1 << FM_SHARE_DONE);
+  rb_quiet();
+  add_sharer(1, sh_hblk(1, 0), pb);
+  rb_done(FM_SHARE_DONE, "host 1 shares the block again");
+  foreach (keys[i]) for (int h = 0; h < 2; h++) void'(rd_line(h, keys[i]));
+  drain();
+  rb_quiet();
+  remove_sharer(1, pb);
+  rb_done(FM_UNSHARE_DONE, "the last sharer leaves with no traffic");
+  check_tables(pb);
+  pd_log::check(rb_checked >= 2, "the quiet share and removal were not checked against their bounds");
   sf_quiet_check();
 endtask
 
@@ -459,7 +477,9 @@ task t_rcfg_random();
     case (rng.below(4))
       0: begin
         bit [10:0] pb;
+        rcfg_measure(FM_COMMIT_DONE);
         add_owned(h, pb);
+        rb_done(FM_COMMIT_DONE, $sformatf("phase %0d: add owned", phase));
         owned_blocks.push_back(pb);
         $display("[%0d] phase %0d: host %0d owns pool block %0d", env.now, phase, h, pb);
       end
@@ -471,8 +491,10 @@ task t_rcfg_random();
             cands.push_back(11'(b));
         if (cands.size() == 0) continue;
         pb = cands[rng.below(cands.size())];
+        rcfg_measure(FM_SHARE_DONE);
         map_cmd(map_word(h, next_hblk(h), pb, MAP_ADD_SHARER));
         commit();
+        rb_done(FM_SHARE_DONE, $sformatf("phase %0d: add sharer", phase));
         $display("[%0d] phase %0d: host %0d shares pool block %0d", env.now, phase, h, pb);
       end
       2: begin
@@ -484,7 +506,9 @@ task t_rcfg_random();
             cands.push_back(11'(b));
         if (cands.size() == 0) continue;
         pb = cands[rng.below(cands.size())];
+        rcfg_measure(FM_UNSHARE_DONE);
         remove_sharer(h, pb);
+        rb_done(FM_UNSHARE_DONE, $sformatf("phase %0d: remove sharer", phase));
         $display("[%0d] phase %0d: host %0d leaves pool block %0d", env.now, phase, h, pb);
       end
       default: begin
@@ -492,7 +516,9 @@ task t_rcfg_random();
         for (int b = 0; b < 2048; b++)
           if (env.ref_model.rev_state[b] == BLK_SHARED && env.ref_model.fwd_omh[env.ref_model.rev_owner[b]][hblk_of(int'(env.ref_model.rev_owner[b]), 11'(b))]) begin
             pb = 11'(b);
+            rcfg_measure(FM_COMMIT_DONE);
             clear_omh(pb);
+            rb_done(FM_COMMIT_DONE, $sformatf("phase %0d: clear owner-may-hold", phase));
             $display("[%0d] phase %0d: owner-may-hold of pool block %0d cleared", env.now, phase, pb);
             break;
           end
@@ -515,7 +541,14 @@ task t_rcfg_random();
   cycles(3000);
   drain();
   $display("requests cut off by a commit %0d, of which refused %0d", env.n_either_done, env.n_either_refused);
+  $display("completion bounds checked %0d, commands with no bound in the specification %0d", rb_checked, rb_no_figure);
   sf_quiet_check();
+endtask
+
+// the done source of the next command alone is enabled, with irq_fm low
+task rcfg_measure(int src);
+  wr(R_FM_IRQ_ENABLE, 32'h1 << src);
+  rb_quiet();
 endtask
 
 // the environment must see each fault of a sanitize or a cut-off that the design could make
@@ -1260,4 +1293,266 @@ task t_err_route_selfcheck();
   env.ref_model.rev_hvalid[pb][2] = 0;
   env.ref_model.rev_hblk[pb][2] = 0;
   env.err_ref.keep_events = 0;
+endtask
+
+// Completion bounds of the reconfiguration commands
+
+localparam longint RB_WORK = 128;
+localparam longint RB_DRAIN = 16;
+localparam longint RB_FILTER_SETS = 1024;
+localparam longint RB_SWEEP_STEP = 21;
+localparam longint RB_CLEAR_WALK = 21504;
+localparam longint RB_FILTER_LINES = 16384;
+
+// The specification does not show the grant of a zero write at the ports, so L is taken as the
+// longest W beat to write response seen plus the idle device-added latency limit.
+localparam longint RB_GRANT_TO_W = 24;
+
+longint rb_rises[$];
+bit rb_watching;
+longint rb_p = -1;
+int rb_n;
+bit [31:0] rb_cmds[$];
+bit [2:0] rb_state0[$];
+bit [3:0] rb_sharers0[$];
+pd_txn rb_old[$];
+longint rb_live0;
+bit rb_port_reset;
+int rb_checked;
+int rb_no_figure;
+
+// irq_fm rises and port resets, watched from the first commit on
+task rb_watch();
+  bit last = 0;
+  forever begin
+    @(negedge vif.clk);
+    #4;
+    if (vif.irq_fm === 1'b1 && !last) rb_rises.push_back(env.now);
+    last = vif.irq_fm === 1'b1;
+    if (rb_p >= 0 && (vif.host_rst_n !== 4'hF || vif.host_ready !== 4'hF)) rb_port_reset = 1;
+  end
+endtask
+
+function bit [31:0] rb_reg(bit [15:0] a, bit [31:0] reset_value);
+  return env.reg_val.exists(a) ? env.reg_val[a] : reset_value;
+endfunction
+
+// a commit passed with PREADY in cycle p: its commands, the tables before it and the host requests
+// accepted before it
+function void rb_commit(longint p);
+  if (!rb_watching) begin
+    rb_watching = 1;
+    fork
+      rb_watch();
+    join_none
+  end
+  rb_p = p;
+  rb_cmds = env.ref_model.cmd_q;
+  rb_n = rb_cmds.size();
+  rb_state0.delete();
+  rb_sharers0.delete();
+  foreach (rb_cmds[i]) begin
+    bit [10:0] pb = rb_cmds[i][10:0];
+    bit [3:0] sharers = 0;
+    for (int h = 0; h < HOSTS; h++) sharers[h] = env.ref_model.rev_hvalid[pb][h];
+    sharers[env.ref_model.rev_owner[pb]] = 0;
+    rb_state0.push_back(env.ref_model.rev_state[pb]);
+    rb_sharers0.push_back(sharers);
+  end
+  rb_old.delete();
+  for (int h = 0; h < HOSTS; h++) begin
+    int tag;
+    if (env.host[h].outst.first(tag))
+      do if (env.host[h].outst[tag].send_cycle < p) rb_old.push_back(env.host[h].outst[tag]);
+      while (env.host[h].outst.next(tag));
+    foreach (env.host[h].dropped[i]) if (env.host[h].dropped[i].send_cycle < p) rb_old.push_back(env.host[h].dropped[i]);
+  end
+  rb_live0 = env.n_sh_live;
+  rb_port_reset = vif.host_rst_n !== 4'hF || vif.host_ready !== 4'hF;
+endfunction
+
+// The last AXI response to a request accepted before the commit, -1 when none went to AXI, or -2
+// when one is not known. A shared read may be matched to another read of its line, so its
+// completion, which follows its data, stands for its response.
+function longint rb_old_last();
+  longint last = -1;
+  foreach (rb_old[i]) begin
+    pd_txn t = rb_old[i];
+    longint c;
+    if (t.refused) continue;
+    if (t.op == OP_RD && t.shared) begin
+      if (!t.exp_dc) continue;
+      c = t.done_cycle;
+    end else begin
+      if (!t.axi_seen) continue;
+      c = t.op == OP_RD ? t.r_cycle : t.b_cycle;
+    end
+    if (c < 0) return -2;
+    if (c > last) last = c;
+  end
+  return last;
+endfunction
+
+// a sweep of the lines recorded for the hosts in mask, or -1 with the reason
+function longint rb_sweep(bit [10:0] pb, bit [3:0] mask, ref string why);
+  longint tick = longint'(rb_reg(R_SF_CTRL, SF_TICK_RESET) & 32'hFFFF);
+  longint m = 0;
+  longint e, k;
+  bit [34:0] key;
+  if (tick == 0) begin
+    why = "the time-out is off, so the hosts set the sweep time";
+    return -1;
+  end
+  if (env.n_sh_live != rb_live0) begin
+    why = $sformatf("%0d shared requests ran beside the sweep", env.n_sh_live - rb_live0);
+    return -1;
+  end
+
+  // every filter line of the block was allocated by a read of it
+  if (env.rec_keys.exists(pb) && env.rec_keys[pb].first(key))
+    do if ((env.rec_keys[pb][key] & mask) != 0) m++; while (env.rec_keys[pb].next(key));
+  if (m > RB_FILTER_LINES) m = RB_FILTER_LINES;
+  e = 4 * tick + 64;
+  k = rb_port_reset ? RB_CLEAR_WALK : 0;
+  return k + RB_SWEEP_STEP * (RB_FILTER_SETS + m) + ((m + 63) / 64 + 1) * e;
+endfunction
+
+// a sanitize at the share programmed for the background requester, or -1 with the reason
+function longint rb_sanitize(ref string why);
+  bit [15:0] bg = R_BG_BASE;
+  bit [31:0] cap = rb_reg(bg + O_QOS_CAP, 32'h0040_0040);
+  bit [31:0] park = rb_reg(bg + O_QOS_PARK, 32'h0008_0008);
+  real w_sum = 0.0;
+  real w_bg = real'(rb_reg(bg + O_QOS_WEIGHT, 1) & 32'hFF);
+  real guar = real'(rb_reg(bg + O_QOS_GUAR_INT, 0) & 32'hFFFF) / 256.0;
+  real l, i, t;
+  int cap_min = int'(cap[8:0]) < int'(cap[24:16]) ? int'(cap[8:0]) : int'(cap[24:16]);
+  for (int h = 0; h < HOSTS; h++) begin
+    w_sum += real'(rb_reg(hreg(h, O_QOS_WEIGHT), 1) & 32'hFF);
+    if ((rb_reg(hreg(h, O_QOS_GUAR_INT), 0) & 32'hFFFF) != 0) begin
+      why = $sformatf("host %0d has a guarantee", h);
+      return -1;
+    end
+  end
+  if (cap_min == 0 || park[6:0] == 0 || park[22:16] == 0) begin
+    why = "a background cap or park quota is zero";
+    return -1;
+  end
+  if (env.san_lat_max == 0) begin
+    why = "no zero write answered";
+    return -1;
+  end
+  w_sum += w_bg;
+  l = real'(env.san_lat_max + RB_GRANT_TO_W);
+  i = w_sum / w_bg;
+  if (guar != 0.0 && guar < i) i = guar;
+  t = real'(rb_reg(bg + O_QOS_PEAK_INT, 0) & 32'hFFFF) / 256.0;
+  if (t > i) i = t;
+  t = real'(rb_reg(bg + O_QOS_SUST_INT, 0) & 32'hFFFF) / 256.0;
+  if (t > i) i = t;
+  t = l / real'(cap_min);
+  if (t > i) i = t;
+  if (rb_reg(R_SCRUB_CTRL, 32'h0040_0000) & 32'h1) i = 2.0 * i;
+  return longint'($ceil(real'(BLOCK_LINES) * i + l + 16.0));
+endfunction
+
+function int rb_source(bit [2:0] op, bit [2:0] state0);
+  case (op)
+    MAP_ADD_SHARER: return FM_SHARE_DONE;
+    MAP_REMOVE_SHARER: return FM_UNSHARE_DONE;
+    MAP_RELEASE: return FM_RELEASE_DONE;
+    MAP_ADD_OWNED: return state0 == BLK_DIRTY ? FM_DIRTY_ADD_DONE : FM_COMMIT_DONE;
+    default: return FM_COMMIT_DONE;
+  endcase
+endfunction
+
+// The latest end of the cycle in which source src is first raised after the last commit (the last
+// add sharer for SHARE_DONE), or -1 with the reason when the specification gives no figure.
+function longint rb_bound(int src, ref string why);
+  longint x = rb_p + longint'(rb_n) + 1;
+  longint start, found = -1;
+  bit flip = 0;
+  if (src == FM_COMMIT_DONE) return x;
+  foreach (rb_cmds[i]) if (rb_cmds[i][30:28] inside {MAP_ADD_SHARER, MAP_REMOVE_SHARER, MAP_RELEASE}) flip = 1;
+  if (flip) begin
+    longint last = rb_old_last();
+    if (last == -2) begin
+      why = "the AXI response of a request of the old epoch is not known";
+      return -1;
+    end
+    start = (last > x ? last : x) + RB_DRAIN + 1;
+  end else start = x + 1;
+
+  // the work of each command after the one before it
+  foreach (rb_cmds[i]) begin
+    bit [2:0] op = rb_cmds[i][30:28];
+    bit [10:0] pb = rb_cmds[i][10:0];
+    int h = int'(rb_cmds[i][25:24]);
+    longint work, s, z;
+    int s_src = rb_source(op, rb_state0[i]);
+    if (s_src == FM_COMMIT_DONE) continue;
+    case (op)
+      MAP_ADD_SHARER: work = RB_WORK;
+      MAP_REMOVE_SHARER: begin
+        s = rb_sweep(pb, rb_sharers0[i] == 4'(1 << h) ? 4'hF : 4'(1 << h), why);
+        work = s < 0 ? -1 : s + RB_WORK;
+      end
+      MAP_RELEASE: begin
+        s = rb_sweep(pb, 4'hF, why);
+        z = rb_sanitize(why);
+        work = s < 0 || z < 0 ? -1 : s + z + RB_WORK;
+      end
+      default: begin
+        z = rb_sanitize(why);
+        work = z < 0 ? -1 : z + RB_WORK;
+      end
+    endcase
+    if (work < 0) return -1;
+    if (s_src == src) begin
+      found = start + work;
+      if (src != FM_SHARE_DONE) return found;
+    end
+    start += work + 1;
+  end
+  if (found < 0) why = "no command of the commit raises it";
+  return found;
+endfunction
+
+// the cycle before the first rise of irq_fm after the last commit, or -1
+function longint rb_seen();
+  foreach (rb_rises[i]) if (rb_rises[i] > rb_p) return rb_rises[i] - 1;
+  return -1;
+endfunction
+
+// Source src is raised after the last commit, and the first rise of irq_fm after the commit comes
+// from it. Its cycle must lie inside the bound; the rise is awaited until two cycles past the bound.
+task rb_done(int src, string what);
+  string why = "";
+  longint bound = rb_bound(src, why);
+  longint limit = bound >= 0 ? bound + 2 : env.now + 1000;
+  longint seen;
+  while (rb_seen() < 0 && env.now <= limit) cycles(1);
+  seen = rb_seen();
+  if (bound < 0) begin
+    rb_no_figure++;
+    $display("%s: done %0d cycles after the commit, the specification gives no bound (%s)", what, seen - rb_p, why);
+    pd_log::check(seen >= 0, $sformatf("%s: irq_fm did not rise after the commit", what));
+    return;
+  end
+  rb_checked++;
+  if (seen < 0) begin
+    pd_log::err($sformatf("%s: irq_fm did not rise within the bound of %0d cycles", what, bound - rb_p));
+    return;
+  end
+  $display("%s: done %0d cycles after the commit, bound %0d (%0.4f of it)", what, seen - rb_p, bound - rb_p,
+           real'(seen - rb_p) / real'(bound - rb_p));
+  pd_log::check(seen <= bound, $sformatf("%s: done source raised %0d cycles after the commit, bound %0d", what,
+                                         seen - rb_p, bound - rb_p));
+endtask
+
+// irq_fm low before a commit whose done source is measured
+task rb_quiet();
+  wr(R_FM_IRQ_STATUS, 32'h3FF);
+  cycles(3);
+  pd_log::check(vif.irq_fm == 0, "irq_fm high before a measured commit");
 endtask

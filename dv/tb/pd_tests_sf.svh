@@ -586,6 +586,7 @@ task t_sf_omh();
   env.mem[0].hold_ar = 0;
   env.mem[1].hold_ar = 0;
   wait_rcfg_done();
+  rb_done(FM_SHARE_DONE, "two add sharers behind a read held at memory");
   rd_check(R_FM_IRQ_STATUS, 32'h1 << FM_SHARE_DONE, 32'h1 << FM_SHARE_DONE);
   wr(R_FM_IRQ_STATUS, 32'h1 << FM_SHARE_DONE);
   for (int h = 0; h < HOSTS; h++) std_traffic(h);
