@@ -146,6 +146,7 @@ class pd_env;
   bit [31:0] reg_val[bit [15:0]];
   longint n_sh_live;
   bit [3:0] rec_keys[bit [10:0]][bit [34:0]];
+  longint rec_when[bit [10:0]][bit [34:0]];
   longint san_w_at[bit [34:0]];
   longint san_lat_max;
 
@@ -221,6 +222,7 @@ class pd_env;
     touched.delete();
     reg_val.delete();
     rec_keys.delete();
+    rec_when.delete();
     san_w_at.delete();
     qos_reset();
     b_leave.delete();
@@ -642,6 +644,7 @@ class pd_env;
       t.cacheable = 1;
       t.ver_send = last;
       rec_keys[t.pool_block][t.key] |= 4'(1 << t.host);
+      rec_when[t.pool_block][t.key] = now;
 
       // poison comes only from the line, because racing reads of one line are not told apart at AXI
       t.exp_poison = mem[t.chan].bad_line(t.axi_addr);

@@ -1321,6 +1321,9 @@ bit rb_port_reset;
 int rb_checked;
 int rb_no_figure;
 
+// commit cycle of the last sweep seen to end, by pool block times 8 plus host (4 for the whole block)
+longint rb_swept[int];
+
 // irq_fm rises and port resets, watched from the first commit on
 task rb_watch();
   bit last = 0;
@@ -1408,13 +1411,37 @@ function longint rb_sweep(bit [10:0] pb, bit [3:0] mask, ref string why);
     return -1;
   end
 
-  // every filter line of the block was allocated by a read of it
+  // Every filter line of the block was allocated by a read of it. A sweep that has ended leaves only
+  // lines read after its commit, because older reads had drained before it began.
   if (env.rec_keys.exists(pb) && env.rec_keys[pb].first(key))
-    do if ((env.rec_keys[pb][key] & mask) != 0) m++; while (env.rec_keys[pb].next(key));
+    do
+      if ((env.rec_keys[pb][key] & mask) != 0 && env.rec_when[pb][key] >= rb_swept_since(pb, mask)) m++;
+    while (env.rec_keys[pb].next(key));
   if (m > RB_FILTER_LINES) m = RB_FILTER_LINES;
   e = 4 * tick + 64;
   k = rb_port_reset ? RB_CLEAR_WALK : 0;
   return k + RB_SWEEP_STEP * (RB_FILTER_SETS + m) + ((m + 63) / 64 + 1) * e;
+endfunction
+
+function longint rb_swept_since(bit [10:0] pb, bit [3:0] mask);
+  longint since = rb_swept.exists(int'(pb) * 8 + 4) ? rb_swept[int'(pb) * 8 + 4] : 0;
+  for (int h = 0; h < HOSTS; h++)
+    if (mask == 4'(1 << h) && rb_swept.exists(int'(pb) * 8 + h) && rb_swept[int'(pb) * 8 + h] > since)
+      since = rb_swept[int'(pb) * 8 + h];
+  return since;
+endfunction
+
+// the sweep of the first command of the last commit that raises src has ended
+function void rb_sweep_ended(int src);
+  foreach (rb_cmds[i]) begin
+    bit [2:0] op = rb_cmds[i][30:28];
+    int pb = int'(rb_cmds[i][10:0]);
+    int h = int'(rb_cmds[i][25:24]);
+    if (rb_source(op, rb_state0[i]) != src || !(op inside {MAP_REMOVE_SHARER, MAP_RELEASE})) continue;
+    if (op == MAP_RELEASE || rb_sharers0[i] == 4'(1 << h)) rb_swept[pb * 8 + 4] = rb_p;
+    else rb_swept[pb * 8 + h] = rb_p;
+    return;
+  end
 endfunction
 
 // a sanitize at the share programmed for the background requester, or -1 with the reason
@@ -1533,6 +1560,7 @@ task rb_done(int src, string what);
   longint seen;
   while (rb_seen() < 0 && env.now <= limit) cycles(1);
   seen = rb_seen();
+  if (seen >= 0) rb_sweep_ended(src);
   if (bound < 0) begin
     rb_no_figure++;
     $display("%s: done %0d cycles after the commit, the specification gives no bound (%s)", what, seen - rb_p, why);
