@@ -874,13 +874,6 @@ class pd_err_ref;
     report(LOG_FM, make(kind, info, src, 1, {14'h0, pline, 6'h0}));
   endfunction
 
-  function void timeout_event(bit [3:0] hosts);
-    events++;
-    by_kind[EK_SNP_TIMEOUT]++;
-    if (keep_events) keep(EK_SNP_TIMEOUT, int'(hosts), 4, 0);
-    report(LOG_FM, make(EK_SNP_TIMEOUT, int'(hosts), 4, 0, '0));
-  endfunction
-
   // A tick of the snoop time-out with acknowledgments of the hosts in missing outstanding. A host
   // whose port is in reset in the cycle of the tick is neither counted nor named, and a tick that
   // names nobody is no event. Returns the hosts whose SF_TO_CNT counts.
@@ -888,6 +881,13 @@ class pd_err_ref;
     bit [3:0] counted = missing & ~in_reset;
     if (counted != 0) timeout_event(counted);
     return counted;
+  endfunction
+
+  function void timeout_event(bit [3:0] hosts);
+    events++;
+    by_kind[EK_SNP_TIMEOUT]++;
+    if (keep_events) keep(EK_SNP_TIMEOUT, int'(hosts), 4, 0);
+    report(LOG_FM, make(EK_SNP_TIMEOUT, int'(hosts), 4, 0, '0));
   endfunction
 
   // an entry read at the head is the earliest held entry with its content, and no earlier entry of its
