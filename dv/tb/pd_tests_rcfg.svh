@@ -1301,7 +1301,6 @@ localparam longint RB_WORK = 128;
 localparam longint RB_DRAIN = 16;
 localparam longint RB_FILTER_SETS = 1024;
 localparam longint RB_SWEEP_STEP = 21;
-localparam longint RB_CLEAR_WALK = 21504;
 localparam longint RB_FILTER_LINES = 16384;
 
 // The specification does not show the grant of a zero write at the ports, so L is taken as the
@@ -1418,8 +1417,8 @@ function longint rb_sweep(bit [10:0] pb, bit [3:0] mask, ref string why);
       if ((env.rec_keys[pb][key] & mask) != 0 && env.rec_when[pb][key] >= rb_swept_since(pb, mask)) m++;
     while (env.rec_keys[pb].next(key));
   if (m > RB_FILTER_LINES) m = RB_FILTER_LINES;
-  e = 4 * tick + 64;
-  k = rb_port_reset ? RB_CLEAR_WALK : 0;
+  e = 4 * tick + 96;
+  k = rb_port_reset ? RB_SWEEP_STEP * RB_FILTER_SETS : 0;
   return k + RB_SWEEP_STEP * (RB_FILTER_SETS + m) + ((m + 63) / 64 + 1) * e;
 endfunction
 
