@@ -117,6 +117,9 @@ class pd_tests;
       "p99_scrub": t_p99_scrub();
       "bg_selfcheck": t_bg_selfcheck();
       "apb_rst": t_apb_rst();
+      "load_reset": t_load_reset();
+      "perr_pop_full": t_perr_pop_full();
+      "sf_timeout_port_reset": t_sf_timeout_port_reset();
       "perr_full": t_perr_full();
       "w1c_event": t_w1c_event();
       "san_err_clear": t_san_err_clear();
@@ -223,6 +226,9 @@ class pd_tests;
         pd_log::err($sformatf("commit refused with code %0d index %0d, expected acceptance", d[11:8], d[15:12]));
         return;
       end
+
+      // PREADY was high in the cycle before the write returned
+      rb_commit(env.now - 1);
       wait_commit_done();
       env.ref_model.commit_apply();
       env.touched.delete();
