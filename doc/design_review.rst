@@ -510,3 +510,110 @@ tag.
        256 of each in flight) and ``unit-pd_mem_ids`` (exactly 64), and the
        top-level ``all_hosts`` (seed 2) and ``write_flood`` (11), which
        failed at 64 IDs before the fix.
+
+Review of the proofs, the reset settings and the memory side
+------------------------------------------------------------
+
+A read of the tree and a clean-clone run of CI found proofs that stop short of
+the events they are about, a reset setting that the reset caps make
+unreachable, a memory protocol case the specification left open, three small
+rule differences, a planted-fault verdict that depended on the machine's load,
+literal port widths, and documents that kept the record of earlier trees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - The coherence proof (depth 10) never reaches a shared write leaving
+       for memory after its snoops, nor an eviction, and the ownership proof
+       (depth 34) never reaches a request passing the map check, so their
+       main assertions are not exercised. The order proof never reaches a
+       queued request's recheck.
+     - medium
+     - Every harness carries cover statements for the events its assertions
+       are about, and ``make formal`` fails on a cover not reached within the
+       proof's bound (see Paide-PMC formal proofs).
+     - ``make formal`` (cover tasks of every proof)
+   * - V2
+     - The reset load thresholds (64, 128, 192) sit above what the reset caps
+       allow a host (96 out), so load alone never shows levels 2 and 3 after
+       reset.
+     - low
+     - ``QOS_LOAD_THR`` resets to 24, 48 and 72, a quarter, a half and three
+       quarters of the reset caps.
+     - top-level ``load_reset`` (levels 0 to 3 at reset settings), ``csr``
+       and ``unit-pd_csr`` (reset values)
+   * - V3
+     - The specification did not say what the block does with an R or B beat
+       it never asked for. Such a beat was taken as a response, freeing an ID
+       in flight or completing a request early.
+     - medium
+     - An R beat whose ID is not outstanding or whose ``axi_rlast`` is low,
+       and a B beat whose ID is not outstanding, are accepted and dropped,
+       and logged as ``MEM_PROTO`` to the fabric manager. ``pd_mem`` keeps a
+       flop per ID for what is outstanding at the port.
+     - top-level ``mem_proto`` (seeds 140 and 141, stray beats of every kind
+       on both channels in live traffic), ``unit-pd_mem`` and
+       ``unit-pd_mem_ids`` (unasked beats), ``unit-pd_bg_log``, the drop
+       assertions of the ``pd_mem`` checker
+   * - V4
+     - ``PERR_LOG`` dropped an event that met a read popping the head of a
+       full log, where the error logs keep it.
+     - low
+     - A pop frees its place for the events of the same cycle.
+     - top-level ``perr_pop_full``, ``perr_pop``, and the full-log cases of
+       ``unit-pd_csr``
+   * - V5
+     - A snoop time-out that fires in the first cycle of a port reset counted
+       in ``SF_TO_CNT`` and raised ``SNP_TIMEOUT`` for a host whose snoops
+       the block answers itself. A first fix took ``host_ready`` of the cycle
+       before the report and still counted a reset that starts in the cycle
+       the registers count the tick.
+     - low
+     - ``pd_sf`` takes out of the report every host whose ``host_ready`` is
+       low in the cycle the report is counted, and sends no report left with
+       no host.
+     - top-level ``sf_timeout_port_reset`` (resets from 8 cycles before to 8
+       after the tick), case ``timeout_port_reset`` of ``unit-pd_sf``, the
+       assertions ``a_to_not_in_reset`` and ``a_to_names_host``
+   * - V6
+     - No bound was given from a commit or a map command to its done
+       interrupt, so no test could fail a command that takes too long.
+     - low
+     - The Reconfiguration section gives each bound in terms of the
+       background share, the tick and the traffic in flight.
+     - every commit of ``csr``, ``sf_omh``, ``unshare_regulated``,
+       ``unshare_last``, ``rcfg_random``, ``release_inflight``,
+       ``dirty_reuse`` and ``bg_reset_release`` and ``bg_reset_dirty_add``
+       checked against its bound
+   * - V7
+     - On four cores shared with two layout runs, the equivalence proof of
+       planted fault M27 was cut off at the row's wall-clock limit, so CI
+       failed on a verdict that depended on the machine's load.
+     - medium
+     - A proof is limited by the processor time of all its processes, and
+       M27 is proved at a reduced free-list size that still holds the faulted
+       line (see Mutation testing).
+     - ``make mutants-ci``, and ``dv/mutants/run.sh --proofs`` run alone,
+       beside a top-level build and on two busy cores
+   * - V8
+     - Routing time and memory follow a die sized by utilization around RAM
+       macros.
+     - low
+     - One configuration may set a unit's utilization or core area by its
+       design name.
+     - ``make pnr-<unit>`` (see Physical implementation)
+   * - V9
+     - Ports declared with literal widths (``[69:0] sf_iss_desc``) can be
+       left behind by a change of a descriptor field.
+     - low
+     - Every unit port takes its width from the include.
+     - ``make lint`` and ``make elab``, and Yosys elaboration of ``pd_top``
+       before and after at release size, ``PD_REDUCED`` and
+       ``PD_REDUCED_IDS``, identical
