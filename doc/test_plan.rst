@@ -168,6 +168,19 @@ completion, and may be 2 while a regulator is programmed. The window is wider
 than the three cycles of the specification so that random traffic does not
 depend on it, and ``load_late`` checks the exact lateness.
 
+Every commit of ``csr``, ``sf_omh``, ``unshare_regulated``, ``unshare_last``,
+``rcfg_random``, ``release_inflight``, ``dirty_reuse``, ``bg_reset_release``
+and ``bg_reset_dirty_add`` is timed from the ``PREADY`` cycle of its
+``COMMIT`` to the cycle of each done source (one cycle before ``irq_fm``
+rises) and checked against the bound of the Reconfiguration section, computed
+from the registers as written. The drain ends at the last AXI response to a
+host request accepted before the commit. The sweep's line count is bounded by
+the lines of the block that hosts read as shared since its last sweep. A grant
+is not visible at the ports, so the sanitize allowance takes the longest
+W-to-B time seen plus 24 cycles as the longest grant-to-response time. A sweep
+that runs beside shared traffic has no figure in the specification, and its
+time is printed, not checked.
+
 Lines of private blocks are reached by one host only, whose requests to one
 line take effect in the order sent, so the expected data of such a read is
 exact. Lines of shared blocks are checked through the version window above. A
@@ -1250,6 +1263,50 @@ measurements.
        ``SF_TO_CNT[1]`` must read 1 exactly when the time-out falls in
        ``D + 1`` or later, and ``SF_TO_CNT[2]`` must read 0. The test fails
        unless some time-out fell in ``D`` and some in ``D + 1``.
+   * - ``load_reset``
+     - 103
+     - With no QoS register written, host 0 holds 96 reads, its reset cap of
+       48 on each channel, without data-completion credit, then takes their
+       completions one every 12 cycles and, in a second pass, back to back.
+       Each ``host_dc_load`` must be the level of the host's outstanding
+       count three cycles before the completion leaves, against the reset
+       thresholds 24, 48 and 72 (exact in the second pass), and both passes
+       must show every level from 0 to 3.
+   * - ``perr_pop_full``
+     - 104
+     - ``PERR_LOG`` is filled to 8 entries and to 7. Each of the 15 sets of
+       ports passes an error in the cycle of a read's ``PREADY``, and in the
+       cycles before and after it. A round of four errors a cycle meets reads
+       every other cycle, and 16 random rounds start from a full log. Every
+       read must match the model, in which a pop frees its place for the
+       events of its own cycle. The test fails unless at least 30 events were
+       kept in a freed place and 30 dropped beyond it.
+   * - ``sf_timeout_port_reset``
+     - 105
+     - With a tick of 64, host 3 writes a shared line that host 1 (or hosts 1
+       and 2) never answer. A control round places the time-out by the rise
+       of ``irq_fm``. Host 1's port reset then starts 8, 3, 2 and 1 cycles
+       before the cycle the time-out is counted, in it, and 1, 2, 3 and 8
+       cycles after, and with two silent hosts each is reset in turn at -1, 0
+       and +1. At each offset ``SF_TO_CNT``, the ``SNP_TIMEOUT`` source, the
+       rise of ``irq_fm`` and the fabric manager's log must name exactly the
+       silent hosts not in reset in that cycle, and the write must complete,
+       not before its last snoop is answered.
+   * - ``mem_proto``
+     - 140, 141
+     - R and B beats the block did not ask for are mixed into four-host
+       traffic on private and shared blocks under backpressure: R beats with
+       an ID not outstanding, with ``axi_rlast`` low on an open read, and with
+       both, and B beats with an ID not outstanding, on both channels. Each
+       must give one fabric manager entry of kind 6 with its ``INFO`` and
+       ``AVALID`` 0, in the order of its source, and no host entry. Twelve
+       without pops leave ``COUNT`` 8 and ``OVERFLOW`` 4, and a burst on all
+       four sources leaves ``COUNT`` plus ``OVERFLOW`` equal to the events.
+       ``FM_IRQ_STATUS.ERRLOG`` must rise, a read hit by a beat with
+       ``axi_rlast`` low must complete only after its proper beat, telemetry
+       must count none of the beats, and the scoreboard and every invariant
+       must hold while the traffic completes. The memory model also checks in
+       every test that no AR or AW reuses an ID still outstanding.
 
 Performance measurements
 ------------------------
@@ -1555,9 +1612,16 @@ What is not tested
      - A snoop response without a credit needs the port's 64 snoop-response
        credits used up, and an ID error is found by the filter some cycles
        later, so ``perr_pass`` uses the request and credit-count sources only.
-   * - A memory that breaks the AXI protocol
-     - The specification does not say how the block responds. The AXI memory
-       model keeps the protocol.
+   * - A B beat that arrives before the W handshake of its write
+     - The block does not check that order, and the specification takes such
+       a beat as the write's response, so the memory model never sends one.
+   * - Remove-sharer sweeps with shared traffic beside them, and the releases
+       of ``release_snoop``, ``release_port_reset`` and the last release of
+       ``rcfg_random``
+     - The specification gives no bound for a sweep while host writes and
+       evictions take tracker entries, so those tests print the time and do
+       not check it. The three releases end their test before
+       ``RELEASE_DONE``.
    * - ``pd_top`` at the reduced layout sizes
      - The testbench keeps release constants (see Physical implementation,
        Reduced builds in simulation).
