@@ -25,17 +25,17 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Four decoders per host, 1, 2, 4, 8, 3, 6 or 12 ways at 256 B to 16 KB, and the reverse path for snoops | `unit-pd_dec`, `unit-pd_dec_rev`, `decode`, `dec_move` | none |
 | Block maps and reverse ownership table, with an access error for an unmapped, revoked or wrongly interleaved access, which never reaches AXI | `access_err`, `init_busy`, `csr`, `unit-pd_csr`, the AXI monitor of every test, `pd_map_own` proof | none |
 | Atomic commit of shadow decoders and up to eight map commands: add owned (sanitizing a dirty block), add sharer, remove sharer, release, clear owner-may-hold | `unit-pd_csr`, `csr`, `sf_omh`, `release_*`, `unshare_*`, `dirty_reuse`, `rcfg_random`, `port_reset_commit`, `rst_commit` | release and dirty add at reset QoS settings in 0.2109 and 0.2112 of their bound (`bg_reset_*`, `make test-top`) |
-| Request buffers, peak and sustained cell-rate regulators, guarantees, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `load_thr`, `load_late`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
+| Request buffers, peak and sustained cell-rate regulators, guarantees, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
 | Per-line ordering across hosts, scrub and sanitize, with park and re-injection | `unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_*`, `pd_haz_tbl` and `pd_haz` proofs | 0.9986 of the other hosts' throughput beside two hammering hosts (`hammer`, `make test-top`) |
 | Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, snoop credits, time-out, sweeps | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`, `make test-top`) |
 | Block sanitize at a programmed share | `unit-pd_bg`, `dirty_reuse`, `san_rst`, `san_share`, `san_err_clear` | 1.0000 of the programmed share (`san_share`, `make test-top`) |
 | Patrol scrub with write-back of corrected lines | `unit-pd_bg`, `scrub_*`, `throughput_scrub`, `share_scrub`, `latency_scrub`, `p99_scrub` | the four host targets met with scrub running (`make test-top`) |
-| Error logs per host and for the fabric manager, reported to every holder of the block | `unit-pd_bg_log`, `err_*`, `rcfg_random_err` | none |
+| Error logs per host and for the fabric manager, reported to every holder of the block | `unit-pd_bg_log`, `err_*`, `rcfg_random_err`, `mem_proto` | none |
 | Per-host counters and count-min hot-page tracker | `unit-pd_tel`, `tel_*` | every query in seven wait states, every clear or halving within 148 cycles (`tel_full_rate`, `make test-top`) |
-| Channel interleave at 256 B to 4 KB, 256 read and 256 write AXI IDs per port, poison and write errors | `unit-pd_mem`, `unit-pd_mem_ids`, `pd_mem_idlist` proof, `all_hosts`, `random_bp`, `write_err`, `rst_global` | none |
+| Channel interleave at 256 B to 4 KB, 256 read and 256 write AXI IDs per port, poison and write errors, and R and B beats the block did not ask for dropped and logged as `MEM_PROTO` | `unit-pd_mem`, `unit-pd_mem_ids`, `pd_mem_idlist` proof, `all_hosts`, `random_bp`, `write_err`, `rst_global`, `mem_proto` | none |
 | Completions with poison and load indicator, sent only against host credits | `unit-pd_rsp`, `withhold_dc`, `load_late`, `sf_poison` | private-block idle latency 22 cycles (`perf_latency`, `make test-top`) |
 | Port reset that retires only that host's tags, global reset with initialization sweep | `port_reset*`, `sf_port_reset_write`, `port_rst_status`, `rst_global`, `rst_commit`, `init_busy`, `apb_rst` | none |
-| APB4 register file, instance-ID strap, one interrupt per host and one for the fabric manager | `unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_pop`, `perr_pass`, `write_event`, `tel_regs` | none (`make lint` compiles `sw/pd_regs.h` for syntax only) |
+| APB4 register file, instance-ID strap, one interrupt per host and one for the fabric manager | `unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_pop`, `perr_pop_full`, `perr_pass`, `write_event`, `tel_regs` | none (`make lint` compiles `sw/pd_regs.h` for syntax only) |
 
 The scoreboard and host models check the four invariants of the block in every top-level test: one completion per accepted request, no access outside a host's blocks at AXI, no old data of another host after a reassignment, and no valid copy elsewhere after a shared write.
 
@@ -78,12 +78,12 @@ The `make synth` figures are from the tree just before the table address widths 
 | The ordering proof of `pd_haz` and the coherence and ownership proofs are bounded (depths 11, 10 and 34). The coherence proof does not reach a write going to memory after its snoops or an eviction, and the ownership proof does not reach a request passing the map check. | abc pdr did not close them within the time limit. Those cases rest on the simulation checkers. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
-| A snoop time-out that fires in the first cycle of a port reset is counted in `SF_TO_CNT` for that host. | Register-visible only, and the specification says nothing of it. |
 | A `pd_top` at the reduced layout sizes has not been simulated. | The testbench keeps release constants, and the reduced sizes serve layout only. |
 | With 64 AXI IDs (`PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel. | The cap-sum limit stays at 256 per channel. The define is not used for any shipped build. |
-| Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count), no cycle bound is given from a commit or release to its done interrupt, and the response to a memory that breaks the AXI protocol is not specified. A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
+| Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
+| The specification gives no completion bound for a remove-sharer or release sweep while host writes and filter evictions keep taking invalidation tracker entries, nor for a sanitize while a host has a guarantee set. Those commands are timed but not checked in `unshare_regulated`, `rcfg_random` and `unshare_last`, and `release_snoop` and `release_port_reset` end before `RELEASE_DONE`. | Nothing reserves a tracker entry for a sweep, so traffic can delay it without a figure the design guarantees. |
+| A B beat that arrives before the W handshake of its write is taken as that write's response. | The block does not check that order, as the specification states. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| The reset load thresholds T2 = 128 and T3 = 192 cannot be reached at the reset caps, which allow a host at most 96 requests out. | The reset thresholds do not follow the reset caps. |
 | CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 5,935 s on 4 cores shared with two layout flows. | This machine gives 4 to 6 shared cores. |
 | In that run the equivalence proof of planted fault M27 reached 179 of its 300 partitions within the 1,800 s limit of a row, so `make mutants-ci` counted it as a survivor and `.ci/run` failed. Alone on one idle core the proof passes in 385 s. | The proof runs beside the other rows, and its time depends on the load. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
