@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 10
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_fifo_fv -G DEPTH=3 -G WIDTH=4 pd_fifo.v pd_fifo_fv.sv

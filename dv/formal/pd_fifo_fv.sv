@@ -82,4 +82,20 @@ module pd_fifo_fv #(
     end
   end
 
+  // reachability: a full queue drained, the followed entry popped, push and pop when full
+  logic was_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) was_full_q <= 1'b0;
+    else if (full) was_full_q <= 1'b1;
+  end
+
+  always @* begin
+    if (rst_n) begin
+      cover (was_full_q && empty);
+      cover (at_head && do_pop && model_count_q == DEPTH);
+      cover (full && do_push && do_pop);
+    end
+  end
+
 endmodule

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 10
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_haz_tbl_fv pd_ram_1r1w.v pd_haz_tbl.v pd_haz_tbl_fv.sv

@@ -146,4 +146,37 @@ module pd_haz_tbl_fv (
     end
   end
 
+  // reachability: hits on inserts of the last two cycles, a full set, a way freed and
+  // taken again in the next cycle
+  logic [1:0] alloc_age_q;
+  logic [PD_HAZ_W-1:0] alloc_hidx_q[2];
+  logic [PD_HAZ_W-1:0] freed_rd_q;
+  logic freed_rd_vld_q;
+  wire [PD_HAZ_W-1:0] hit_hidx = {set_s2, check_hit_way};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_age_q    <= '0;
+      freed_rd_vld_q <= 1'b0;
+    end else begin
+      alloc_age_q    <= {alloc_age_q[0], alloc_vld};
+      freed_rd_vld_q <= free_rd_vld;
+    end
+  end
+
+  always @(posedge clk) begin
+    alloc_hidx_q[0] <= {set_s2, check_free_way};
+    alloc_hidx_q[1] <= alloc_hidx_q[0];
+    freed_rd_q      <= free_rd_hidx;
+  end
+
+  always @* begin
+    if (rst_n && vld_s2) begin
+      cover (check_hit && alloc_age_q[0] && hit_hidx == alloc_hidx_q[0]);
+      cover (check_hit && alloc_age_q[1] && hit_hidx == alloc_hidx_q[1]);
+      cover (check_full);
+      cover (alloc_vld && freed_rd_vld_q && {set_s2, check_free_way} == freed_rd_q);
+    end
+  end
+
 endmodule

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 8
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_hin_free_list_fv -G DEPTH=4 -G IDX_W=2 pd_hin_free_list.v pd_hin_free_list_fv.sv

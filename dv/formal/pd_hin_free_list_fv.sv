@@ -73,4 +73,25 @@ module pd_hin_free_list_fv #(
     end
   end
 
+  // reachability: every index held, an index freed and handed out again, all frees at once
+  logic [DEPTH-1:0] freed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q <= '0;
+    end else begin
+      for (int i = 0; i < FREES; i++) begin
+        if (free_vld[i]) freed_q[free_idx[i*IDX_W+:IDX_W]] <= 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      cover (free_count == 0);
+      cover (alloc && freed_q[alloc_idx]);
+      cover (free_vld == '1 && alloc);
+    end
+  end
+
 endmodule

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 8
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_mem_idlist_fv -G DEPTH=4 -G ID_W=2 pd_fifo.v pd_mem_idlist.v pd_mem_idlist_fv.sv

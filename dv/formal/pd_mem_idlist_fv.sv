@@ -61,4 +61,20 @@ module pd_mem_idlist_fv #(
     end
   end
 
+  // reachability: every id in flight, an id returned and issued again, a return while none is free
+  logic [DEPTH-1:0] returned_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) returned_q <= '0;
+    else if (free_vld) returned_q[free_id] <= 1'b1;
+  end
+
+  always @* begin
+    if (rst_n) begin
+      cover (!avail);
+      cover (alloc && returned_q[alloc_id]);
+      cover (!avail && free_vld);
+    end
+  end
+
 endmodule

@@ -65,4 +65,14 @@ module pd_qos_arb_fv #(
     end
   end
 
+  // reachability: the longest wait of each class, first and last requester
+  always @* begin
+    if (rst_n) begin
+      cover (guar_wait_q[0] == REQS - 1 && gnt[0]);
+      cover (guar_wait_q[REQS-1] == REQS - 1 && gnt[REQS-1]);
+      cover (share_wait_q[0] == REQS - 1 && gnt[0]);
+      cover (share_wait_q[REQS-1] == REQS - 1 && gnt[REQS-1]);
+    end
+  end
+
 endmodule

@@ -1,9 +1,16 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 6
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_wds_fv -I . pd_ram_1r1w_stub.sv pd_wds.v pd_wds_fv.sv

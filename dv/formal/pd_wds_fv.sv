@@ -62,4 +62,15 @@ module pd_wds_fv (
     end
   end
 
+  // reachability: two reads in one cycle, a bank conflict, a refused channel winning next
+  always @* begin
+    if (rst_n) begin
+      cover (wds_wd_rd_gnt == 2'b11);
+      cover (mem_wd_rd_vld == 2'b11 && bank0 == bank1);
+      for (int c = 0; c < 2; c++) begin
+        cover (refused_q[c] && mem_wd_rd_vld == 2'b11 && bank0 == bank1 && wds_wd_rd_gnt[c]);
+      end
+    end
+  end
+
 endmodule
