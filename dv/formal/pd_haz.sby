@@ -1,9 +1,16 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 11
+bmc: mode bmc
+bmc: depth 11
+cover: mode cover
+cover: depth 11
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --top pd_haz_fv pd_fifo.v pd_ram_1r1w.v pd_haz_tbl.v pd_haz_park.v pd_haz.v pd_haz_fv.sv

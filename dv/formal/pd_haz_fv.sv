@@ -220,4 +220,27 @@ module pd_haz_fv (
     end
   end
 
+  // reachability: two requests to the line in the lane, a re-injection, a request queued
+  // on its set, a write-back ahead of a waiting request to its line
+  wire [PD_CLINE_W-1:0] wb_issue_line = wb_issue_desc_q[PD_LD_CLINE_LSB+:PD_CLINE_W];
+
+  always @* begin
+    if (rst_n) begin
+      cover (watch_count_q == 2);
+      cover (dut.reinj_vld);
+      cover (dut.enqueue_s2);
+      cover (wb_issue_q && wb_issue_line == watch_line && watch_count_q != 0);
+    end
+  end
+
+`ifdef PD_FV_DEEP
+  // reachability: a queued request checked again after a way frees, and taking that way
+  always @* begin
+    if (rst_n) begin
+      cover (dut.req_vld_s2 && dut.recheck_s2);
+      cover (dut.unlink_s2 && !dut.hit_s2);
+    end
+  end
+`endif
+
 endmodule
