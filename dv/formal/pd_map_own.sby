@@ -1,9 +1,16 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 34
+bmc: mode bmc
+bmc: depth 34
+cover: mode cover
+cover: depth 34
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_map_own_fv -I . pd_ram_1p.v pd_map_host.v pd_map.v pd_rcfg_cmd.v pd_rcfg_dchk_stub.sv pd_rcfg_dmov_stub.sv pd_rcfg_epoch_stub.sv pd_rcfg.v pd_map_own_fv.sv
@@ -11,6 +18,8 @@ read_slang --top pd_map_own_fv -I . pd_ram_1p.v pd_map_host.v pd_map.v pd_rcfg_c
 setundef -anyseq
 prep -top pd_map_own_fv
 flatten
+# memories as flops, because the cover solvers stall on array theory
+memory_map
 # the shifts of part-select writes leave x bits in unselected mux inputs
 techmap
 opt -fast

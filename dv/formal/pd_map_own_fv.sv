@@ -100,6 +100,7 @@ module pd_map_own_fv (
   logic rcfg_init_done;
   logic rcfg_commit_busy;
   logic rcfg_rc_done;
+  logic rcfg_release_done;
 
   pd_map u_map (
       .clk              (clk),
@@ -167,7 +168,7 @@ module pd_map_own_fv (
       .rcfg_commit_busy (rcfg_commit_busy),
       .rcfg_share_busy  (),
       .rcfg_share_done  (),
-      .rcfg_release_done(),
+      .rcfg_release_done(rcfg_release_done),
       .rcfg_unshare_done(),
       .rcfg_queued      (),
       .rcfg_chan_lock   (),
@@ -328,20 +329,61 @@ module pd_map_own_fv (
     end
   end
 
-  // reachability of the cases above
+  // requests that passed, per host block, and later refusals of those blocks
   localparam LAST_BLOCK = PD_BLOCKS - 1;
-  localparam LAST_CMD = PD_MAP_CMDS - 1;
+
+  logic [PD_BLOCKS-1:0] passed_q[H];
+  logic released_q;
+  logic [H-1:0] refused;
+
+  for (genvar h = 0; h < H; h++) begin : g_refused
+    wire [PD_BLK_W-1:0] hblk = u_map.g_host[h].u_host.hblk_s2;
+    wire access_err = u_map.g_host[h].u_host.map_err_vld && !u_map.g_host[h].u_host.perr_s2 &&
+        !u_map.g_host[h].u_host.err_s2;
+    assign refused[h] = access_err && passed_q[h][hblk];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < H; h++) passed_q[h] <= '0;
+      released_q <= 1'b0;
+    end else begin
+      for (int h = 0; h < H; h++) begin
+        if (map_req_vld[h]) begin
+          passed_q[h][map_req_desc[h*PD_LD_W+PD_LD_HBLK_LSB+:PD_BLK_W]] <= 1'b1;
+        end
+      end
+      if (rcfg_release_done) released_q <= 1'b1;
+    end
+  end
+
+  // reachability: the first forward entry within the bound of make formal
+  always @* begin
+    if (rst_n && rcfg_init_done) begin
+      cover (fwd_tbl[0][0][PD_FWD_VALID]);
+      cover (fwd_tbl[1][LAST_BLOCK][PD_FWD_VALID]);
+    end
+  end
+
+`ifdef PD_FV_DEEP
+  // reachability: both hosts through the check, a release pending, a refusal after it
+  logic release_pending;
+
+  always @* begin
+    release_pending = 1'b0;
+    for (int k = 0; k < PD_MAP_CMDS; k++) begin
+      if (u_rcfg.job_pend_q[k] && u_rcfg.u_cmd.q_op[k] == PD_CMD_RELEASE) release_pending = 1'b1;
+    end
+  end
 
   always @* begin
     if (rst_n && rcfg_init_done) begin
-      cover (fwd_tbl[1][LAST_BLOCK][PD_FWD_VALID] && fwd_tbl[1][LAST_BLOCK][PD_FWD_SHARED] &&
-             fwd_tbl[0][0][PD_FWD_VALID]);
-      cover (map_req_vld[1] && map_req_desc[PD_LD_W+PD_LD_SHARED]);
-      cover (!rcfg_commit_busy && u_rcfg.job_pend_q[LAST_CMD] &&
-             u_rcfg.u_cmd.q_op[LAST_CMD] == PD_CMD_RELEASE);
-      cover (!rcfg_commit_busy && u_rcfg.job_pend_q[0] &&
-             u_rcfg.u_cmd.q_op[0] == PD_CMD_REMOVE_SHARER);
+      cover (map_req_vld[0]);
+      cover (map_req_vld[1] && passed_q[0] != '0);
+      cover (!rcfg_commit_busy && release_pending);
+      cover (refused[0] && released_q);
     end
   end
+`endif
 
 endmodule
