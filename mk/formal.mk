@@ -1,5 +1,3 @@
-# formal proofs through SymbiYosys
-
 FORMAL_DIR = $(abspath $(BUILD))/formal
 FORMAL_DEEP_DIR = $(abspath $(BUILD))/formal-deep
 FORMAL_TIMEOUT ?= 300
@@ -20,7 +18,10 @@ define formal_run
 	if [ -z "$$sby_files" ]; then echo "formal: no proofs in $(1)"; exit 1; fi; \
 	for sby_file in $$sby_files; do \
 		proof=$$(basename $$sby_file .sby); \
-		tasks=$$(sby --dumptasks $$sby_file) || { echo "$$proof: unreadable"; failed=1; continue; }; \
+		if ! tasks=$$(sby --dumptasks $$sby_file); then \
+			printf '%-18s %-6s %-6s %-16s %-15s %-8s\n' $$proof - - - - ERROR | tee -a $(2)/summary.txt; \
+			failed=1; continue; \
+		fi; \
 		for task in $${tasks:--}; do \
 			if [ "$$task" = - ]; then run=$$proof; task_arg=; else run=$${proof}_$$task; task_arg=$$task; fi; \
 			sby --dumpcfg $$sby_file $$task_arg > $(2)/$$run.cfg; \
