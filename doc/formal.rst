@@ -21,15 +21,33 @@ checks every assumption the proof relies on.
 Running
 -------
 
-``make formal`` runs every ``dv/formal/*.sby`` into ``$(BUILD)/formal``, prints
-one line per proof (proof, mode, engine, bound, result, time) and writes the
-same lines to ``summary.txt`` there. The target fails if a proof fails, ends
-in an error, cannot decide, or runs past ``FORMAL_TIMEOUT`` (300 s per proof).
+``make formal`` runs every task of every ``dv/formal/*.sby`` into
+``$(BUILD)/formal``, prints one line per proof and task (proof, task, mode,
+engine, bound, result, time) and writes the same lines to ``summary.txt``
+there. The target fails if a task fails, ends in an error, cannot decide, or
+runs past ``FORMAL_TIMEOUT`` (300 s per task). A file without tasks runs once
+and shows ``-`` as its task.
+
+Each harness also carries cover statements for the events its assertions are
+about, and its ``.sby`` file declares two tasks: the proof (``prove`` or
+``bmc``) and ``cover``, which runs ``smtbmc`` in cover mode to a depth of its
+own. A cover that is not reached within that depth ends the cover task in
+FAIL, so a bounded proof whose bound stops short of its events fails the
+target. Cover statements have no twin in the simulation checkers.
+
+``make formal-deep`` runs ``dv/formal/deep/*.sby`` in the same way into
+``$(BUILD)/formal-deep``, with ``FORMAL_DEEP_TIMEOUT`` (3,600 s) per task, and
+is not part of CI. It holds the proofs whose bound must be deeper than CI can
+afford to reach their events. A deep proof reads the harness of its CI proof
+with ``PD_FV_DEEP`` defined, which adds the covers that only the deeper bound
+reaches, and CI keeps the shorter proof with the covers of what it reaches.
+
 Seven proofs are unbounded: six close with ``abc pdr`` and one by k-induction
 in ``smtbmc`` with yices. The same-line order proof of ``pd_haz`` is a bounded
-check of 11 cycles from reset, and the coherence and ownership proofs are
-bounded checks of 10 and 34 cycles, for the reasons given under What the
-proofs leave out.
+check of 11 cycles from reset in CI and of 16 cycles in ``make formal-deep``.
+The coherence and ownership proofs are bounded checks of 10 and 34 cycles, and
+the ownership proof runs to 61 cycles in ``make formal-deep``, for the reasons
+given under What the proofs leave out.
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
@@ -43,40 +61,40 @@ proofs leave out.
      - ``pd_fifo``, 3 entries of 4 bits
      - order and contents of every accepted entry, count, empty and full
      - abc pdr
-     - 0.9
+     - 1.4
    * - ``pd_hin_free_list``
      - ``pd_hin_free_list``, 4 indexes, 3 frees a cycle
      - no index handed out twice, count exact
      - abc pdr
-     - 25.3
+     - 14.0
    * - ``pd_mem_idlist``
      - ``pd_mem_idlist``, 4 IDs
      - no ID issued twice, an ID offered whenever one is free, count of IDs
        in flight exact
      - abc pdr
-     - 3.4
+     - 1.9
    * - ``pd_wds``
      - ``pd_wds``, full size, bank contents left out
      - one read per bank and cycle, a refused channel wins the next cycle
      - smtbmc yices, k-induction depth 4
-     - 1.1
+     - 0.5
    * - ``pd_qos_arb``
      - ``pd_qos_arb``, full size (5 requesters)
      - one grant to an eligible requester, wait within 5 turns of its class
      - abc pdr
-     - 1.0
+     - 0.4
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
      - abc pdr
-     - 2.6
+     - 3.1
    * - ``pd_haz``
      - ``pd_haz`` with its table and park buffer, 2 sets of 4 ways, 3-bit
        tags, 2 park slots
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
-     - smtbmc bitwuzla, bounded, depth 11
-     - 9.3
+     - smtbmc bitwuzla, depth 11 (16 in ``make formal-deep``)
+     - 7.7
    * - ``pd_sf_trk``
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
@@ -95,16 +113,70 @@ proofs leave out.
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
        check only to a listing block, no entry of a released or removed host
-     - abc bmc3, depth 34
-     - 17.4
+     - abc bmc3, depth 34 (61 in ``make formal-deep``)
+     - 10.9
 
-All ten proofs pass. The times of the first six proofs are wall-clock
-seconds of ``make formal`` on two cores of the build machine (``taskset -c
-0,1``), 35 s for those six. The time of ``pd_hin_free_list`` varies between
-runs from 16 s to 25 s. The times of ``pd_haz``, ``pd_sf_trk``, ``pd_sf_coh``
-and ``pd_map_own`` come from the run below, made while the machine carried a
-load average of about 13 on its 8 cores. That run took 106 s for all ten
-proofs.
+The cover tasks check the events below. Each is a cover statement of the
+harness, and the step in parentheses is the cycle, counted from 0 at reset, in
+which the cover task first reached it. Every cover task passes, so every event
+is reached within the bound of its proof.
+
+.. list-table:: Covers and the step each is first reached
+   :header-rows: 1
+
+   * - Proof
+     - Cover depth
+     - Events
+   * - ``pd_fifo``
+     - 10
+     - a push and a pop on a full queue (4), the followed entry popped from a
+       full queue (4), a full queue drained to empty (7)
+   * - ``pd_hin_free_list``
+     - 8
+     - an index freed and handed out again (3), three frees and an allocation
+       in one cycle (4), every index held (5)
+   * - ``pd_mem_idlist``
+     - 8
+     - every ID in flight, an ID returned and issued again, an ID returned
+       while none is free (all 5)
+   * - ``pd_wds``
+     - 6
+     - two reads granted in one cycle (1), both channels asking for one bank
+       (1), a channel refused on a bank conflict and granted in the next cycle,
+       for each channel (2 and 3)
+   * - ``pd_qos_arb``
+     - 10
+     - the first and the last requester granted after the longest wait of the
+       guarantee class and of the share class (5 and 6)
+   * - ``pd_haz_tbl``
+     - 10
+     - a hit on a line inserted in the cycle before (4) and two cycles before
+       (5), a way freed and taken again in the next cycle (5), a full set (7)
+   * - ``pd_haz``
+     - 11
+     - two requests to the watched line in the lane (3), a re-injection from
+       the park buffer (6), a request queued on its set (6), a write-back
+       issued while a request to its line waits (9)
+   * - ``pd_haz`` (deep)
+     - 16
+     - the four above, and a queued request checked again after a way frees
+       and taking that way (15)
+   * - ``pd_map_own``
+     - 34
+     - a forward entry of each host turning valid (32)
+   * - ``pd_map_own`` (deep)
+     - 61
+     - a forward entry of each host turning valid (32), a request of host 0
+       passing the map check (39), a release pending after its commit (48), a
+       request of host 1 passing after one of host 0 has passed (60), a
+       request of host 0 refused on a host block that passed before, after a
+       release has finished (60)
+
+All ten proofs and their cover tasks pass. The times are wall-clock seconds
+of the run below, made while the build machine carried a load average of
+about 25 on its 8 cores, and the tasks took 94 s together. The time of
+``pd_hin_free_list`` varies between runs from 14 s to 25 s. The run of ``make
+formal-deep`` below was made at the same time and took 29 minutes.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
@@ -120,43 +192,85 @@ proofs.
      - abc pdr
      - unbounded
      - PASS
-     - 1.5
+     - 1.4
+   * - ``pd_fifo``
+     - cover
+     - smtbmc yices
+     - depth 10
+     - PASS
+     - 0.8
    * - ``pd_haz``
      - bmc
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 9.3
+     - 7.7
+   * - ``pd_haz``
+     - cover
+     - smtbmc bitwuzla
+     - depth 11
+     - PASS
+     - 6.9
    * - ``pd_haz_tbl``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 5.2
+     - 3.1
+   * - ``pd_haz_tbl``
+     - cover
+     - smtbmc yices
+     - depth 10
+     - PASS
+     - 1.5
    * - ``pd_hin_free_list``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 22.0
+     - 14.0
+   * - ``pd_hin_free_list``
+     - cover
+     - smtbmc yices
+     - depth 8
+     - PASS
+     - 0.6
    * - ``pd_map_own``
      - bmc
      - abc bmc3
      - depth 34
      - PASS
-     - 17.4
+     - 10.9
+   * - ``pd_map_own``
+     - cover
+     - smtbmc yices
+     - depth 34
+     - PASS
+     - 21.3
    * - ``pd_mem_idlist``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 3.8
+     - 1.9
+   * - ``pd_mem_idlist``
+     - cover
+     - smtbmc yices
+     - depth 8
+     - PASS
+     - 0.3
    * - ``pd_qos_arb``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 1.7
+     - 0.4
+   * - ``pd_qos_arb``
+     - cover
+     - smtbmc yices
+     - depth 10
+     - PASS
+     - 0.4
    * - ``pd_sf_coh``
      - bmc
      - abc bmc3
@@ -174,7 +288,47 @@ proofs.
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 1.1
+     - 0.5
+   * - ``pd_wds``
+     - cover
+     - smtbmc yices
+     - depth 6
+     - PASS
+     - 0.7
+
+.. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
+   :header-rows: 1
+
+   * - Proof
+     - Mode
+     - Engine
+     - Bound
+     - Result
+     - Time (s)
+   * - ``pd_haz``
+     - bmc
+     - smtbmc bitwuzla
+     - depth 16
+     - PASS
+     - 149.6
+   * - ``pd_haz``
+     - cover
+     - smtbmc bitwuzla
+     - depth 16
+     - PASS
+     - 17.0
+   * - ``pd_map_own``
+     - bmc
+     - abc bmc3
+     - depth 61
+     - PASS
+     - 608.5
+   * - ``pd_map_own``
+     - cover
+     - smtbmc yices
+     - depth 61
+     - PASS
+     - 967.4
 
 Properties
 ----------
@@ -345,6 +499,10 @@ Exclusive ownership
    assertion carries the last one on. The harness reads the tables from the
    RAM wrappers. Every block is dirty after reset, so the first forward entry
    needs a dirty add with its sanitize and turns valid 32 cycles after reset.
+   The script maps the RAM wrappers to flops (``memory_map``) before the model
+   is written. With the tables as arrays, yices, bitwuzla and boolector each
+   ran for minutes on the single cover step 33 without an answer, while the
+   whole cover task takes about 30 s with the tables mapped.
 
 Simulation checkers
 -------------------
@@ -543,15 +701,14 @@ The same-line order proof is bounded. With ``abc pdr`` it did not close
 within 10 minutes with 4 park slots or within 15 minutes with 2, and shorter
 runs with 3-bit lines, with the ``scorr`` pass of ABC ahead of ``pdr``, and
 with the assertions joined into one did no better. K-induction would need
-invariants of the park lists, which have not been written. A bounded
-check with bitwuzla finishes 11 cycles in less than 30 s, but did not finish
-the twelfth in 18 minutes, and ``abc bmc3`` took about 150 s of CPU time for
-12 cycles. Cover checks at the same depth show that within 11 cycles from
-reset two requests to one line are in the lane together, a request is
-re-injected from the park buffer, a request queues on a full set, and a
-write-back issues while a request to its line waits. A queued request's recheck after a way frees is not reached,
-so that path, longer sequences and the full size rest on ``pd_haz_fv_sva``
-in simulation.
+invariants of the park lists, which have not been written. A queued request
+is first checked again after a way frees in cycle 15, because four requests
+must hold the ways of one set in memory while the lane admits only two between
+grant and issue. CI therefore checks 11 cycles, which reach the four events
+listed in the cover table, and ``make formal-deep`` checks 16 cycles with
+bitwuzla, which reach the recheck as well and took 150 s on the loaded build
+machine. ``abc bmc3`` was slower on this harness, with 433 s for 13 cycles.
+Longer sequences and the full size rest on ``pd_haz_fv_sva`` in simulation.
 
 The tracker proof holds at 4 entries. At 64 entries no release bound is
 proved. The release pick of each lane rotates from the entry it released
@@ -586,14 +743,21 @@ and the agreement of the filter row, the park buffer and the tracker). The
 bounds are the depths that finish well inside the time limit on the loaded
 build machine. Depth 34 of the ownership proof covers the initialization sweep,
 a dirty add with its sanitize and the first forward entry turning valid (cycle
-32). The first request that can pass the map check does so at cycle 39, so the
-third assertion is not reached within the bound, and a second host, a release
-or a remove sharer need about 70 cycles. Depth 40 took between 183 s and 254 s,
-too close to the time limit. Depth 10 of the coherence proof covers reads
+32). The first request that can pass the map check does so at cycle 39, so CI
+does not reach the third assertion, and depth 40 took between 183 s and 254 s,
+too close to the time limit. ``make formal-deep`` runs the same harness to
+depth 61, which reaches a request of each host passing the map check and, in
+cycle 60, a request refused after a release of its block. Its bounded check
+took 609 s and its cover task 967 s on the loaded build machine. A refusal
+after a remove sharer needs an add owned with its sanitize, an add sharer with
+its drain and a remove sharer with its sweep, and is not reached by either
+proof. A search for it with ``abc bmc3``, in a copy of the harness with the
+assertions left out, found none within 81 cycles in 540 s, so that path rests
+on the simulation checker. Depth 10 of the coherence proof covers reads
 recorded, a write that hits and takes a tracker entry (cycle 6) and a snoop
 answered by a host that may keep the line (cycle 9), but not the write that
 then goes to memory (about 24 cycles) or an eviction (9 reads of one set).
-Depth 11 did not finish within 300 s. Sharing, release, remove sharer, write
+Depth 11 did not finish within 300 s. Sharing, remove sharer, write
 snoops and evictions are covered by the simulation checkers at full size only.
 The coherence proof leaves out the snoop path (``pd_sf_snp``) and the second
 lane, and the ownership proof leaves out the decoder checks, the move check and
