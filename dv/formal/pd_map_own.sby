@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 34
+bmc: depth 40
 cover: mode cover
-cover: depth 34
+cover: depth 40
 
 [engines]
 bmc: abc bmc3

@@ -357,16 +357,17 @@ module pd_map_own_fv (
     end
   end
 
-  // reachability: the first forward entry within the bound of make formal
+  // reachability: the first forward entries and the first request through the check
   always @* begin
     if (rst_n && rcfg_init_done) begin
       cover (fwd_tbl[0][0][PD_FWD_VALID]);
       cover (fwd_tbl[1][LAST_BLOCK][PD_FWD_VALID]);
+      cover (map_req_vld[0]);
     end
   end
 
 `ifdef PD_FV_DEEP
-  // reachability: both hosts through the check, a release pending, a refusal after it
+  // reachability: the second host through the check, a release pending, a refusal after it
   logic release_pending;
 
   always @* begin
@@ -378,7 +379,6 @@ module pd_map_own_fv (
 
   always @* begin
     if (rst_n && rcfg_init_done) begin
-      cover (map_req_vld[0]);
       cover (map_req_vld[1] && passed_q[0] != '0);
       cover (!rcfg_commit_busy && release_pending);
       cover (refused[0] && released_q);
