@@ -45,7 +45,7 @@ reaches, and CI keeps the shorter proof with the covers of what it reaches.
 Seven proofs are unbounded: six close with ``abc pdr`` and one by k-induction
 in ``smtbmc`` with yices. The same-line order proof of ``pd_haz`` is a bounded
 check of 11 cycles from reset in CI and of 16 cycles in ``make formal-deep``.
-The coherence and ownership proofs are bounded checks of 10 and 34 cycles, and
+The coherence and ownership proofs are bounded checks of 10 and 40 cycles, and
 the ownership proof runs to 61 cycles in ``make formal-deep``, for the reasons
 given under What the proofs leave out.
 
@@ -61,12 +61,12 @@ given under What the proofs leave out.
      - ``pd_fifo``, 3 entries of 4 bits
      - order and contents of every accepted entry, count, empty and full
      - abc pdr
-     - 1.4
+     - 0.7
    * - ``pd_hin_free_list``
      - ``pd_hin_free_list``, 4 indexes, 3 frees a cycle
      - no index handed out twice, count exact
      - abc pdr
-     - 14.0
+     - 9.9
    * - ``pd_mem_idlist``
      - ``pd_mem_idlist``, 4 IDs
      - no ID issued twice, an ID offered whenever one is free, count of IDs
@@ -82,19 +82,19 @@ given under What the proofs leave out.
      - ``pd_qos_arb``, full size (5 requesters)
      - one grant to an eligible requester, wait within 5 turns of its class
      - abc pdr
-     - 0.4
+     - 0.6
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
      - abc pdr
-     - 3.1
+     - 2.2
    * - ``pd_haz``
      - ``pd_haz`` with its table and park buffer, 2 sets of 4 ways, 3-bit
        tags, 2 park slots
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
      - smtbmc bitwuzla, depth 11 (16 in ``make formal-deep``)
-     - 7.7
+     - 4.8
    * - ``pd_sf_trk``
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
@@ -113,8 +113,8 @@ given under What the proofs leave out.
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
        check only to a listing block, no entry of a released or removed host
-     - abc bmc3, depth 34 (61 in ``make formal-deep``)
-     - 10.9
+     - abc bmc3, depth 40 (61 in ``make formal-deep``)
+     - 20.1
 
 The cover tasks check the events below. Each is a cover statement of the
 harness, and the step in parentheses is the cycle, counted from 0 at reset, in
@@ -162,21 +162,21 @@ is reached within the bound of its proof.
      - the four above, and a queued request checked again after a way frees
        and taking that way (15)
    * - ``pd_map_own``
-     - 34
-     - a forward entry of each host turning valid (32)
+     - 40
+     - a forward entry of each host turning valid (32), a request of host 0
+       passing the map check (39)
    * - ``pd_map_own`` (deep)
      - 61
-     - a forward entry of each host turning valid (32), a request of host 0
-       passing the map check (39), a release pending after its commit (48), a
+     - the three above, a release pending after its commit (48), a
        request of host 1 passing after one of host 0 has passed (60), a
        request of host 0 refused on a host block that passed before, after a
        release has finished (60)
 
 All ten proofs and their cover tasks pass. The times are wall-clock seconds
 of the run below, made while the build machine carried a load average of
-about 25 on its 8 cores, and the tasks took 94 s together. The time of
-``pd_hin_free_list`` varies between runs from 14 s to 25 s. The run of ``make
-formal-deep`` below was made at the same time and took 29 minutes.
+about 15 on its 8 cores, and the tasks took 122 s together. The time of
+``pd_hin_free_list`` varies between runs from 10 s to 25 s. The run of ``make
+formal-deep`` below was made at the same time and took 32 minutes.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
@@ -192,61 +192,61 @@ formal-deep`` below was made at the same time and took 29 minutes.
      - abc pdr
      - unbounded
      - PASS
-     - 1.4
+     - 0.7
    * - ``pd_fifo``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 0.8
+     - 0.5
    * - ``pd_haz``
      - bmc
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 7.7
+     - 4.8
    * - ``pd_haz``
      - cover
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 6.9
+     - 4.7
    * - ``pd_haz_tbl``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 3.1
+     - 2.2
    * - ``pd_haz_tbl``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 1.5
+     - 0.8
    * - ``pd_hin_free_list``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 14.0
+     - 9.9
    * - ``pd_hin_free_list``
      - cover
      - smtbmc yices
      - depth 8
      - PASS
-     - 0.6
+     - 0.5
    * - ``pd_map_own``
      - bmc
      - abc bmc3
-     - depth 34
+     - depth 40
      - PASS
-     - 10.9
+     - 20.1
    * - ``pd_map_own``
      - cover
      - smtbmc yices
-     - depth 34
+     - depth 40
      - PASS
-     - 21.3
+     - 51.4
    * - ``pd_mem_idlist``
      - prove
      - abc pdr
@@ -258,19 +258,19 @@ formal-deep`` below was made at the same time and took 29 minutes.
      - smtbmc yices
      - depth 8
      - PASS
-     - 0.3
+     - 0.5
    * - ``pd_qos_arb``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 0.4
+     - 0.6
    * - ``pd_qos_arb``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 0.4
+     - 0.6
    * - ``pd_sf_coh``
      - bmc
      - abc bmc3
@@ -294,7 +294,7 @@ formal-deep`` below was made at the same time and took 29 minutes.
      - smtbmc yices
      - depth 6
      - PASS
-     - 0.7
+     - 0.6
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
    :header-rows: 1
@@ -310,25 +310,25 @@ formal-deep`` below was made at the same time and took 29 minutes.
      - smtbmc bitwuzla
      - depth 16
      - PASS
-     - 149.6
+     - 122.3
    * - ``pd_haz``
      - cover
      - smtbmc bitwuzla
      - depth 16
      - PASS
-     - 17.0
+     - 16.7
    * - ``pd_map_own``
      - bmc
      - abc bmc3
      - depth 61
      - PASS
-     - 608.5
+     - 495.0
    * - ``pd_map_own``
      - cover
      - smtbmc yices
      - depth 61
      - PASS
-     - 967.4
+     - 1291.6
 
 Properties
 ----------
@@ -706,7 +706,7 @@ is first checked again after a way frees in cycle 15, because four requests
 must hold the ways of one set in memory while the lane admits only two between
 grant and issue. CI therefore checks 11 cycles, which reach the four events
 listed in the cover table, and ``make formal-deep`` checks 16 cycles with
-bitwuzla, which reach the recheck as well and took 150 s on the loaded build
+bitwuzla, which reach the recheck as well and took 122 s on the loaded build
 machine. ``abc bmc3`` was slower on this harness, with 433 s for 13 cycles.
 Longer sequences and the full size rest on ``pd_haz_fv_sva`` in simulation.
 
@@ -741,14 +741,14 @@ frame 8 in 250 s. Neither has the strengthening invariants that an induction
 would need (the table state that each pending command's later steps rely on,
 and the agreement of the filter row, the park buffer and the tracker). The
 bounds are the depths that finish well inside the time limit on the loaded
-build machine. Depth 34 of the ownership proof covers the initialization sweep,
-a dirty add with its sanitize and the first forward entry turning valid (cycle
-32). The first request that can pass the map check does so at cycle 39, so CI
-does not reach the third assertion, and depth 40 took between 183 s and 254 s,
-too close to the time limit. ``make formal-deep`` runs the same harness to
+build machine. Depth 40 of the ownership proof covers the initialization sweep,
+a dirty add with its sanitize, the first forward entry turning valid (cycle
+32) and the first request that passes the map check (cycle 39), so the third
+assertion is exercised in CI on that request. A second host, a release and a
+remove sharer need more cycles. ``make formal-deep`` runs the same harness to
 depth 61, which reaches a request of each host passing the map check and, in
 cycle 60, a request refused after a release of its block. Its bounded check
-took 609 s and its cover task 967 s on the loaded build machine. A refusal
+took 495 s and its cover task 1,292 s on the loaded build machine. A refusal
 after a remove sharer needs an add owned with its sanitize, an add sharer with
 its drain and a remove sharer with its sweep, and is not reached by either
 proof. A search for it with ``abc bmc3``, in a copy of the harness with the
