@@ -43,7 +43,7 @@ KNOWN_UNITS := $(shell grep -v -E '^\s*(\#|$$)' dv/tests/known_units.txt 2>/dev/
 UNITS := $(filter-out $(KNOWN_UNITS),$(sort $(notdir $(wildcard dv/unit/*))))
 
 .PHONY: all lint lint-verilator lint-slang lint-header test test-units test-units-known elab model \
-	coverage formal mutants synth pnr gate clean
+	coverage formal formal-deep mutants synth pnr gate clean
 
 all: lint test elab
 

@@ -412,9 +412,10 @@
     drain("no time-out");
   endtask
 
-  // directed: a port reset whose first cycle falls 2 cycles before to 2 cycles after the tick
-  // that times out the snoop it owes; a host in reset at the tick is not counted, and a tick
-  // whose only missing answer was owed by a port in reset reports no time-out
+  // directed: a port reset whose first cycle falls 2 cycles before to 2 cycles after the
+  // tracker's tick that times out the snoop it owes. The report is counted a cycle after that
+  // tick, so a reset that starts up to one cycle after it takes the host out, and a tick whose
+  // only missing answer was owed by a port in reset reports no time-out.
   task automatic test_timeout_port_reset();
     // verilator no_inline_task
     localparam int TICK = 40;
@@ -455,13 +456,13 @@
       idle(until_tick + offset - 1);
       rst_req[1] = 1;
       idle(8);
-      check(n_timeouts - timeouts0 == int'(offset > 0), $sformatf(
+      check(n_timeouts - timeouts0 == int'(offset > 1), $sformatf(
             "time-out port reset offset %0d: %0d time-outs reported, expected %0d",
             offset,
             n_timeouts - timeouts0,
-            int'(offset > 0)
+            int'(offset > 1)
             ));
-      if (offset > 0)
+      if (offset > 1)
         check(to_hosts_seen == 4'b0010, $sformatf(
               "time-out port reset offset %0d: hosts %b, expected 0010", offset, to_hosts_seen));
       wait_done(seq, 400);
