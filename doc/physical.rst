@@ -109,7 +109,10 @@ Configuration
      - see Timing repair
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 40%, 0.55
-     -
+     - a unit may set its own utilization as
+       ``PD_CORE_UTILIZATION_<unit>``, or its die and core as
+       ``PD_DIE_AREA_<unit>`` and ``PD_CORE_AREA_<unit>``, keyed by its
+       design name. No unit sets either at present.
    * - ``MACRO_PLACE_HALO``
      - 2 um by 2 um
      -
