@@ -591,9 +591,13 @@ cannot be placed legally in the channel.
 Results
 ~~~~~~~
 
-Every layout below was made with the present RTL of its unit, the
-configuration and the SDC above, on a machine shared with other builds, so
-the run times are long and vary. Slack is in ps. The figures of a passing unit
+Every layout below was made with the configuration and the SDC above, on a
+machine shared with other builds, so the run times are long and vary. The
+layouts of ``pd_dec``, ``pd_map`` and ``pd_rcfg`` were made before their
+ports took named widths, which leaves their logic unchanged (the elaborated
+design is identical). The layout of ``pd_csr`` predates two logic changes of
+this tree, the ``PERR_LOG`` room on a pop and the reset values of
+``QOS_LOAD_THR``, and has not been repeated. Slack is in ps. The figures of a passing unit
 are the fields of ``syn/pnr_summary.sh``. The figures of a unit taken through
 global routing only are the cells, macros and worst setup and hold slack of
 the flow's global-route report, which are estimates. That report gives one
@@ -680,15 +684,14 @@ routing.
      - through global routing only (``make pnr-pd_bg PNR_TARGET=grt``)
    * - ``pd_tel``
      - reduced (``PD_TEL_ROWS`` 2, ``PD_TEL_LANES`` 2)
-     - 47,202
+     - 50,021
      - 24
-     - not routed
-     - 220.5 (estimate)
-     -
-     -
-     - 30.0 (estimate)
-     - first run through global routing (``make pnr-pd_tel
-       PNR_TARGET=grt``)
+     - 0
+     - 252.3
+     - 26.5
+     - 1,139.3
+     - 24.1
+     - passes (``make pnr-pd_tel``)
    * - ``pd_sf``
      - reduced (``PD_TRK_ENTRIES`` 8, ``PD_SF_SETS`` 256)
      - 49,114
@@ -741,11 +744,20 @@ routing.
      -
      - not run
 
-The four passing units have no router DRC violation and no negative slack at
+The five passing units have no router DRC violation and no negative slack at
 either corner. Their runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
 (``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
 same RTL, whose steps up to global routing took 73 minutes more.
+
+``pd_tel`` was laid out from the RTL of this tree. Its steps up to global
+routing took 38 minutes on eight shared cores (global routing 24 of them).
+Detailed routing with eight threads was stopped by the machine's
+out-of-memory killer at 19.2 GB in its second pass. The run was resumed from
+the globally routed design with four threads (``FLOW_CORES=4``), and detailed
+routing then took 55 minutes at a peak of 17.9 GB, with 10,581 violations
+after the first pass, 1,087 after the second and none after the eighth. The
+summary line gives the 59 minutes of the resumed run.
 
 ``pd_csr`` has little setup margin at WC. Its worst path runs from the
 registered APB request through the cap-sum check of ``pd_csr_qos`` to
@@ -761,13 +773,14 @@ figures, and in both the first detailed-routing pass had reached 9.6 GB and
 had not finished when the run was stopped. The worst hold path of ``pd_sf``
 on its estimate ends at a filter macro, below the 30 ps margin that hold
 repair aims for, and its setup slack is small enough that detailed routing
-may turn it negative. The detailed routing of ``pd_bg``, ``pd_tel`` and
-``pd_sf`` has not been started.
+may turn it negative. The detailed routing of ``pd_bg`` and ``pd_sf`` has
+not been started.
 
 ``pd_qos``, ``pd_hin``, ``pd_rsp`` and ``pd_mem`` have not been laid out. A
 unit run takes two to six hours on two shared cores here, and detailed
-routing of a unit of 35,000 cells or more needs 10 to 13 GB, so only one such
-unit routes at a time on this machine. The logs of the finished runs show
+routing of a unit of 35,000 cells or more needs 10 to 18 GB, so only one such
+unit routes at a time on this machine, with four router threads where the
+unit has many macros. The logs of the finished runs show
 where the time goes: the router re-routes every net in its first three passes
 whatever the number of violations (79 of the 84 routing minutes of
 ``pd_csr``), and pin access runs twice (17% of the ``pd_csr`` run). The
