@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 12
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_sf_trk_fv pd_sf_trk_pick.v pd_sf_trk.v pd_sf_trk_fv.sv

@@ -348,4 +348,70 @@ module pd_sf_trk_fv (
     end
   end
 
+  // an entry taken with snoops, answered by its hosts, released with a request waiting on it,
+  // and taken again, also for the line it held in the cycle after its release
+  logic [E-1:0] taken_q;
+  logic [E-1:0] answered_q;
+  logic [E-1:0] waited_q;
+  logic [E-1:0] nonidle;
+  logic [E-1:0] acked;
+  logic [E-1:0] hit_now;
+  logic [C-1:0] rel_vld_q2;
+  logic [CL-1:0] rel_line_q[C];
+
+  always @* begin
+    hit_now = '0;
+    for (int e = 0; e < E; e++) begin
+      nonidle[e] = 1'b0;
+      acked[e] = 1'b0;
+      for (int h = 0; h < H; h++) begin
+        nonidle[e] = nonidle[e] || (dut.st_q[h*E+e] != 2'd0);
+        acked[e] = acked[e] || dut.ev_ack[h*E+e];
+      end
+    end
+    for (int c = 0; c < C; c++) begin
+      if (trk_hit[c]) hit_now[trk_hit_id[c*ID_W+:ID_W]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q    <= '0;
+      answered_q <= '0;
+      waited_q   <= '0;
+      rel_vld_q2 <= '0;
+    end else begin
+      rel_vld_q2 <= trk_rel_vld;
+      for (int e = 0; e < E; e++) begin
+        if (alloc_now[0][e] || alloc_now[1][e]) begin
+          taken_q[e]    <= 1'b1;
+          answered_q[e] <= 1'b0;
+          waited_q[e]   <= 1'b0;
+        end else begin
+          if (nonidle[e] && acked[e]) answered_q[e] <= 1'b1;
+          if (hit_now[e]) waited_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < C; c++) rel_line_q[c] <= line_q[trk_rel_id[c*ID_W+:ID_W]];
+  end
+
+  always @* begin
+    if (rst_n) begin
+      for (int c = 0; c < C; c++) begin
+        cover (lane_alloc_vld[c] && (lane_alloc_mask[c*H+:H] & ~hin_port_rst) != '0);
+        cover (lane_alloc_vld[c] && lane_alloc_kind[c] && rel_vld_q2[c] &&
+               lane_alloc_line[c*CL+:CL] == rel_line_q[c]);
+      end
+      cover ((held_q & answered_q & ~nonidle) != '0);
+      cover ((rel_now & answered_q & waited_q) != '0);
+      cover (((alloc_now[0] | alloc_now[1]) & taken_q) != '0);
+      cover (trk_rel_vld == 2'b11);
+      cover (sf_to_vld);
+    end
+  end
+
 endmodule
