@@ -1,9 +1,16 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 10
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 10
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --top pd_sf_coh_fv -I . pd_fifo.v pd_ram_1r1w.v pd_sf_lane_row.v pd_sf_lane_park.v pd_sf_lane_walk.v pd_sf_lane.v pd_sf_trk_pick.v pd_sf_trk.v pd_sf_walk.v pd_sf_coh_fv.sv

@@ -296,8 +296,8 @@ module pd_sf_coh_fv (
       port_rst_q    <= '0;
       for (int h = 0; h < H; h++) host_reqs_q[h] <= '0;
     end else begin
-      if (sf_iss_vld) line_busy_q[out_line] <= 1'b0;
       if (haz_iss_vld) line_busy_q[iss_line] <= 1'b1;
+      if (sf_iss_vld) line_busy_q[out_line] <= 1'b0;
       for (int h = 0; h < H; h++) begin
         host_reqs_q[h] <= host_reqs_q[h] + CNT_W'(haz_iss_vld && iss_src == PD_SRC_W'(h)) -
             CNT_W'(sf_iss_vld && out_src == PD_SRC_W'(h));
@@ -323,6 +323,9 @@ module pd_sf_coh_fv (
     end
     if (haz_iss_vld && sf_stop) assume (stop_issues_q != 2'd3);
 
+    // pd_qos park quotas keep the lane from parking into a full park buffer
+    if (u_lane.park_vld) assume (u_lane.u_park.slot_free != '0);
+
     // a port leaves reset only with none of its requests left
     for (int h = 0; h < H; h++) begin
       if (port_rst_q[h] && !hin_port_rst[h]) assume (host_reqs_q[h] == '0);
@@ -343,6 +346,14 @@ module pd_sf_coh_fv (
 
     // sweeps start only when the last one is over
     if (rcfg_sw_vld) assume (!sf_sw_busy);
+
+`ifdef PD_FV_COVER_QUIET
+    // cover search only: host requests alone, with no sweep, port reset, time-out, memory stop
+    // or other lane, so that the search reaches the depth of the covers
+    assume (!rcfg_sw_vld && hin_port_rst == '0 && csr_sf_tick == '0 && !mem_stop);
+    assume (!far_alloc_vld && !far_q_vld && !far_walk_done);
+    if (nxt_vld) assume (nxt_src < PD_SRC_W'(H) && nxt_shared);
+`endif
   end
 
   // watched line, any value but the same in every cycle
@@ -448,6 +459,336 @@ module pd_sf_coh_fv (
           assert (!in_filter_w);
         end
       end
+    end
+  end
+
+
+  // requests in the lane, in the input queue, f1, f2, the park buffer and the output register
+  localparam INQ = 8;
+  localparam SLOTS = PD_SF_PARK_DEPTH;
+  localparam POS = INQ + SLOTS + 3;
+  localparam PARK_W = PD_LD_W + PD_HAZ_W + 1;
+
+  logic [POS-1:0] pos_vld;
+  logic [PD_LD_W-1:0] pos_desc[POS];
+  logic [POS-1:0] pos_acked;
+  logic [POS-1:0] pos_decided;
+  logic [SLOTS-1:0] slot_busy;
+
+  always @* begin
+    for (int i = 0; i < INQ; i++) begin
+      pos_vld[i] = {1'b0, 3'(i[2:0] - u_lane.u_inq.rd_ptr_q)} < u_lane.u_inq.count;
+      pos_desc[i] = u_lane.u_inq.store_q[i][PD_LD_W-1:0];
+      pos_acked[i] = 1'b0;
+      pos_decided[i] = 1'b0;
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      logic [PARK_W-1:0] entry;
+      entry = u_lane.u_park.u_entry.g_flop.mem_q[i];
+      slot_busy[i] = u_lane.u_park.slot_wait_q[i] || u_lane.u_park.slot_full_q[i] ||
+          u_lane.u_park.slot_ready_q[i] || u_lane.u_park.slot_fly_q[i];
+      pos_vld[INQ+i] = slot_busy[i];
+      pos_desc[INQ+i] = entry[PD_LD_W-1:0];
+      pos_acked[INQ+i] = entry[PARK_W-1];
+      pos_decided[INQ+i] = u_lane.u_park.slot_decided_q[i];
+    end
+    pos_vld[INQ+SLOTS] = u_lane.f1r_vld_q;
+    pos_desc[INQ+SLOTS] = u_lane.f1r_desc_q;
+    pos_acked[INQ+SLOTS] = u_lane.f1r_acked_q;
+    pos_decided[INQ+SLOTS] = 1'b0;
+    pos_vld[INQ+SLOTS+1] = u_lane.req_vld_s2;
+    pos_desc[INQ+SLOTS+1] = u_lane.desc_s2;
+    pos_acked[INQ+SLOTS+1] = 1'b0;
+    pos_decided[INQ+SLOTS+1] = 1'b0;
+    pos_vld[INQ+SLOTS+2] = u_lane.out_vld_q;
+    pos_desc[INQ+SLOTS+2] = u_lane.out_desc_q;
+    pos_acked[INQ+SLOTS+2] = 1'b0;
+    pos_decided[INQ+SLOTS+2] = 1'b1;
+  end
+
+  logic [CNT_W-1:0] pos_host[H];
+  logic [CNT_W-1:0] pos_line_w;
+  logic [H-1:0] wr_src_w;
+  logic [H-1:0] wr_acked_src_w;
+  logic [H-1:0] wr_passed_src_w;
+
+  always @* begin
+    pos_line_w = '0;
+    wr_src_w = '0;
+    wr_acked_src_w = '0;
+    wr_passed_src_w = '0;
+    for (int h = 0; h < H; h++) pos_host[h] = '0;
+    for (int p = 0; p < POS; p++) begin
+      logic [PD_SRC_W-1:0] src;
+      logic [LOP_W-1:0] op;
+      logic wr_w;
+      src = pos_desc[p][PD_LD_SRC_LSB+:PD_SRC_W];
+      op = pos_desc[p][PD_LD_OP_LSB+:LOP_W];
+      wr_w = pos_vld[p] && (pos_desc[p][PD_LD_CLINE_LSB+:PD_CLINE_W] == line_w) &&
+          pos_desc[p][PD_LD_SHARED] && (src < PD_SRC_W'(H)) &&
+          (op == PD_LOP_WR || op == PD_LOP_PWR);
+      for (int h = 0; h < H; h++) begin
+        pos_host[h] = pos_host[h] + CNT_W'(pos_vld[p] && src == PD_SRC_W'(h));
+        if (wr_w && src == PD_SRC_W'(h)) begin
+          wr_src_w[h] = 1'b1;
+          if (pos_acked[p]) wr_acked_src_w[h] = 1'b1;
+          if (pos_decided[p]) wr_passed_src_w[h] = 1'b1;
+        end
+      end
+      pos_line_w = pos_line_w +
+          CNT_W'(pos_vld[p] && pos_desc[p][PD_LD_CLINE_LSB+:PD_CLINE_W] == line_w);
+    end
+  end
+
+  // tracker entries of the lane that hold the watched line
+  logic [E-1:0] held_w;
+  logic [E-1:0] live_w;
+  logic [E-1:0] nonidle;
+  logic [E-1:0] xlt_entry;
+  logic [TAG_W-1:0] way_tag[PD_SF_WAYS];
+  logic [PD_SF_WAYS-1:0] way_w;
+
+  always @* begin
+    for (int e = 0; e < E; e++) begin
+      held_w[e] = u_trk.alloc_q[e] && !u_trk.lane_q[e] && (u_trk.line_q[e] == line_w);
+      live_w[e] = held_w[e] && !u_trk.rel_onehot_q[e];
+      nonidle[e] = 1'b0;
+      xlt_entry[e] = 1'b0;
+      for (int h = 0; h < H; h++) begin
+        nonidle[e] = nonidle[e] || (u_trk.st_q[h*E+e] != ST_IDLE);
+        xlt_entry[e] = xlt_entry[e] || u_trk.xlt_q[h*E+e];
+      end
+    end
+    for (int w = 0; w < PD_SF_WAYS; w++) begin
+      way_tag[w] = row_w[w*WAY_BITS+:TAG_W];
+      way_w[w] = (way_tag[w] == tag_w) && (row_w[w*WAY_BITS+TAG_W+:H] != '0);
+    end
+  end
+
+  // the filter row of a set, and the tracker compare that the f2 request was given
+  function automatic logic [PD_SF_ROW_W-1:0] row_of(input logic [SET_W-1:0] set);
+    return u_lane.u_filter.g_flop.mem_q[set];
+  endfunction
+
+  wire own_alloc_q = u_lane.alloc_vld_q;
+
+  function automatic logic [E-1:0] hit_of(input logic [PD_CLINE_W-1:0] line);
+    for (int e = 0; e < E; e++) begin
+      hit_of[e] = u_trk.alloc_q[e] && !u_trk.lane_q[e] && (u_trk.line_q[e] == line) &&
+          !(own_alloc_q && u_lane.alloc_id_q == ID_W'(e));
+    end
+  endfunction
+
+  function automatic logic [PD_SF_WAYS-1:0] pend_of(input logic [SET_W-1:0] set);
+    pend_of = '0;
+    for (int e = 0; e < E; e++) begin
+      if (u_trk.alloc_q[e] && !u_trk.lane_q[e] && u_trk.wr_q[e] && (u_trk.set_q[e] == set) &&
+          !(own_alloc_q && u_lane.alloc_id_q == ID_W'(e))) begin
+        pend_of[u_trk.way_q[e]] = 1'b1;
+      end
+    end
+  endfunction
+
+  wire [PD_CLINE_W-1:0] s2_line = u_lane.desc_s2[PD_LD_CLINE_LSB+:PD_CLINE_W];
+  wire [PD_SRC_W-1:0] s2_src = u_lane.desc_s2[PD_LD_SRC_LSB+:PD_SRC_W];
+  wire [LOP_W-1:0] s2_op = u_lane.desc_s2[PD_LD_OP_LSB+:LOP_W];
+  wire [PD_HOST_W-1:0] s2_owner = u_lane.desc_s2[PD_LD_OWNER_LSB+:PD_HOST_W];
+  wire s2_host_req = s2_src < PD_SRC_BG;
+
+  // strengthening invariants for the induction
+  always @* begin
+    if (rst_n) begin
+      // input queue pointers and room after sf_stop
+      assert (u_lane.u_inq.count <= 4'(INQ));
+      assert (3'(u_lane.u_inq.wr_ptr_q - u_lane.u_inq.rd_ptr_q) == u_lane.u_inq.count[2:0]);
+      if (!sf_stop) assert (u_lane.u_inq.count <= 4'd4);
+      else assert (u_lane.u_inq.count <= 4'd5 + 4'(stop_issues_q));
+
+      // every request counted once, and one request per line
+      for (int h = 0; h < H; h++) assert (host_reqs_q[h] == pos_host[h]);
+      assert (pos_line_w == CNT_W'(line_busy_q[line_w]));
+      for (int i = 0; i < SLOTS; i++) begin
+        assert ($countones({u_lane.u_park.slot_wait_q[i], u_lane.u_park.slot_full_q[i],
+                            u_lane.u_park.slot_ready_q[i], u_lane.u_park.slot_fly_q[i]}) <= 1);
+      end
+
+      // park slots in flight are the picks in the two read stages, with their contents
+      assert ($countones(u_lane.u_park.slot_fly_q) ==
+              u_lane.u_park.pick_vld_s1 + u_lane.u_park.reinj_vld);
+      if (u_lane.u_park.pick_vld_s1) begin
+        assert (u_lane.u_park.slot_fly_q[u_lane.u_park.pick_slot_s1]);
+        assert (u_lane.u_park.u_entry.g_flop.mem_rd_q ==
+                u_lane.u_park.u_entry.g_flop.mem_q[u_lane.u_park.pick_slot_s1]);
+        assert (u_lane.u_park.pick_decided_s1 ==
+                u_lane.u_park.slot_decided_q[u_lane.u_park.pick_slot_s1]);
+      end
+      if (u_lane.u_park.reinj_vld) begin
+        assert (u_lane.u_park.slot_fly_q[u_lane.u_park.pick_slot_s2]);
+        assert (u_lane.u_park.u_entry.rdata ==
+                u_lane.u_park.u_entry.g_flop.mem_q[u_lane.u_park.pick_slot_s2]);
+        assert (u_lane.u_park.reinj_decided ==
+                u_lane.u_park.slot_decided_q[u_lane.u_park.pick_slot_s2]);
+      end
+      if (u_lane.u_park.pick_vld_s1 && u_lane.u_park.reinj_vld) begin
+        assert (u_lane.u_park.pick_slot_s1 != u_lane.u_park.pick_slot_s2);
+      end
+
+      // one read of the filter per cycle, and f2 rows and decodes that match the filter RAM
+      assert ($countones({u_lane.f1r_vld_q, u_lane.next_read_q, u_lane.walk_f1_q}) <= 1);
+      assert (!(u_lane.req_vld_s2 && u_lane.walk_s2));
+      if (u_lane.next_read_q) assert (nxt_vld_q && iss_desc_q[PD_LD_SHARED]);
+      if (u_lane.wr1_vld_q) assert (u_lane.wr1_row_q == row_of(u_lane.wr1_set_q));
+      if (u_lane.f1_vld || u_lane.walk_f1_q) begin
+        assert (u_lane.u_filter.g_flop.mem_rd_q == row_of(u_lane.f1_set) ||
+                (u_lane.wr1_vld_q && u_lane.wr1_set_q == u_lane.f1_set));
+      end
+      if (u_lane.req_vld_s2 || u_lane.walk_s2) begin
+        assert (u_lane.row_s2 == row_of(u_lane.set_s2));
+        assert (u_trk.g_lane[0].way_pend_q == pend_of(u_lane.set_s2));
+      end
+      if (u_lane.walk_s2) assert (u_lane.set_s2 == u_lane.walk_set_q);
+      if ((u_lane.req_vld_s2 || u_lane.walk_s2) && u_lane.wr1_vld_q) begin
+        assert (u_lane.same_set_s2 == (u_lane.wr1_set_q == u_lane.set_s2));
+      end
+      if ((u_lane.req_vld_s2 || u_lane.walk_s2) && u_lane.alloc_vld_q) begin
+        assert (u_lane.same_set_s2 == (u_trk.set_q[u_lane.alloc_id_q] == u_lane.set_s2));
+      end
+      for (int e = 0; e < E; e++) begin
+        if (u_trk.alloc_q[e] && !u_trk.lane_q[e]) assert (u_trk.set_q[e] == set_of(u_trk.line_q[e]));
+      end
+      if (u_lane.req_vld_s2) begin
+        assert (u_lane.line_s2 == s2_line);
+        assert (u_lane.set_s2 == set_of(s2_line));
+        assert (u_lane.rd_s2 == (s2_host_req && s2_op == PD_LOP_RD));
+        assert (u_lane.wr_s2 == (s2_host_req && (s2_op == PD_LOP_WR || s2_op == PD_LOP_PWR)));
+        assert (u_lane.host_s2 == (s2_host_req ? H'(1) << s2_src[PD_HOST_W-1:0] : H'(0)));
+        assert (u_lane.owner_s2 == H'(1) << s2_owner);
+        assert (u_lane.install_s2 == (u_lane.host_s2 | (u_lane.desc_s2[PD_LD_OMH] ?
+                                                           u_lane.owner_s2 : H'(0))));
+        if (u_lane.owner_snoop_s2) begin
+          assert (u_lane.wr_s2 && u_lane.desc_s2[PD_LD_OMH] && s2_owner != s2_src[PD_HOST_W-1:0]);
+        end
+      end
+      if (u_lane.req_vld_s2 && s2_line == line_w) begin
+        assert (u_trk.g_lane[0].hit_q == (hit_of(s2_line) != '0));
+        if (u_trk.g_lane[0].hit_q) assert (hit_of(s2_line)[u_trk.g_lane[0].hit_id_q]);
+      end
+
+      // last cycle's allocation and releases
+      if (u_lane.alloc_vld_q) begin
+        assert (u_trk.alloc_q[u_lane.alloc_id_q] && !u_trk.lane_q[u_lane.alloc_id_q]);
+        assert (u_trk.line_q[u_lane.alloc_id_q] == u_lane.alloc_line_q);
+        assert (u_trk.way_q[u_lane.alloc_id_q] == u_lane.alloc_way_q);
+        assert (u_trk.wr_q[u_lane.alloc_id_q] == u_lane.alloc_wr_q);
+      end
+      if (u_lane.rel_vld_q) assert (!u_trk.alloc_q[u_lane.rel_id_q]);
+      assert (u_trk.rel_onehot_q ==
+              ((u_trk.rel_vld_q[0] ? E'(1) << u_trk.rel_id_q[0+:ID_W] : E'(0)) |
+               (u_trk.rel_vld_q[1] ? E'(1) << u_trk.rel_id_q[ID_W+:ID_W] : E'(0))));
+      if (u_trk.rel_vld_q[0]) assert (!u_trk.lane_q[u_trk.rel_id_q[0+:ID_W]]);
+      if (u_trk.rel_vld_q[1]) assert (u_trk.lane_q[u_trk.rel_id_q[ID_W+:ID_W]]);
+
+      // one walk step in flight, and a lane walk only inside a walk of the control
+      assert (u_lane.walk_fly_q == (u_lane.walk_f1_q || u_lane.walk_s2));
+      assert (!(u_lane.walk_f1_q && u_lane.walk_s2));
+      if (u_lane.walk_f1_q || u_lane.walk_s2) assert (u_lane.walk_act_q);
+      if (u_lane.walk_act_q) assert (u_walk.walk_act_q && !u_walk.lane_done_q[0]);
+      if (u_lane.walk_done) begin
+        assert (!u_lane.walk_act_q && u_walk.walk_act_q && !u_walk.lane_done_q[0]);
+        assert (!u_walk.walk_go);
+      end
+      if (!u_walk.walk_act_q || u_walk.walk_go) assert (!u_walk.lane_done_q[0]);
+      if (u_walk.lane_done_q[0]) assert (!u_lane.walk_act_q && !u_lane.walk_done);
+      if (u_walk.walk_go) assert (u_walk.walk_act_q && !u_lane.walk_act_q);
+
+      // tracker entries
+      for (int e = 0; e < E; e++) begin
+        if (nonidle[e] || xlt_entry[e]) assert (u_trk.alloc_q[e] && !u_trk.done_q[e]);
+        if (u_trk.done_q[e]) assert (u_trk.alloc_q[e] && !nonidle[e] && !xlt_entry[e]);
+        if (u_trk.rel_onehot_q[e]) assert (u_trk.alloc_q[e] && !nonidle[e] && !xlt_entry[e]);
+      end
+      assert ($countones(live_w) <= 1);
+      assert ($countones(hit_of(line_w)) <= 1);
+      if (u_lane.sweep_q) begin
+        assert ((u_trk.alloc_q & ~u_trk.lane_q) == '0 && keep_q == '0);
+        assert (slot_busy == '0 && !u_lane.f1r_vld_q && !u_lane.req_vld_s2 && !u_lane.out_vld_q);
+        assert (!u_lane.walk_fly_q && !u_lane.wr1_vld_q && !u_lane.next_read_q);
+        assert (!u_lane.u_park.pick_vld_s1 && !u_lane.u_park.reinj_vld);
+        if (u_lane.sweep_set_q != '0) assert (row_of('0) == '0);
+      end
+
+      // the filter holds the watched line in one way at most, never while an eviction or sweep
+      // entry holds it, and in the way of its write entry
+      if (!u_lane.sweep_q) begin
+        assert ($countones(way_w) <= 1);
+        for (int e = 0; e < E; e++) begin
+          if (held_w[e] && !u_trk.wr_q[e]) assert (!in_filter_w);
+          if (live_w[e] && u_trk.wr_q[e]) begin
+            assert (u_trk.set_q[e] == set_w);
+            assert (!in_filter_w || way_w[u_trk.way_q[e]]);
+          end
+        end
+      end
+
+      // a write of the line that took its own entry leaves other holders owed, and one that
+      // passed leaves none
+      for (int s = 0; s < H; s++) begin
+        for (int h = 0; h < H; h++) begin
+          if (h != s && wr_acked_src_w[s] && keep[h]) assert (owed_host[h]);
+          if (h != s && wr_passed_src_w[s]) assert (!keep[h]);
+        end
+      end
+    end
+  end
+
+  // snoops of the watched line answered by a host that may keep it, and the entry then owes
+  // nothing more
+  logic [E-1:0] ack_keep;
+  logic [E-1:0] ack_keep_q;
+  logic [E-1:0] cleared_w;
+  logic wr_answered_q;
+  logic ev_answered_q;
+
+  always @* begin
+    for (int e = 0; e < E; e++) begin
+      ack_keep[e] = 1'b0;
+      for (int h = 0; h < H; h++) begin
+        ack_keep[e] = ack_keep[e] || (inval_w[e] && keep_q[h] && u_trk.ev_ack[h*E+e]);
+      end
+      cleared_w[e] = ack_keep_q[e] && inval_w[e] && !owed_entry[e];
+    end
+  end
+
+  // The lane holds one request per line, so the first request of the line to leave after its
+  // write entry was answered is that write.
+  wire wr_cleared = (cleared_w & u_trk.wr_q) != '0;
+  wire ev_cleared = (cleared_w & ~u_trk.wr_q & ~u_trk.sweep_q) != '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_keep_q    <= '0;
+      wr_answered_q <= 1'b0;
+      ev_answered_q <= 1'b0;
+    end else begin
+      ack_keep_q <= ack_keep;
+      if (wr_cleared) wr_answered_q <= 1'b1;
+      else if (sf_iss_vld && out_line == line_w) wr_answered_q <= 1'b0;
+      if (ev_cleared) ev_answered_q <= 1'b1;
+    end
+  end
+
+  // events the assertions are about
+  always @* begin
+    if (rst_n) begin
+      cover (keep != '0);
+      cover ((owed_entry & u_trk.wr_q) != '0 && keep != '0);
+`ifdef PD_FV_DEEP_COVERS
+      cover ((owed_entry & ~u_trk.wr_q & ~u_trk.sweep_q) != '0 && keep != '0);
+      cover (wr_cleared);
+      cover (ev_cleared);
+      cover (wr_out_w && wr_answered_q);
+      cover (ev_answered_q && in_filter_w);
+`endif
     end
   end
 
