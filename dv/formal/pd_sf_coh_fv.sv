@@ -346,14 +346,6 @@ module pd_sf_coh_fv (
 
     // sweeps start only when the last one is over
     if (rcfg_sw_vld) assume (!sf_sw_busy);
-
-`ifdef PD_FV_COVER_QUIET
-    // cover search only: host requests alone, with no sweep, port reset, time-out, memory stop
-    // or other lane, so that the search reaches the depth of the covers
-    assume (!rcfg_sw_vld && hin_port_rst == '0 && csr_sf_tick == '0 && !mem_stop);
-    assume (!far_alloc_vld && !far_q_vld && !far_walk_done);
-    if (nxt_vld) assume (nxt_src < PD_SRC_W'(H) && nxt_shared);
-`endif
   end
 
   // watched line, any value but the same in every cycle
@@ -371,6 +363,17 @@ module pd_sf_coh_fv (
 
   wire [SET_W-1:0] set_w = set_of(line_w);
   wire [TAG_W-1:0] tag_w = line_w[PD_CLINE_W-1:SET_W];
+
+`ifdef PD_FV_COVER_QUIET
+  // cover search only: shared host requests to the watched set alone, with no sweep, port
+  // reset, time-out, memory stop or other lane, so that the search reaches the deep covers
+  always @* begin
+    assume (!rcfg_sw_vld && hin_port_rst == '0 && csr_sf_tick == '0 && !mem_stop);
+    assume (!far_alloc_vld && !far_q_vld && !far_walk_done);
+    if (nxt_vld) assume (nxt_src < PD_SRC_W'(H) && nxt_shared && set_of(nxt_line) == set_w);
+    if (nxt_vld_q) assume (iss_take);
+  end
+`endif
 
   // presence of the watched line in the filter RAM
   logic [PD_SF_ROW_W-1:0] row_w;

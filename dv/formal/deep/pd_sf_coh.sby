@@ -6,8 +6,8 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 30
-cover: skip 26
+cover: depth 28
+cover: skip 24
 
 [engines]
 prove: smtbmc boolector
