@@ -465,7 +465,6 @@ module pd_sf_coh_fv (
     end
   end
 
-
   // requests in the lane, in the input queue, f1, f2, the park buffer and the output register
   localparam INQ = 8;
   localparam SLOTS = PD_SF_PARK_DEPTH;
@@ -511,13 +510,11 @@ module pd_sf_coh_fv (
 
   logic [CNT_W-1:0] pos_host[H];
   logic [CNT_W-1:0] pos_line_w;
-  logic [H-1:0] wr_src_w;
   logic [H-1:0] wr_acked_src_w;
   logic [H-1:0] wr_passed_src_w;
 
   always @* begin
     pos_line_w = '0;
-    wr_src_w = '0;
     wr_acked_src_w = '0;
     wr_passed_src_w = '0;
     for (int h = 0; h < H; h++) pos_host[h] = '0;
@@ -533,7 +530,6 @@ module pd_sf_coh_fv (
       for (int h = 0; h < H; h++) begin
         pos_host[h] = pos_host[h] + CNT_W'(pos_vld[p] && src == PD_SRC_W'(h));
         if (wr_w && src == PD_SRC_W'(h)) begin
-          wr_src_w[h] = 1'b1;
           if (pos_acked[p]) wr_acked_src_w[h] = 1'b1;
           if (pos_decided[p]) wr_passed_src_w[h] = 1'b1;
         end

@@ -19,7 +19,18 @@ module pd_sf_coh_fv_sva #(
     trk_lane,
     trk_wr,
     trk_line,
-    trk_st
+    trk_st,
+    slot_wait,
+    slot_full,
+    slot_ready,
+    slot_fly,
+    slot_decided,
+    park_mem,
+    f1r_vld_q,
+    f1r_acked_q,
+    f1r_desc_q,
+    out_vld_q,
+    out_desc_q
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
@@ -53,6 +64,17 @@ module pd_sf_coh_fv_sva #(
   input logic [E-1:0] trk_wr;
   input logic [PD_CLINE_W-1:0] trk_line[E];
   input logic [1:0] trk_st[H*E];
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_wait;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_full;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_ready;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_fly;
+  input logic [PD_SF_PARK_DEPTH-1:0] slot_decided;
+  input logic [PD_LD_W+PD_HAZ_W:0] park_mem[PD_SF_PARK_DEPTH];
+  input logic f1r_vld_q;
+  input logic f1r_acked_q;
+  input logic [PD_LD_W-1:0] f1r_desc_q;
+  input logic out_vld_q;
+  input logic [PD_LD_W-1:0] out_desc_q;
 
   // The checker watches one line of the lane at a time: the line of a shared read that passes
   // the filter while nothing is watched, until no host may keep it and no snoop of it is owed,
@@ -183,6 +205,60 @@ module pd_sf_coh_fv_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (owed_entry & ~trk_wr) != '0 |-> !in_filter_w)
   else $error("pd_sf lane %0d: line %h back in the filter with eviction snoops owed", LANE, line_w);
+
+  // writes of the watched line in the lane that took their own entry, and that passed f2
+  function automatic logic write_w(input logic [PD_LD_W-1:0] desc);
+    logic [LOP_W-1:0] op;
+    op = desc[PD_LD_OP_LSB+:LOP_W];
+    return desc[PD_LD_SHARED] && (desc[PD_LD_CLINE_LSB+:PD_CLINE_W] == line_w) &&
+        (desc[PD_LD_SRC_LSB+:PD_SRC_W] < PD_SRC_BG) && ((op == PD_LOP_WR) || (op == PD_LOP_PWR));
+  endfunction
+
+  logic [H-1:0] wr_acked;
+  logic [H-1:0] wr_passed;
+
+  always_comb begin
+    wr_acked  = '0;
+    wr_passed = '0;
+    for (int i = 0; i < PD_SF_PARK_DEPTH; i++) begin
+      logic [PD_LD_W-1:0] desc;
+      desc = park_mem[i][PD_LD_W-1:0];
+      if ((slot_wait[i] || slot_full[i] || slot_ready[i] || slot_fly[i]) && write_w(desc)) begin
+        if (park_mem[i][PD_LD_W+PD_HAZ_W]) wr_acked[desc[PD_LD_SRC_LSB+:PD_HOST_W]] = 1'b1;
+        if (slot_decided[i]) wr_passed[desc[PD_LD_SRC_LSB+:PD_HOST_W]] = 1'b1;
+      end
+    end
+    if (f1r_vld_q && f1r_acked_q && write_w(f1r_desc_q)) begin
+      wr_acked[f1r_desc_q[PD_LD_SRC_LSB+:PD_HOST_W]] = 1'b1;
+    end
+    if (out_vld_q && write_w(out_desc_q)) wr_passed[out_desc_q[PD_LD_SRC_LSB+:PD_HOST_W]] = 1'b1;
+  end
+
+  logic [H-1:0] others_acked;
+  logic [H-1:0] others_passed;
+
+  always_comb begin
+    others_acked  = '0;
+    others_passed = '0;
+    for (int w = 0; w < H; w++) begin
+      if (wr_acked[w]) others_acked = others_acked | ~(H'(1) << w);
+      if (wr_passed[w]) others_passed = others_passed | ~(H'(1) << w);
+    end
+  end
+
+  // after a write of the line took its own entry, every other host that may keep it is owed
+  a_fv_write_owes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_q |-> (keep & others_acked & ~owed_host) == '0)
+  else $error("pd_sf lane %0d: write of line %h took its entry, hosts %b kept and not owed",
+              LANE, line_w, keep & others_acked & ~owed_host);
+
+  // after a write of the line passed f2, no other host may keep it
+  a_fv_write_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_q |-> (keep & others_passed) == '0)
+  else $error("pd_sf lane %0d: write of line %h passed while hosts %b may keep it", LANE,
+              line_w, keep & others_passed);
 
   // the antecedents are reached, and +fv_counts prints how often
   logic snooped_q;
@@ -361,7 +437,18 @@ bind pd_sf pd_sf_coh_fv_sva #(
     .trk_lane    (u_trk.lane_q),
     .trk_wr      (u_trk.wr_q),
     .trk_line    (u_trk.line_q),
-    .trk_st      (u_trk.st_q)
+    .trk_st      (u_trk.st_q),
+    .slot_wait   (g_lane[0].u_lane.u_park.slot_wait_q),
+    .slot_full   (g_lane[0].u_lane.u_park.slot_full_q),
+    .slot_ready  (g_lane[0].u_lane.u_park.slot_ready_q),
+    .slot_fly    (g_lane[0].u_lane.u_park.slot_fly_q),
+    .slot_decided(g_lane[0].u_lane.u_park.slot_decided_q),
+    .park_mem    (g_lane[0].u_lane.u_park.u_entry.g_flop.mem_q),
+    .f1r_vld_q   (g_lane[0].u_lane.f1r_vld_q),
+    .f1r_acked_q (g_lane[0].u_lane.f1r_acked_q),
+    .f1r_desc_q  (g_lane[0].u_lane.f1r_desc_q),
+    .out_vld_q   (g_lane[0].u_lane.out_vld_q),
+    .out_desc_q  (g_lane[0].u_lane.out_desc_q)
 );
 
 bind pd_sf pd_sf_coh_fv_sva #(
@@ -385,7 +472,18 @@ bind pd_sf pd_sf_coh_fv_sva #(
     .trk_lane    (u_trk.lane_q),
     .trk_wr      (u_trk.wr_q),
     .trk_line    (u_trk.line_q),
-    .trk_st      (u_trk.st_q)
+    .trk_st      (u_trk.st_q),
+    .slot_wait   (g_lane[1].u_lane.u_park.slot_wait_q),
+    .slot_full   (g_lane[1].u_lane.u_park.slot_full_q),
+    .slot_ready  (g_lane[1].u_lane.u_park.slot_ready_q),
+    .slot_fly    (g_lane[1].u_lane.u_park.slot_fly_q),
+    .slot_decided(g_lane[1].u_lane.u_park.slot_decided_q),
+    .park_mem    (g_lane[1].u_lane.u_park.u_entry.g_flop.mem_q),
+    .f1r_vld_q   (g_lane[1].u_lane.f1r_vld_q),
+    .f1r_acked_q (g_lane[1].u_lane.f1r_acked_q),
+    .f1r_desc_q  (g_lane[1].u_lane.f1r_desc_q),
+    .out_vld_q   (g_lane[1].u_lane.out_vld_q),
+    .out_desc_q  (g_lane[1].u_lane.out_desc_q)
 );
 
 bind pd_sf pd_sf_coh_env_fv_sva u_pd_sf_coh_env_fv_sva (
