@@ -81,16 +81,16 @@ proofs leave out.
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
        4 ticks and 5 cycles, and no line held twice in a lane
-     - abc pdr
-     - 22.2
+     - abc pdr, covers smtbmc yices to depth 12
+     - 12.0, covers 3.6
    * - ``pd_sf_coh``
      - ``pd_sf_lane`` with ``pd_sf_trk`` and ``pd_sf_walk``, 2 hosts, 2 sets
        of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots
      - a write waits for the snoops of every other holder, a holder stays
        recorded until it answers, no request passes and no evicted line
-       returns while its snoops are owed
-     - abc bmc3, depth 10
-     - 21.7
+       returns while its snoops are owed (unbounded in ``make formal-deep``)
+     - abc bmc3, depth 10, covers smtbmc yices to depth 10
+     - 22.6, covers 9.7
    * - ``pd_map_own``
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
@@ -285,6 +285,32 @@ Invalidation tracker
    release pick together. With four entries both lanes allocate while others
    are live, and two hosts let one answer while the other times out.
 
+   The cover task of the proof (smtbmc with yices, depth 12) shows that the
+   assertions are reached. Its cover statements and the cycle from reset in
+   which each was first reached are listed below.
+
+   .. list-table:: Covers of ``pd_sf_trk``
+      :header-rows: 1
+
+      * - Cover
+        - Cycle
+      * - an entry taken with snoops to send, by each lane
+        - 1
+      * - both lanes release an entry in one cycle
+        - 4
+      * - an entry taken again after its release
+        - 5
+      * - a request of each lane takes an entry for the line released in the
+          cycle before
+        - 5
+      * - an entry whose snoops were acknowledged owes nothing more
+        - 6
+      * - a time-out
+        - 6
+      * - an entry released with its snoops acknowledged and a request
+          waiting on it
+        - 8
+
 Coherence at the filter
    The harness holds lane 0 of ``pd_sf`` with the invalidation tracker and the
    walk control, and watches one line chosen freely at reset. ``pd_haz`` is
@@ -318,6 +344,87 @@ Coherence at the filter
    are. Eight ways are used because the pseudo-LRU tree of
    ``pd_sf_lane_row`` is written for eight, and 5-bit lines give 16 lines a
    set, so a set can overflow.
+
+   The harness also assumes that the lane never parks a request while every
+   park slot is taken. The park quotas of ``pd_qos`` ensure this, and
+   ``a_park_room`` of ``pd_sf_lane_park_sva`` checks it in simulation.
+   Without it a request could be dropped in the harness, a case the design
+   never meets. A private request that issues in the cycle it arrives leaves
+   its line free for the next request. An earlier version of the harness kept
+   such a line busy for the rest of the run, which hid every later request to
+   it.
+
+   The assertions are proved for every depth by k-induction. The induction
+   holds with the following strengthening invariants, which are assertions of
+   the harness like the four above and are therefore proved as well:
+
+   * The count of the input queue matches its pointers, is at most 4 while
+     ``sf_stop`` is low, and leaves room for the issues still allowed after it
+     rose.
+   * Every request in the lane (input queue, ``f1``, ``f2``, park slots and
+     output register) is counted once in its host's count, and the watched
+     line has a request in the lane exactly when the harness marks it busy.
+   * Each park slot is in one state at most. The slots in flight are the
+     picks in the two read stages of the park buffer, and the descriptor and
+     decided flag read for them are those of the slot.
+   * The filter is read once per stage. The row read for ``f1`` and the row
+     used at ``f2`` equal the filter RAM, apart from the write of the cycle
+     before, which the bypass supplies. The ``f2`` fields match the
+     descriptor.
+   * The tracker compare given to ``f2`` for the watched line names exactly
+     the entry of the lane that held it in the cycle before, and the pending
+     ways are those of the lane's write entries in the ``f2`` set. The lane's
+     record of its allocation and release of the cycle before matches the
+     tracker.
+   * A tracker entry that owes a snoop or has a translation in flight is held
+     and not done, and a done or released entry owes nothing. Every entry of
+     the lane holds a line of its own set.
+   * At most one entry of the lane holds the watched line. The filter holds
+     the watched line in one way at most, never while an eviction or sweep
+     entry holds it, and while a write entry of the line is live, only in the
+     way of that entry.
+   * While a write of the watched line that took its own entry is in the
+     lane, every other host that may keep the line is owed a snoop. Once the
+     write has passed ``f2``, no other host may keep the line.
+   * One walk step of the lane is in flight at most, and the lane walks only
+     while the walk control runs a walk that the lane has not finished.
+   * During the clear after reset no request is past the input queue, no
+     walk step is in flight, and the rows already cleared are zero.
+
+   The invariants about the watched line hold for every line, because the
+   line is free. The cover statements of the harness show that the
+   assertions are reached on the paths they are about:
+
+   .. list-table:: Covers of ``pd_sf_coh``
+      :header-rows: 1
+
+      * - Cover
+        - Task
+      * - a host may keep the watched line
+        - ``cover`` and deep ``cover``
+      * - a write entry of the line owes a snoop to a host that may keep it
+        - ``cover`` and deep ``cover``
+      * - an eviction entry of the line owes a snoop to a host that may keep
+          it
+        - deep ``cover``
+      * - a write entry, acknowledged by a host that may keep the line, owes
+          nothing more
+        - deep ``cover``
+      * - the same for an eviction entry
+        - deep ``cover``
+      * - a shared write of the line issues to ``pd_mem`` after its snoops
+          were answered
+        - deep ``cover``
+      * - the line is in the filter again after its eviction entry was
+          answered
+        - deep ``cover``, not reached within 40 minutes
+
+   The deep cover task searches only cycles 24 to 27 and keeps the search
+   to shared host requests to the set of the watched line, with no sweep,
+   port reset, time-out, ``mem_stop`` or use of the tracker by the other lane
+   (``PD_FV_COVER_QUIET``). A trace found under these assumptions is a trace
+   of the full harness, so the covers are reached there too. Without them
+   the search did not pass cycle 11 within 20 minutes.
 
 Exclusive ownership
    The harness holds ``pd_map`` and ``pd_rcfg`` at 2 hosts, 4 blocks and a
@@ -392,11 +499,18 @@ Simulation checkers
    * - ``pd_sf_coh_fv_sva``
      - each lane of ``pd_sf``
      - ``a_fv_write_waits``, ``a_fv_keep_recorded``, ``a_fv_pass_not_owed``,
-       ``a_fv_evicted_out``
+       ``a_fv_evicted_out``, ``a_fv_write_owes``, ``a_fv_write_passed``
    * - ``pd_sf_coh_env_fv_sva``
      - ``pd_sf``
      - ``a_fv_port_rst_empty``, ``a_fv_send_queued``, ``a_fv_xlt_start``,
        ``a_fv_xlt_done``
+   * - ``pd_sf_inv_fv_sva``
+     - each lane of ``pd_sf``
+     - ``a_fv_inv_inq``, ``a_fv_inv_slot_state``, ``a_fv_inv_fly``,
+       ``a_fv_inv_read_one``, ``a_fv_inv_rows``, ``a_fv_inv_same_set``,
+       ``a_fv_inv_decode``, ``a_fv_inv_compare``, ``a_fv_inv_way_pend``,
+       ``a_fv_inv_alloc_last``, ``a_fv_inv_release``, ``a_fv_inv_entries``,
+       ``a_fv_inv_filter``, ``a_fv_inv_walk``, ``a_fv_inv_sweep``
    * - ``pd_map_own_fv_sva``
      - ``pd_rcfg``
      - ``a_fv_fwd_listed``, ``a_fv_one_owner``, ``a_fv_req_listed``,
@@ -470,6 +584,23 @@ other assumptions of the two proofs are assertions of existing checkers
 (``pd_haz_sva`` for one request per line, ``pd_sf_lane_sva`` for the issues
 after ``sf_stop``, ``pd_rcfg_sva`` and ``pd_csr_sva`` for sweeps and register
 requests).
+
+``pd_sf_inv_fv_sva`` asserts the lane and tracker invariants of the
+coherence proof at full size, for every line and entry. It is bound in the
+top-level build only, like the coherence checkers. It counts the issues after
+``sf_stop`` rises itself, as the harness does. The invariants that rest on
+the harness's count of requests per host and per line have their simulation
+counterparts in ``a_conservation`` of ``pd_sf_lane_sva`` and in the one
+request per line of ``pd_haz_sva``. The two invariants about a write of the
+watched line and the hosts that may keep it are ``a_fv_write_owes`` and
+``a_fv_write_passed`` of ``pd_sf_coh_fv_sva``, for the line that checker
+watches. When these checkers were written, the top-level build with them ran
+32 tests of the test list with their listed seeds: every test whose name
+begins with ``sf_``, ``release_``, ``unshare_`` or ``rcfg_random`` except
+``release_inflight``, and ``hammer``, ``write_flood``, ``same_line``,
+``port_reset``, ``scrub_hammer`` and ``scrub_pwr_first``. Every test passed
+with no assertion failing. No planted fault has been run against the new
+assertions.
 
 The top-level build takes every checker in ``dv/sva`` (``TOP_SVA`` in
 ``make top-sim`` and in the top-level build of ``make coverage``), so the
@@ -577,27 +708,68 @@ stops the run first, and with ``+verilator+error+limit+200``
 ``a_fv_order``, ``a_fv_line_single`` and ``a_fv_entry_idle`` fail as well. In
 ``unit-pd_sf`` the first assertion to fail is ``a_fv_hit``.
 
-The coherence and ownership proofs are bounded. With ``abc pdr`` the ownership
-harness ran 300 s at 4 blocks and 2 queued commands, and 900 s at 2 blocks or
-with 1 queued command, without a result, and the coherence harness reached
-frame 8 in 250 s. Neither has the strengthening invariants that an induction
-would need (the table state that each pending command's later steps rely on,
-and the agreement of the filter row, the park buffer and the tracker). The
+The coherence and ownership proofs of ``make formal`` are bounded. With ``abc
+pdr`` the ownership harness ran 300 s at 4 blocks and 2 queued commands, and
+900 s at 2 blocks or with 1 queued command, without a result, and the
+coherence harness without its invariants reached frame 8 in 250 s. The
+ownership harness lacks the strengthening invariants that an induction would
+need (the table state that each pending command's later steps rely on). The
 bounds are the depths that finish well inside the time limit on the loaded
 build machine. Depth 34 of the ownership proof covers the initialization sweep,
 a dirty add with its sanitize and the first forward entry turning valid (cycle
 32). The first request that can pass the map check does so at cycle 39, so the
 third assertion is not reached within the bound, and a second host, a release
 or a remove sharer need about 70 cycles. Depth 40 took between 183 s and 254 s,
-too close to the time limit. Depth 10 of the coherence proof covers reads
-recorded, a write that hits and takes a tracker entry (cycle 6) and a snoop
-answered by a host that may keep the line (cycle 9), but not the write that
-then goes to memory (about 24 cycles) or an eviction (9 reads of one set).
-Depth 11 did not finish within 300 s. Sharing, release, remove sharer, write
-snoops and evictions are covered by the simulation checkers at full size only.
-The coherence proof leaves out the snoop path (``pd_sf_snp``) and the second
+too close to the time limit. Depth 10 of the coherence proof reaches a host
+that may keep the line (cycle 6) and a write entry that owes it a snoop (cycle
+7), but not the write that then goes to memory or an eviction (9 reads of one
+set). Bounded checks of 11 cycles and more did not finish within 300 s, because
+each further cycle took about four times as long as the one before. The
+coherence proof is therefore also run without a bound in ``make formal-deep``,
+described below. The coherence proof leaves out the snoop path
+(``pd_sf_snp``) and the second
 lane, and the ownership proof leaves out the decoder checks, the move check and
 the epoch counts, each replaced as described under Properties.
+
+``make formal-deep`` runs ``dv/formal/deep/pd_sf_coh.sby`` on the same
+harness. Its proof task closes every assertion of the harness, the four
+coherence assertions and the invariants, by k-induction of depth 2 with
+smtbmc and boolector, so the coherence proof holds at every depth. Its cover
+task reached six of the seven covers of the harness at cycle 24 within 38
+minutes, the shared write that goes to memory after its snoops were answered
+included. The seventh, the watched line back in the filter after its
+eviction entry was answered, was not reached when the run was stopped at 40
+minutes, so the cover task fails. By the timing of the lane and tracker, the
+shortest trace to it takes about 22 cycles: nine reads of one set evict the
+line at cycle 13, the snoop is acknowledged at cycle 17, the entry is
+released at cycle 20, and a read of the line installs it again in cycle 21.
+The figures below come from single ``sby`` runs on the build machine under a
+load average of about 18 on its 8 cores. The times of the ``pd_sf_coh`` and
+``pd_sf_trk`` rows in the first table come from the same kind of runs.
+
+.. list-table:: ``pd_sf_coh`` in ``make formal-deep``
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Bound
+     - Result
+     - Time (s)
+   * - ``prove``
+     - smtbmc boolector
+     - k-induction 2
+     - PASS
+     - 860 (636 of CPU)
+   * - ``cover``
+     - smtbmc yices
+     - cycles 24 to 27
+     - FAIL, 6 of 7 covers reached
+     - 2400, stopped
+
+With invariants close to the final ones, depth 1 of the induction ran 13
+minutes with boolector and 8 minutes with yices without a result, and depth 2
+with yices ran 7 minutes without one. The invariants are proved together with
+the assertions, not one by one.
 
 Each bounded proof was shown to fail on a planted fault applied to a copy of
 the RTL. In the ownership proof, an add owned of a dirty block that writes the
