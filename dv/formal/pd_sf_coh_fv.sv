@@ -779,12 +779,15 @@ module pd_sf_coh_fv (
   // events the assertions are about
   always @* begin
     if (rst_n) begin
+`ifndef PD_FV_END_COVERS
       cover (keep != '0);
       cover ((owed_entry & u_trk.wr_q) != '0 && keep != '0);
 `ifdef PD_FV_DEEP_COVERS
       cover ((owed_entry & ~u_trk.wr_q & ~u_trk.sweep_q) != '0 && keep != '0);
       cover (wr_cleared);
       cover (ev_cleared);
+`endif
+`else
       cover (wr_out_w && wr_answered_q);
       cover (ev_answered_q && in_filter_w);
 `endif
