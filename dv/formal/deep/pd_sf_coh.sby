@@ -6,13 +6,17 @@ cover_end
 [options]
 prove: mode prove
 prove: depth 2
-cover,cover_end: mode cover
-cover,cover_end: depth 28
-cover,cover_end: skip 24
+cover: mode cover
+cover: depth 28
+cover: skip 24
+cover_end: mode cover
+cover_end: depth 28
+cover_end: skip 24
 
 [engines]
 prove: smtbmc boolector
-cover,cover_end: smtbmc yices
+cover: smtbmc yices
+cover_end: smtbmc yices
 
 [script]
 prove: read_slang --top pd_sf_coh_fv -I . pd_fifo.v pd_ram_1r1w.v pd_sf_lane_row.v pd_sf_lane_park.v pd_sf_lane_walk.v pd_sf_lane.v pd_sf_trk_pick.v pd_sf_trk.v pd_sf_walk.v pd_sf_coh_fv.sv
