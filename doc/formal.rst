@@ -393,7 +393,9 @@ Coherence at the filter
 
    The invariants about the watched line hold for every line, because the
    line is free. The cover statements of the harness show that the
-   assertions are reached on the paths they are about:
+   assertions are reached on the paths they are about. The ``cover`` task
+   runs in ``make formal``, and deep ``cover`` and ``cover_end`` run in
+   ``make formal-deep``.
 
    .. list-table:: Covers of ``pd_sf_coh``
       :header-rows: 1
@@ -414,14 +416,15 @@ Coherence at the filter
         - deep ``cover``
       * - a shared write of the line issues to ``pd_mem`` after its snoops
           were answered
-        - deep ``cover``
+        - ``cover_end``
       * - the line is in the filter again after its eviction entry was
           answered
-        - deep ``cover``, not reached within 40 minutes
+        - ``cover_end``
 
-   The deep cover task searches only cycles 24 to 27 and keeps the search
-   to shared host requests to the set of the watched line, with no sweep,
-   port reset, time-out, ``mem_stop`` or use of the tracker by the other lane
+   The deep cover tasks search only cycles 24 to 27 and keep the search
+   to shared host requests to the set of the watched line, each issued in
+   the cycle after its candidate, with no sweep, port reset, time-out,
+   ``mem_stop`` or use of the tracker by the other lane
    (``PD_FV_COVER_QUIET``). A trace found under these assumptions is a trace
    of the full harness, so the covers are reached there too. Without them
    the search did not pass cycle 11 within 20 minutes.
@@ -734,17 +737,20 @@ the epoch counts, each replaced as described under Properties.
 ``make formal-deep`` runs ``dv/formal/deep/pd_sf_coh.sby`` on the same
 harness. Its proof task closes every assertion of the harness, the four
 coherence assertions and the invariants, by k-induction of depth 2 with
-smtbmc and boolector, so the coherence proof holds at every depth. Its cover
-task reached six of the seven covers of the harness at cycle 24 within 38
-minutes, the shared write that goes to memory after its snoops were answered
-included. The seventh, the watched line back in the filter after its
-eviction entry was answered, was not reached when the run was stopped at 40
-minutes, so the cover task fails. By the timing of the lane and tracker, the
-shortest trace to it takes about 22 cycles: nine reads of one set evict the
-line at cycle 13, the snoop is acknowledged at cycle 17, the entry is
-released at cycle 20, and a read of the line installs it again in cycle 21.
-The figures below come from single ``sby`` runs on the build machine under a
-load average of about 18 on its 8 cores. The times of the ``pd_sf_coh`` and
+smtbmc and boolector, so the coherence proof holds at every depth. Its two
+cover tasks share the seven covers of the harness. The ``cover_end`` task
+holds the two at the end of the paths, the shared write that goes to memory
+after its snoops were answered and the watched line back in the filter after
+its eviction entry was answered, and reaches both at cycle 24. The
+``cover`` task reaches the other five at cycle 24 as well. One search
+for all seven together reached six of them within 38 minutes and was stopped
+at 40 minutes, which is why they are split. By the timing of the lane and
+tracker, the shortest trace to the line back in the filter takes about 22
+cycles: nine reads of one set evict the line at cycle 13, the snoop is
+acknowledged at cycle 17, the entry is released at cycle 20, and a read of
+the line installs it again in cycle 21. The figures below come from single ``sby`` runs on the build machine under a
+load average of 9 to 18 on its 8 cores. An earlier run of the proof task
+under the higher load took 860 s. The times of the ``pd_sf_coh`` and
 ``pd_sf_trk`` rows in the first table come from the same kind of runs.
 
 .. list-table:: ``pd_sf_coh`` in ``make formal-deep``
@@ -759,12 +765,17 @@ load average of about 18 on its 8 cores. The times of the ``pd_sf_coh`` and
      - smtbmc boolector
      - k-induction 2
      - PASS
-     - 860 (636 of CPU)
+     - 765
    * - ``cover``
      - smtbmc yices
      - cycles 24 to 27
-     - FAIL, 6 of 7 covers reached
-     - 2400, stopped
+     - PASS
+     - 1432
+   * - ``cover_end``
+     - smtbmc yices
+     - cycles 24 to 27
+     - PASS
+     - 1511
 
 With invariants close to the final ones, depth 1 of the induction ran 13
 minutes with boolector and 8 minutes with yices without a result, and depth 2
