@@ -2,6 +2,7 @@
 -f rtl/sf/sf.f
 dv/sva/pd_sf_sva.sv
 dv/sva/pd_sf_trk_fv_sva.sv
+dv/sva/pd_sf_inv_fv_sva.sv
 dv/sva/pd_sf_lane_sva.sv
 dv/sva/pd_sf_walk_sva.sv
 +incdir+dv/unit/pd_sf

@@ -61,7 +61,8 @@ The test figures are from the `make coverage` step of a `.ci/run` of the present
 | release and dirty add with every QoS register at reset, over the 11,000,000-cycle bound | `bg_reset_release`, `bg_reset_dirty_add` | 0.2109 and 0.2112 | at most 1 |
 | worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (earlier tree, not run on the present one) | `make share-long` | 0.0193 and 0.0159, 0.2503 and 0.2503 | 0.03, 0.25 |
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 848 of 849 lines, 1,208 of 1,211 branches, every point hit | 90%, every point |
-| proofs | `make formal` | ten pass, three of them bounded (depths 11, 10 and 34) | all pass |
+| proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
+| deeper proofs (outside CI) | `make formal-deep` | the coherence proof closes by k-induction (depth 2) and its covers reach a shared write leaving for memory after its snoops and an evicted line installed again only after its snoops (cycle 24), the order proof to depth 16 reaches a queued request rechecked after a way frees, and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release | all pass, every cover reached |
 | planted faults | `make mutants-ci` | 98 of 101 rows killed or proved equivalent, M01 and M33 surviving under waivers and M27's proof cut off at its time limit | every row killed or equivalent, at most two waived |
 | protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
@@ -75,7 +76,7 @@ The `make synth` figures are from the tree just before the table address widths 
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
 | Layout is not complete. `pd_dec`, `pd_csr`, `pd_map`, `pd_rcfg` (reduced) and `pd_tel` (reduced) pass `make pnr-<unit>`, `pd_csr` on RTL before this tree's `PERR_LOG` and reset-threshold changes. `pd_haz` has no finished layout after two runs (15.2 ps of setup slack at global routing). `pd_bg` and `pd_sf` have been taken through global routing only, `pd_sf` with 3.9 ps of setup slack on the estimate. `pd_qos`, `pd_hin`, `pd_rsp` and `pd_mem` have not been laid out, and `pd_qos` is 75,679 cells at its reduced size, above the 50,000 past which a unit is reduced. | A unit run takes one to six hours here, and detailed routing of 35,000 cells or more needs 10 to 18 GB, so one such unit routes at a time. No setting of the include takes `pd_qos` lower. |
 | The gate-level checks ran on a netlist of an earlier tree with 64 tag trackers per port (`PD_REDUCED_TRK`): `make gate-reset` passes, and `smoke`, `csr` and `all_hosts` pass on the `make gate-sim` build. The netlist of the present RTL and the release-size netlist have not been checked. | The netlist takes about 106 minutes to synthesize and the two checks about 50 minutes and 7 GB here. |
-| The ordering proof of `pd_haz` and the coherence and ownership proofs are bounded (depths 11, 10 and 34). The coherence proof does not reach a write going to memory after its snoops or an eviction, and the ownership proof does not reach a request passing the map check. | abc pdr did not close them within the time limit. Those cases rest on the simulation checkers. |
+| In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (about 90 minutes of processor time in all, outside CI). No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
 | A `pd_top` at the reduced layout sizes has not been simulated. | The testbench keeps release constants, and the reduced sizes serve layout only. |
