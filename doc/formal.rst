@@ -24,9 +24,13 @@ Running
 ``make formal`` runs every task of every ``dv/formal/*.sby`` into
 ``$(BUILD)/formal``, prints one line per proof and task (proof, task, mode,
 engine, bound, result, time) and writes the same lines to ``summary.txt``
-there. The target fails if a task fails, ends in an error, cannot decide, or
-runs past ``FORMAL_TIMEOUT`` (300 s per task). A file without tasks runs once
-and shows ``-`` as its task.
+there. The target fails if a task fails, ends in an error or cannot decide,
+if one of its processes uses more than ``FORMAL_TIMEOUT`` seconds of processor
+time (300 s, which ends the task in an error), or if it runs past four times
+that in wall-clock time (a time-out). The limit is processor time because the
+ownership cover task took 81 s on two idle cores and passed 300 s of wall-clock
+time on a machine shared with a layout run and a top-level test run. A file
+without tasks runs once and shows ``-`` as its task.
 
 Each harness also carries cover statements for the events its assertions are
 about, and its ``.sby`` file declares two tasks: the proof (``prove`` or

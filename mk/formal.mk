@@ -8,6 +8,9 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 # Every task of every .sby runs on its own, so a cover task that leaves a cover
 # unreached fails the target like a failed proof. A counterexample from abc pdr
 # counts as FAIL even when sby cannot convert its trace and ends in ERROR.
+# The limit of a task is processor time for each of its processes, so that a
+# loaded machine cannot cut a proof off, with four times as much wall-clock
+# time as a backstop. A process stopped at its limit ends the task in ERROR.
 # $(1) folder of the .sby files, $(2) output folder, $(3) time limit per task
 define formal_run
 	@mkdir -p $(2)
@@ -34,7 +37,8 @@ define formal_run
 				*) bound="depth $${depth:-20}" ;; \
 			esac; \
 			start=$$(date +%s%N); \
-			(cd $(1) && TMPDIR=/tmp timeout $(3) sby -f -d $(2)/$$run $$proof.sby $$task_arg) \
+			(cd $(1) && ulimit -t $(3) && TMPDIR=/tmp timeout $$((4 * $(3))) \
+				sby -f -d $(2)/$$run $$proof.sby $$task_arg) \
 				> $(2)/$$run.log 2>&1; \
 			status=$$?; \
 			tenths=$$(( ($$(date +%s%N) - start) / 100000000 )); \
