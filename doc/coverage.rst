@@ -94,21 +94,23 @@ passing and every figure met, merged from the 120 databases of those runs.
      - 66 of 66 (100%)
      - 137 of 138 (99.3%)
    * - Total
-     - 848 of 849 (99.9%)
-     - 1,208 of 1,211 (99.8%)
+     - 853 of 854 (99.9%)
+     - 1,226 of 1,229 (99.8%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
 Toggle and expression coverage are not collected. Every listed cover point was
 hit, the port reset as a completion leaves 16 times and as a snoop leaves
 twice.
 
-The four-core run took 5,401 s for the test command and 5,935 s in all, with
-the planted faults beside it, on cores shared for its first 83 minutes with a
-detailed-routing run and for its last 72 with another layout flow. The hit
-counts of the cover points are from this run. The timing figures below are
-from an earlier run on two cores, of the tree before the AXI ID stop of
-``pd_mem``, the full-tracker wake-up of ``pd_sf``, the reduced ``pd_sf`` and
-64-ID ``pd_mem`` testbenches and eight register-timing tests were added.
+The figures above are from a two-core run of ``.ci/run`` on a clean clone
+(``taskset``, the other six cores held by a layout run), of the tree with the
+present RTL and tests before the coherence invariants of the proofs were
+added. The test command took 2,407 s and the whole run 2,973 s. The hit counts
+of the cover points are from an earlier run on four shared cores. The timing
+figures below are from an earlier run on two cores, of the tree before the AXI
+ID stop of ``pd_mem``, the full-tracker wake-up of ``pd_sf``, the reduced
+``pd_sf`` and 64-ID ``pd_mem`` testbenches and eight register-timing tests were
+added.
 
 On its two cores the test command, with the unit benches, lint, elaboration
 and the proofs and with the planted faults running beside it at a lower

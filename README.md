@@ -41,7 +41,7 @@ The scoreboard and host models check the four invariants of the block in every t
 
 ## Measured results
 
-The test figures are from the `make coverage` step of a `.ci/run` of the present tree on a clean clone, which runs the list of `make test-top` on the same seeds. The memory model serves one line a cycle per channel with 120 cycles of base latency.
+The test figures are from the `make coverage` step of the two-core `.ci/run` on a clean clone described under Running, which runs the list of `make test-top` on the same seeds. The later changes of the tree add proof invariants and their simulation twins, the processor-time limit of the proofs and documents, and leave the RTL unchanged. The memory model serves one line a cycle per channel with 120 cycles of base latency.
 
 | figure | measured by | measured | target |
 |---|---|---|---|
@@ -60,10 +60,10 @@ The test figures are from the `make coverage` step of a `.ci/run` of the present
 | sanitize and scrub rates under a four-host flood, over their programmed rates | `san_share`, `scrub_share` | 1.0000 and 1.0000 | 0.97 to 1.03 |
 | release and dirty add with every QoS register at reset, over the 11,000,000-cycle bound | `bg_reset_release`, `bg_reset_dirty_add` | 0.2109 and 0.2112 | at most 1 |
 | worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (earlier tree, not run on the present one) | `make share-long` | 0.0193 and 0.0159, 0.2503 and 0.2503 | 0.03, 0.25 |
-| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 848 of 849 lines, 1,208 of 1,211 branches, every point hit | 90%, every point |
+| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 853 of 854 lines, 1,226 of 1,229 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
 | deeper proofs (outside CI) | `make formal-deep` | the coherence proof closes by k-induction (depth 2) and its covers reach a shared write leaving for memory after its snoops and an evicted line installed again only after its snoops (cycle 24), the order proof to depth 16 reaches a queued request rechecked after a way frees, and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release | all pass, every cover reached |
-| planted faults | `make mutants-ci` | 98 of 101 rows killed or proved equivalent, M01 and M33 surviving under waivers and M27's proof cut off at its time limit | every row killed or equivalent, at most two waived |
+| planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent (M27 and M92 by eqy in 31 s and 131 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
 
@@ -85,8 +85,7 @@ The `make synth` figures are from the tree just before the table address widths 
 | The specification gives no completion bound for a remove-sharer or release sweep while host writes and filter evictions keep taking invalidation tracker entries, nor for a sanitize while a host has a guarantee set. Those commands are timed but not checked in `unshare_regulated`, `rcfg_random` and `unshare_last`, and `release_snoop` and `release_port_reset` end before `RELEASE_DONE`. | Nothing reserves a tracker entry for a sweep, so traffic can delay it without a figure the design guarantees. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response. | The block does not check that order, as the specification states. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| CI is not shown to fit 30 minutes on 8 cores. A clean clone of the present tree took 5,935 s on 4 cores shared with two layout flows. | This machine gives 4 to 6 shared cores. |
-| In that run the equivalence proof of planted fault M27 reached 179 of its 300 partitions within the 1,800 s limit of a row, so `make mutants-ci` counted it as a survivor and `.ci/run` failed. Alone on one idle core the proof passes in 385 s. | The proof runs beside the other rows, and its time depends on the load. |
+| CI has not been timed on 8 idle cores since this round's changes. Restricted to two cores, a clean clone took 2,973 s (see Running). | A layout run held most of the other cores and up to 18 GB through the session. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
 ## Running
@@ -115,4 +114,4 @@ make lint coverage elab formal
 | `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED` (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
-The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). On 4 shared cores the present tree's test command took 5,401 s and the whole `.ci/run` 5,935 s.
+The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of the tree with this round's RTL, tests and covers, before the coherence invariants and the processor-time limit of the proofs were added, ran `.ci/run` with an empty `HOME` restricted to two cores (`taskset`) while a layout run held the other six: it passed ("125 passed, 0 failed") in 2,973 s, the test command 2,407 s of it. The same run on the tree before this round took 2,474 s.
