@@ -59,7 +59,7 @@ passing and every figure met, merged from the 120 databases of those runs.
      - Branches hit
    * - ``pd_bg`` (``pd_bg``, ``pd_bg_san``, ``pd_bg_scrub``, ``pd_bg_log``)
      - 107 of 107 (100%)
-     - 148 of 148 (100%)
+     - 152 of 152 (100%)
    * - ``common``
      - 9 of 9 (100%)
      - 30 of 30 (100%)
@@ -79,8 +79,8 @@ passing and every figure met, merged from the 120 databases of those runs.
      - 12 of 12 (100%)
      - 14 of 14 (100%)
    * - ``pd_mem``
-     - 22 of 22 (100%)
-     - 44 of 44 (100%)
+     - 27 of 27 (100%)
+     - 58 of 58 (100%)
    * - ``pd_qos``
      - 40 of 40 (100%)
      - 98 of 98 (100%)
