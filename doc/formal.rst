@@ -177,10 +177,13 @@ is reached within the bound of its proof.
        release has finished (60)
 
 All ten proofs and their cover tasks pass. The times are wall-clock seconds
-of the run below, made while the build machine carried a load average of
-about 15 on its 8 cores, and the tasks took 122 s together. The time of
-``pd_hin_free_list`` varies between runs from 10 s to 25 s. The run of ``make
-formal-deep`` below was made at the same time and took 32 minutes.
+of the run below, on the present tree, made while the build machine carried a
+layout run, a top-level test run and a two-core CI run, so they are several
+times those of an idle machine. In the two-core CI run of the README, on two
+cores of their own, the tasks took 0.4 to 81 s each (the ``pd_map_own`` cover
+task 81 s), before the coherence invariants were added. The run of ``make
+formal-deep`` below, of the ``pd_haz`` and ``pd_map_own`` files, was made at a
+load average of about 15 and took 32 minutes.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
@@ -196,109 +199,121 @@ formal-deep`` below was made at the same time and took 32 minutes.
      - abc pdr
      - unbounded
      - PASS
-     - 0.7
+     - 3.0
    * - ``pd_fifo``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 0.5
+     - 2.1
    * - ``pd_haz``
      - bmc
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 4.8
+     - 25.2
    * - ``pd_haz``
      - cover
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 4.7
+     - 25.1
    * - ``pd_haz_tbl``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 12.6
+   * - ``pd_haz_tbl``
+     - cover
+     - smtbmc yices
+     - depth 10
+     - PASS
+     - 4.3
+   * - ``pd_hin_free_list``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 24.6
+   * - ``pd_hin_free_list``
+     - cover
+     - smtbmc yices
+     - depth 8
+     - PASS
+     - 1.2
+   * - ``pd_map_own``
+     - bmc
+     - abc bmc3
+     - depth 40
+     - PASS
+     - 137.5
+   * - ``pd_map_own``
+     - cover
+     - smtbmc yices
+     - depth 40
+     - PASS
+     - 385.1
+   * - ``pd_mem_idlist``
      - prove
      - abc pdr
      - unbounded
      - PASS
      - 2.2
-   * - ``pd_haz_tbl``
+   * - ``pd_mem_idlist``
      - cover
      - smtbmc yices
-     - depth 10
+     - depth 8
      - PASS
      - 0.8
-   * - ``pd_hin_free_list``
-     - prove
-     - abc pdr
-     - unbounded
-     - PASS
-     - 9.9
-   * - ``pd_hin_free_list``
-     - cover
-     - smtbmc yices
-     - depth 8
-     - PASS
-     - 0.5
-   * - ``pd_map_own``
-     - bmc
-     - abc bmc3
-     - depth 40
-     - PASS
-     - 20.1
-   * - ``pd_map_own``
-     - cover
-     - smtbmc yices
-     - depth 40
-     - PASS
-     - 51.4
-   * - ``pd_mem_idlist``
-     - prove
-     - abc pdr
-     - unbounded
-     - PASS
-     - 1.9
-   * - ``pd_mem_idlist``
-     - cover
-     - smtbmc yices
-     - depth 8
-     - PASS
-     - 0.5
    * - ``pd_qos_arb``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 0.6
+     - 2.1
    * - ``pd_qos_arb``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 0.6
+     - 1.9
    * - ``pd_sf_coh``
      - bmc
      - abc bmc3
      - depth 10
      - PASS
-     - 21.7
+     - 135.5
+   * - ``pd_sf_coh``
+     - cover
+     - smtbmc yices
+     - depth 10
+     - PASS
+     - 54.9
    * - ``pd_sf_trk``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 22.2
+     - 38.0
+   * - ``pd_sf_trk``
+     - cover
+     - smtbmc yices
+     - depth 12
+     - PASS
+     - 15.2
    * - ``pd_wds``
      - prove
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 0.5
+     - 1.2
    * - ``pd_wds``
      - cover
      - smtbmc yices
      - depth 6
      - PASS
-     - 0.6
+     - 2.2
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
    :header-rows: 1
@@ -333,6 +348,28 @@ formal-deep`` below was made at the same time and took 32 minutes.
      - depth 61
      - PASS
      - 1291.6
+   * - ``pd_sf_coh``
+     - prove
+     - smtbmc boolector
+     - k-induction 2
+     - PASS
+     - 765
+   * - ``pd_sf_coh``
+     - cover
+     - smtbmc yices
+     - cycles 24 to 27
+     - PASS
+     - 1,432
+   * - ``pd_sf_coh``
+     - cover_end
+     - smtbmc yices
+     - cycles 24 to 27
+     - PASS
+     - 1,511
+
+The three ``pd_sf_coh`` rows come from single ``sby`` runs of the deep file's
+tasks, not from ``make formal-deep``, and the ``cover_end`` time from a copy of
+the harness holding only that task's two covers.
 
 Properties
 ----------
