@@ -674,14 +674,14 @@ routing.
    * - ``pd_bg``
      - reduced (``PD_QBUF_BG_DEPTH`` 8, ``PD_SCRUB_SLOTS`` 4,
        ``PD_ERRLOG_DEPTH`` 4, ``PD_ERRLOG_CAPQ_DEPTH`` 2)
-     - 38,233
+     - 40,577
      - 0
-     - not routed
-     - 383.8 (estimate)
-     -
-     -
-     - 30.1 (estimate)
-     - through global routing only (``make pnr-pd_bg PNR_TARGET=grt``)
+     - 0
+     - 375.7
+     - 43.1
+     - 934.2
+     - 26.2
+     - passes (``make pnr-pd_bg``)
    * - ``pd_tel``
      - reduced (``PD_TEL_ROWS`` 2, ``PD_TEL_LANES`` 2)
      - 50,021
@@ -744,7 +744,7 @@ routing.
      -
      - not run
 
-The five passing units have no router DRC violation and no negative slack at
+The six passing units have no router DRC violation and no negative slack at
 either corner. Their runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
 (``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
@@ -758,6 +758,11 @@ the globally routed design with four threads (``FLOW_CORES=4``), and detailed
 routing then took 55 minutes at a peak of 17.9 GB, with 10,581 violations
 after the first pass, 1,087 after the second and none after the eighth. The
 summary line gives the 59 minutes of the resumed run.
+
+``pd_bg`` was laid out from the RTL of this tree on five shared cores in 63
+minutes. Detailed routing took 42 minutes at a peak of 14.2 GB, with 8,092
+violations after the first pass, 651 after the second and none after the
+fifth.
 
 ``pd_csr`` has little setup margin at WC. Its worst path runs from the
 registered APB request through the cap-sum check of ``pd_csr_qos`` to
@@ -773,8 +778,7 @@ figures, and in both the first detailed-routing pass had reached 9.6 GB and
 had not finished when the run was stopped. The worst hold path of ``pd_sf``
 on its estimate ends at a filter macro, below the 30 ps margin that hold
 repair aims for, and its setup slack is small enough that detailed routing
-may turn it negative. The detailed routing of ``pd_bg`` and ``pd_sf`` has
-not been started.
+may turn it negative.
 
 ``pd_qos``, ``pd_hin``, ``pd_rsp`` and ``pd_mem`` have not been laid out. A
 unit run takes two to six hours on two shared cores here, and detailed
