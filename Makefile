@@ -59,6 +59,8 @@ lint-slang:
 
 # A macro body is parsed only where it is expanded, so every macro of the header is
 # used once in a generated file, with 0 for each argument.
+# The header's addresses, fields, resets and codes are then compared with the register
+# tables of the specification.
 lint-header:
 	@mkdir -p $(BUILD)/lint
 	{ echo '#include "pd_regs.h"'; \
@@ -66,6 +68,10 @@ lint-header:
 	    use = $$2; gsub(/[a-z][a-z0-9_]*/, "0", use); \
 	    print "const unsigned long long check_" ++n " = " use ";" }'; } > $(BUILD)/lint/pd_regs_use.c
 	$(CC) -std=c99 -Wall -Wextra -Wpedantic -Werror -fsyntax-only -I sw $(BUILD)/lint/pd_regs_use.c
+	$(CC) -std=c99 -Wall -Wextra -Wpedantic -Werror -O1 -I sw -o $(BUILD)/lint/pd_regs_dump \
+	  dv/header/pd_regs_dump.c
+	$(BUILD)/lint/pd_regs_dump > $(BUILD)/lint/pd_regs_dump.txt
+	python3 dv/header/check_regs.py doc/interface.rst $(BUILD)/lint/pd_regs_dump.txt
 
 # elab: yosys reads the whole design; latches, loops, undriven and multiple drivers fail
 elab:

@@ -2117,9 +2117,9 @@ cycle ``D - 4`` or later counts after the clear.
    * - 0x0324
      - ``SCRUB_POS``
      - RW
-     - [31:0] next pool line to read, with the block in bits [31:21] and the
-       line in bits [20:0] (0); a write while ``EN`` is 1 answers ``PSLVERR``
-       and changes nothing
+     - [20:0] LINE, the line within the block (0), [31:21] BLOCK, the pool
+       block (0), together the next pool line to read; a write while ``EN``
+       is 1 answers ``PSLVERR`` and changes nothing
    * - 0x0328
      - ``SCRUB_STATUS``
      - RO

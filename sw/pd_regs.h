@@ -107,6 +107,10 @@
 #define PD_MAP_CMDS 8u
 #define PD_BLOCKS   2048u
 
+/* INSTANCE */
+#define PD_INSTANCE_ID_SHIFT 0
+#define PD_INSTANCE_ID_MASK  0x3u
+
 /* STATUS */
 #define PD_STATUS_INIT_DONE_SHIFT     0
 #define PD_STATUS_INIT_DONE_MASK      0x1u
@@ -120,6 +124,7 @@
 #define PD_STATUS_PORT_READY_MASK     0xFu
 #define PD_STATUS_PORT_IN_RESET_SHIFT 8
 #define PD_STATUS_PORT_IN_RESET_MASK  0xFu
+#define PD_STATUS_PORT_IN_RESET_RESET 0xFu
 
 /* CTRL */
 #define PD_CTRL_CHAN_GRAN_SHIFT 0
@@ -180,6 +185,7 @@
 #define PD_RCFG_STATUS_COMMIT_BUSY_MASK     0x1u
 #define PD_RCFG_STATUS_INIT_BUSY_SHIFT      5
 #define PD_RCFG_STATUS_INIT_BUSY_MASK       0x1u
+#define PD_RCFG_STATUS_INIT_BUSY_RESET      1u
 #define PD_RCFG_STATUS_LAST_ERR_SHIFT       8
 #define PD_RCFG_STATUS_LAST_ERR_MASK        0xFu
 #define PD_RCFG_STATUS_LAST_ERR_INDEX_SHIFT 12
@@ -275,14 +281,20 @@
 #define PD_MEM_PROTO_UNKNOWN_ID  (1u << 2)
 #define PD_MEM_PROTO_RLAST_LOW   (1u << 3)
 
-/* TEL_CMD, TEL_STATUS, CM_QUERY and HOT_PAGE */
+/* telemetry command, status, query and list fields */
 #define PD_TEL_CMD_SNAPSHOT   (1u << 0)
 #define PD_TEL_CMD_CM_CLEAR   (1u << 1)
 #define PD_TEL_CMD_CM_HALVE   (1u << 2)
 #define PD_TEL_STATUS_CM_BUSY (1u << 0)
+#define PD_CM_THRESH_MASK     0xFFFFu
 #define PD_CM_QUERY_PAGE_MASK 0x01FFFFFFu
 #define PD_CM_QUERY_CHAN      (1u << 28)
+#define PD_CM_EST_MASK        0xFFFFu
+#define PD_TEL_LAT_SUM_HI_MASK 0xFFFFu
+#define PD_TEL_LAT_MAX_MASK   0xFFFFFFu
+#define PD_HOT_PAGE_PAGE_MASK 0x01FFFFFFu
 #define PD_HOT_PAGE_VALID     (1u << 31)
+#define PD_HOT_EST_MASK       0xFFFFu
 #define PD_HOT_ENTRIES        4u
 
 /* SF_CTRL, SF_STATUS and SF_TO_CNT */
