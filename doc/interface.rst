@@ -21,9 +21,10 @@ The block has one clock, ``clk``. Every port is synchronous to it.
 ``rst_n`` is the global active-low asynchronous reset. It clears all control
 state. Its deassertion is synchronized inside the block. After it, the block
 runs an initialization sweep of its tables that takes 2,048 cycles. Until the
-sweep finishes, no host port is ready, no credit is returned, and map commands
-and commit are refused as busy (``STATUS.INIT_DONE`` is 0). The first cycle in
-which ``STATUS.INIT_DONE`` reads 1, register commands are accepted.
+sweep finishes, no host port is ready, no credit is returned, and map
+commands and commit are refused with code 1 (``STATUS.INIT_DONE`` is 0). The
+first cycle in which ``STATUS.INIT_DONE`` reads 1, register commands are
+accepted.
 
 While ``rst_n`` is low, and for three cycles after it rises, ``apb_pready`` is
 low and no APB transfer completes. The register file samples a setup phase
@@ -47,11 +48,18 @@ described under Port reset.
 ``instance_id[1:0]`` is a strap. It is read back in the ``INSTANCE`` register
 and has no other effect.
 
+While ``rst_n`` is low, ``host_ready``, the credit outputs, the valid outputs
+of the host ports, ``irq_host`` and ``irq_fm`` are low. Every interrupt status
+and enable bit resets to zero, so both interrupt outputs stay low after the
+reset until software enables a source and its event occurs.
+
 Top-level ports
 ---------------
 
 Per-port and per-channel signals are flattened vectors. The field of host ``h``
-(or channel ``c``) of a vector of element width ``W`` is ``[h*W +: W]``.
+(or channel ``c``) of a vector of element width ``W`` is ``[h*W +: W]``. The
+data, tag, ID, address and status outputs that go with a valid output carry
+no meaning in a cycle in which that valid is low.
 
 .. list-table:: Clock, reset, strap and interrupts
    :header-rows: 1
@@ -464,10 +472,11 @@ ahead of it.
 
 An event passed in cycle ``X`` sets ``PORT_ERR`` and ``PROTO_ERR`` at the end
 of ``X`` whether the log takes it or finds it full. An event dropped at its
-port gets no entry and sets no status bit of its own, because the event that
-its source holds sets them when it is passed. ``LOST`` is set at the end of
-cycle ``X`` by an event that finds the log full in ``X``, and at the end of
-cycle ``T + 1`` by an event that its port saw in cycle ``T`` and dropped.
+port gets no entry. It sets ``LOST``, ``PORT_ERR`` and ``PROTO_ERR`` at the
+end of cycle ``T + 1``, where ``T`` is the cycle in which the port saw it,
+and the event that its source holds sets ``PORT_ERR`` and ``PROTO_ERR`` again
+when it is passed. ``LOST`` is also set at the end of cycle ``X`` by an event
+that finds the log full in ``X``.
 
 A ``PERR_LOG`` read that completes with ``PREADY`` high in cycle ``D`` returns
 the head entry and ``LOST`` as they are in cycle ``D``. At the end of ``D`` it
@@ -1716,7 +1725,8 @@ Registers
 
 The register file is 32 bits wide at 16-bit byte addresses. Reads of unmapped
 addresses and writes to unmapped or read-only addresses complete with
-``PSLVERR`` and have no effect. ``PSTRB`` selects the bytes written in
+``PSLVERR`` and have no effect. Every read answered with ``PSLVERR`` returns
+zero. ``PSTRB`` selects the bytes written in
 read-write registers. Writes to ``MAP_CMD`` and ``COMMIT`` need all four strobes
 set and are refused with ``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain
 registers answer with no wait state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0``
@@ -2095,8 +2105,7 @@ only at commit. QoS registers take effect within three cycles of the write.
 
 Addresses 0x0310 to 0x031C, 0x0338 to 0x033C and 0x0390 to 0x03FF are
 unmapped. The sanitize and scrub registers insert one wait state and the error
-log registers two. A read in the background region that is answered with
-``PSLVERR`` returns zero read data.
+log registers two.
 
 A ``SAN_ERR`` write that completes in cycle ``D`` clears the count of the error
 responses accepted on AXI up to cycle ``D - 5``. An error response accepted in
