@@ -71,7 +71,8 @@ lint-header:
 	$(CC) -std=c99 -Wall -Wextra -Wpedantic -Werror -O1 -I sw -o $(BUILD)/lint/pd_regs_dump \
 	  dv/header/pd_regs_dump.c
 	$(BUILD)/lint/pd_regs_dump > $(BUILD)/lint/pd_regs_dump.txt
-	python3 dv/header/check_regs.py doc/interface.rst $(BUILD)/lint/pd_regs_dump.txt
+	python3 dv/header/check_regs.py doc/interface.rst $(BUILD)/lint/pd_regs_dump.txt \
+	  --header sw/pd_regs.h --source dv/header/pd_regs_dump.c
 
 # elab: yosys reads the whole design; latches, loops, undriven and multiple drivers fail
 elab:

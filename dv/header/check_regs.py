@@ -31,6 +31,8 @@ CONSTANTS = {
     "PARK_SUM_MAX": "quotas on a lane exceed {n} is refused",
     "BG_RESET_BOUND_CYCLES": "a sanitize ends within {n} cycles of its start",
     "REQ_BG": "background requester (requester {n})",
+    "TBL_SEL_FORWARD": "SEL, {n} for the forward map of HOST",
+    "TBL_SEL_REVERSE": "and {n} for the reverse table",
 }
 
 # code tables: title (or header row of an untitled table), column of the code, column
@@ -476,16 +478,43 @@ def compare(spec, dump, errors):
         errors.append(f"constant {name}: not in the header")
 
 
+def unchecked_macros(header, source, errors):
+    # every macro of the header is printed by the dump, or used by a macro that is
+    try:
+        with open(header, encoding="utf-8") as handle:
+            defines = re.findall(r"^#define (PD_\w+)(.*)$", handle.read(), re.M)
+        with open(source, encoding="utf-8") as handle:
+            used = set(re.findall(r"\bPD_\w+", handle.read()))
+    except OSError as error:
+        errors.append(f"{error.filename}: cannot read ({error.strerror})")
+        return
+    bodies = dict(defines)
+    grown = True
+    while grown:
+        grown = False
+        for name in list(used):
+            for token in re.findall(r"\bPD_\w+", bodies.get(name, "")):
+                if token not in used:
+                    used.add(token)
+                    grown = True
+    for name, body in defines:
+        if name not in used and body.strip():
+            errors.append(f"{name}: not printed by the dump, so not compared")
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="compare the register header with the register tables of the specification")
     parser.add_argument("spec", help="the interface specification (reStructuredText)")
     parser.add_argument("dump", help="the header values, as printed by pd_regs_dump")
+    parser.add_argument("--header", required=True, help="the register header")
+    parser.add_argument("--source", required=True, help="the source of pd_regs_dump")
     args = parser.parse_args()
 
     spec = read_spec(args.spec)
     errors = list(spec.errors)
     dump = read_dump(args.dump, errors)
+    unchecked_macros(args.header, args.source, errors)
     if not spec.errors:
         compare(spec, dump, errors)
     for message in errors:

@@ -472,6 +472,8 @@ static void constants(void)
   constant("PARK_SUM_MAX", PD_QOS_PARK_SUM_MAX);
   constant("BG_RESET_BOUND_CYCLES", PD_BG_RESET_BOUND_CYCLES);
   constant("REQ_BG", PD_REQ_BG);
+  constant("TBL_SEL_FORWARD", PD_TBL_SEL_FORWARD);
+  constant("TBL_SEL_REVERSE", PD_TBL_SEL_REVERSE);
 }
 
 int main(void)
