@@ -455,20 +455,20 @@ dropped as described below. Anything sent while ``host_ready`` is low is
 ignored and is not a protocol error.
 
 Each port holds one pending event per source (request, snoop response, credit
-count) and passes one of them to the log each cycle, taking the three sources
-in turn. Among the sources that hold an event, the port passes the first in
-the order request, snoop response, credit count that follows the source it
-passed last, so a held event waits at most two cycles. In each cycle the
-log takes the events passed by all four ports, in port order from port 0,
-while it has room. A ``PERR_LOG`` read that pops the head in the same cycle
-frees that place for them, as a pop does in the error logs. An event is dropped and sets ``PERR_LOG.LOST`` when its source still
-holds an event that is not passed on in the same cycle, or when it finds the
-log full. A snoop response without a credit and an ID error found by the
-filter in the same cycle of one port keep the filter's event and drop the
-other. An error that the port sees in cycle ``T``, other than a snoop ID
-error, which the filter finds later, is in ``PERR_LOG`` and sets ``PORT_ERR``
-and ``PROTO_ERR`` from cycle ``T + 2`` when no other event of its port waits
-ahead of it.
+count) and passes one of them to the log each cycle, taking the three sources in
+turn. Among the sources that hold an event, the port passes the first in the
+order request, snoop response, credit count that follows the source it passed
+last, so a held event waits at most two cycles. In each cycle the log takes the
+events passed by all four ports, in port order from port 0, while it has room. A
+``PERR_LOG`` read that pops the head in the same cycle frees that place for
+them, as a pop does in the error logs. An event is dropped and sets
+``PERR_LOG.LOST`` when its source still holds an event that is not passed on in
+the same cycle, or when it finds the log full. A snoop response without a credit
+and an ID error found by the filter in the same cycle of one port keep the
+filter's event and drop the other. An error that the port sees in cycle ``T``,
+other than a snoop ID error, which the filter finds later, is in ``PERR_LOG``
+and sets ``PORT_ERR`` and ``PROTO_ERR`` from cycle ``T + 2`` when no other event
+of its port waits ahead of it.
 
 An event passed in cycle ``X`` sets ``PORT_ERR`` and ``PROTO_ERR`` at the end
 of ``X`` whether the log takes it or finds it full. An event dropped at its
@@ -1726,11 +1726,11 @@ Registers
 The register file is 32 bits wide at 16-bit byte addresses. Reads of unmapped
 addresses and writes to unmapped or read-only addresses complete with
 ``PSLVERR`` and have no effect. Every read answered with ``PSLVERR`` returns
-zero. ``PSTRB`` selects the bytes written in
-read-write registers. Writes to ``MAP_CMD`` and ``COMMIT`` need all four strobes
-set and are refused with ``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain
-registers answer with no wait state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0``
-may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
+zero. ``PSTRB`` selects the bytes written in read-write registers. Writes to
+``MAP_CMD`` and ``COMMIT`` need all four strobes set and are refused with
+``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain registers answer with no wait
+state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0`` may insert wait states. A
+refused write sets ``RCFG_STATUS.LAST_ERR``.
 
 A read of a plain register returns the value that the register holds in the
 cycle in which ``PREADY`` is high. A write to a plain register that completes
