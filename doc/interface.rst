@@ -404,7 +404,9 @@ Inbound, the block gives the host credits:
      - the cycle after the response is received
 
 A read or a reserved opcode consumes one request-header credit. A full or partial
-write consumes one request-header credit and one write-data credit.
+write consumes one request-header credit and one write-data credit. The block
+counts a credit as held by the host from the cycle in which it is returned, so
+the host may use it in that cycle.
 
 Outbound, the host gives the block credits for no-data completions
 (``host_cdt_ndc``), data completions (``host_cdt_dc``) and snoops
