@@ -1237,9 +1237,9 @@ every ``axi_wstrb`` bit set, and every request to the line that was granted
 after the scrub read takes effect after the write-back. A partial write
 therefore keeps its bytes whether it is granted before or after the scrub read.
 The write-back needs no grant, no cap and no park quota, so requests queued
-behind the line cannot hold it up. A read returned with ``axi_rresp`` SLVERR
-(poisoned) is not written back, and neither is a clean read. Scrub sends no
-completion to any host.
+behind the line cannot hold it up. A read returned with ``axi_rresp`` other
+than OKAY (poisoned) is not written back, and neither is a clean read. Scrub
+sends no completion to any host.
 
 A write-back answered with ``axi_bresp`` other than OKAY is logged in the error
 logs (write error) and not retried. The corrected and poisoned returns of scrub
