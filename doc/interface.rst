@@ -816,7 +816,10 @@ goes on.
 The port leaves reset when ``host_rst_n[h]`` is high and its last request has
 retired. ``host_ready[h]`` then rises, ``STATUS.PORT_READY[h]`` reads 1 and the
 ``PORT_READY`` fabric-manager interrupt source is raised. Both sides start the
-credit exchange from zero. Other ports are not affected at any time.
+credit exchange from zero. Other ports are not affected at any time. Because
+the deassertion passes the synchronizer, ``host_ready[h]`` rises with the
+third rising edge of ``clk`` after ``host_rst_n[h]`` rises when every request
+of the port has retired by then, and with a later edge otherwise.
 
 ``STATUS.PORT_READY[h]`` follows ``host_ready[h]``. ``STATUS.PORT_IN_RESET[h]``
 reads 1 from the cycle after ``host_rst_n[h]`` falls, and during and after
