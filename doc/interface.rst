@@ -21,9 +21,10 @@ The block has one clock, ``clk``. Every port is synchronous to it.
 ``rst_n`` is the global active-low asynchronous reset. It clears all control
 state. Its deassertion is synchronized inside the block. After it, the block
 runs an initialization sweep of its tables that takes 2,048 cycles. Until the
-sweep finishes, no host port is ready, no credit is returned, and map commands
-and commit are refused as busy (``STATUS.INIT_DONE`` is 0). The first cycle in
-which ``STATUS.INIT_DONE`` reads 1, register commands are accepted.
+sweep finishes, no host port is ready, no credit is returned, and map
+commands and commit are refused with code 1 (``STATUS.INIT_DONE`` is 0). The
+first cycle in which ``STATUS.INIT_DONE`` reads 1, register commands are
+accepted.
 
 While ``rst_n`` is low, and for three cycles after it rises, ``apb_pready`` is
 low and no APB transfer completes. The register file samples a setup phase
@@ -47,11 +48,18 @@ described under Port reset.
 ``instance_id[1:0]`` is a strap. It is read back in the ``INSTANCE`` register
 and has no other effect.
 
+While ``rst_n`` is low, ``host_ready``, the credit outputs, the valid outputs
+of the host ports, ``irq_host`` and ``irq_fm`` are low. Every interrupt status
+and enable bit resets to zero, so both interrupt outputs stay low after the
+reset until software enables a source and its event occurs.
+
 Top-level ports
 ---------------
 
 Per-port and per-channel signals are flattened vectors. The field of host ``h``
-(or channel ``c``) of a vector of element width ``W`` is ``[h*W +: W]``.
+(or channel ``c``) of a vector of element width ``W`` is ``[h*W +: W]``. The
+data, tag, ID, address and status outputs that go with a valid output carry
+no meaning in a cycle in which that valid is low.
 
 .. list-table:: Clock, reset, strap and interrupts
    :header-rows: 1
@@ -396,7 +404,9 @@ Inbound, the block gives the host credits:
      - the cycle after the response is received
 
 A read or a reserved opcode consumes one request-header credit. A full or partial
-write consumes one request-header credit and one write-data credit.
+write consumes one request-header credit and one write-data credit. The block
+counts a credit as held by the host from the cycle in which it is returned, so
+the host may use it in that cycle.
 
 Outbound, the host gives the block credits for no-data completions
 (``host_cdt_ndc``), data completions (``host_cdt_dc``) and snoops
@@ -447,27 +457,28 @@ dropped as described below. Anything sent while ``host_ready`` is low is
 ignored and is not a protocol error.
 
 Each port holds one pending event per source (request, snoop response, credit
-count) and passes one of them to the log each cycle, taking the three sources
-in turn. Among the sources that hold an event, the port passes the first in
-the order request, snoop response, credit count that follows the source it
-passed last, so a held event waits at most two cycles. In each cycle the
-log takes the events passed by all four ports, in port order from port 0,
-while it has room. A ``PERR_LOG`` read that pops the head in the same cycle
-frees that place for them, as a pop does in the error logs. An event is dropped and sets ``PERR_LOG.LOST`` when its source still
-holds an event that is not passed on in the same cycle, or when it finds the
-log full. A snoop response without a credit and an ID error found by the
-filter in the same cycle of one port keep the filter's event and drop the
-other. An error that the port sees in cycle ``T``, other than a snoop ID
-error, which the filter finds later, is in ``PERR_LOG`` and sets ``PORT_ERR``
-and ``PROTO_ERR`` from cycle ``T + 2`` when no other event of its port waits
-ahead of it.
+count) and passes one of them to the log each cycle, taking the three sources in
+turn. Among the sources that hold an event, the port passes the first in the
+order request, snoop response, credit count that follows the source it passed
+last, so a held event waits at most two cycles. In each cycle the log takes the
+events passed by all four ports, in port order from port 0, while it has room. A
+``PERR_LOG`` read that pops the head in the same cycle frees that place for
+them, as a pop does in the error logs. An event is dropped and sets
+``PERR_LOG.LOST`` when its source still holds an event that is not passed on in
+the same cycle, or when it finds the log full. A snoop response without a credit
+and an ID error found by the filter in the same cycle of one port keep the
+filter's event and drop the other. An error that the port sees in cycle ``T``,
+other than a snoop ID error, which the filter finds later, is in ``PERR_LOG``
+and sets ``PORT_ERR`` and ``PROTO_ERR`` from cycle ``T + 2`` when no other event
+of its port waits ahead of it.
 
 An event passed in cycle ``X`` sets ``PORT_ERR`` and ``PROTO_ERR`` at the end
 of ``X`` whether the log takes it or finds it full. An event dropped at its
-port gets no entry and sets no status bit of its own, because the event that
-its source holds sets them when it is passed. ``LOST`` is set at the end of
-cycle ``X`` by an event that finds the log full in ``X``, and at the end of
-cycle ``T + 1`` by an event that its port saw in cycle ``T`` and dropped.
+port gets no entry. It sets ``LOST``, ``PORT_ERR`` and ``PROTO_ERR`` at the
+end of cycle ``T + 1``, where ``T`` is the cycle in which the port saw it,
+and the event that its source holds sets ``PORT_ERR`` and ``PROTO_ERR`` again
+when it is passed. ``LOST`` is also set at the end of cycle ``X`` by an event
+that finds the log full in ``X``.
 
 A ``PERR_LOG`` read that completes with ``PREADY`` high in cycle ``D`` returns
 the head entry and ``LOST`` as they are in cycle ``D``. At the end of ``D`` it
@@ -805,7 +816,10 @@ goes on.
 The port leaves reset when ``host_rst_n[h]`` is high and its last request has
 retired. ``host_ready[h]`` then rises, ``STATUS.PORT_READY[h]`` reads 1 and the
 ``PORT_READY`` fabric-manager interrupt source is raised. Both sides start the
-credit exchange from zero. Other ports are not affected at any time.
+credit exchange from zero. Other ports are not affected at any time. Because
+the deassertion passes the synchronizer, ``host_ready[h]`` rises with the
+third rising edge of ``clk`` after ``host_rst_n[h]`` rises when every request
+of the port has retired by then, and with a later edge otherwise.
 
 ``STATUS.PORT_READY[h]`` follows ``host_ready[h]``. ``STATUS.PORT_IN_RESET[h]``
 reads 1 from the cycle after ``host_rst_n[h]`` falls, and during and after
@@ -1226,9 +1240,9 @@ every ``axi_wstrb`` bit set, and every request to the line that was granted
 after the scrub read takes effect after the write-back. A partial write
 therefore keeps its bytes whether it is granted before or after the scrub read.
 The write-back needs no grant, no cap and no park quota, so requests queued
-behind the line cannot hold it up. A read returned with ``axi_rresp`` SLVERR
-(poisoned) is not written back, and neither is a clean read. Scrub sends no
-completion to any host.
+behind the line cannot hold it up. A read returned with ``axi_rresp`` other
+than OKAY (poisoned) is not written back, and neither is a clean read. Scrub
+sends no completion to any host.
 
 A write-back answered with ``axi_bresp`` other than OKAY is logged in the error
 logs (write error) and not retried. The corrected and poisoned returns of scrub
@@ -1716,11 +1730,12 @@ Registers
 
 The register file is 32 bits wide at 16-bit byte addresses. Reads of unmapped
 addresses and writes to unmapped or read-only addresses complete with
-``PSLVERR`` and have no effect. ``PSTRB`` selects the bytes written in
-read-write registers. Writes to ``MAP_CMD`` and ``COMMIT`` need all four strobes
-set and are refused with ``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain
-registers answer with no wait state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0``
-may insert wait states. A refused write sets ``RCFG_STATUS.LAST_ERR``.
+``PSLVERR`` and have no effect. Every read answered with ``PSLVERR`` returns
+zero. ``PSTRB`` selects the bytes written in read-write registers. Writes to
+``MAP_CMD`` and ``COMMIT`` need all four strobes set and are refused with
+``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain registers answer with no wait
+state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0`` may insert wait states. A
+refused write sets ``RCFG_STATUS.LAST_ERR``.
 
 A read of a plain register returns the value that the register holds in the
 cycle in which ``PREADY`` is high. A write to a plain register that completes
@@ -2095,8 +2110,7 @@ only at commit. QoS registers take effect within three cycles of the write.
 
 Addresses 0x0310 to 0x031C, 0x0338 to 0x033C and 0x0390 to 0x03FF are
 unmapped. The sanitize and scrub registers insert one wait state and the error
-log registers two. A read in the background region that is answered with
-``PSLVERR`` returns zero read data.
+log registers two.
 
 A ``SAN_ERR`` write that completes in cycle ``D`` clears the count of the error
 responses accepted on AXI up to cycle ``D - 5``. An error response accepted in
@@ -2117,9 +2131,9 @@ cycle ``D - 4`` or later counts after the clear.
    * - 0x0324
      - ``SCRUB_POS``
      - RW
-     - [31:0] next pool line to read, with the block in bits [31:21] and the
-       line in bits [20:0] (0); a write while ``EN`` is 1 answers ``PSLVERR``
-       and changes nothing
+     - [20:0] LINE, the line within the block (0), [31:21] BLOCK, the pool
+       block (0), together the next pool line to read; a write while ``EN``
+       is 1 answers ``PSLVERR`` and changes nothing
    * - 0x0328
      - ``SCRUB_STATUS``
      - RO
