@@ -495,6 +495,15 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
      - The RAM wrappers, behavioural and tiled onto the macro models (see
        Physical implementation, RAM mapping).
 
+The register header has a check of its own in ``make lint``
+(``lint-header``). A C program built with ``sw/pd_regs.h``
+(``dv/header/pd_regs_dump.c``) prints every address, field position and
+width, nonzero reset, table-entry field and code of the header, and
+``dv/header/check_regs.py`` compares them with the register tables of the
+interface specification. It fails on a difference, on a table row it cannot
+parse, on a register of either side missing from the other, and on a header
+macro that the program neither prints nor uses.
+
 Running
 -------
 

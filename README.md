@@ -35,7 +35,7 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Channel interleave at 256 B to 4 KB, 256 read and 256 write AXI IDs per port, poison and write errors, and R and B beats the block did not ask for dropped and logged as `MEM_PROTO` | `unit-pd_mem`, `unit-pd_mem_ids`, `pd_mem_idlist` proof, `all_hosts`, `random_bp`, `write_err`, `rst_global`, `mem_proto` | none |
 | Completions with poison and load indicator, sent only against host credits | `unit-pd_rsp`, `withhold_dc`, `load_late`, `sf_poison` | private-block idle latency 22 cycles (`perf_latency`, `make test-top`) |
 | Port reset that retires only that host's tags, global reset with initialization sweep | `port_reset*`, `sf_port_reset_write`, `port_rst_status`, `rst_global`, `rst_commit`, `init_busy`, `apb_rst` | none |
-| APB4 register file, instance-ID strap, one interrupt per host and one for the fabric manager | `unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_pop`, `perr_pop_full`, `perr_pass`, `write_event`, `tel_regs` | none (`make lint` compiles `sw/pd_regs.h` for syntax only) |
+| APB4 register file, instance-ID strap, one interrupt per host and one for the fabric manager | `unit-pd_csr`, `csr`, `apb_rst`, `w1c_event`, `perr_pop`, `perr_pop_full`, `perr_pass`, `write_event`, `tel_regs` | `make lint` compares `sw/pd_regs.h` with the register tables of the specification (244 addresses, 149 fields, 123 resets, 12 table-entry fields, 52 codes) |
 
 The scoreboard and host models check the four invariants of the block in every top-level test: one completion per accepted request, no access outside a host's blocks at AXI, no old data of another host after a reassignment, and no valid copy elsewhere after a shared write.
 
@@ -101,7 +101,7 @@ make lint coverage elab formal
 
 | target | what it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on `pd_top`, and `sw/pd_regs.h` compiled as strict C99 |
+| `lint` | Verilator `-Wall` and slang on `pd_top`, and `sw/pd_regs.h` compiled as strict C99 and compared with the register tables of the specification (`dv/header`) |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
 | `formal` | the SymbiYosys proofs, each also bound as a checker in simulation |
 | `coverage` | the test step above |
