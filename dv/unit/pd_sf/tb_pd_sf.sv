@@ -1712,6 +1712,7 @@ module tb_pd_sf;
   endtask
 
   string only;
+  int bench_seed;
 
   function automatic bit run(string name);
     // verilator no_inline_task
@@ -1725,6 +1726,7 @@ module tb_pd_sf;
     int base_fail;
     int seeds[4] = '{11, 29, 47, 83};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    bench_seed = seed;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     foreach (rid_next[i]) rid_next[i] = 0;
     process::self().srandom(seed);

@@ -983,6 +983,15 @@
     drain("reset clear");
   endtask
 
+  // a snoop of this line sent to the host and not yet answered
+  function automatic bit snoop_open(int host, int lane, line_t line);
+    // verilator no_inline_task
+    foreach (outst[host][id])
+    if (outst[host][id].lane == lane && outst[host][id].line == line && !outst[host][id].to_maybe)
+      return 1;
+    return 0;
+  endfunction
+
   // directed: a block sweep meets writes parked on their snoops and reads that evict
   task automatic test_sweep_parked_write();
     // verilator no_inline_task
@@ -990,11 +999,22 @@
     // short of the last entry
     localparam int Writes = PD_TRK_ENTRIES >= 16 ? 4 : 2;
     localparam int Evictions = PD_TRK_ENTRIES >= 16 ? 4 : 1;
+    localparam int EvictionWait = 200;
     line_t lines[LANES][8];
     line_t others[LANES][4];
     int sets[LANES];
+    int writes[LANES][4];
+    bit evicting[LANES];
+    bit reached;
+    bit parked;
+    int waited;
     phase = "sweep parked write";
+
+    // The case draws from a stream of its own, because its sets and answer
+    // times decide whether the evictions are open when the sweep starts.
+    process::self().srandom(bench_seed * 7919 + 61);
     reset_dut(3, 0, 0);
+
     // low sets, so the walk reaches them while the writes wait
     for (int c = 0; c < LANES; c++) begin
       sets[c] = $urandom_range(8);
@@ -1005,25 +1025,54 @@
       for (int i = 0; i < 4; i++) others[c][i] = set_line(c, BLK_LOSSY, sets[c], 200 + i);
     end
     wait_all(2000);
+
     // host 0 answers late, so the writes of host 2 park on their snoops and
     // keep their ways pending
     host_mode(0, 60, 300, 400, 0, 0);
     for (int c = 0; c < LANES; c++) begin
-      for (int i = 0; i < Writes; i++) void'(send(c, 2, PD_LOP_WR, lines[c][i]));
+      for (int i = 0; i < Writes; i++) writes[c][i] = send(c, 2, PD_LOP_WR, lines[c][i]);
     end
     idle(40);
+    for (int c = 0; c < LANES; c++) begin
+      for (int i = 0; i < Writes; i++) begin
+        check(reqs[writes[c][i]].state == ST_SF && snoop_open(0, c, lines[c][i]), $sformatf(
+              "sweep parked write: write of lane %0d line %h not parked on its snoop to host 0",
+              c,
+              lines[c][i]
+              ));
+      end
+    end
+
     // reads of another block evict lines of host 1, which answers slowly, so
     // the walk passes the set with the evictions still open
     host_mode(1, 60, 100, 150, 0, 0);
     for (int c = 0; c < LANES; c++) begin
       for (int i = 0; i < Evictions; i++) void'(send(c, 3, PD_LOP_RD, others[c][i]));
     end
-    idle(30);
+    waited = 0;
+    do begin
+      tick();
+      waited++;
+      reached = 1;
+      for (int c = 0; c < LANES; c++) begin
+        evicting[c] = 0;
+        for (int i = Writes; i < 8; i++) evicting[c] |= snoop_open(1, c, lines[c][i]);
+        reached &= evicting[c];
+      end
+    end while (!reached && waited < EvictionWait);
+    parked = 1;
     for (int c = 0; c < LANES; c++) begin
-      int evicted = 0;
-      for (int i = Writes; i < 8; i++) evicted += snoops_of(1, c, lines[c][i]);
-      check(evicted > 0, $sformatf("sweep parked write: no eviction in lane %0d", c));
+      for (int i = 0; i < Writes; i++) parked &= reqs[writes[c][i]].state == ST_SF;
     end
+    for (int c = 0; c < LANES; c++) begin
+      check(evicting[c], $sformatf(
+            "sweep parked write: no eviction snoop to host 1 open in lane %0d after %0d cycles",
+            c,
+            waited
+            ));
+    end
+    check(parked, "sweep parked write: a write left the filter before the sweep started");
+
     sweep_begin(BLK_PLAIN, 0, 0);
     sweep_wait(20000);
     idle(20);
