@@ -134,6 +134,13 @@ module tb_pd_bg_log;
     logic [45:0] line;
   } entry_t;
 
+  // one way of reading a source's losses: reports placed so far and the
+  // routing cycles of its latest kept events
+  typedef struct {
+    int placed;
+    int marks[$];
+  } reading_t;
+
   // events of the current burst
   event_t events[$];
   int src_events[SRCS][$];
@@ -149,6 +156,18 @@ module tb_pd_bg_log;
   int proto_src[SRCS];
   int proto_events[SRCS][$];
   int fm_proto_pos[SRCS];
+
+  // Reports to the fabric manager that come with no reverse read route a
+  // time-out or a dropped beat. A burst takes those from one source only, so
+  // each such report belongs to that source.
+  int fm_only_src;
+  int fm_only_pulses[$];
+  int line_pulses;
+  int req_starts;
+  bit req_new;
+  int proto_bursts;
+  int proto_lost_total;
+  int proto_routed_total;
 
   // reverse table and translation stand-ins
   logic [52:0] rev_table[BLOCKS];
@@ -285,6 +304,10 @@ module tb_pd_bg_log;
     end
     injected = 0;
     injected_proto = 0;
+    fm_only_src = SRC_TO;
+    fm_only_pulses.delete();
+    line_pulses = 0;
+    req_starts = 0;
     for (int h = 0; h < HOSTS; h++) begin
       reports[h] = 0;
       host_pulses[h] = 0;
@@ -405,7 +428,7 @@ module tb_pd_bg_log;
     bit corr = $urandom_range(0, 1);
     bit logged = can_log() && $urandom_range(0, 99) < err_rate;
     logic [2:0] kind;
-    if (!noise_only && $urandom_range(0, 99) < proto_rate) begin
+    if (!noise_only && fm_only_src == c && $urandom_range(0, 99) < proto_rate) begin
       drive_read_drop(c);
       return;
     end
@@ -431,7 +454,7 @@ module tb_pd_bg_log;
     logic [30:0] cline = 31'($urandom);
     logic [10:0] rid;
     bit logged = can_log() && $urandom_range(0, 99) < err_rate;
-    if (!noise_only && $urandom_range(0, 99) < proto_rate) begin
+    if (!noise_only && fm_only_src == CHANS + c && $urandom_range(0, 99) < proto_rate) begin
       mem_b_drop[c] <= 1'b1;
       mem_b_line[c*31+:31] <= cline;
       add_proto(CHANS + c, {2'b01, 1'b1, 1'(c)});
@@ -602,8 +625,11 @@ module tb_pd_bg_log;
       end
 
       // reverse reads
+      req_new = 0;
       if (log_rev_req && !req_seen) begin
         req_seen = 1;
+        req_new  = 1;
+        req_starts++;
         request_seen(log_rev_addr);
       end else if (log_rev_req) begin
         if (req_event >= 0) begin
@@ -622,6 +648,10 @@ module tb_pd_bg_log;
           cur_grant = cycle;
         end
       end
+
+      // a line event's report to the fabric manager is pushed as its reverse read starts
+      if (bg_fm_event && req_new) line_pulses++;
+      else if (bg_fm_event) fm_only_pulses.push_back(cycle);
 
       // reverse data two cycles after the grant, other traffic on the bus otherwise
       if (rev_pending) map_rev_rdata <= rev_table[rev_pending_addr];
@@ -688,7 +718,7 @@ module tb_pd_bg_log;
           if ($urandom_range(0, 99) < density[c]) drive_read(c);
           if ($urandom_range(0, 99) < density[CHANS+c]) drive_write(c);
         end
-        if ($urandom_range(0, 99) < density[SRC_TO] && !noise_only) begin
+        if ($urandom_range(0, 99) < density[SRC_TO] && !noise_only && fm_only_src == SRC_TO) begin
           logic [3:0] hosts = 4'($urandom_range(1, 15));
           sf_to_vld   <= 1'b1;
           sf_to_hosts <= hosts;
@@ -943,7 +973,13 @@ module tb_pd_bg_log;
       check(routed_to >= injected_src[SRC_TO], $sformatf(
             "%0d of %0d time-outs reported", routed_to, injected_src[SRC_TO]));
     end
+    check(line_pulses == req_starts, $sformatf(
+          "%0d reverse reads, %0d of them with the fabric manager's report", req_starts, line_pulses));
     check_losses();
+    if (fm_only_src < SRC_TO && injected_proto != 0) begin
+      proto_lost_total += injected_proto - fm_only_pulses.size();
+      proto_routed_total += fm_only_pulses.size();
+    end
     kept = fm_pulses < LOG_DEPTH ? fm_pulses : LOG_DEPTH;
     fm_held = kept;
     ovf_model[LOG_FM] = add_sat(ovf_model[LOG_FM], injected - kept);
@@ -967,40 +1003,96 @@ module tb_pd_bg_log;
   endtask
 
   // An event may be lost only when a full queue of older events of its source
-  // was still held, and must be lost when one certainly was. A reverse
-  // read after the event's capture cycle proves the older event queued then.
-  // A dropped beat is routed with no reverse read, so any older one may still
-  // have been queued, and its own loss is counted in check_burst.
+  // was still held, and must be lost when one certainly was. A routing after
+  // the event's capture cycle proves the older event queued then. A line event
+  // is seen kept or lost by its reverse read. A time-out or dropped beat is not,
+  // so every reading of which of them were lost is followed in capture order,
+  // each kept one taking the next report with no reverse read as its routing,
+  // and one reading must place every such report.
   function automatic void check_losses();
     // verilator no_inline_task
-    int routed[$];
-    int after_in;
-    int after_late;
-    int older_proto;
-    for (int s = 0; s < SRC_TO; s++) begin
-      routed.delete();
-      older_proto = 0;
+    for (int s = 0; s < SRCS; s++) begin
+      reading_t readings[$];
+      reading_t next[$];
+      reading_t r;
+      bit seen[string];
+      string key;
+      string failure;
+      int placed_max;
+      bit dead = 0;
+      r.placed = 0;
+      r.marks.delete();
+      readings.push_back(r);
       foreach (src_events[s][i]) begin
         event_t e = events[src_events[s][i]];
-        if (e.kind == KIND_MEM_PROTO) begin
-          older_proto++;
-          continue;
+        bit fm_only = e.kind == KIND_SNP_TIMEOUT || e.kind == KIND_MEM_PROTO;
+        if (fm_only && s != fm_only_src) begin
+          check(0, $sformatf("source %0d: event %0d of kind %0d outside the burst's source %0d", s,
+                             i, e.kind, fm_only_src));
+          dead = 1;
+          break;
         end
-        after_in   = older_proto;
-        after_late = 0;
-        for (int k = routed.size() - 1; k >= 0 && k >= routed.size() - CAP_DEPTH - 2; k--) begin
-          if (events[routed[k]].t_req > e.t_in) after_in++;
-          if (events[routed[k]].t_req > e.t_in + CAPTURE_LAT + POP_TO_REQ) after_late++;
+        next.delete();
+        seen.delete();
+        failure = "";
+        foreach (readings[k]) begin
+          int after_in = 0;
+          int after_late = 0;
+          int pulse = -1;
+          r = readings[k];
+          for (int m = 0; m < r.marks.size(); m++) begin
+            if (r.marks[m] > e.t_in) after_in++;
+            if (r.marks[m] > e.t_in + CAPTURE_LAT + POP_TO_REQ) after_late++;
+          end
+          if (fm_only && r.placed < fm_only_pulses.size() && fm_only_pulses[r.placed] > e.t_in)
+            pulse = fm_only_pulses[r.placed];
+
+          // kept
+          if ((fm_only && pulse >= 0) || (!fm_only && e.t_req >= 0)) begin
+            if (after_late < CAP_DEPTH) begin
+              r.marks.push_back(fm_only ? pulse : e.t_req);
+              if (r.marks.size() > CAP_DEPTH + 2) void'(r.marks.pop_front());
+              if (fm_only) r.placed++;
+              key = $sformatf("%0d %p", r.placed, r.marks);
+              if (!seen.exists(key)) begin
+                seen[key] = 1;
+                next.push_back(r);
+              end
+            end else begin
+              failure = $sformatf("kept behind %0d queued events", after_late);
+            end
+          end
+
+          // lost
+          if (fm_only || e.t_req < 0) begin
+            if (after_in >= CAP_DEPTH) begin
+              r = readings[k];
+              key = $sformatf("%0d %p", r.placed, r.marks);
+              if (!seen.exists(key)) begin
+                seen[key] = 1;
+                next.push_back(r);
+              end
+            end else if (!fm_only || pulse < 0) begin
+              failure = $sformatf("lost with only %0d older events queued", after_in);
+            end
+          end
         end
-        if (e.t_req < 0) begin
-          check(after_in >= CAP_DEPTH, $sformatf(
-                "source %0d: event %0d lost with only %0d older events queued", s, i, after_in));
-        end else begin
-          check(after_late < CAP_DEPTH, $sformatf(
-                "source %0d: event %0d kept behind %0d queued events", s, i, after_late));
-          routed.push_back(src_events[s][i]);
+        if (next.size() == 0) begin
+          check(0, $sformatf("source %0d: event %0d (kind %0d) %s", s, i, e.kind, failure));
+          dead = 1;
+          break;
         end
+        readings = next;
       end
+      if (dead || s != fm_only_src) continue;
+      placed_max = 0;
+      foreach (readings[k]) if (readings[k].placed > placed_max) placed_max = readings[k].placed;
+      check(placed_max == fm_only_pulses.size(), $sformatf(
+            "source %0d: %0d reports to the fabric manager with no reverse read, at most %0d placed on its events",
+            s,
+            fm_only_pulses.size(),
+            placed_max
+            ));
     end
   endfunction
 
@@ -1011,6 +1103,7 @@ module tb_pd_bg_log;
     int t = 0;
     phase = name;
     clear_burst();
+    if (proto_rate != 0) fm_only_src = proto_bursts++ % SRC_TO;
     new_round_tables();
     csr_chan_gran = 3'($urandom_range(0, 4));
     foreach (density[s]) density[s] = $urandom_range(dens / 2, dens);
@@ -1110,6 +1203,9 @@ module tb_pd_bg_log;
     mem_r_drop_last = 0;
     mem_b_drop = 0;
     proto_rate = 0;
+    proto_bursts = 0;
+    proto_lost_total = 0;
+    proto_routed_total = 0;
     sf_to_vld = 0;
     sf_to_hosts = 0;
     map_rev_rdata = 0;
@@ -1163,6 +1259,11 @@ module tb_pd_bg_log;
     proto_rate = 100;
     burst("dropped beats only flood", 800, 60, 0, 0, 0, 1, 0);
     proto_rate = 0;
+    check(proto_lost_total > 0 && proto_routed_total > 0, $sformatf(
+          "dropped beats: %0d lost and %0d routed over the bursts", proto_lost_total,
+          proto_routed_total));
+    $display("dropped beats: %0d lost and %0d routed over the bursts", proto_lost_total,
+             proto_routed_total);
 
     pop_at_push(6);
 
