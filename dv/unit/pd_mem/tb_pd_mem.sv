@@ -109,6 +109,10 @@ module tb_pd_mem;
     logic        epoch;
     int          issued;
     int          seq;
+    int          awid;
+    bit          early;
+    bit          b_seen;
+    logic [511:0] wb_data;
   } req_t;
 
   typedef struct {
@@ -176,6 +180,11 @@ module tb_pd_mem;
   int            inj_b_same_aw;
   int            r_drops;
   int            b_drops;
+
+  // b beats sent before the w handshake of their writes
+  int            early_b_rate;
+  bit            w_after_b;
+  int            b_before_w;
   bit            next_arready;
   bit            next_awready;
 
@@ -297,7 +306,6 @@ module tb_pd_mem;
   // variables of the clocked block are static, so none is declared with an initializer
   int           k;
   int           found;
-  int           id;
   bit           stop_seen;
   bit           can_issue;
   bit           held;
@@ -408,7 +416,15 @@ module tb_pd_mem;
         inj_b_unknown++;
         if (axi_awvalid && axi_awready && axi_awid == axi_bid) inj_b_same_aw++;
       end
-      if (axi_bvalid && !b_exp_s1.drop) wr_port_out[axi_bid] = 0;
+      if (axi_bvalid && !b_exp_s1.drop) begin
+        wr_port_out[axi_bid] = 0;
+        foreach (aw_order[i]) begin
+          if (aw_order[i].awid == int'(axi_bid) && !aw_order[i].b_seen) begin
+            aw_order[i].b_seen = 1;
+            if (!(i == 0 && w_data_q.size() == 0 && axi_wvalid && axi_wready)) b_before_w++;
+          end
+        end
+      end
       if (axi_arvalid && axi_arready) rd_port_out[axi_arid] = 1;
       if (axi_awvalid && axi_awready) wr_port_out[axi_awid] = 1;
 
@@ -472,10 +488,19 @@ module tb_pd_mem;
         check(found >= 0, $sformatf("aw to %h matches no issued write", axi_awaddr));
         if (found >= 0) begin
           check(!wr_id_busy[axi_awid], $sformatf("write id %0d reused while busy", axi_awid));
-          wr_by_id[axi_awid]     = wr_wait[found];
-          wr_by_id[axi_awid].seq = aw_seq++;
-          wr_id_busy[axi_awid]   = 1;
-          aw_order.push_back(wr_wait[found]);
+          wr_by_id[axi_awid]      = wr_wait[found];
+          wr_by_id[axi_awid].seq  = aw_seq++;
+          wr_by_id[axi_awid].awid = int'(axi_awid);
+          wr_id_busy[axi_awid]    = 1;
+          // the memory may answer as soon as the id is outstanding, before the w beat
+          if ($urandom_range(99) < early_b_rate) begin
+            wr_by_id[axi_awid].early = 1;
+            m.id   = int'(axi_awid);
+            m.due  = cycle + $urandom_range(0, 3);
+            m.resp = ($urandom_range(9) == 0) ? 2'b10 : 2'b00;
+            b_pend.push_back(m);
+          end
+          aw_order.push_back(wr_by_id[axi_awid]);
           wr_wait.delete(found);
         end
       end
@@ -493,7 +518,7 @@ module tb_pd_mem;
           exp_data = '0;
           exp_mask = '1;
         end else if (q.op == LOP_SCRUB_WB) begin
-          exp_data = wb_line[q.rid[2:0]];
+          exp_data = q.wb_data;
           exp_mask = '1;
         end else begin
           exp_data = store_data[q.slot];
@@ -501,18 +526,17 @@ module tb_pd_mem;
           slot_due.push_back(w_at_q[0] + 1);
           slot_exp.push_back(q.slot);
         end
-        check(w_data_q[0] == exp_data, $sformatf("wdata of line %h", q.cline));
-        check(w_strb_q[0] == exp_mask, $sformatf("wstrb of line %h", q.cline));
+        check(w_data_q[0] == exp_data, $sformatf("wdata of line %h, op %0d", q.cline, q.op));
+        check(w_strb_q[0] == exp_mask, $sformatf("wstrb of line %h, op %0d", q.cline, q.op));
         void'(w_data_q.pop_front());
         void'(w_strb_q.pop_front());
         void'(w_at_q.pop_front());
-        id = -1;
-        for (int i = 0; i < 256; i++)
-        if (wr_id_busy[i] && wr_by_id[i].cline == q.cline && wr_by_id[i].rid == q.rid) id = i;
-        m.id   = id;
-        m.due  = cycle + $urandom_range(lat_min, lat_max);
-        m.resp = ($urandom_range(9) == 0) ? 2'b10 : 2'b00;
-        b_pend.push_back(m);
+        if (!q.early) begin
+          m.id   = q.awid;
+          m.due  = cycle + $urandom_range(lat_min, lat_max);
+          m.resp = ($urandom_range(9) == 0) ? 2'b10 : 2'b00;
+          b_pend.push_back(m);
+        end
       end
 
       // store read port, data two cycles after the grant
@@ -575,7 +599,10 @@ module tb_pd_mem;
       end
       axi_arready <= next_arready;
       axi_awready <= next_awready;
-      axi_wready  <= ($urandom_range(99) < w_ready_rate);
+      if (w_after_b)
+        axi_wready <= aw_order.size() != 0 && aw_order[0].b_seen && w_data_q.size() == 0 &&
+            ($urandom_range(99) < w_ready_rate);
+      else axi_wready <= ($urandom_range(99) < w_ready_rate);
 
       // read ids come back from the completion side, and the cap upstream sees them a cycle later
       if (rd_rel_late) rd_out--;
@@ -605,6 +632,9 @@ module tb_pd_mem;
         q.hidx = 10'($urandom);
         q.epoch = 1'($urandom);
         q.issued = cycle;
+        q.awid = -1;
+        q.early = 0;
+        q.b_seen = 0;
         if (!line_busy.exists(q.cline)) begin
           k = $urandom_range(WB_SLOTS - 1);
           if ($urandom_range(99) < rd_share) begin
@@ -632,6 +662,8 @@ module tb_pd_mem;
               q.slot = 9'($urandom);
               wb_busy[k] = 1;
               wb_line[k] = rand_line();
+              // an early b frees the pd_bg slot while this w beat may still wait
+              q.wb_data = wb_line[k];
               wr_wait.push_back(q);
               wr_out++;
               wr_issued++;
@@ -702,6 +734,8 @@ module tb_pd_mem;
           ));
     check(slot_seen.size() == 0 && slot_exp.size() == 0, $sformatf(
           "%s: slot releases unmatched", phase));
+    check(aw_order.size() == 0 && w_data_q.size() == 0, $sformatf(
+          "%s: %0d aw and %0d w handshakes unpaired", phase, aw_order.size(), w_data_q.size()));
     check(wb_issued == wb_done && wb_issued == wb_reads, $sformatf(
           "%s: %0d write-backs issued, %0d read from pd_bg, %0d answered",
           phase,
@@ -747,6 +781,9 @@ module tb_pd_mem;
     b_exp.vld = 0;
     b_exp_s1.vld = 0;
     inj_rate = 0;
+    early_b_rate = 0;
+    w_after_b = 0;
+    b_before_w = 0;
     first_ar = -1;
     for (int i = 0; i < 3; i++) gnt_vld[i] = 0;
     for (int i = 0; i < 256; i++) begin
@@ -841,6 +878,49 @@ module tb_pd_mem;
     check(inj_r_unknown > 50 && inj_r_partial > 50 && inj_r_both > 50 && inj_r_dup > 10 &&
           inj_r_same_ar > 5 && inj_b_unknown > 50 && inj_b_same_aw > 5,
           "unasked beats: a kind of beat was too rare");
+
+    // Every b beat arrives before the w handshake of its write, on eight lines
+    // so that the next request to a line follows its b closely. Each b must
+    // complete its write, and the w beat must still follow with the write's
+    // data, strobes and slot release.
+    begin
+      int b0;
+      int d0;
+      b0 = b_before_w;
+      d0 = wr_done;
+      line_span = 8;
+      wb_share = 20;
+      early_b_rate = 100;
+      w_after_b = 1;
+      slack_use = 3;
+      knobs(70, 30, 70, 70, 70, 80);
+      run(3000);
+      drain("b before w");
+      check(b_before_w - b0 == wr_done - d0 && wr_done - d0 > 200, $sformatf(
+            "b before w: %0d of %0d writes answered before their w handshake",
+            b_before_w - b0,
+            wr_done - d0
+            ));
+      $display("b before w: %0d of %0d writes answered before their w handshake", b_before_w - b0,
+               wr_done - d0);
+
+      // early answers among random backpressure, some before the w and some after
+      b0 = b_before_w;
+      d0 = wr_done;
+      w_after_b = 0;
+      early_b_rate = 30;
+      line_span = 64;
+      knobs(80, 40, 60, 60, 20, 70);
+      run(3000);
+      drain("early b");
+      early_b_rate = 0;
+      wb_share = 0;
+      line_span = 4096;
+      $display("early b: %0d of %0d writes answered before their w handshake", b_before_w - b0,
+               wr_done - d0);
+      check(b_before_w - b0 > 30, $sformatf(
+            "early b: only %0d writes answered before their w handshake", b_before_w - b0));
+    end
 
     // heavy stalls fill the queues and the stop holds the lane
     slack_use = STOP_SLACK - 1;
