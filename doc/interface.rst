@@ -314,8 +314,12 @@ telemetry and changes no other state of the block, except that it is
 reported as a ``MEM_PROTO`` event (see Error logs). An R beat with
 ``axi_rlast`` low and an outstanding ID leaves that read outstanding, and the
 read completes with the later beat of that ID that has ``axi_rlast`` high.
-The block does not check that a B beat follows the W handshake of its write,
-so a B beat with an outstanding ID is taken as that write's response.
+The memory must follow AXI4 in sending a B beat only after the W handshake
+of its write. The block does not check that order, so a B beat with an
+outstanding ID is taken as that write's response. The W beat still follows
+with the write's data and strobes, but the completion to the host and the
+release of the line's ordering are taken from the B beat, so the order of
+later requests to that line then rests on the memory.
 
 Opcodes
 -------

@@ -420,7 +420,10 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        eviction with every way held, time-out, an eviction crossing a parked
        write, owner-may-hold, port reset, bad responses and the walks (a block
        sweep over sets holding three blocks, host sweeps, a sweep meeting
-       parked writes and evictions, a sweep on a full tracker). Random runs
+       parked writes and evictions, a sweep on a full tracker). The sweep case
+       with parked writes draws its own random stream after its reset, and
+       fails when its writes are not parked or no eviction snoop is open when
+       the sweep starts. Random runs
        mix them. A port reset whose first cycle falls from two cycles before
        to two cycles after a snoop would be presented checks that the snoop is
        presented only when the reset starts later and that the block answers
@@ -442,7 +445,11 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        alone, random traffic with backpressure on every channel with scrub
        reads and write-backs, and heavy stalls in which the ID stop holds the
        lane. A phase with more requests than IDs must reach exactly 256 reads
-       and 256 writes in flight. No response is accepted in reset.
+       and 256 writes in flight. No response is accepted in reset. B beats
+       that arrive before the W handshake of their writes: in one phase every
+       B comes first, and each must complete its own write while its W still
+       follows with its data, strobes and slot release. A second phase mixes
+       early answers into random backpressure.
    * - ``pd_mem_ids``
      - The ``pd_mem`` bench built with ``+define+PD_REDUCED_IDS``, which must
        reach exactly 64 reads and 64 writes in flight.
@@ -469,7 +476,12 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
      - The error logs against a model: a flood of time-outs saturates
        ``OVERFLOW`` of the fabric manager's log, and blocks that all four
        hosts share saturate every host log with no pops. Every head read is
-       compared with the model, which stops at 0xFFFF.
+       compared with the model, which stops at 0xFFFF. The time-outs and
+       dropped beats of a burst come from one source, and the loss of every
+       event, line or not, is checked against the reports of its source: an
+       event may be lost only behind four queued older events, and must be
+       kept when its queue was not certainly full. Dropped beats of several
+       sources at once are left to the top-level ``mem_proto`` test.
    * - ``pd_csr``
      - The register file and ``pd_rcfg`` against a reference model of the
        shadow decoders, map commands, commit refusals, jobs (add sharer,
