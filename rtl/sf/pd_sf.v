@@ -145,6 +145,9 @@ module pd_sf (
   wire [PD_BLK_W-1:0] walk_block;
   wire [H-1:0] walk_hosts;
   wire [C-1:0] walk_done;
+  wire [C-1:0] walk_held;
+  wire sweep_hold;
+  wire sweep_hold_end;
 
   // tracker and snoop path
   wire [PAIRS-1:0] trk_need;
@@ -212,7 +215,10 @@ module pd_sf (
           .walk_kind       (walk_kind),
           .walk_block      (walk_block),
           .walk_hosts      (walk_hosts),
-          .walk_done       (walk_done[c])
+          .walk_done       (walk_done[c]),
+          .walk_held       (walk_held[c]),
+          .sweep_hold      (sweep_hold),
+          .sweep_hold_end  (sweep_hold_end)
       );
     end
   endgenerate
@@ -273,13 +279,16 @@ module pd_sf (
       .rcfg_sw_host     (rcfg_sw_host),
       .hin_port_rst     (hin_port_rst),
       .walk_done        (walk_done),
+      .walk_held        (walk_held),
       .trk_sweep_live   (trk_sweep_live),
       .walk_go          (walk_go),
       .walk_kind        (walk_kind),
       .walk_block       (walk_block),
       .walk_hosts       (walk_hosts),
       .sf_sw_busy       (sf_sw_busy),
-      .sf_sw_done       (sf_sw_done)
+      .sf_sw_done       (sf_sw_done),
+      .sweep_hold       (sweep_hold),
+      .sweep_hold_end   (sweep_hold_end)
   );
 
   pd_sf_snp u_snp (

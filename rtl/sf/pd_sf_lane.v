@@ -36,7 +36,10 @@ module pd_sf_lane (
     walk_kind,
     walk_block,
     walk_hosts,
-    walk_done
+    walk_done,
+    walk_held,
+    sweep_hold,
+    sweep_hold_end
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
@@ -98,6 +101,9 @@ module pd_sf_lane (
   input wire [PD_BLK_W-1:0] walk_block;
   input wire [PD_HOSTS-1:0] walk_hosts;
   output reg walk_done;
+  output wire walk_held;
+  input wire sweep_hold;
+  input wire sweep_hold_end;
 
   reg                    sweep_q;
   reg  [      SET_W-1:0] sweep_set_q;
@@ -108,6 +114,8 @@ module pd_sf_lane (
   reg  [     WAIT_W-1:0] walk_wait_q;
   reg                    walk_f1_q;
   reg                    walk_s2;
+  reg  [       WAYS-1:0] walk_todo_q;
+  wire [       WAYS-1:0] walk_left;
   wire                   walk_want;
   wire                   walk_force;
   wire                   walk_read;
@@ -230,6 +238,7 @@ module pd_sf_lane (
   wire                   park_decided;
   wire                   park_vld;
   wire                   park_ready;
+  wire                   req_free_ok;
 
   reg                    out_vld_q;
   reg  [    PD_LD_W-1:0] out_desc_q;
@@ -428,6 +437,9 @@ module pd_sf_lane (
   assign way_pend = trk_way_pend |
       ({{(WAYS - 1) {1'b0}}, alloc_vld_q && alloc_wr_q && same_set_s2} << alloc_way_q);
 
+  // host requests leave free entries to a held-up sweep
+  assign req_free_ok = trk_free_ok && !sweep_hold;
+
   pd_sf_lane_row u_row (
       .req_vld        (req_vld_s2),
       .req_rd         (rd_s2),
@@ -443,7 +455,7 @@ module pd_sf_lane (
       .way_pend       (way_pend),
       .match          (match),
       .match_id       (match_id),
-      .free_ok        (trk_free_ok),
+      .free_ok        (req_free_ok),
       .free_id        (trk_free_id),
       .pass           (pass),
       .park_entry     (park_entry),
@@ -469,11 +481,14 @@ module pd_sf_lane (
       .walk_block  (walk_block),
       .walk_hosts  (walk_hosts_now),
       .walk_set    (set_s2),
+      .walk_todo   (walk_todo_q),
       .row         (row_s2),
       .way_pend    (way_pend),
       .free_ok     (trk_free_ok),
       .walk_next   (walk_next),
       .walk_blocked(walk_blocked),
+      .walk_held   (walk_held),
+      .walk_left   (walk_left),
       .walk_we     (walk_we),
       .walk_wdata  (walk_wdata),
       .alloc_vld   (walk_alloc_vld),
@@ -482,6 +497,17 @@ module pd_sf_lane (
       .alloc_wr    (walk_alloc_wr),
       .alloc_mask  (walk_alloc_mask)
   );
+
+  // ways of the set still to sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_todo_q <= {WAYS{1'b1}};
+    end else if (walk_go || (walk_s2 && walk_next)) begin
+      walk_todo_q <= {WAYS{1'b1}};
+    end else if (walk_s2) begin
+      walk_todo_q <= walk_left;
+    end
+  end
 
   // f2 result, a request or a walk step
   assign filter_we = row_we || walk_we;
@@ -542,6 +568,7 @@ module pd_sf_lane (
       .park_hidx    (hidx_s2),
       .rel_vld      (trk_rel_vld),
       .rel_id       (trk_rel_id),
+      .full_wake    (sweep_hold_end),
       .reinj_vld    (reinj_vld),
       .reinj_decided(reinj_decided),
       .reinj_retry  (reinj_retry),

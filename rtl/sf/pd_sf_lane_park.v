@@ -12,6 +12,7 @@ module pd_sf_lane_park (
     park_hidx,
     rel_vld,
     rel_id,
+    full_wake,
     reinj_vld,
     reinj_decided,
     reinj_retry,
@@ -42,6 +43,7 @@ module pd_sf_lane_park (
   input wire [PD_HAZ_W-1:0] park_hidx;
   input wire rel_vld;
   input wire [PD_TRK_ID_W-1:0] rel_id;
+  input wire full_wake;
   output reg reinj_vld;
   output reg reinj_decided;
   input wire reinj_retry;
@@ -108,7 +110,8 @@ module pd_sf_lane_park (
   always @* begin : wake_search
     integer i;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      wake[i] = rel_vld && (slot_full_q[i] || (slot_wait_q[i] && (slot_id_q[i] == rel_id)));
+      wake[i] = (rel_vld && (slot_full_q[i] || (slot_wait_q[i] && (slot_id_q[i] == rel_id)))) ||
+          (full_wake && slot_full_q[i]);
     end
   end
 

@@ -4,11 +4,14 @@ module pd_sf_lane_walk (
     walk_block,
     walk_hosts,
     walk_set,
+    walk_todo,
     row,
     way_pend,
     free_ok,
     walk_next,
     walk_blocked,
+    walk_held,
+    walk_left,
     walk_we,
     walk_wdata,
     alloc_vld,
@@ -38,11 +41,14 @@ module pd_sf_lane_walk (
   input wire [PD_BLK_W-1:0] walk_block;
   input wire [PD_HOSTS-1:0] walk_hosts;
   input wire [SET_W-1:0] walk_set;
+  input wire [WAYS-1:0] walk_todo;
   input wire [PD_SF_ROW_W-1:0] row;
   input wire [WAYS-1:0] way_pend;
   input wire free_ok;
   output wire walk_next;
   output wire walk_blocked;
+  output wire walk_held;
+  output wire [WAYS-1:0] walk_left;
   output wire walk_we;
   output reg [PD_SF_ROW_W-1:0] walk_wdata;
   output wire alloc_vld;
@@ -64,6 +70,8 @@ module pd_sf_lane_walk (
   wire                step;
 
   // ways the walk must visit
+  // A sweep takes only the ways it found at its first read of the set, so a
+  // line installed after that cannot keep the walk on the set.
   always @* begin : candidates
     integer w;
     reg [PD_HOSTS-1:0] pres;
@@ -72,8 +80,8 @@ module pd_sf_lane_walk (
       pres = row[w*WAY_BITS+TAG_W+:PD_HOSTS];
       in_block = (|pres) && (row[w*WAY_BITS+TAG_W-PD_BLK_W+:PD_BLK_W] == walk_block);
       case (walk_kind)
-        KIND_BLOCK: cand[w] = in_block;
-        KIND_HOST:  cand[w] = in_block && (|(pres & walk_hosts));
+        KIND_BLOCK: cand[w] = in_block && walk_todo[w];
+        KIND_HOST:  cand[w] = in_block && (|(pres & walk_hosts)) && walk_todo[w];
         default:    cand[w] = |(pres & walk_hosts);
       endcase
     end
@@ -116,6 +124,8 @@ module pd_sf_lane_walk (
   assign step = walk_vld && !clear && (|ready) && free_ok;
   assign walk_next = walk_vld && (clear || (cand == pick && step) || (cand == {WAYS{1'b0}}));
   assign walk_blocked = walk_vld && !clear && (|(cand & way_pend));
+  assign walk_held = walk_vld && !clear && (|cand) && !step;
+  assign walk_left = cand & ~(pick & {WAYS{step}});
   assign walk_we = (walk_vld && clear && (|cand)) || step;
 
   assign alloc_vld = step;

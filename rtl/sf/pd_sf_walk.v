@@ -7,13 +7,16 @@ module pd_sf_walk (
     rcfg_sw_host,
     hin_port_rst,
     walk_done,
+    walk_held,
     trk_sweep_live,
     walk_go,
     walk_kind,
     walk_block,
     walk_hosts,
     sf_sw_busy,
-    sf_sw_done
+    sf_sw_done,
+    sweep_hold,
+    sweep_hold_end
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
@@ -36,6 +39,7 @@ module pd_sf_walk (
   input wire [PD_HOST_W-1:0] rcfg_sw_host;
   input wire [H-1:0] hin_port_rst;
   input wire [C-1:0] walk_done;
+  input wire [C-1:0] walk_held;
   input wire trk_sweep_live;
   output reg walk_go;
   output reg [KIND_W-1:0] walk_kind;
@@ -43,6 +47,8 @@ module pd_sf_walk (
   output reg [H-1:0] walk_hosts;
   output wire sf_sw_busy;
   output reg sf_sw_done;
+  output reg sweep_hold;
+  output reg sweep_hold_end;
 
   reg          sweep_pend_q;
   reg          sweep_host_only_q;
@@ -128,6 +134,24 @@ module pd_sf_walk (
       end else if (drain_q && !trk_sweep_live) begin
         drain_q    <= 1'b0;
         sf_sw_done <= 1'b1;
+      end
+    end
+  end
+
+  // sweep priority on the tracker
+  // Once a sweep step has been held up, host requests take no tracker entry
+  // until the walk ends, so traffic cannot keep a sweep from its entries. The
+  // end pulse wakes the requests that parked on a full tracker meanwhile.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_hold     <= 1'b0;
+      sweep_hold_end <= 1'b0;
+    end else begin
+      sweep_hold_end <= sweep_hold && (walk_end || !walk_act_q);
+      if (walk_end || !walk_act_q) begin
+        sweep_hold <= 1'b0;
+      end else if ((walk_kind != KIND_CLEAR) && (|walk_held)) begin
+        sweep_hold <= 1'b1;
       end
     end
   end
