@@ -939,8 +939,8 @@ Last sharer
    owner-may-hold clear, holding the owner at the decoder input for a few
    cycles, and ``UNSHARE_DONE`` is raised. The owner's requests are not held
    during the sweep. Until its entry changes they still pass the filter, so a
-   line the owner reads after the sweep has passed its set is recorded with
-   the owner as a holder, and a later sharer's write to it snoops the owner.
+   line the owner reads after the sweep has first read its set is recorded
+   with the owner as a holder, and a later sharer's write to it snoops the owner.
    Such a line can also be evicted from the filter later, so the owner of a
    block that is private again can still receive eviction snoops for its
    lines, which it answers by the host rule.
@@ -1057,12 +1057,16 @@ Completion bounds
    ``SHARE_DONE`` is raised when the work of the last add sharer of the
    commit ends. The 128 cycles of each command cover its table writes, the
    hold of a host at the decoder input for a forward entry, and one
-   ``TBL_DATA0`` read served between any two of its steps.
+   ``TBL_DATA0`` read served between any two of its steps. The sanitize of a
+   release starts within ``S + 128`` cycles of the start of its work, and
+   from then until it ends ``SAN_STATUS`` reads ``BUSY`` 1 and ``BLOCK``
+   the released pool block.
 
-   A sweep takes ``S = K + 21 * (F + m) + (ceil(m / 64) + 1) * E`` cycles at
-   most, where ``F`` is the number of sets in a filter half (1,024), ``m``
-   the number of filter lines that the sweep snoops (lines of the block
-   recorded for any host, or for the removed host only, in both halves
+   A sweep takes ``S = K + 21 * (F + m) + (ceil(m / 63) + 2) * (E + 42)``
+   cycles at most, whatever the hosts send, where ``F`` is the number of sets
+   in a filter half (1,024), ``m`` the number of snoops that the sweep sends
+   (one for each filter line of the block recorded for any host, or for the
+   removed host only, when the sweep first reads its set, in both halves
    together, at most 16,384), and ``E`` the time for which a tracker entry
    can be held. ``K`` is ``21 * F`` when the filter is clearing the records
    of a port in reset at the start of the sweep, because that walk finishes
@@ -1071,13 +1075,22 @@ Completion bounds
    ``E`` is set by the hosts, because an entry is held until every snooped
    host has answered or its port is reset. A host that never answers, or
    never returns snoop credits, then holds the sweep until its port is
-   reset. The figure assumes that no host request takes a tracker entry
-   while the sweep runs (a write to a shared line recorded for another host,
-   or an eviction from the filter). Such invalidations compete with the
-   sweep for the 64 tracker entries, and a write in flight to a line of the
-   block makes the sweep wait for its invalidation. Each of them ends within
-   ``E``, but no figure is given for a sweep that runs beside a stream of
-   them.
+   reset.
+
+   Host requests that take a tracker entry (a write to a shared line
+   recorded for another host, or a read that evicts a filter line) compete
+   with the sweep for the 64 entries, and a sweep step waits for the
+   invalidation of a write in flight to its line. The sweep therefore takes
+   priority once it is held up. From the first sweep step that finds a line
+   to snoop but cannot snoop it, because no tracker entry is free for it or
+   the line waits for a write's invalidation, until the sweep has read every
+   set, no host request takes a tracker entry. Such a request waits as it
+   would for a full tracker and goes on when the sweep has read every set,
+   so it waits at most ``S``. The entries held when the priority starts are
+   released within ``E``, and from then on only the sweep takes entries,
+   which gives the last term. A line read into the filter after the sweep
+   first read its set is not snooped by the sweep, so reads beside a sweep
+   do not lengthen it.
 
    A sanitize takes ``Z = N * I + L + 16`` cycles at most, where ``N`` is the
    number of lines in a block (2,097,152), ``L`` the longest time from the
@@ -1092,7 +1105,8 @@ Completion bounds
      weights, because it makes at least one grant a cycle. When ``bg``
      has a nonzero ``QOS_GUAR_INT``, the smaller of this term and
      ``QOS_GUAR_INT / 256`` is taken, because ``bg`` goes first while it is
-     behind its guarantee.
+     behind its guarantee. When a host has a nonzero ``QOS_GUAR_INT``, the
+     term given below is taken instead.
    * ``QOS_PEAK_INT / 256`` and ``QOS_SUST_INT / 256`` of ``bg``.
    * ``L`` divided by the smaller of the two ``QOS_CAP`` fields of ``bg``,
      because a zero write holds its place in the cap until its write
@@ -1100,16 +1114,29 @@ Completion bounds
 
    ``I`` is doubled while ``SCRUB_CTRL.EN`` is 1, because scrub reads and
    zero writes take turns in the background request buffer. The figure
-   holds while no host has a nonzero ``QOS_GUAR_INT``, because the grants of
-   a host behind its guarantee come before the deficit rounds, and while
-   both ``QOS_CAP`` fields and both ``QOS_PARK`` fields of ``bg`` are at
-   least 1. A cap or quota of zero stops the sanitize until it is raised.
+   holds while both ``QOS_CAP`` fields and both ``QOS_PARK`` fields of ``bg``
+   are at least 1. A cap or quota of zero stops the sanitize until it is
+   raised.
    With every QoS register at its reset value ``I`` is 5 for ``L`` up to 320
    cycles, so ``Z`` is at most 10,486,096 cycles. The bound that the Sanitize
    section gives for a release at reset values then leaves 513,776 cycles for
    the drain and the sweep. At the reset tick of 4,096 a sweep of up to 1,500
-   lines takes at most 486,508 of them, even while a port-reset clear walk
+   lines takes at most 504,080 of them, even while a port-reset clear walk
    runs.
+
+   The grants of a host behind its guarantee come before the deficit rounds
+   and stretch them. Let ``g`` be the sum of ``256 / QOS_GUAR_INT`` over the
+   hosts with a nonzero ``QOS_GUAR_INT`` (the grants a cycle that their
+   guarantees ask for), and ``B`` the sum over the same hosts of
+   ``QOS_GUAR_LIM / QOS_GUAR_INT + 2`` (the grants by which such a host can
+   run ahead of its guarantee in any stretch of cycles). The first term of
+   ``I`` is then ``(W + B) / ((1 - g) * Wbg)``, where ``W`` is the sum of
+   ``QOS_WEIGHT`` over the four hosts and ``bg`` and ``Wbg`` is
+   ``QOS_WEIGHT`` of ``bg``. ``QOS_GUAR_INT`` of ``bg`` does not shorten it,
+   because ``bg`` then takes turns with the hosts that are behind their
+   guarantees. The figure holds for ``g`` below 1. With ``g`` of 1 or more,
+   hosts that stay backlogged on one channel can take every grant of that
+   channel, and the sanitize waits for as long as they do.
 
    The drain depends on the traffic in flight at ``P``. The requests of the
    old epoch are those that ``EPOCH_CNT0`` or ``EPOCH_CNT1`` of that epoch
