@@ -17,12 +17,17 @@ endfunction
 task wait_san_start(bit [10:0] pb, int n, longint limit = 400000);
   bit [31:0] st;
   longint t0 = env.now;
+  longint asked;
+  longint idle_at = -1;
   do begin
-    cycles(200);
+    cycles(40);
+    asked = env.now;
     rd(R_SAN_STATUS, st);
+    if (!(st[0] && st[26:16] == pb)) idle_at = asked;
   end while (!(st[0] && st[26:16] == pb) && env.now - t0 < limit);
   pd_log::check(st[0] && st[26:16] == pb, $sformatf("sanitize of pool block %0d never started", pb));
   $display("[%0d] sanitize of pool block %0d started %0d cycles after the commit", env.now, pb, env.now - t0);
+  rb_san_start(pb, idle_at);
   if (env.ref_model.rev_state[pb] == BLK_RELEASING) begin
     for (int h = 0; h < HOSTS; h++) check_no_lines(h, pb, "release sweep");
     check_rev_state(pb, BLK_SANITIZING);
@@ -204,6 +209,10 @@ task t_release_inflight();
   std_setup(2);
   bg_enable();
   wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE);
+
+  // host 1 is guaranteed a grant in every four cycles, which stretches the sanitize bound
+  wr(hreg(1, O_QOS_GUAR_INT), 32'h400);
+  wr(hreg(1, O_QOS_GUAR_LIM), 32'h1000);
   pb = layout[0][10:0];
   for (int h = 1; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 300);
   fill_block(0, pb, 32, a);
@@ -397,6 +406,7 @@ task t_unshare_regulated();
   foreach (keys[i])
     pd_log::check(snoops_of(1, keys[i], from) != 0, $sformatf("removed sharer never snooped for line %h it read", keys[i]));
   rb_done(FM_UNSHARE_DONE, "remove sharer behind a regulator");
+  pd_log::check(rb_checked == 1 && rb_no_figure == 0, "the removal under traffic was not checked against its bound");
   check_irq(FM_UNSHARE_DONE);
   check_tables(pb);
   wr(hreg(1, O_QOS_SUST_INT), 0);
@@ -440,7 +450,7 @@ task t_unshare_last();
   cycles(3000);
   drain();
 
-  // with no traffic beside it the sweep has its bound: host 1 shares the block again and leaves it
+  // and with no traffic beside it: host 1 shares the block again and leaves it
   wr(R_FM_IRQ_ENABLE, 32'h1 << FM_UNSHARE_DONE | 32'h1 << FM_SHARE_DONE);
   rb_quiet();
   add_sharer(1, sh_hblk(1, 0), pb);
@@ -451,7 +461,50 @@ task t_unshare_last();
   remove_sharer(1, pb);
   rb_done(FM_UNSHARE_DONE, "the last sharer leaves with no traffic");
   check_tables(pb);
-  pd_log::check(rb_checked >= 2, "the quiet share and removal were not checked against their bounds");
+  pd_log::check(rb_checked == 5 && rb_no_figure == 0, "a removal or share was not checked against its bound");
+
+  // A removal while evictions and writes of lines that other hosts hold keep the tracker full. Each
+  // hot set holds twice as many lines as it has ways. The sweep finds no free entry, takes priority
+  // over the hosts and keeps its bound.
+  begin
+    bit [34:0] hot[$];
+    bit [31:0] d;
+    int fullest = 0;
+    for (int h = 1; h < HOSTS; h++) map_cmd(map_word(h, sh_hblk(h, 0), pb, MAP_ADD_SHARER));
+    commit();
+    for (int c = 0; c < CHANS; c++)
+      for (int k = 0; k < 4; k++) begin
+        bit [34:0] more[$];
+        fresh_set(pb, c, 16, more);
+        foreach (more[i]) hot.push_back(more[i]);
+      end
+    foreach (hot[i]) for (int h = 0; h < HOSTS; h++) void'(rd_line(h, hot[i]));
+    drain();
+    for (int h = 0; h < HOSTS; h++) begin
+      snoop_delay(h, 800, 1600);
+      traffic(h, 500, 250, 0, 0, 1000);
+      foreach (hot[i]) env.gen[h].hot_lines.push_back(haddr(h, hot[i]));
+      env.gen[h].hot_pm = 900;
+    end
+    for (int i = 0; i < 40; i++) begin
+      cycles(100);
+      rd(R_SF_STATUS, d);
+      if (int'(d[6:0]) > fullest) fullest = int'(d[6:0]);
+    end
+    $display("[%0d] at most %0d tracker entries in use before the removal", env.now, fullest);
+    pd_log::check(fullest >= SF_TRK_ENTRIES - 1, $sformatf("the writes held only %0d tracker entries", fullest));
+    rb_quiet();
+    remove_sharer(2, pb);
+    rb_done(FM_UNSHARE_DONE, "host 2 leaves while the tracker is full");
+    check_irq(FM_UNSHARE_DONE);
+    for (int h = 0; h < HOSTS; h++) begin
+      std_traffic(h);
+      snoop_delay(h, 0, 20);
+    end
+    drain();
+    check_tables(pb);
+    pd_log::check(rb_checked == 6 && rb_no_figure == 0, "the removal beside a full tracker was not checked");
+  end
   sf_quiet_check();
 endtask
 
@@ -542,6 +595,7 @@ task t_rcfg_random();
   drain();
   $display("requests cut off by a commit %0d, of which refused %0d", env.n_either_done, env.n_either_refused);
   $display("completion bounds checked %0d, commands with no bound in the specification %0d", rb_checked, rb_no_figure);
+  pd_log::check(rb_checked > 0 && rb_no_figure == 0, "a command of the random reconfiguration had no bound checked");
   sf_quiet_check();
 endtask
 
@@ -1302,6 +1356,8 @@ localparam longint RB_DRAIN = 16;
 localparam longint RB_FILTER_SETS = 1024;
 localparam longint RB_SWEEP_STEP = 21;
 localparam longint RB_FILTER_LINES = 16384;
+localparam longint RB_HELD_ENTRIES = 63;
+localparam longint RB_HELD_SLACK = 42;
 
 // The specification does not show the grant of a zero write at the ports, so L is taken as the
 // longest W beat to write response seen plus the idle device-added latency limit.
@@ -1315,7 +1371,6 @@ bit [31:0] rb_cmds[$];
 bit [2:0] rb_state0[$];
 bit [3:0] rb_sharers0[$];
 pd_txn rb_old[$];
-longint rb_live0;
 bit rb_port_reset;
 int rb_checked;
 int rb_no_figure;
@@ -1369,7 +1424,6 @@ function void rb_commit(longint p);
       while (env.host[h].outst.next(tag));
     foreach (env.host[h].dropped[i]) if (env.host[h].dropped[i].send_cycle < p) rb_old.push_back(env.host[h].dropped[i]);
   end
-  rb_live0 = env.n_sh_live;
   rb_port_reset = vif.host_rst_n !== 4'hF || vif.host_ready !== 4'hF;
 endfunction
 
@@ -1389,6 +1443,9 @@ function longint rb_old_last();
       if (!t.axi_seen) continue;
       c = t.op == OP_RD ? t.r_cycle : t.b_cycle;
     end
+    // A request whose port went down after it was sent had its completion dropped. The port came up
+    // only after the request retired, which is after its AXI response.
+    if (c < 0 && env.host[t.host].up && env.host[t.host].up_cycle > t.send_cycle) c = env.host[t.host].up_cycle;
     if (c < 0) return -2;
     if (c > last) last = c;
   end
@@ -1405,10 +1462,6 @@ function longint rb_sweep(bit [10:0] pb, bit [3:0] mask, ref string why);
     why = "the time-out is off, so the hosts set the sweep time";
     return -1;
   end
-  if (env.n_sh_live != rb_live0) begin
-    why = $sformatf("%0d shared requests ran beside the sweep", env.n_sh_live - rb_live0);
-    return -1;
-  end
 
   // Every filter line of the block was allocated by a read of it. A sweep that has ended leaves only
   // lines read after its commit, because older reads had drained before it began.
@@ -1419,7 +1472,8 @@ function longint rb_sweep(bit [10:0] pb, bit [3:0] mask, ref string why);
   if (m > RB_FILTER_LINES) m = RB_FILTER_LINES;
   e = 4 * tick + 96;
   k = rb_port_reset ? RB_SWEEP_STEP * RB_FILTER_SETS : 0;
-  return k + RB_SWEEP_STEP * (RB_FILTER_SETS + m) + ((m + 63) / 64 + 1) * e;
+  return k + RB_SWEEP_STEP * (RB_FILTER_SETS + m) +
+      ((m + RB_HELD_ENTRIES - 1) / RB_HELD_ENTRIES + 2) * (e + RB_HELD_SLACK);
 endfunction
 
 function longint rb_swept_since(bit [10:0] pb, bit [3:0] mask);
@@ -1451,14 +1505,21 @@ function longint rb_sanitize(ref string why);
   real w_sum = 0.0;
   real w_bg = real'(rb_reg(bg + O_QOS_WEIGHT, 1) & 32'hFF);
   real guar = real'(rb_reg(bg + O_QOS_GUAR_INT, 0) & 32'hFFFF) / 256.0;
+  real g = 0.0;
+  real b = 0.0;
   real l, i, t;
   int cap_min = int'(cap[8:0]) < int'(cap[24:16]) ? int'(cap[8:0]) : int'(cap[24:16]);
   for (int h = 0; h < HOSTS; h++) begin
+    real host_int = real'(rb_reg(hreg(h, O_QOS_GUAR_INT), 0) & 32'hFFFF);
     w_sum += real'(rb_reg(hreg(h, O_QOS_WEIGHT), 1) & 32'hFF);
-    if ((rb_reg(hreg(h, O_QOS_GUAR_INT), 0) & 32'hFFFF) != 0) begin
-      why = $sformatf("host %0d has a guarantee", h);
-      return -1;
+    if (host_int != 0.0) begin
+      g += 256.0 / host_int;
+      b += real'(rb_reg(hreg(h, O_QOS_GUAR_LIM), 0) & 32'hFF_FFFF) / host_int + 2.0;
     end
+  end
+  if (g >= 1.0) begin
+    why = $sformatf("the host guarantees ask for %0.3f grants a cycle", g);
+    return -1;
   end
   if (cap_min == 0 || park[6:0] == 0 || park[22:16] == 0) begin
     why = "a background cap or park quota is zero";
@@ -1470,8 +1531,8 @@ function longint rb_sanitize(ref string why);
   end
   w_sum += w_bg;
   l = real'(env.san_lat_max + RB_GRANT_TO_W);
-  i = w_sum / w_bg;
-  if (guar != 0.0 && guar < i) i = guar;
+  i = (w_sum + b) / ((1.0 - g) * w_bg);
+  if (g == 0.0 && guar != 0.0 && guar < i) i = guar;
   t = real'(rb_reg(bg + O_QOS_PEAK_INT, 0) & 32'hFFFF) / 256.0;
   if (t > i) i = t;
   t = real'(rb_reg(bg + O_QOS_SUST_INT, 0) & 32'hFFFF) / 256.0;
@@ -1494,7 +1555,7 @@ endfunction
 
 // The latest end of the cycle in which source src is first raised after the last commit (the last
 // add sharer for SHARE_DONE), or -1 with the reason when the specification gives no figure.
-function longint rb_bound(int src, ref string why);
+function longint rb_bound(int src, ref string why, input bit to_sanitize = 0);
   longint x = rb_p + longint'(rb_n) + 1;
   longint start, found = -1;
   bit flip = 0;
@@ -1525,6 +1586,7 @@ function longint rb_bound(int src, ref string why);
       end
       MAP_RELEASE: begin
         s = rb_sweep(pb, 4'hF, why);
+        if (to_sanitize && s_src == src) return s < 0 ? -1 : start + s + RB_WORK;
         z = rb_sanitize(why);
         work = s < 0 || z < 0 ? -1 : s + z + RB_WORK;
       end
@@ -1576,6 +1638,28 @@ task rb_done(int src, string what);
   pd_log::check(seen <= bound, $sformatf("%s: done source raised %0d cycles after the commit, bound %0d", what,
                                          seen - rb_p, bound - rb_p));
 endtask
+
+// The sanitize of a release of pb by the last commit has started, and SAN_STATUS read in cycle
+// idle_at showed none, so the start must not lie past its bound. A read is sent every 40 cycles or
+// so, which is the resolution of the check.
+function void rb_san_start(bit [10:0] pb, longint idle_at);
+  string why = "";
+  longint bound;
+  bit released = 0;
+  foreach (rb_cmds[i]) if (rb_cmds[i][30:28] == MAP_RELEASE && rb_cmds[i][10:0] == pb) released = 1;
+  if (!released || rb_p < 0) return;
+  bound = rb_bound(FM_RELEASE_DONE, why, 1);
+  if (bound < 0) begin
+    rb_no_figure++;
+    $display("release sanitize start: the specification gives no bound (%s)", why);
+    return;
+  end
+  rb_checked++;
+  $display("release sanitize start: last SAN_STATUS without it %0d cycles after the commit, bound %0d (%0.4f of it)",
+           idle_at - rb_p, bound - rb_p, real'(idle_at - rb_p) / real'(bound - rb_p));
+  pd_log::check(idle_at <= bound, $sformatf("release of pool block %0d: no sanitize %0d cycles after the commit, bound %0d",
+                                            pb, idle_at - rb_p, bound - rb_p));
+endfunction
 
 // irq_fm low before a commit whose done source is measured
 task rb_quiet();
