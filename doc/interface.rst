@@ -1129,7 +1129,7 @@ Completion bounds
    hosts with a nonzero ``QOS_GUAR_INT`` (the grants a cycle that their
    guarantees ask for), and ``B`` the sum over the same hosts of
    ``QOS_GUAR_LIM / QOS_GUAR_INT + 2`` (the grants by which such a host can
-   run ahead of its guarantee in any stretch of cycles). The first term of
+   exceed its guaranteed rate in any stretch of cycles). The first term of
    ``I`` is then ``(W + B) / ((1 - g) * Wbg)``, where ``W`` is the sum of
    ``QOS_WEIGHT`` over the four hosts and ``bg`` and ``Wbg`` is
    ``QOS_WEIGHT`` of ``bg``. ``QOS_GUAR_INT`` of ``bg`` does not shorten it,

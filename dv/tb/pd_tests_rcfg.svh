@@ -493,6 +493,10 @@ task t_unshare_last();
     end
     $display("[%0d] at most %0d tracker entries in use before the removal", env.now, fullest);
     pd_log::check(fullest >= SF_TRK_ENTRIES - 1, $sformatf("the writes held only %0d tracker entries", fullest));
+
+    // lines that only host 2 reads, spread over the filter, give the sweep steps that need entries
+    for (int i = 0; i < 512; i++) void'(req(2, OP_RD, block_addr(2, pb, int'(rng.below(BLOCK_LINES)))));
+    cycles(4000);
     rb_quiet();
     remove_sharer(2, pb);
     rb_done(FM_UNSHARE_DONE, "host 2 leaves while the tracker is full");
