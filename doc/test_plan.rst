@@ -178,8 +178,14 @@ host request accepted before the commit. The sweep's line count is bounded by
 the lines of the block that hosts read as shared since its last sweep. A grant
 is not visible at the ports, so the sanitize allowance takes the longest
 W-to-B time seen plus 24 cycles as the longest grant-to-response time. A sweep
-that runs beside shared traffic has no figure in the specification, and its
-time is printed, not checked.
+beside shared traffic is checked against the sweep bound ``S`` of the
+specification, which holds whatever the hosts send. A sanitize beside a host
+guarantee is checked against the bound with the guarantee term. The release
+tests that end before ``RELEASE_DONE`` (``release_snoop``,
+``release_port_reset``, the last release of ``rcfg_random`` and
+``rcfg_random_err``, and ``err_release``) check that the sanitize starts,
+as ``SAN_STATUS`` shows, within ``S + 128`` cycles of the start of the
+release's work, reading ``SAN_STATUS`` about every 40 cycles.
 
 Lines of private blocks are reached by one host only, whose requests to one
 line take effect in the order sent, so the expected data of such a read is
@@ -874,7 +880,8 @@ measurements.
        the block every 25 cycles through the release. Every write ends in
        exactly one completion, requests after the commit end in access errors,
        ``RELEASE_DONE`` rises, the tables read free, and a new owner reads
-       zeros at host 0's lines.
+       zeros at host 0's lines. Host 1 is guaranteed one grant in four, and
+       ``RELEASE_DONE`` must rise within the bound with the guarantee term.
    * - ``release_snoop``
      - 53
      - Every host reads 12 lines of a shared block, two hosts answer snoops
@@ -904,7 +911,9 @@ measurements.
      - 56
      - The three sharers of a block leave one by one under traffic, and the
        tables read as the model predicts after each removal, down to the
-       owner alone.
+       owner alone. One removal runs beside a full tracker (``SF_STATUS``
+       reads at least 63 entries) and snoops 512 lines that only the removed
+       host read. Every removal is checked against its bound.
    * - ``rcfg_random``
      - 57 to 59
      - Twelve phases under random traffic on private and shared blocks with
@@ -1633,16 +1642,18 @@ What is not tested
      - A snoop response without a credit needs the port's 64 snoop-response
        credits used up, and an ID error is found by the filter some cycles
        later, so ``perr_pass`` uses the request and credit-count sources only.
-   * - A B beat that arrives before the W handshake of its write
-     - The block does not check that order, and the specification takes such
-       a beat as the write's response, so the memory model never sends one.
-   * - Remove-sharer sweeps with shared traffic beside them, and the releases
-       of ``release_snoop``, ``release_port_reset`` and the last release of
-       ``rcfg_random``
-     - The specification gives no bound for a sweep while host writes and
-       evictions take tracker entries, so those tests print the time and do
-       not check it. The three releases end their test before
-       ``RELEASE_DONE``.
+   * - A B beat that arrives before the W handshake of its write, at top
+       level
+     - The top-level memory model never sends one. The ``pd_mem`` unit bench
+       covers it.
+   * - ``RELEASE_DONE`` of ``release_snoop``, ``release_port_reset`` and the
+       last release of ``rcfg_random``
+     - These tests end some 20,000 cycles into the sanitize. The sweep is
+       checked through the start of the sanitize.
+   * - A sweep starved by host traffic without the sweep priority
+     - No test shows the starvation itself. ``unshare_last`` fails with a
+       planted fault that delays the end of a sweep, and the assertions of
+       the priority are bound in the ``pd_sf`` benches.
    * - ``pd_top`` at the reduced layout sizes
      - The testbench keeps release constants (see Physical implementation,
        Reduced builds in simulation).

@@ -82,7 +82,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | A `pd_top` at the reduced layout sizes has not been simulated. | The testbench keeps release constants, and the reduced sizes serve layout only. |
 | With 64 AXI IDs (`PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel. | The cap-sum limit stays at 256 per channel. The define is not used for any shipped build. |
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
-| The specification gives no completion bound for a remove-sharer or release sweep while host writes and filter evictions keep taking invalidation tracker entries, nor for a sanitize while a host has a guarantee set. Those commands are timed but not checked in `unshare_regulated`, `rcfg_random` and `unshare_last`, and `release_snoop` and `release_port_reset` end before `RELEASE_DONE`. | Nothing reserves a tracker entry for a sweep, so traffic can delay it without a figure the design guarantees. |
+| A sanitize has no bound while the host guarantees together ask for one grant a cycle or more (`g` of 1 or more in the Reconfiguration section). | Hosts behind their guarantees are granted first, and every `QOS_GUAR_INT` value is accepted. Below that the bound holds and is checked. |
 | The outstanding-ID check of `pd_mem` (one flop per AXI ID and a 256-to-1 select after the R and B input registers) has not been synthesized or timed. | `make synth` was not run on this tree, and `pd_mem` has no layout. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
