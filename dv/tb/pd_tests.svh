@@ -128,6 +128,10 @@ class pd_tests;
       "perr_pass": t_perr_pass();
       "write_event": t_write_event();
       "mem_proto": t_mem_proto();
+      "cdt_same_cycle": t_cdt_same_cycle();
+      "port_ready_edge": t_port_ready_edge();
+      "apb_err_zero": t_apb_err_zero();
+      "perr_drop_status": t_perr_drop_status();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -769,4 +773,5 @@ class pd_tests;
   `include "pd_tests_reset.svh"
   `include "pd_tests_spec.svh"
   `include "pd_tests_mem.svh"
+  `include "pd_tests_spec2.svh"
 endclass
