@@ -1276,6 +1276,41 @@ measurements.
        was dropped at its port and some passed late. A port that passes its
        sources in another order, drops an event whose source is free in the
        same cycle, or sets ``LOST`` a cycle early or late fails.
+   * - ``cdt_same_cycle``
+     - 106
+     - Every port is reset and uses its first request-header, write-data and
+       snoop-response credit in the cycle it is returned. Ports 1 and 3 fill
+       the tracker with reads whose no-data completions are withheld, present
+       a read without a credit in every cycle the host holds none, and use
+       each header credit that follows in its own cycle. Port 2 runs out of
+       write-data credits while the memory holds every W beat and uses the
+       first returned one in its cycle. Credited requests must complete,
+       uncredited ones must be dropped or end in a protocol error, and each
+       port must end with its full credits.
+   * - ``port_ready_edge``
+     - 107
+     - On each port, with the others under traffic, ``host_rst_n`` is held low
+       for 1, 2, 4, 9 and 33 cycles and released at a falling edge or just
+       after a rising edge. An idle port's ``host_ready`` must rise exactly
+       with the third rising edge after the release, and a port with reads
+       and writes still at memory no earlier. A read must complete
+       afterwards.
+   * - ``apb_err_zero``
+     - 108
+     - A ``TBL_DATA0`` read during the initialization sweep, then every
+       unmapped or write-only word address below 0x2000, every mapped
+       register at byte offsets 1 to 3, and aliases through address bits 13
+       to 15, each read right after a nonzero register of the same region.
+       Each must answer ``PSLVERR`` with zero data (2,594 reads).
+   * - ``perr_drop_status``
+     - 109
+     - With each port's data-completion credit count at 255, a request and a
+       credit-count error meet and an event of the waiting source is dropped
+       in cycle ``T``. A W1C write of ``PORT_ERR`` or ``FM_IRQ_STATUS``
+       completes from ``T - 1`` to ``T + 2``, and the bit and ``irq_fm`` must
+       remain exactly when the write is at ``T`` or earlier. The log must
+       hold the passed entries with ``LOST`` at the first read. Single ports
+       and port pairs, both sources, 96 rounds.
    * - ``write_event``
      - 102
      - Writes that set and clear ``FM_IRQ_ENABLE.PROTO_ERR`` meet one port's
@@ -1638,6 +1673,15 @@ What is not tested
        response, a figure the specification gives only approximately, so a
        test could not aim the write at it. ``write_event`` covers the rule of
        enable registers with ``FM_IRQ_ENABLE``.
+   * - An event dropped at its port that sets ``PORT_ERR`` and ``PROTO_ERR``
+       at ``T`` or never, rather than at ``T + 1``
+     - Its port passes another event of its own in ``T`` and ``T + 1``, which
+       sets the same bits, so the ports show no difference.
+   * - A snoop-response credit, or any credit at port up, counted a cycle
+       early
+     - A host never holds zero snoop-response credits in steady state, and
+       every credit at port up returns in the cycle ``host_ready`` rises, so
+       there is no earlier cycle to use it in.
    * - Snoop-response errors (kind 4) in the pass order of a port
      - A snoop response without a credit needs the port's 64 snoop-response
        credits used up, and an ID error is found by the filter some cycles
