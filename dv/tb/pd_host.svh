@@ -517,12 +517,14 @@ class pd_host;
     end
     if (pending == null) return;
     t = pending;
+    // a request meant to go without a credit waits for a cycle in which none
+    // arrives, because the block counts a returned credit in its own cycle
     if (t.no_hdr_cdt) begin
-      if (req_cdt - c_req != 0) return;
+      if (req_cdt != 0) return;
     end else if (req_cdt - c_req <= 0) return;
     if (t.op == OP_WR || t.op == OP_PWR) begin
       if (t.no_wd_cdt) begin
-        if (wd_cdt - c_wd != 0) return;
+        if (wd_cdt != 0) return;
       end else if (wd_cdt - c_wd <= 0) return;
     end
     pending = null;
