@@ -1,4 +1,6 @@
-module pd_hin_sva (
+module pd_hin_sva #(
+    parameter int RESV_W = 8
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        port_rst_n,
@@ -16,7 +18,7 @@ module pd_hin_sva (
     input logic        iq_empty,
     input logic        launch,
     input logic        rcfg_hold,
-    input logic [ 7:0] resv_q,
+    input logic [RESV_W-1:0] resv_q,
     input logic [ 1:0] qos_buf_pop,
     input logic        map_drop,
     input logic        req_vld_s1,
@@ -44,11 +46,15 @@ module pd_hin_sva (
     input logic        hin_perr_lost
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // shadow of allocated tracker entries and slots
-  logic [255:0] trk_busy_q;
-  logic [255:0] trk_busy_d;
-  logic [127:0] slot_busy_q;
-  logic [127:0] slot_busy_d;
+  logic [PD_TRK_DEPTH-1:0] trk_busy_q;
+  logic [PD_TRK_DEPTH-1:0] trk_busy_d;
+  logic [    PD_SLOTS-1:0] slot_busy_q;
+  logic [    PD_SLOTS-1:0] slot_busy_d;
 
   always_comb begin
     trk_busy_d = trk_busy_q;
@@ -85,7 +91,7 @@ module pd_hin_sva (
   a_trk_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(trk_free_count) + $countones(
       trk_busy_q
-  ) == 256);
+  ) == PD_TRK_DEPTH);
 
   // slot list
   a_slot_alloc_free :
@@ -93,7 +99,7 @@ module pd_hin_sva (
   a_slot_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_free_count) + $countones(
       slot_busy_q
-  ) == 128);
+  ) == PD_SLOTS);
 
   for (genvar i = 0; i < 3; i++) begin : g_slot_free
     a_slot_free_held :
@@ -109,7 +115,7 @@ module pd_hin_sva (
   // inbound credits never promise more than the room behind them
   a_hdr_cdt_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(hdr_cdt_q) + 32'(iq_count) + 32'(req_vld_s1) <= 32);
+      32'(hdr_cdt_q) + 32'(iq_count) + 32'(req_vld_s1) <= PD_IQ_DEPTH);
   a_hdr_cdt_trk :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(hdr_cdt_q) + 32'(req_vld_s1) <= 32'(trk_free_count));
@@ -117,7 +123,7 @@ module pd_hin_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(wd_cdt_q) + 32'(req_slot_s1) <= 32'(slot_free_count));
   a_snp_cdt :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_cdt_q <= 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(snp_cdt_q) <= PD_SNP_RSP_CDT);
   a_iq_push :
   assert property (@(posedge clk) disable iff (!rst_n) req_vld_s1 |-> !iq_full);
   a_slot_needs_hdr :
@@ -143,9 +149,9 @@ module pd_hin_sva (
   // launch against the buffer reservation
   a_launch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch |-> !iq_empty && !rcfg_hold && resv_q < 8'd128);
+      launch |-> !iq_empty && !rcfg_hold && 32'(resv_q) < PD_QBUF_DEPTH);
   a_resv_max :
-  assert property (@(posedge clk) disable iff (!rst_n) resv_q <= 8'd128);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(resv_q) <= PD_QBUF_DEPTH);
   a_resv_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(qos_buf_pop) + 32'(map_drop) <= 32'(resv_q));
@@ -174,7 +180,9 @@ module pd_hin_sva (
 
 endmodule
 
-bind pd_hin pd_hin_sva u_pd_hin_sva (
+bind pd_hin pd_hin_sva #(
+    .RESV_W(PD_QBUF_W + 1)
+) u_pd_hin_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .port_rst_n      (port_rst_n),

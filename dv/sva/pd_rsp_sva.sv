@@ -186,14 +186,16 @@ module pd_rsp_rbuf_sva (
 
 endmodule
 
-module pd_rsp_ndc_sva (
+module pd_rsp_ndc_sva #(
+    parameter int DEPTH = 256
+) (
     input logic         clk,
     input logic         rst_n,
     input logic [  1:0] b_vld,
     input logic [ 15:0] b_idx,
     input logic         err_vld,
     input logic [  7:0] err_idx,
-    input logic [255:0] pend_q,
+    input logic [DEPTH-1:0] pend_q,
     input logic         sel,
     input logic [  7:0] pick,
     input logic         cdt_ok,
@@ -267,7 +269,9 @@ bind pd_rsp_rbuf pd_rsp_rbuf_sva u_pd_rsp_rbuf_sva (
     .out_host(out_host)
 );
 
-bind pd_rsp_ndc pd_rsp_ndc_sva u_pd_rsp_ndc_sva (
+bind pd_rsp_ndc pd_rsp_ndc_sva #(
+    .DEPTH(PD_TRK_DEPTH)
+) u_pd_rsp_ndc_sva (
     .clk     (clk),
     .rst_n   (rst_n),
     .b_vld   (b_vld),

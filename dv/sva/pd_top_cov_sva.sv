@@ -26,7 +26,7 @@ module pd_top_cov_sva (
   `include "pd_params.vh"
   `include "pd_defs.vh"
 
-  localparam int Entries = 1024;
+  localparam int Entries = PD_HAZ_LINES;
   localparam int LD_W = PD_LD_W;
 
   // the tracker count stands for open snoops of any block
@@ -65,7 +65,7 @@ module pd_top_cov_sva (
   cover property (@(posedge clk) disable iff (!rst_n) |poison_shared);
 
   // scrub reads at memory by scrub slot, host partial writes at memory by hazard entry
-  localparam int Slots = 8;
+  localparam int Slots = PD_SCRUB_SLOTS;
   localparam int LineW = PD_CLINE_W;
 
   logic [  Slots-1:0] scrub_vld_q       [2];
