@@ -101,17 +101,21 @@ localparam int EK_SCRUB_UNCORR = 2;
 localparam int EK_READ_POISON = 3;
 localparam int EK_WRITE_ERR = 4;
 localparam int EK_SNP_TIMEOUT = 5;
-localparam int ERRLOG_DEPTH = 8;
+localparam int ERRLOG_DEPTH = PD_ERRLOG_DEPTH;
 localparam int LOG_FM = 4;
-localparam int SCRUB_SLOTS = 8;
+localparam int SCRUB_SLOTS = PD_SCRUB_SLOTS;
+
+// pool blocks the tables hold, onto which a reduced build aliases higher block numbers
+localparam int POOL_BLOCKS = PD_BLOCKS;
 
 // sanitize
 localparam int BLOCK_LINES = 1 << 21;
 localparam int ZERO_WORDS = BLOCK_LINES / 64;
 
 // snoop filter organization, used to aim tests at one set
-localparam int SF_WAYS = 8;
-localparam int SF_TRK_ENTRIES = 64;
+localparam int SF_WAYS = PD_SF_WAYS;
+localparam int SF_SETS = PD_SF_SETS;
+localparam int SF_TRK_ENTRIES = PD_TRK_ENTRIES;
 localparam int SF_TICK_RESET = 16'h1000;
 
 // refusal codes

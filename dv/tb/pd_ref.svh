@@ -117,6 +117,11 @@ class pd_ref;
     work_lo_blk.delete();
   endfunction
 
+  // table entry of a block number, since a reduced build ignores its upper bits
+  static function bit [10:0] tbl(bit [10:0] b);
+    return 11'(int'(b) % POOL_BLOCKS);
+  endfunction
+
   static function longint unsigned ways_n(bit [2:0] code);
     case (code)
       3'd0: return 1;
@@ -211,7 +216,7 @@ class pd_ref;
     axi = 0;
     pblk = 0;
     if (!decode(h, addr, dpa)) return ST_ACC_ERR;
-    hblk = dpa[37:27];
+    hblk = tbl(dpa[37:27]);
     if (!fwd_valid[h][hblk]) return ST_ACC_ERR;
     pblk = fwd_blk[h][hblk];
     pool = {pblk, dpa[26:0]};
@@ -353,8 +358,8 @@ class pd_ref;
   function bit [51:0] hpa_of_key(int h, bit [34:0] key, output bit ok);
     bit [37:0] pool = chan_join(int'(key[34]), {key[33:0], 6'h0});
     bit [10:0] pb = pool[37:27];
-    bit [10:0] hb = rev_hblk[pb][h];
-    ok = rev_hvalid[pb][h] && fwd_valid[h][hb] && fwd_blk[h][hb] == pb;
+    bit [10:0] hb = rev_hblk[tbl(pb)][h];
+    ok = rev_hvalid[tbl(pb)][h] && fwd_valid[h][tbl(hb)] && fwd_blk[h][tbl(hb)] == pb;
     for (int d = 0; d < 4; d++) begin
       pd_dec_t c = active[h][d];
       longint unsigned lo = 64'(hb) << 27;
@@ -365,7 +370,7 @@ class pd_ref;
   endfunction
 
   function bit scrubbable(bit [10:0] pb);
-    return rev_state[pb] == BLK_OWNED || rev_state[pb] == BLK_SHARED;
+    return rev_state[tbl(pb)] == BLK_OWNED || rev_state[tbl(pb)] == BLK_SHARED;
   endfunction
 
   // pool line of a channel line
@@ -376,7 +381,7 @@ class pd_ref;
 
   // host byte address of a pool line through the reverse entry and host h's active decoders
   function bit [51:0] host_addr_of_line(int h, bit [31:0] pline, output bit hit);
-    bit [10:0] hb = rev_hblk[pline[31:21]][h];
+    bit [10:0] hb = rev_hblk[tbl(pline[31:21])][h];
     bit [37:0] dpa = {hb, pline[20:0], 6'h0};
     hit = 0;
     for (int d = 0; d < 4; d++) begin
@@ -868,7 +873,7 @@ class pd_err_ref;
     if (keep_events) keep(kind, info, src, pline);
     if (ref_model.scrubbable(pb))
       for (int h = 0; h < HOSTS; h++)
-        if (ref_model.rev_hvalid[pb][h]) begin
+        if (ref_model.rev_hvalid[pd_ref::tbl(pb)][h]) begin
           bit hit;
           bit [51:0] a = ref_model.host_addr_of_line(h, pline, hit);
           report(h, make(kind, info, src, hit, a));
@@ -961,7 +966,7 @@ class pd_err_ref;
       e.cand_addr.push_back('{default: 0});
       return;
     end
-    ref_model.views_at(e.pline[31:21], e.cycle, route_bound, vs);
+    ref_model.views_at(pd_ref::tbl(e.pline[31:21]), e.cycle, route_bound, vs);
     foreach (vs[i]) begin
       bit [3:0] hs = 0;
       bit av[HOSTS];
@@ -1162,7 +1167,7 @@ class pd_scrub_ref;
     if (ref_model.scrubbable(pline[31:21])) entered[pline[31:21]] = 1;
     if (!walked(pline[31:21]))
       return $sformatf("scrub read of pool line %h in block %0d, state %0d", pline, pline[31:21],
-                       ref_model.rev_state[pline[31:21]]);
+                       ref_model.rev_state[pd_ref::tbl(pline[31:21])]);
     if (ahead[31]) return $sformatf("scrub read of pool line %h behind the start %h of the walk", pline, start);
     obs_rd[pline] = obs_rd.exists(pline) ? obs_rd[pline] + 1 : 1;
     rd_cycle[pline] = now;

@@ -2,6 +2,9 @@
 
 package pd_tb_pkg;
 
+  // table sizes of the build, release or reduced
+  `include "pd_params.vh"
+
   `include "pd_base.svh"
   `include "pd_ref.svh"
   `include "pd_axi_mem.svh"

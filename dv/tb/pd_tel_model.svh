@@ -8,8 +8,8 @@ localparam bit [15:0] R_CM_EST = 16'h0414;
 localparam bit [15:0] R_TEL_HOST = 16'h0500;
 localparam bit [15:0] R_HOT_PAGE = 16'h0600;
 
-localparam int TEL_ROWS = 4;
-localparam int TEL_COLS = 1024;
+localparam int TEL_ROWS = PD_TEL_ROWS;
+localparam int TEL_COLS = PD_TEL_LANES * PD_TEL_WORDS;
 localparam int TEL_HOT = 4;
 localparam int unsigned TEL_CMAX = 65535;
 
@@ -58,7 +58,7 @@ endfunction
 // unless a clear or halving met traffic
 class pd_tel_sketch;
   // verilog_format: off
-  static bit [9:0] salt[TEL_ROWS][25] = '{
+  static bit [9:0] salt[4][25] = '{
       '{10'h2A6, 10'h3B9, 10'h1EA, 10'h3FB, 10'h0FF, 10'h0F9, 10'h21C, 10'h25B, 10'h27A, 10'h310, 10'h3FA, 10'h12B,
         10'h385, 10'h0CB, 10'h20E, 10'h13C, 10'h369, 10'h380, 10'h375, 10'h018, 10'h146, 10'h2C7, 10'h3EB, 10'h0A0,
         10'h271},
@@ -93,7 +93,7 @@ class pd_tel_sketch;
   static function bit [9:0] index(int r, bit [24:0] page);
     bit [9:0] v = 0;
     for (int j = 0; j < 25; j++) if (page[j]) v ^= salt[r][j];
-    return v;
+    return 10'(v % TEL_COLS);
   endfunction
 
   function void reset();

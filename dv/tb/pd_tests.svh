@@ -190,6 +190,8 @@ class pd_tests;
 
   task map_cmd(bit [31:0] v);
     int code = env.ref_model.map_cmd_refusal(v);
+    if (int'(v[10:0]) >= POOL_BLOCKS || int'(v[22:12]) >= POOL_BLOCKS)
+      pd_log::err($sformatf("map command %h names a block past the %0d the tables hold", v, POOL_BLOCKS));
     wr(R_MAP_CMD, v, code);
     if (code == 0) env.ref_model.cmd_q.push_back(v);
   endtask
@@ -256,7 +258,7 @@ class pd_tests;
   // every dirty block named becomes free at once, through the testbench backdoor
   function void backdoor_free(bit [2047:0] blocks);
     for (int b = 0; b < 2048; b++) begin
-      if (env.ref_model.rev_state[b] != BLK_DIRTY) blocks[b] = 0;
+      if (b >= POOL_BLOCKS || env.ref_model.rev_state[b] != BLK_DIRTY) blocks[b] = 0;
       if (blocks[b]) env.ref_model.rev_state[b] = BLK_FREE;
     end
     vif.backdoor_free = blocks;
@@ -300,7 +302,7 @@ class pd_tests;
   // standard layout: host h decodes 4 GB at 16 GB * h, one 1-way decoder
   function bit [10:0] alloc_pool();
     int b;
-    do b = int'(rng.below(2048)); while (pool_used[b]);
+    do b = int'(rng.below(POOL_BLOCKS)); while (pool_used[b]);
     pool_used[b] = 1;
     return 11'(b);
   endfunction

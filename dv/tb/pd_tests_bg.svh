@@ -336,22 +336,23 @@ task t_scrub_basic();
       break;
     end
   scrub_check("unaligned start", 48);
-  logs_expect(10, "corrected and poisoned lines of host 2's block");
+  // five reports each for host 2 and the fabric manager, as far as a log holds them
+  logs_expect(2 * (ERRLOG_DEPTH < 5 ? ERRLOG_DEPTH : 5), "corrected and poisoned lines of host 2's block");
   irq_check("scrub of a private block");
 
   // the walk leaves the last block of the pool, wraps, skips free blocks and counts a pass
-  if (!pool_used[2047]) begin
-    pool_used[2047] = 1;
-    map_cmd(map_word(2, next_hblk(2), 11'd2047));
+  if (!pool_used[POOL_BLOCKS-1]) begin
+    pool_used[POOL_BLOCKS-1] = 1;
+    map_cmd(map_word(2, next_hblk(2), 11'(POOL_BLOCKS - 1)));
     commit();
   end
-  last = 11'd2047;
+  last = 11'(POOL_BLOCKS - 1);
   scrub_start({last, 21'h1F_FFFF - 21'd19}, 0);
   wait_scrub_reads(env.scrub_ref.n_ar + 40, 60000);
   scrub_stop();
-  scrub_check("wrap past block 2047", 40);
+  scrub_check("wrap past the last block", 40);
 
-  // eight reads a channel at most, with a slow memory and no pacing
+  // every scrub slot of a channel in use, with a slow memory and no pacing
   for (int c = 0; c < CHANS; c++) begin
     env.mem[c].latency = 400;
     env.scrub_ref.max_in_flight[c] = 0;
@@ -359,7 +360,7 @@ task t_scrub_basic();
   scrub_start({pool_of(1, 2), 21'h100}, 0);
   cycles(600);
   rd(R_SCRUB_STATUS, d);
-  pd_log::check(d[0] && d[12:8] > 0 && d[12:8] <= 16, $sformatf("SCRUB_STATUS %h with slow reads in flight", d));
+  pd_log::check(d[0] && d[12:8] > 0 && d[12:8] <= 2 * SCRUB_SLOTS, $sformatf("SCRUB_STATUS %h with slow reads in flight", d));
   wait_scrub_reads(env.scrub_ref.n_ar + 150, 20000);
   scrub_stop();
   for (int c = 0; c < CHANS; c++) begin
@@ -553,7 +554,7 @@ task t_scrub_hammer();
   scrub_check("hammered line", 5);
   pd_log::check(env.scrub_ref.obs_wb[pl] == wbs, $sformatf("%0d write-backs of the hot line, expected %0d",
                                                            env.scrub_ref.obs_wb[pl], wbs));
-  logs_expect(5 * wbs, "corrected hot line");
+  logs_expect(5 * (wbs < ERRLOG_DEPTH ? wbs : ERRLOG_DEPTH), "corrected hot line");
   irq_check("hammered line");
   sf_quiet_check();
 endtask
@@ -736,12 +737,13 @@ task t_err_route();
   bg_room(3);
   irq_setup();
 
-  // owner 1, sharer 0 at host block 64, sharer 3 at host block 2000, which no decoder of host 3 covers
+  // owner 1, sharer 0 at host block 64, sharer 3 at a block near the top of its table (2000 at release
+  // size), which no decoder of host 3 covers
   pb = alloc_pool();
   map_cmd(map_word(1, sh_hblk(1, 0), pb));
   commit();
   map_cmd(map_word(0, 11'd64, pb, MAP_ADD_SHARER));
-  map_cmd(map_word(3, 11'd2000, pb, MAP_ADD_SHARER));
+  map_cmd(map_word(3, 11'(POOL_BLOCKS - 48), pb, MAP_ADD_SHARER));
   commit();
   clear_omh(pb);
 
@@ -848,7 +850,7 @@ task t_err_write();
   cycles(2000);
 endtask
 
-// more reports than a log holds: the first eight stay, OVERFLOW counts the rest, POP and CLEAR_OVF
+// more reports than a log holds: the first ones stay, OVERFLOW counts the rest, POP and CLEAR_OVF
 task t_err_overflow();
   bit [31:0] p;
   bit [31:0] d;
@@ -865,7 +867,8 @@ task t_err_overflow();
   for (int i = 0; i < 12; i++) read_line_of(0, p + 32'(8 * i));
   cycles(200);
   log_head(0, r, d);
-  pd_log::check(d[15:12] == 8 && d[31:16] == 4, $sformatf("host 0 log head %h, expected COUNT 8 OVERFLOW 4", d));
+  pd_log::check(d[15:12] == ERRLOG_DEPTH && d[31:16] == 12 - ERRLOG_DEPTH,
+                $sformatf("host 0 log head %h, expected COUNT %0d OVERFLOW %0d", d, ERRLOG_DEPTH, 12 - ERRLOG_DEPTH));
   irq_check("twelve poisoned reads");
 
   // one POP, then CLEAR_OVF; the fabric manager's log takes both in one write
@@ -878,7 +881,8 @@ task t_err_overflow();
   env.err_ref.overflow[LOG_FM] = 0;
   for (int g = 0; g <= LOG_FM; g += LOG_FM) begin
     log_head(g, r, d);
-    pd_log::check(d[15:12] == 7 && d[31:16] == 0, $sformatf("log %0d head %h, expected COUNT 7 OVERFLOW 0", g, d));
+    pd_log::check(d[15:12] == ERRLOG_DEPTH - 1 && d[31:16] == 0,
+                  $sformatf("log %0d head %h, expected COUNT %0d OVERFLOW 0", g, d, ERRLOG_DEPTH - 1));
     pd_log::check(r.same(env.err_ref.held[g][0]), $sformatf("log %0d head %s after a pop, expected %s", g, r.show(),
                                                             env.err_ref.held[g][0].show()));
   end
@@ -886,7 +890,7 @@ task t_err_overflow();
   // two more: one fills the freed entry, one overflows
   read_line_of(0, p + 32'(8 * 12));
   read_line_of(0, p + 32'(8 * 13));
-  logs_expect(16, "after POP and CLEAR_OVF");
+  logs_expect(2 * ERRLOG_DEPTH, "after POP and CLEAR_OVF");
   irq_check("two more poisoned reads");
 
   // POP of an empty log, and the register refusals of the log
@@ -910,7 +914,7 @@ task t_err_overflow();
   wait_all(ts);
   cycles(300);
   logs_check(0, n);
-  pd_log::check(n == 16, $sformatf("%0d entries after the burst, expected 16", n));
+  pd_log::check(n == 2 * ERRLOG_DEPTH, $sformatf("%0d entries after the burst, expected %0d", n, 2 * ERRLOG_DEPTH));
   irq_check("burst of poisoned reads");
 endtask
 

@@ -214,13 +214,13 @@ task t_access_err();
   cycles(5000);
   drain();
 
-  // wrong interleave position on a 2-way decoder
+  // wrong interleave position on a 2-way decoder, at host block 512 of a release build
   begin
     pd_dec_t c = '0;
-    c.en = 1; c.base = 24'h800; c.size = 1; c.ways = 3'd1; c.gran = 3'd2; c.pos = 4'd1; c.dbase = 10'h100;
+    c.en = 1; c.base = 24'h800; c.size = 1; c.ways = 3'd1; c.gran = 3'd2; c.pos = 4'd1; c.dbase = 10'(POOL_BLOCKS / 8);
     set_dec(1, 1, c);
-    map_cmd(map_word(1, 11'h200, alloc_pool()));
-    map_cmd(map_word(1, 11'h201, alloc_pool()));
+    map_cmd(map_word(1, 11'(POOL_BLOCKS / 4), alloc_pool()));
+    map_cmd(map_word(1, 11'(POOL_BLOCKS / 4 + 1), alloc_pool()));
     commit();
     for (int i = 0; i < 64; i++) begin
       bit [51:0] a = (52'h800 << 28) + 52'(1024 * rng.below(1 << 18)) + 52'(64 * rng.below(32));
@@ -544,7 +544,7 @@ task t_csr();
     rd_check(R_TBL_DATA1, {11'h0, rv[52:32]}, 32'h1F_FFFF);
   end
   repeat (4) begin
-    bit [10:0] b = 11'(rng.below(2048));
+    bit [10:0] b = 11'(rng.below(POOL_BLOCKS));
     bit [52:0] rv = env.ref_model.rev_entry(b);
     wr(R_TBL_ADDR, {15'h0, 1'b1, 2'b0, 2'd0, 1'b0, b});
     rd_check(R_TBL_DATA0, rv[31:0], 32'h1FF);

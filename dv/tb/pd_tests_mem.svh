@@ -160,14 +160,14 @@ task t_mem_proto();
   $display("spaced stray beats: %0d sent and logged", popped);
   irq_check("spaced stray beats");
 
-  // twelve on the read returns of channel 1 with no pop: the first eight stay, OVERFLOW counts four
+  // twelve on the read returns of channel 1 with no pop: the log fills, OVERFLOW counts the rest
   for (int i = 0; i < 12; i++)
     env.mem[1].stray_q.push_back(i % 3 == 0 ? STRAY_R_UNKNOWN : i % 3 == 1 ? STRAY_R_EARLY : STRAY_R_BOTH);
   strays_wait();
   proto_watch_check("twelve stray beats");
   cycles(300);
   log_drain(LOG_FM, 1, n);
-  pd_log::check(n == 8, $sformatf("twelve stray beats: %0d entries read, expected 8", n));
+  pd_log::check(n == ERRLOG_DEPTH, $sformatf("twelve stray beats: %0d entries read, expected %0d", n, ERRLOG_DEPTH));
   wr(log_base(LOG_FM) + 16'hC, 32'h2);
   env.err_ref.overflow[LOG_FM] = 0;
   rd_check(log_base(LOG_FM), 0);

@@ -1299,9 +1299,9 @@ endtask
 
 localparam longint RB_WORK = 128;
 localparam longint RB_DRAIN = 16;
-localparam longint RB_FILTER_SETS = 1024;
+localparam longint RB_FILTER_SETS = SF_SETS;
 localparam longint RB_SWEEP_STEP = 21;
-localparam longint RB_FILTER_LINES = 16384;
+localparam longint RB_FILTER_LINES = 2 * SF_SETS * SF_WAYS;
 
 // The specification does not show the grant of a zero write at the ports, so L is taken as the
 // longest W beat to write response seen plus the idle device-added latency limit.
