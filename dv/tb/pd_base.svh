@@ -115,6 +115,7 @@ localparam int ZERO_WORDS = BLOCK_LINES / 64;
 // snoop filter organization, used to aim tests at one set
 localparam int SF_WAYS = PD_SF_WAYS;
 localparam int SF_SETS = PD_SF_SETS;
+localparam int SF_SET_W = PD_SF_SET_W;
 localparam int SF_TRK_ENTRIES = PD_TRK_ENTRIES;
 localparam int SF_TICK_RESET = 16'h1000;
 

@@ -679,9 +679,10 @@ class pd_tests;
     if (!keep_omh) clear_omh(pb);
   endtask
 
-  // channel line L of a pool block: set L[9:0]^L[19:10]^L[29:20]^{9'b0,L[30]}
+  // channel line L of a pool block: set L[9:0]^L[19:10]^L[29:20]^{9'b0,L[30]}, folded in fields
+  // of PD_SF_SET_W bits (8 in a reduced build)
   static function bit [9:0] sf_set(bit [30:0] l);
-    return l[9:0] ^ l[19:10] ^ l[29:20] ^ {9'b0, l[30]};
+    return 10'(l[0+:SF_SET_W] ^ l[SF_SET_W+:SF_SET_W] ^ l[2*SF_SET_W+:SF_SET_W] ^ SF_SET_W'(l[30]));
   endfunction
 
   function bit [34:0] key_of_pool_line(bit [31:0] pline);
@@ -693,16 +694,16 @@ class pd_tests;
 
   // n distinct lines of pool block pb on channel c that fall in filter set s
   function void set_lines(bit [10:0] pb, int c, bit [9:0] s, int n, ref bit [34:0] keys[$]);
-    int first = int'(rng.below(1024));
+    int first = int'(rng.below(SF_SETS));
     keys.delete();
-    for (int i = 0; i < 1024 && keys.size() < n; i++) begin
+    for (int i = 0; i < SF_SETS && keys.size() < n; i++) begin
       bit [34:0] k0 = key_of_pool_line({pb, 21'h0});
       bit [30:0] l;
       bit [34:0] k;
       bit [37:0] pool;
       l = k0[30:0];
-      l[19:10] = 10'((first + i) % 1024);
-      l[9:0] = s ^ l[19:10] ^ l[29:20] ^ {9'b0, l[30]};
+      l[SF_SET_W+:SF_SET_W] = SF_SET_W'((first + i) % SF_SETS);
+      l[0+:SF_SET_W] = SF_SET_W'(s) ^ l[SF_SET_W+:SF_SET_W] ^ l[2*SF_SET_W+:SF_SET_W] ^ SF_SET_W'(l[30]);
       k = {1'(c), 3'b0, l};
       pool = env.ref_model.chan_join(c, {k[33:0], 6'h0});
       if (pool[37:27] != pb) continue;

@@ -585,7 +585,8 @@ task t_scrub_share();
   scrub_check("hosts flooding", 600);
   cycles(200);
   logs_check(1, n);
-  pd_log::check(n == 12, $sformatf("%0d log entries of six corrected lines, expected 12", n));
+  pd_log::check(n == 2 * (ERRLOG_DEPTH < 6 ? ERRLOG_DEPTH : 6),
+                $sformatf("%0d log entries of six corrected lines, expected %0d", n, 2 * (ERRLOG_DEPTH < 6 ? ERRLOG_DEPTH : 6)));
 endtask
 
 // the host targets with scrub running at its reset INTERVAL over host 1's blocks

@@ -16,7 +16,7 @@ endtask
 // n lines of a filter set no earlier step of the test has used
 function void fresh_set(bit [10:0] pb, int c, int n, ref bit [34:0] keys[$]);
   bit [9:0] s;
-  do s = 10'(rng.below(1024)); while (s inside {sets_used});
+  do s = 10'(rng.below(SF_SETS)); while (s inside {sets_used});
   sets_used.push_back(s);
   set_lines(pb, c, s, n, keys);
 endfunction
