@@ -189,18 +189,18 @@ endmodule
 module pd_rsp_ndc_sva #(
     parameter int DEPTH = 256
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  1:0] b_vld,
-    input logic [ 15:0] b_idx,
-    input logic         err_vld,
-    input logic [  7:0] err_idx,
+    input logic             clk,
+    input logic             rst_n,
+    input logic [      1:0] b_vld,
+    input logic [     15:0] b_idx,
+    input logic             err_vld,
+    input logic [      7:0] err_idx,
     input logic [DEPTH-1:0] pend_q,
-    input logic         sel,
-    input logic [  7:0] pick,
-    input logic         cdt_ok,
-    input logic         port_rst,
-    input logic         take
+    input logic             sel,
+    input logic [      7:0] pick,
+    input logic             cdt_ok,
+    input logic             port_rst,
+    input logic             take
 );
 
   a_b0_new :
