@@ -49,3 +49,24 @@ share-long: $(TOP_SIM)
 	@grep -h -E '^(PERF|[0-9]+ (consecutive|offset) windows|window from)' $(SHARE_LONG_DIR)/perf_share.log \
 		$(SHARE_LONG_DIR)/perf_guarantee.log
 	@test "$$(cat $(SHARE_LONG_DIR)/perf_share.rc $(SHARE_LONG_DIR)/perf_guarantee.rc)" = "$$(printf '0\n0')"
+
+# the top-level testbench at the reduced layout sizes, in its own build, outside CI; entries marked
+# known run first and do not fail the target
+RED_DIR := $(BUILD)/top-reduced
+RED_SIM := $(RED_DIR)/sim
+RED_LIST := dv/tests/reduced_tests.txt
+
+.PHONY: test-reduced top-sim-reduced
+
+top-sim-reduced: $(RED_SIM)
+
+$(RED_SIM): rtl/pd_top.f $(wildcard rtl/*/*.f rtl/*/*.v rtl/*/*.vh dv/sva/*.sv dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+	@mkdir -p $(RED_DIR)
+	$(VERILATOR) $(VFLAGS_SIM) +define+PD_REDUCED --top-module tb_top -Mdir $(RED_DIR) -f rtl/pd_top.f $(TOP_SVA) \
+		-f dv/tb/files.f -o sim > $(RED_DIR)/build.log 2>&1 || (tail -40 $(RED_DIR)/build.log; exit 1)
+
+test-reduced: $(RED_SIM)
+	@grep -v -E '^\s*(#|$$)' $(RED_LIST) | grep -v -w known > $(RED_DIR)/list.txt
+	@grep -v -E '^\s*(#|$$)' $(RED_LIST) | grep -w known > $(RED_DIR)/known.txt || true
+	@if [ -s $(RED_DIR)/known.txt ]; then $(TOP_RUN) $(RED_SIM) $(RED_DIR)/known.txt $(RED_DIR)/known $(TOP_JOBS) || true; fi
+	$(TOP_RUN) $(RED_SIM) $(RED_DIR)/list.txt $(RED_DIR) $(TOP_JOBS)
