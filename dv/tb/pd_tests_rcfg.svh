@@ -1357,10 +1357,10 @@ endtask
 
 localparam longint RB_WORK = 128;
 localparam longint RB_DRAIN = 16;
-localparam longint RB_FILTER_SETS = 1024;
+localparam longint RB_FILTER_SETS = SF_SETS;
 localparam longint RB_SWEEP_STEP = 21;
-localparam longint RB_FILTER_LINES = 16384;
-localparam longint RB_HELD_ENTRIES = 63;
+localparam longint RB_FILTER_LINES = 2 * SF_SETS * SF_WAYS;
+localparam longint RB_HELD_ENTRIES = SF_TRK_ENTRIES - 1;
 localparam longint RB_HELD_SLACK = 42;
 
 // The specification does not show the grant of a zero write at the ports, so L is taken as the
