@@ -795,11 +795,20 @@ rather than by utilization and a wider halo have not been tried.
 Reduced builds in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``pd_top`` with every reduction of ``PD_REDUCED`` has not been simulated.
-Its testbench keeps the release constants (8 log entries, 8 scrub slots,
-2,048 blocks) in the reference model, so a reduced test that fills an error
-log, checks the peak of the scrub slots or allocates a block above 511 would
-fail.
+The top-level testbench takes every table size from the include, so it
+builds at release size and with ``PD_REDUCED``. ``make test-reduced`` builds
+it with ``+define+PD_REDUCED`` in its own folder and runs
+``dv/tests/reduced_tests.txt``. At the reduced size the reference model
+folds a block number onto the 512 entries a table holds, the sketch model
+uses the first two rows and the low bits of each hash constant, and a map
+command that names a block of 512 or more fails the test, so no test aliases
+a block without saying so. The release tests that the reduced list leaves
+out are named in it with their reason. They need more than 64 requests in
+flight per port (the throughput and share targets, which reach 0.8655 and a
+window deviation of about 0.97 at the reduced size, and the tests that fill
+a port), 8-entry error logs, block 512, the 2,048-cycle initialization sweep
+or independent hash bits, or aim an eviction at a request in a way that the
+256-set filter does not reproduce.
 
 .. list-table:: Simulation at reduced sizes
    :header-rows: 1
@@ -808,6 +817,12 @@ fail.
      - Size
      - Tree
      - Result
+   * - ``make test-reduced``
+     - ``PD_REDUCED``
+     - present
+     - 90 of 90 tests pass on the seeds of the release list. Idle latency 22
+       and 24 cycles, p99 ratio 1.0211, guarantee share 0.2521, release and
+       dirty add 0.2104 and 0.2107 of their bound
    * - ``make unit-pd_sf_reduced`` (in the test command)
      - ``PD_REDUCED``
      - present

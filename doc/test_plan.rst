@@ -572,6 +572,13 @@ that precedes it. Scrub runs are pointed at the lines of interest through
 ``SCRUB_POS`` and stopped after the few dozen to few hundred lines each test
 needs.
 
+``make test-reduced`` builds the testbench with ``+define+PD_REDUCED`` into
+``$(BUILD)/top-reduced`` and runs ``dv/tests/reduced_tests.txt``, outside
+the test command. The sizes come from the parameter include, the model folds
+block numbers onto the table entries a build holds, and map commands stay
+below ``PD_BLOCKS`` (see Physical implementation, Reduced builds in
+simulation).
+
 ``make test-top-known`` runs the entries of ``dv/tests/known_tests.txt``
 and ``make test-units-known`` the benches of ``dv/tests/known_units.txt``.
 Neither fails the build.
@@ -1698,9 +1705,6 @@ What is not tested
      - No test shows the starvation itself. ``unshare_last`` fails with a
        planted fault that delays the end of a sweep, and the assertions of
        the priority are bound in the ``pd_sf`` benches.
-   * - ``pd_top`` at the reduced layout sizes
-     - The testbench keeps release constants (see Physical implementation,
-       Reduced builds in simulation).
    * - The release-size netlist, and the netlist of the present RTL
      - Only a netlist of an earlier tree with ``PD_REDUCED_TRK`` has run at
        gate level, with ``smoke``, ``csr`` and ``all_hosts`` (see Physical

@@ -79,7 +79,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (about 90 minutes of processor time in all, outside CI). No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
-| A `pd_top` at the reduced layout sizes has not been simulated. | The testbench keeps release constants, and the reduced sizes serve layout only. |
+| At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. The other 90 tests pass there. | A reduced port keeps at most 64 requests in flight. The reduced sizes serve layout only. |
 | With 64 AXI IDs (`PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel. | The cap-sum limit stays at 256 per channel. The define is not used for any shipped build. |
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
 | A sanitize has no bound while the host guarantees together ask for one grant a cycle or more (`g` of 1 or more in the Reconfiguration section). | Hosts behind their guarantees are granted first, and every `QOS_GUAR_INT` value is accepted. Below that the bound holds and is checked. |
@@ -108,6 +108,7 @@ make lint coverage elab formal
 | `test` | every unit bench and the top-level list without coverage (not in the test command) |
 | `unit-<name>` | one unit bench on seed `SEED` (1 unless given) |
 | `test-top`, `test-top-known` | the top-level list, or the known-issue list without failing |
+| `test-reduced` | the top-level testbench built with `+define+PD_REDUCED` in its own folder, on `dv/tests/reduced_tests.txt` (outside CI) |
 | `test-sweep`, `share-long` | the random tests on seeds 101 to 124, and the long share runs (outside CI) |
 | `mutants`, `mutants-ci` | the planted faults, or those of units whose bench passes |
 | `model`, `model-negative` | the rumur protocol models, and the variants that must fail (outside CI) |
