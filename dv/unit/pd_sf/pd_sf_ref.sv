@@ -9,8 +9,7 @@ package pd_sf_ref_pkg;
 
   typedef enum int {
     WALK_BLOCK,
-    WALK_HOST,
-    WALK_CLEAR
+    WALK_HOST
   } walk_e;
 
   typedef enum int {
@@ -167,6 +166,8 @@ package pd_sf_ref_pkg;
     sf_entry done[$];
     int full_waiters[$];
     bit [PD_HOSTS-1:0] in_reset;
+    bit [PD_HOSTS-1:0] clear_due[int];
+    int reset_record_hits;
     int evictions;
     int write_snoops;
     int owner_snoops;
@@ -275,6 +276,7 @@ package pd_sf_ref_pkg;
       for (int w = 0; w < PD_SF_WAYS; w++) begin
         if (pres[key][w] != 0 && tags[key][w] == tag) hit = w;
       end
+      if (hit >= 0 && !in_reset[host] && (pres[key][hit] & ~in_reset) == 0) reset_record_hits++;
 
       // reads
       if (!write) begin
@@ -311,6 +313,7 @@ package pd_sf_ref_pkg;
       if (hit >= 0) begin
         bit [PD_HOSTS-1:0] others = pres[key][hit] & ~(4'd1 << host) & ~in_reset;
         if (others == 0) begin
+          pres[key][hit] = pres[key][hit] & (4'd1 << host);
           plru_update(key, hit);
           return DEC_PASS;
         end
@@ -367,7 +370,7 @@ package pd_sf_ref_pkg;
       return 0;
     endfunction
 
-    // a walk over every row of a lane, all at once: only for a quiet lane
+    // a sweep over every row of a lane, all at once: only for a quiet lane
     function automatic void walk(int lane, walk_e kind, logic [10:0] block,
                                  bit [PD_HOSTS-1:0] hosts, longint now);
       foreach (tags[key]) begin
@@ -377,9 +380,7 @@ package pd_sf_ref_pkg;
           bit in_block = held != 0 && tags[key][w][PD_SF_TAG_W-1-:11] == block;
           line_t line = line_of(tags[key][w], key % PD_SF_SETS);
           sf_entry entry;
-          if (kind == WALK_CLEAR) begin
-            pres[key][w] = held & ~hosts;
-          end else if (kind == WALK_BLOCK && in_block) begin
+          if (kind == WALK_BLOCK && in_block) begin
             entry = allocate(lane, line, 0, w, held, now);
             entry.sweep = 1;
             pres[key][w] = '0;
@@ -390,6 +391,38 @@ package pd_sf_ref_pkg;
           end
         end
       end
+    endfunction
+
+    // The presence clear of a port reset reaches one set at a time, and requests
+    // of other hosts see the reset host's records until it does, so the clear
+    // is applied set by set in the order the block's walk takes them.
+    function automatic void clear_begin(bit [PD_HOSTS-1:0] hosts);
+      for (int key = 0; key < PD_CHANS * PD_SF_SETS; key++) begin
+        if (!clear_due.exists(key)) clear_due[key] = '0;
+        clear_due[key] |= hosts;
+      end
+    endfunction
+
+    // the port left reset, so the rest of its clear is skipped
+    function automatic void clear_end(bit [PD_HOSTS-1:0] hosts);
+      foreach (clear_due[key]) clear_due[key] &= ~hosts;
+    endfunction
+
+    // one clear step; returns the hosts it clears that were not due
+    function automatic bit [PD_HOSTS-1:0] clear_step(int lane, int set, bit [PD_HOSTS-1:0] hosts);
+      int key = set_key(lane, set);
+      bit [PD_HOSTS-1:0] due = clear_due.exists(key) ? clear_due[key] : '0;
+      if (tags.exists(key)) begin
+        for (int w = 0; w < PD_SF_WAYS; w++) pres[key][w] = pres[key][w] & ~(hosts & due);
+      end
+      if (clear_due.exists(key)) clear_due[key] &= ~hosts;
+      return hosts & ~due;
+    endfunction
+
+    function automatic int clear_left(bit [PD_HOSTS-1:0] hosts);
+      int n = 0;
+      foreach (clear_due[key]) n += int'((clear_due[key] & hosts) != 0);
+      return n;
     endfunction
 
     function automatic int lines_in_set(int lane, int set);

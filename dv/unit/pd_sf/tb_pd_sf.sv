@@ -539,6 +539,7 @@ module tb_pd_sf;
   // monitor, in the order the block would see the events of one cycle
   function automatic void monitor();
     // verilator no_inline_task
+    monitor_clear_steps();
     monitor_arrivals();
     monitor_timeouts();
     monitor_issues();
@@ -557,6 +558,35 @@ module tb_pd_sf;
       $fatal(1, "watchdog: no finish after %0d cycles", total_cycles);
     end
   end
+
+  // A clear step at f2 decides before the requests that arrive in the same
+  // cycle, which reach f2 a cycle later. The block chooses when its walk
+  // reaches a set, so the reference takes each step as it happens.
+  function automatic void monitor_clear_steps();
+    // verilator no_inline_task
+    for (int c = 0; c < LANES; c++) begin
+      bit step;
+      logic [PD_SF_WALK_W-1:0] kind;
+      int set;
+      bit [HOSTS-1:0] hosts;
+      bit [HOSTS-1:0] extra;
+      if (c == 0) begin
+        kind  = u_dut.g_lane[0].u_lane.walk_kind;
+        step  = u_dut.g_lane[0].u_lane.walk_s2 && kind == PD_SF_WALK_CLEAR;
+        set   = int'(u_dut.g_lane[0].u_lane.set_s2);
+        hosts = u_dut.g_lane[0].u_lane.walk_hosts_now;
+      end else begin
+        kind  = u_dut.g_lane[1].u_lane.walk_kind;
+        step  = u_dut.g_lane[1].u_lane.walk_s2 && kind == PD_SF_WALK_CLEAR;
+        set   = int'(u_dut.g_lane[1].u_lane.set_s2);
+        hosts = u_dut.g_lane[1].u_lane.walk_hosts_now;
+      end
+      if (!step || !exact) continue;
+      extra = model.clear_step(c, set, hosts);
+      check(extra == 0, $sformatf(
+            "presence clear of lane %0d set %0d for hosts %b with no clear due", c, set, extra));
+    end
+  endfunction
 
   function automatic bit lane_empty(int lane);
     // verilator no_inline_task
@@ -1129,6 +1159,8 @@ module tb_pd_sf;
   function automatic void compare_rows(string what);
     // verilator no_inline_task
     int bad = 0;
+    int left = model.clear_left(model.in_reset);
+    check(left == 0, $sformatf("%s: the presence clear has not reached %0d sets", what, left));
     for (int c = 0; c < LANES; c++) begin
       for (int s = 0; s < PD_SF_SETS; s++) begin
         int key = set_key(c, s);
@@ -1154,7 +1186,17 @@ module tb_pd_sf;
               );
           end
         end
-        if (known && row[PD_SF_WAYS*PD_SF_WAY_BITS+:PD_SF_PLRU_W] != model.plru[key]) bad++;
+        if (known && row[PD_SF_WAYS*PD_SF_WAY_BITS+:PD_SF_PLRU_W] != model.plru[key]) begin
+          bad++;
+          if (bad <= 8)
+            $display(
+                "  lane %0d set %0d: pseudo-LRU %b, reference %b",
+                c,
+                s,
+                row[PD_SF_WAYS*PD_SF_WAY_BITS+:PD_SF_PLRU_W],
+                model.plru[key]
+            );
+        end
       end
     end
     check(bad == 0, $sformatf("%s: %0d filter ways differ from the reference", what, bad));
@@ -1328,10 +1370,11 @@ module tb_pd_sf;
             if (model.active[i].open[h]) void'(model.resolve(model.active[i], h, cycle));
           end
           model_settle();
-          for (int c = 0; c < LANES; c++) model.walk(c, WALK_CLEAR, '0, HOSTS'(1 << h), cycle);
+          model.clear_begin(HOSTS'(1 << h));
         end
         hin_port_rst[h] = 1'b1;
       end else if (!rst_req[h]) begin
+        if (exact && hin_port_rst[h]) model.clear_end(HOSTS'(1 << h));
         port_rst_n[h]   = 1'b1;
         hin_port_rst[h] = 1'b0;
       end

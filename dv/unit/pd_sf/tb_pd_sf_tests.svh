@@ -599,7 +599,8 @@
   endtask
 
   // directed: port reset answers the snoops queued and sent to the port and
-  // clears its presence
+  // clears its presence, while a write of another host meets a line recorded
+  // for the port alone before the clear has reached its set
   task automatic test_port_reset();
     // verilator no_inline_task
     line_t held[10];
@@ -609,12 +610,19 @@
     int quick[$];
     int inflight;
     int seq;
+    int index;
     longint rise;
     phase = "port reset";
     reset_dut(2, 0, 1);
     foreach (held[i]) held[i] = block_line(i % LANES, BLK_PLAIN, rand_offset());
     foreach (during[i]) during[i] = block_line(i % LANES, BLK_PLAIN, rand_offset());
     foreach (after[i]) after[i] = block_line(i % LANES, BLK_PLAIN, rand_offset());
+
+    // the write to during[0] hits a way that is not the newest of its set, so it
+    // moves the pseudo-LRU bits only when the clear has not yet passed the set
+    index = 2 * int'(during[0][PD_SF_SET_W+:8]);
+    during[0] = set_line(0, BLK_PLAIN, PD_SF_SETS / 2, index);
+    after[0] = set_line(0, BLK_PLAIN, PD_SF_SETS / 2, index + 1);
     foreach (held[i]) read_by(i % LANES, held[i], 4'b1000);
     foreach (during[i]) read_by(i % LANES, during[i], 4'b1000);
     foreach (after[i]) read_by(i % LANES, after[i], 4'b1000);
@@ -643,6 +651,8 @@
     idle(60);
     foreach (quick[i])
       check(reqs[quick[i]].state != ST_SF, "port reset: writes during the reset pass");
+    check(model.reset_record_hits != 0,
+          "port reset: no write met a line recorded for host 3 alone before the clear");
     wait_done(inflight, 400);
     // the presence clear walks every set of both halves
     idle(4 * PD_SF_SETS);
