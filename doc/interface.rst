@@ -701,6 +701,12 @@ Port reset
    host that was still in flight can record the host again, so after reset the
    host can receive a snoop for a line it does not hold, and it must
    acknowledge it like any other.
+   A request of another host can reach a line before the clear has passed it,
+   and then finds the reset host still recorded. A read adds its own host to
+   that record, and a write removes the reset host as it removes every other
+   host. Whether the request or the clear comes first is free, so the line
+   that a later allocation in the set evicts can depend on how far the clear
+   has run.
 
 Sweeps
    A block release and the removal of a sharer remove the block's records from
