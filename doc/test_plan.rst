@@ -429,7 +429,12 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        parked writes and evictions, a sweep on a full tracker). The sweep case
        with parked writes draws its own random stream after its reset, and
        fails when its writes are not parked or no eviction snoop is open when
-       the sweep starts. Random runs
+       the sweep starts. In the port reset case a write of another host meets
+       a line recorded for the reset host alone before the presence clear
+       reaches its set, and the model applies the clear set by set as the
+       walk takes it, failing if a step clears a host with no clear due or
+       the rows are compared before the clear has reached every set. Random
+       runs
        mix them. A port reset whose first cycle falls from two cycles before
        to two cycles after a snoop would be presented checks that the snoop is
        presented only when the reset starts later and that the block answers
