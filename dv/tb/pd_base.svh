@@ -56,9 +56,10 @@ localparam bit [15:0] O_DEC_BASE = 16'h00;
 localparam bit [15:0] O_DEC_SIZE = 16'h04;
 localparam bit [15:0] O_DEC_CTRL = 16'h08;
 localparam bit [15:0] O_DEC_DPA = 16'h0C;
-// reset cap and park quota of a host
+// reset cap, park quota and load thresholds of a host
 localparam int QOS_CAP_RESET = 48;
 localparam int QOS_PARK_RESET = 14;
+localparam bit [31:0] QOS_LOAD_THR_RESET = {3'h0, 9'd72, 1'b0, 9'd48, 1'b0, 9'd24};
 localparam bit [15:0] O_QOS_WEIGHT = 16'h80;
 localparam bit [15:0] O_QOS_PEAK_INT = 16'h84;
 localparam bit [15:0] O_QOS_PEAK_TOL = 16'h88;
@@ -83,6 +84,7 @@ localparam int FM_SHARE_DONE = 5;
 localparam int FM_RELEASE_DONE = 6;
 localparam int FM_UNSHARE_DONE = 7;
 localparam int FM_ERRLOG = 8;
+localparam int FM_DIRTY_ADD_DONE = 9;
 
 // STATUS fields
 localparam int ST_COMMIT_BUSY = 1;

@@ -159,6 +159,10 @@ class pd_env;
   bit irq_host_seen[HOSTS];
   bit irq_fm_seen;
 
+  // port trace under +debug
+  bit debug;
+  bit [127:0] debug_prev;
+
   function new(virtual pd_top_if vif, int seed);
     this.vif = vif;
     ref_model = new();
@@ -321,9 +325,6 @@ class pd_env;
       pd_log::note($sformatf("host%0d outstanding bounds, oldest first:%s", h, hist));
     end
   endfunction
-
-  bit debug;
-  bit [127:0] debug_prev;
 
   function void trace();
     bit [127:0] v = {vif.rst_n, vif.host_rst_n, vif.host_ready, vif.apb_psel, vif.apb_penable, vif.apb_pready,

@@ -10,6 +10,13 @@ class pd_tests;
   int perf_fail;
   bit keep_clean = 1;
 
+  // completion bounds checked, and commands without a bound in the specification
+  int rb_checked;
+  int rb_no_figure;
+
+  // first cycle of irq_fm high in irq_watch, or -1
+  longint irq_rise;
+
   function new(virtual pd_top_if vif);
     this.vif = vif;
   endfunction

@@ -1048,8 +1048,6 @@ endtask
 localparam bit [31:0] QOS_RESET_HOST[9] = '{32'h1, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0030_0030, 32'h000E_000E};
 localparam bit [31:0] QOS_RESET_BG[9] = '{32'h1, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0040_0040,
                                           32'h0008_0008};
-localparam bit [31:0] QOS_LOAD_THR_RESET = {3'h0, 9'd72, 1'b0, 9'd48, 1'b0, 9'd24};
-localparam int FM_DIRTY_ADD_DONE = 9;
 localparam longint BG_RESET_BOUND = 11_000_000;
 
 task qos_reset_check();

@@ -1376,8 +1376,6 @@ bit [2:0] rb_state0[$];
 bit [3:0] rb_sharers0[$];
 pd_txn rb_old[$];
 bit rb_port_reset;
-int rb_checked;
-int rb_no_figure;
 
 // commit cycle of the last sweep seen to end, by pool block times 8 plus host (4 for the whole block)
 longint rb_swept[int];

@@ -791,8 +791,6 @@ endtask
 
 // SF_TO_CNT and enable writes against an event
 
-longint irq_rise;
-
 // the first cycle up to last in which irq_fm is high, or -1
 task irq_watch(longint last);
   irq_rise = -1;
