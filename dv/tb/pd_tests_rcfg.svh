@@ -1295,6 +1295,7 @@ task t_err_route_selfcheck();
   bit [10:0] pb;
   bit hit;
   string errs[$];
+  int bad;
   bit [51:0] a;
   start();
   std_setup(1);
@@ -1306,8 +1307,8 @@ task t_err_route_selfcheck();
   cycles(5);
   seen_as(1, EK_READ_POISON, 1, env.ref_model.host_addr_of_line(1, {pb, 21'h5}, hit));
   seen_as(LOG_FM, EK_READ_POISON, 1, {14'h0, pb, 21'h5, 6'h0});
-  pd_log::check(env.err_ref.route_check(errs, env.now + 100000) == 0 && errs.size() == 0,
-                $sformatf("a matching read is reported: %p", errs));
+  bad = env.err_ref.route_check(errs, env.now + 100000);
+  pd_log::check(bad == 0 && errs.size() == 0, $sformatf("a matching read is reported: %p", errs));
 
   // host 2 joins 100 cycles after an event, which may reach host 1 or hosts 1 and 2, but not host 2 alone
   env.err_ref.line_event(EK_SCRUB_CORR, 4, 1, {pb, 21'h9});
