@@ -1038,6 +1038,12 @@ module tb_pd_csr;
   always @(posedge clk) if (rcfg_unshare_done) unshare_done_seen++;
   always @(posedge clk) if (rcfg_dirty_add_done) dirty_add_done_seen++;
 
+  // event counts before the last commit
+  int share_count;
+  int release_count;
+  int unshare_count;
+  int dirty_add_count;
+
   // after a commit that left jobs: busy until every job has ended, then the sweeps and
   // sanitizes seen are exactly those expected, in queue order
   task automatic wait_jobs_done(input string what, input int release_count,
@@ -1116,12 +1122,6 @@ module tb_pd_csr;
     pend_sharers.delete();
     if (exp_fm_enable & Fm_ShareDone) exp_fm_status |= Fm_ShareDone;
   endtask
-
-  // event counts before the last commit
-  int share_count;
-  int release_count;
-  int unshare_count;
-  int dirty_add_count;
 
   task automatic commit(input string what);
     // verilator no_inline_task

@@ -13,6 +13,8 @@ module tb_pd_haz;
   typedef logic [PD_LD_W-1:0] desc_t;
   typedef logic [PD_CLINE_W-1:0] line_t;
 
+  longint cycle;
+
   typedef struct {
     desc_t  desc;
     line_t  line;
@@ -177,7 +179,6 @@ module tb_pd_haz;
   logic                        haz_wb_take;
 
   order_model                  model;
-  longint                      cycle;
   int                          next_seq;
   outstanding_t                memory               [          $];
   bit                          hold                 [int];

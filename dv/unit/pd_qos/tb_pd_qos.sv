@@ -250,6 +250,10 @@ module tb_pd_qos;
   longint last_grant_cyc[REQS];
   int stop_grants[2];
 
+  // regulator holds, checked against the model before this cycle's grants are applied
+  longint held_seen[HOSTS][2];
+  longint held_expected[HOSTS][2];
+
   function void clear_stats();
     foreach (held_seen[h]) begin
       held_seen[h] = '{0, 0};
@@ -343,10 +347,6 @@ module tb_pd_qos;
     end
     return real'(n) / cycles;
   endfunction
-
-  // regulator holds, checked against the model before this cycle's grants are applied
-  longint held_seen[HOSTS][2];
-  longint held_expected[HOSTS][2];
 
   function automatic bit head_open(int r, int c);
     return expect_seq[r][c].size() > 0 && arrival_cyc[r][c][0] <= cyc - 2 &&
