@@ -1351,8 +1351,8 @@ module tb_pd_bg;
     // of the pool, so each start wraps once within a few cycles
     fill_blocks(0);
     begin
-      int wraps = 0;
-      int stuck = 0;
+      automatic int wraps = 0;
+      automatic int stuck = 0;
       int passes_before;
       longint t0;
       while (wraps < 65535 + 8 && stuck == 0) begin

@@ -1297,8 +1297,8 @@ module tb_pd_bg_log;
     // event drops one report per host once its log is full; OVERFLOW must stop at 0xFFFF
     every_host = 1;
     begin
-      int rounds = 0;
-      int low = 0;
+      automatic int rounds = 0;
+      automatic int low = 0;
       do begin
         burst($sformatf("host saturate %0d", rounds), 12000, 8, 100, 0, 0, 0, 0);
         low = OVF_MAX;

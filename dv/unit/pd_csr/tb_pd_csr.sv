@@ -3159,7 +3159,7 @@ module tb_pd_csr;
   endtask
 
   initial begin
-    int seed = 1;
+    automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
     trace_tables = $test$plusargs("trace_tables");
     void'($urandom(seed));

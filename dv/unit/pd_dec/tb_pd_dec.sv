@@ -351,7 +351,7 @@ module tb_pd_dec;
   endfunction
 
   initial begin
-    int seed = 1;
+    automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
     rng = new(seed);
     cur_cfg = new();

@@ -321,7 +321,7 @@ module tb_pd_dec_rev;
   endfunction
 
   initial begin
-    int seed = 1;
+    automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
     rng = new(seed);
     foreach (cur_cfg[h]) cur_cfg[h] = new();

@@ -1767,7 +1767,7 @@ module tb_pd_sf;
   initial begin
     int seed;
     int base_fail;
-    int seeds[4] = '{11, 29, 47, 83};
+    automatic int seeds[4] = '{11, 29, 47, 83};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     bench_seed = seed;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
