@@ -1094,7 +1094,7 @@ module tb_pd_tel;
       random_queries(2);
     end
     begin
-      int timer_before = ops_timer;
+      automatic int timer_before = ops_timer;
       wr(A_DECAY, 250);
       for (int n = 0; n < 10; n++) begin
         query(n % 2, hot_pages[$urandom_range(7)]);
