@@ -719,7 +719,7 @@ module tb_pd_bg_log;
           if ($urandom_range(0, 99) < density[CHANS+c]) drive_write(c);
         end
         if ($urandom_range(0, 99) < density[SRC_TO] && !noise_only && fm_only_src == SRC_TO) begin
-          logic [3:0] hosts = 4'($urandom_range(1, 15));
+          automatic logic [3:0] hosts = 4'($urandom_range(1, 15));
           sf_to_vld   <= 1'b1;
           sf_to_hosts <= hosts;
           add_timeout(hosts);
