@@ -953,7 +953,7 @@ module tb_pd_haz;
     qos_gnt_desc = '0;
     foreach (hot[i]) hot[i] = random_line();
     begin
-      int group_set = $urandom_range(SETS - 1);
+      automatic int group_set = $urandom_range(SETS - 1);
       foreach (group[i]) group[i] = line_in_set(group_set);
     end
     repeat (5) @(negedge clk);
