@@ -42,20 +42,36 @@ export CCACHE_MAXSIZE ?= 8G
 KNOWN_UNITS := $(shell grep -v -E '^\s*(\#|$$)' dv/tests/known_units.txt 2>/dev/null | awk '{print $$1}')
 UNITS := $(filter-out $(KNOWN_UNITS),$(sort $(notdir $(wildcard dv/unit/*))))
 
-.PHONY: all lint lint-verilator lint-slang lint-header test test-units test-units-known elab model \
+.PHONY: all lint lint-verilator lint-slang lint-tb lint-header test test-units test-units-known elab model \
 	coverage formal formal-deep mutants synth pnr gate clean
 
 all: lint test elab
 
-# lint: verilator -Wall and slang on the shipped build, waivers in the sources, and the
-# register header as strict C
-lint: lint-verilator lint-slang lint-header
+# lint: verilator -Wall and slang on the shipped build, waivers in the sources, slang on the
+# testbenches, and the register header as strict C
+lint: lint-verilator lint-slang lint-tb lint-header
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(TOP_F)
 
 lint-slang:
 	$(SLANG) --top $(TOP) -f $(TOP_F) -Wextra -Werror --error-limit 50
+
+# The top-level testbench at both table sizes and every unit bench, each as Verilator reads it.
+# The RTL has no time scale, so it takes the one of the testbench.
+TB_SLANG = $(SLANG) -q --timescale 1ns/1ps -Werror --error-limit 50
+
+lint-tb:
+	@status=0; \
+	for size in "" +define+PD_REDUCED; do \
+	  echo "slang tb_top $$size"; \
+	  $(TB_SLANG) $$size --top tb_top -f $(TOP_F) $(TOP_SVA) -f dv/tb/files.f || status=1; \
+	done; \
+	for unit in $(notdir $(wildcard dv/unit/*)); do \
+	  echo "slang tb_$$unit"; \
+	  $(TB_SLANG) --top tb_$$unit -f dv/unit/$$unit/files.f dv/unit/$$unit/tb_$$unit.sv || status=1; \
+	done; \
+	exit $$status
 
 # A macro body is parsed only where it is expanded, so every macro of the header is
 # used once in a generated file, with 0 for each argument.
