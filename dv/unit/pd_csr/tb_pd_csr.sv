@@ -973,6 +973,13 @@ module tb_pd_csr;
           "%s: read 0x%04h = 0x%08h err %0d, expected 0x%08h", what, a, d, err, exp));
   endtask
 
+  // LAST_ERR and LAST_INDEX as a refusal leaves them
+  function automatic void note_refusal(int code, int index);
+    exp_last_err   = code;
+    exp_last_index = index;
+    code_seen[code]++;
+  endfunction
+
   // a write the model expects to be refused with a code, or accepted (code 0)
   task automatic expect_write(input logic [15:0] a, input logic [31:0] d, input int code,
                               input int index, input string what);
@@ -981,11 +988,7 @@ module tb_pd_csr;
     wr(a, d, err);
     check(err == (code != 0), $sformatf(
           "%s: write 0x%04h err %0d, expected code %0d", what, a, err, code));
-    if (code != 0) begin
-      exp_last_err   = code;
-      exp_last_index = index;
-      code_seen[code]++;
-    end
+    if (code != 0) note_refusal(code, index);
     check_rcfg_status(what);
   endtask
 
@@ -1145,9 +1148,7 @@ module tb_pd_csr;
     check(err == (code != 0), $sformatf(
           "%s: commit err %0d, expected code %0d index %0d", what, err, code, index));
     if (code != 0) begin
-      exp_last_err   = code;
-      exp_last_index = index;
-      code_seen[code]++;
+      note_refusal(code, index);
     end else begin
       model_commit_apply();
       if ((exp_fm_enable >> 1) & 1) exp_fm_status |= 2;
@@ -2125,9 +2126,7 @@ module tb_pd_csr;
       check(err == busy, "command refused exactly while the commit applies");
       if (busy) begin
         busy_hits++;
-        exp_last_err   = E_Commit;
-        exp_last_index = 0;
-        code_seen[E_Commit]++;
+        note_refusal(E_Commit, 0);
       end else begin
         queue.push_back('{Op_AddOwned, 0, 2000, 2000});
         discard();
@@ -2204,13 +2203,8 @@ module tb_pd_csr;
       end
       apb(1, 16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, v, s, unused, err);
       check(err == (code != 0), $sformatf("QoS r%0d reg %0d write, code %0d", r, q, code));
-      if (code != 0) begin
-        exp_last_err   = code;
-        exp_last_index = r;
-        code_seen[code]++;
-      end else begin
-        qos[r][q] = int'(merged);
-      end
+      if (code != 0) note_refusal(code, r);
+      else qos[r][q] = int'(merged);
       expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, 32'(qos[r][q]), "QoS readback");
     end
     check_rcfg_status("after QoS");
@@ -2233,9 +2227,7 @@ module tb_pd_csr;
       qos[0][7] = (c1 << 16) | c0;
       apb(1, 16'h119C, qos[1][7] + 1, 4'hf, unused, err);
       check(err, "next cap write one over the sum, back to back");
-      exp_last_err   = E_Cap;
-      exp_last_index = 1;
-      code_seen[E_Cap]++;
+      note_refusal(E_Cap, 1);
       apb(1, 16'h10A4, 32'h0123_4567, 4'hf, unused, err);
       apb(0, 16'h10A4, 0, 4'h0, unused, err);
       check(unused == (32'h0123_4567 & 32'h1ff7_fdff), "load thresholds read back at once");
