@@ -2137,6 +2137,17 @@ module tb_pd_csr;
     check(busy_hits > 0, "a command met a commit in progress");
   endtask
 
+  // the sum on either channel of QoS register q over every requester, with value in place of
+  // requester r's own, is over the limit
+  function automatic bit qos_sum_over(int q, int r, logic [31:0] value, int field, int limit);
+    for (int c = 0; c < 2; c++) begin
+      int sum = int'((value >> (16 * c)) & field);
+      for (int o = 0; o < 5; o++) if (o != r) sum += (qos[o][q] >> (16 * c)) & field;
+      if (sum > limit) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic test_qos();
     // verilator no_inline_task
     bit err;
@@ -2181,26 +2192,8 @@ module tb_pd_csr;
       if (q == 0 && $urandom_range(0, 3) == 0) v = 0;
       merged = ((32'(qos[r][q]) & ~m) | (v & m)) & fmask;
       if (q == 0 && merged == 0) code = E_Weight;
-      if (q == 7) begin
-        int s0 = int'(merged[8:0]);
-        int s1 = int'(merged[24:16]);
-        for (int o = 0; o < 5; o++)
-        if (o != r) begin
-          s0 += qos[o][7] & 'h1ff;
-          s1 += (qos[o][7] >> 16) & 'h1ff;
-        end
-        if (s0 > 256 || s1 > 256) code = E_Cap;
-      end
-      if (q == 8) begin
-        int s0 = int'(merged[6:0]);
-        int s1 = int'(merged[22:16]);
-        for (int o = 0; o < 5; o++)
-        if (o != r) begin
-          s0 += qos[o][8] & 'h7f;
-          s1 += (qos[o][8] >> 16) & 'h7f;
-        end
-        if (s0 > 64 || s1 > 64) code = E_Park;
-      end
+      if (q == 7 && qos_sum_over(7, r, merged, 'h1ff, 256)) code = E_Cap;
+      if (q == 8 && qos_sum_over(8, r, merged, 'h7f, 64)) code = E_Park;
       apb(1, 16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, v, s, unused, err);
       check(err == (code != 0), $sformatf("QoS r%0d reg %0d write, code %0d", r, q, code));
       if (code != 0) note_refusal(code, r);
