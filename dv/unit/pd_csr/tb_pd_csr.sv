@@ -1047,22 +1047,28 @@ module tb_pd_csr;
   int unshare_count;
   int dirty_add_count;
 
+  // STATUS read until RCFG_BUSY falls, at most limit times
+  task automatic wait_rcfg_idle(input int limit, input string what);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    int polls = 0;
+    do begin
+      rd(A_STATUS, d, err);
+      polls++;
+    end while (d[2] && polls < limit);
+    check(!d[2], what);
+  endtask
+
   // after a commit that left jobs: busy until every job has ended, then the sweeps and
   // sanitizes seen are exactly those expected, in queue order
   task automatic wait_jobs_done(input string what, input int release_count,
                                 input int unshare_count);
     // verilator no_inline_task
-    logic [31:0] d;
-    bit err;
-    int polls = 0;
     int releases = count_jobs(Op_Release);
     int removes = count_jobs(Op_RemoveSharer);
     int adds = count_jobs(Op_AddOwned);
-    do begin
-      rd(A_STATUS, d, err);
-      polls++;
-    end while (d[2] && polls < 50000);
-    check(!d[2], {what, ": RCFG_BUSY falls after the jobs"});
+    wait_rcfg_idle(50000, {what, ": RCFG_BUSY falls after the jobs"});
     repeat (2) @(posedge clk);
     check(release_done_seen == release_count + releases, $sformatf(
           "%s: %0d RELEASE_DONE events, expected %0d",
@@ -1111,14 +1117,7 @@ module tb_pd_csr;
   // after a commit with new sharers: busy until the drain has written every entry
   task automatic wait_share_done(input string what, input int done_count);
     // verilator no_inline_task
-    logic [31:0] d;
-    bit err;
-    int polls = 0;
-    do begin
-      rd(A_STATUS, d, err);
-      polls++;
-    end while (d[2] && polls < 5000);
-    check(!d[2], {what, ": RCFG_BUSY falls"});
+    wait_rcfg_idle(5000, {what, ": RCFG_BUSY falls"});
     repeat (2) @(posedge clk);
     check(share_done_seen == done_count + 1, {what, ": one SHARE_DONE event"});
     model_share_done();
