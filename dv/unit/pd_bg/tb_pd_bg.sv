@@ -111,10 +111,14 @@ module tb_pd_bg;
       .mem_r_data     (mem_r_data),
       .mem_r_poison   (mem_r_poison),
       .mem_r_corr     (mem_r_corr),
+      .mem_r_drop     (2'b0),
+      .mem_r_drop_id  (2'b0),
+      .mem_r_drop_last(2'b0),
       .mem_b_vld      (mem_b_vld),
       .mem_b_rid      (mem_b_rid),
       .mem_b_err      (mem_b_err),
       .mem_b_line     (mem_b_line),
+      .mem_b_drop     (2'b0),
       .bg_wb_vld      (bg_wb_vld),
       .bg_wb_desc     (bg_wb_desc),
       .bg_wb_hidx     (bg_wb_hidx),
@@ -1351,8 +1355,8 @@ module tb_pd_bg;
     // of the pool, so each start wraps once within a few cycles
     fill_blocks(0);
     begin
-      int wraps = 0;
-      int stuck = 0;
+      automatic int wraps = 0;
+      automatic int stuck = 0;
       int passes_before;
       longint t0;
       while (wraps < 65535 + 8 && stuck == 0) begin

@@ -719,7 +719,7 @@ module tb_pd_bg_log;
           if ($urandom_range(0, 99) < density[CHANS+c]) drive_write(c);
         end
         if ($urandom_range(0, 99) < density[SRC_TO] && !noise_only && fm_only_src == SRC_TO) begin
-          logic [3:0] hosts = 4'($urandom_range(1, 15));
+          automatic logic [3:0] hosts = 4'($urandom_range(1, 15));
           sf_to_vld   <= 1'b1;
           sf_to_hosts <= hosts;
           add_timeout(hosts);
@@ -1297,8 +1297,8 @@ module tb_pd_bg_log;
     // event drops one report per host once its log is full; OVERFLOW must stop at 0xFFFF
     every_host = 1;
     begin
-      int rounds = 0;
-      int low = 0;
+      automatic int rounds = 0;
+      automatic int low = 0;
       do begin
         burst($sformatf("host saturate %0d", rounds), 12000, 8, 100, 0, 0, 0, 0);
         low = OVF_MAX;

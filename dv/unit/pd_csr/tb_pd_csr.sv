@@ -973,6 +973,13 @@ module tb_pd_csr;
           "%s: read 0x%04h = 0x%08h err %0d, expected 0x%08h", what, a, d, err, exp));
   endtask
 
+  // LAST_ERR and LAST_INDEX as a refusal leaves them
+  function automatic void note_refusal(int code, int index);
+    exp_last_err   = code;
+    exp_last_index = index;
+    code_seen[code]++;
+  endfunction
+
   // a write the model expects to be refused with a code, or accepted (code 0)
   task automatic expect_write(input logic [15:0] a, input logic [31:0] d, input int code,
                               input int index, input string what);
@@ -981,11 +988,7 @@ module tb_pd_csr;
     wr(a, d, err);
     check(err == (code != 0), $sformatf(
           "%s: write 0x%04h err %0d, expected code %0d", what, a, err, code));
-    if (code != 0) begin
-      exp_last_err   = code;
-      exp_last_index = index;
-      code_seen[code]++;
-    end
+    if (code != 0) note_refusal(code, index);
     check_rcfg_status(what);
   endtask
 
@@ -1038,22 +1041,34 @@ module tb_pd_csr;
   always @(posedge clk) if (rcfg_unshare_done) unshare_done_seen++;
   always @(posedge clk) if (rcfg_dirty_add_done) dirty_add_done_seen++;
 
+  // event counts before the last commit
+  int share_count;
+  int release_count;
+  int unshare_count;
+  int dirty_add_count;
+
+  // STATUS read until RCFG_BUSY falls, at most limit times
+  task automatic wait_rcfg_idle(input int limit, input string what);
+    // verilator no_inline_task
+    logic [31:0] d;
+    bit err;
+    int polls = 0;
+    do begin
+      rd(A_STATUS, d, err);
+      polls++;
+    end while (d[2] && polls < limit);
+    check(!d[2], what);
+  endtask
+
   // after a commit that left jobs: busy until every job has ended, then the sweeps and
   // sanitizes seen are exactly those expected, in queue order
   task automatic wait_jobs_done(input string what, input int release_count,
                                 input int unshare_count);
     // verilator no_inline_task
-    logic [31:0] d;
-    bit err;
-    int polls = 0;
     int releases = count_jobs(Op_Release);
     int removes = count_jobs(Op_RemoveSharer);
     int adds = count_jobs(Op_AddOwned);
-    do begin
-      rd(A_STATUS, d, err);
-      polls++;
-    end while (d[2] && polls < 50000);
-    check(!d[2], {what, ": RCFG_BUSY falls after the jobs"});
+    wait_rcfg_idle(50000, {what, ": RCFG_BUSY falls after the jobs"});
     repeat (2) @(posedge clk);
     check(release_done_seen == release_count + releases, $sformatf(
           "%s: %0d RELEASE_DONE events, expected %0d",
@@ -1102,26 +1117,13 @@ module tb_pd_csr;
   // after a commit with new sharers: busy until the drain has written every entry
   task automatic wait_share_done(input string what, input int done_count);
     // verilator no_inline_task
-    logic [31:0] d;
-    bit err;
-    int polls = 0;
-    do begin
-      rd(A_STATUS, d, err);
-      polls++;
-    end while (d[2] && polls < 5000);
-    check(!d[2], {what, ": RCFG_BUSY falls"});
+    wait_rcfg_idle(5000, {what, ": RCFG_BUSY falls"});
     repeat (2) @(posedge clk);
     check(share_done_seen == done_count + 1, {what, ": one SHARE_DONE event"});
     model_share_done();
     pend_sharers.delete();
     if (exp_fm_enable & Fm_ShareDone) exp_fm_status |= Fm_ShareDone;
   endtask
-
-  // event counts before the last commit
-  int share_count;
-  int release_count;
-  int unshare_count;
-  int dirty_add_count;
 
   task automatic commit(input string what);
     // verilator no_inline_task
@@ -1145,9 +1147,7 @@ module tb_pd_csr;
     check(err == (code != 0), $sformatf(
           "%s: commit err %0d, expected code %0d index %0d", what, err, code, index));
     if (code != 0) begin
-      exp_last_err   = code;
-      exp_last_index = index;
-      code_seen[code]++;
+      note_refusal(code, index);
     end else begin
       model_commit_apply();
       if ((exp_fm_enable >> 1) & 1) exp_fm_status |= 2;
@@ -2125,9 +2125,7 @@ module tb_pd_csr;
       check(err == busy, "command refused exactly while the commit applies");
       if (busy) begin
         busy_hits++;
-        exp_last_err   = E_Commit;
-        exp_last_index = 0;
-        code_seen[E_Commit]++;
+        note_refusal(E_Commit, 0);
       end else begin
         queue.push_back('{Op_AddOwned, 0, 2000, 2000});
         discard();
@@ -2137,6 +2135,17 @@ module tb_pd_csr;
     end
     check(busy_hits > 0, "a command met a commit in progress");
   endtask
+
+  // the sum on either channel of QoS register q over every requester, with value in place of
+  // requester r's own, is over the limit
+  function automatic bit qos_sum_over(int q, int r, logic [31:0] value, int field, int limit);
+    for (int c = 0; c < 2; c++) begin
+      int sum = int'((value >> (16 * c)) & field);
+      for (int o = 0; o < 5; o++) if (o != r) sum += (qos[o][q] >> (16 * c)) & field;
+      if (sum > limit) return 1;
+    end
+    return 0;
+  endfunction
 
   task automatic test_qos();
     // verilator no_inline_task
@@ -2182,35 +2191,12 @@ module tb_pd_csr;
       if (q == 0 && $urandom_range(0, 3) == 0) v = 0;
       merged = ((32'(qos[r][q]) & ~m) | (v & m)) & fmask;
       if (q == 0 && merged == 0) code = E_Weight;
-      if (q == 7) begin
-        int s0 = int'(merged[8:0]);
-        int s1 = int'(merged[24:16]);
-        for (int o = 0; o < 5; o++)
-        if (o != r) begin
-          s0 += qos[o][7] & 'h1ff;
-          s1 += (qos[o][7] >> 16) & 'h1ff;
-        end
-        if (s0 > 256 || s1 > 256) code = E_Cap;
-      end
-      if (q == 8) begin
-        int s0 = int'(merged[6:0]);
-        int s1 = int'(merged[22:16]);
-        for (int o = 0; o < 5; o++)
-        if (o != r) begin
-          s0 += qos[o][8] & 'h7f;
-          s1 += (qos[o][8] >> 16) & 'h7f;
-        end
-        if (s0 > 64 || s1 > 64) code = E_Park;
-      end
+      if (q == 7 && qos_sum_over(7, r, merged, 'h1ff, 256)) code = E_Cap;
+      if (q == 8 && qos_sum_over(8, r, merged, 'h7f, 64)) code = E_Park;
       apb(1, 16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, v, s, unused, err);
       check(err == (code != 0), $sformatf("QoS r%0d reg %0d write, code %0d", r, q, code));
-      if (code != 0) begin
-        exp_last_err   = code;
-        exp_last_index = r;
-        code_seen[code]++;
-      end else begin
-        qos[r][q] = int'(merged);
-      end
+      if (code != 0) note_refusal(code, r);
+      else qos[r][q] = int'(merged);
       expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, 32'(qos[r][q]), "QoS readback");
     end
     check_rcfg_status("after QoS");
@@ -2233,9 +2219,7 @@ module tb_pd_csr;
       qos[0][7] = (c1 << 16) | c0;
       apb(1, 16'h119C, qos[1][7] + 1, 4'hf, unused, err);
       check(err, "next cap write one over the sum, back to back");
-      exp_last_err   = E_Cap;
-      exp_last_index = 1;
-      code_seen[E_Cap]++;
+      note_refusal(E_Cap, 1);
       apb(1, 16'h10A4, 32'h0123_4567, 4'hf, unused, err);
       apb(0, 16'h10A4, 0, 4'h0, unused, err);
       check(unused == (32'h0123_4567 & 32'h1ff7_fdff), "load thresholds read back at once");
@@ -3159,7 +3143,7 @@ module tb_pd_csr;
   endtask
 
   initial begin
-    int seed = 1;
+    automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
     trace_tables = $test$plusargs("trace_tables");
     void'($urandom(seed));
