@@ -694,14 +694,14 @@ routing.
      - passes (``make pnr-pd_tel``)
    * - ``pd_sf``
      - reduced (``PD_TRK_ENTRIES`` 8, ``PD_SF_SETS`` 256)
-     - 49,114
+     - 50,920
      - 20
-     - not routed
-     - 3.9 (estimate)
-     -
-     -
-     - 4.2 (estimate)
-     - through global routing only (``make pnr-pd_sf PNR_TARGET=grt``)
+     - 0
+     - 65.7
+     - 24.0
+     - 818.9
+     - 27.6
+     - passes (``make pnr-pd_sf``)
    * - ``pd_qos``
      - reduced (``PD_QBUF_DEPTH`` 64, ``PD_QBUF_BG_DEPTH`` 8)
      -
@@ -722,7 +722,8 @@ routing.
      -
      -
      -
-     - not run
+     - through global routing only, detailed routing not started
+       (``make pnr-pd_hin PNR_TARGET=grt``)
    * - ``pd_rsp``
      - reduced (``PD_TRK_DEPTH`` 64)
      -
@@ -735,16 +736,22 @@ routing.
      - not run
    * - ``pd_mem``
      - release
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 59,028
+     - 4
+     - 0
+     - 416.2
+     - 47.1
+     - 951.0
+     - 23.6
+     - passes (``make pnr-pd_mem``)
 
-The six passing units have no router DRC violation and no negative slack at
+``pd_mem`` and ``pd_sf`` were laid out from the RTL of this tree on four
+cores in 61 and 63 minutes. Detailed routing of ``pd_mem`` took 40 minutes at
+a peak of 17.8 GB, with 12,290 violations after the first pass and none after
+the fifth. The steps before detailed routing took about 16 minutes and less
+than 2 GB for either unit.
+
+The eight passing units have no router DRC violation and no negative slack at
 either corner. Their runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
 (``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
@@ -775,12 +782,10 @@ more than its cells. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
 
 ``pd_haz`` has no finished layout. Two runs reached the same global-route
 figures, and in both the first detailed-routing pass had reached 9.6 GB and
-had not finished when the run was stopped. The worst hold path of ``pd_sf``
-on its estimate ends at a filter macro, below the 30 ps margin that hold
-repair aims for, and its setup slack is small enough that detailed routing
-may turn it negative.
+had not finished when the run was stopped.
 
-``pd_qos``, ``pd_hin``, ``pd_rsp`` and ``pd_mem`` have not been laid out. A
+
+``pd_qos`` and ``pd_rsp`` have not been laid out, and ``pd_hin`` has been taken through global routing only. A
 unit run takes two to six hours on two shared cores here, and detailed
 routing of a unit of 35,000 cells or more needs 10 to 18 GB, so only one such
 unit routes at a time on this machine, with four router threads where the

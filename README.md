@@ -74,7 +74,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
-| Layout is not complete. `pd_dec`, `pd_csr`, `pd_map`, `pd_rcfg` (reduced), `pd_tel` (reduced) and `pd_bg` (reduced) pass `make pnr-<unit>`, `pd_csr` on RTL before this tree's `PERR_LOG` and reset-threshold changes. `pd_haz` has no finished layout after two runs (15.2 ps of setup slack at global routing). `pd_sf` has been taken through global routing only, with 3.9 ps of setup slack on the estimate. `pd_qos`, `pd_hin`, `pd_rsp` and `pd_mem` have not been laid out, and `pd_qos` is 75,679 cells at its reduced size, above the 50,000 past which a unit is reduced. | A unit run takes one to six hours here, and detailed routing of 35,000 cells or more needs 10 to 18 GB, so one such unit routes at a time. No setting of the include takes `pd_qos` lower. |
+| Layout is not complete. `pd_dec`, `pd_csr`, `pd_map`, `pd_mem`, `pd_rcfg` (reduced), `pd_tel` (reduced), `pd_bg` (reduced) and `pd_sf` (reduced) pass `make pnr-<unit>`, `pd_csr` on RTL before this tree's `PERR_LOG` and reset-threshold changes. `pd_haz` has no finished layout after two runs (15.2 ps of setup slack at global routing). `pd_hin` has been taken through global routing only. `pd_qos` and `pd_rsp` have not been laid out, and `pd_qos` is 75,679 cells at its reduced size, above the 50,000 past which a unit is reduced. | A unit run takes one to six hours here, and detailed routing of 35,000 cells or more needs 10 to 18 GB, so one such unit routes at a time. No setting of the include takes `pd_qos` lower. |
 | The gate-level checks ran on a netlist of an earlier tree with 64 tag trackers per port (`PD_REDUCED_TRK`): `make gate-reset` passes, and `smoke`, `csr` and `all_hosts` pass on the `make gate-sim` build. The netlist of the present RTL and the release-size netlist have not been checked. | The netlist takes about 106 minutes to synthesize and the two checks about 50 minutes and 7 GB here. |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (about 90 minutes of processor time in all, outside CI). No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
@@ -82,7 +82,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. The other 90 tests pass there. | A reduced port keeps at most 64 requests in flight. The reduced sizes serve layout only. |
 | With 64 AXI IDs (`PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel. | The cap-sum limit stays at 256 per channel. The define is not used for any shipped build. |
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
-| A sanitize has no bound while the host guarantees together ask for one grant a cycle or more (`g` of 1 or more in the Reconfiguration section). | Hosts behind their guarantees are granted first, and every `QOS_GUAR_INT` value is accepted. Below that the bound holds and is checked. |
+| While the host guarantees together ask for one grant a cycle or more (`g` of 1 or more in the Reconfiguration section), the background requester and every host without a guarantee can go ungranted on a channel for as long as the guaranteed hosts stay backlogged, so a sanitize then has no bound. | Hosts behind their guarantees are granted first, and every `QOS_GUAR_INT` value is accepted. Below that the bound holds and is checked. A limit on consecutive guarantee grants is designed but has not landed. |
 | The outstanding-ID check of `pd_mem` (one flop per AXI ID and a 256-to-1 select after the R and B input registers) has not been synthesized or timed. | `make synth` was not run on this tree, and `pd_mem` has no layout. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
@@ -101,7 +101,7 @@ make lint coverage elab formal
 
 | target | what it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on `pd_top`, and `sw/pd_regs.h` compiled as strict C99 and compared with the register tables of the specification (`dv/header`) |
+| `lint` | Verilator `-Wall` and slang on `pd_top`, slang on the top-level testbench and every unit bench (`lint-tb`), and `sw/pd_regs.h` compiled as strict C99 and compared with the register tables of the specification (`dv/header`) |
 | `elab` | Yosys reads the whole design and fails on a latch, logic loop, undriven or multiply driven net |
 | `formal` | the SymbiYosys proofs, each also bound as a checker in simulation |
 | `coverage` | the test step above |
