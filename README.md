@@ -75,7 +75,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
 | Layout is not complete. `pd_dec`, `pd_csr`, `pd_map`, `pd_mem`, `pd_rcfg` (reduced), `pd_tel` (reduced), `pd_bg` (reduced) and `pd_sf` (reduced) pass `make pnr-<unit>`, `pd_csr` on RTL before this tree's `PERR_LOG` and reset-threshold changes. `pd_haz` has no finished layout after two runs (15.2 ps of setup slack at global routing). `pd_hin` has been taken through global routing only. `pd_qos` and `pd_rsp` have not been laid out, and `pd_qos` is 75,679 cells at its reduced size, above the 50,000 past which a unit is reduced. | A unit run takes one to six hours here, and detailed routing of 35,000 cells or more needs 10 to 18 GB, so one such unit routes at a time. No setting of the include takes `pd_qos` lower. |
-| The gate-level checks ran on a netlist of an earlier tree with 64 tag trackers per port (`PD_REDUCED_TRK`): `make gate-reset` passes, and `smoke`, `csr` and `all_hosts` pass on the `make gate-sim` build. The netlist of the present RTL and the release-size netlist have not been checked. | The netlist takes about 106 minutes to synthesize and the two checks about 50 minutes and 7 GB here. |
+| `make gate-reset` ran on a netlist of an earlier tree with 64 tag trackers per port (`PD_REDUCED_TRK`). On the netlist of the pd_sf sweep change (`make gate-netlist`, 19 minutes), `make gate-cells` passes and `make gate-sim` passes `smoke` seed 1 (3,107 checks, 14 minutes, 6.9 GB); `make gate-reset` has not run on it. The release-size netlist has not been checked. | The checks need up to 7 GB each and were run between layouts. |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (about 90 minutes of processor time in all, outside CI). No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
