@@ -86,7 +86,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | The outstanding-ID check of `pd_mem` (one flop per AXI ID and a 256-to-1 select after the R and B input registers) has not been synthesized or timed. | `make synth` was not run on this tree, and `pd_mem` has no layout. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| CI has not been timed on 8 idle cores since this round's changes. Restricted to two cores, a clean clone took 2,973 s (see Running). | A layout run held most of the other cores and up to 18 GB of memory while the run was timed. |
+| CI on two cores has not been timed since this round's changes. On eight cores with no layout running, a clean clone with an empty `HOME` passed `.ci/run` ("129 passed, 0 failed") in 869 s. | The two-core figure under Running (2,973 s) is from an earlier tree. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
 ## Running
