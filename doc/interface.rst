@@ -1153,14 +1153,16 @@ Completion bounds
    hosts with a nonzero ``QOS_GUAR_INT`` (the grants a cycle that their
    guarantees ask for), and ``B`` the sum over the same hosts of
    ``QOS_GUAR_LIM / QOS_GUAR_INT + 2`` (the grants by which such a host can
-   exceed its guaranteed rate in any stretch of cycles). The first term of
-   ``I`` is then ``(W + B) / ((1 - g) * Wbg)``, where ``W`` is the sum of
-   ``QOS_WEIGHT`` over the four hosts and ``bg`` and ``Wbg`` is
-   ``QOS_WEIGHT`` of ``bg``. ``QOS_GUAR_INT`` of ``bg`` does not shorten it,
-   because ``bg`` then takes turns with the hosts that are behind their
-   guarantees. The figure holds for ``g`` below 1. With ``g`` of 1 or more,
-   hosts that stay backlogged on one channel can take every grant of that
-   channel, and the sanitize waits for as long as they do.
+   exceed its guaranteed rate in any stretch of cycles). Let ``W`` be the sum
+   of ``QOS_WEIGHT`` over the four hosts and ``bg``, and ``Wbg`` the
+   ``QOS_WEIGHT`` of ``bg``. For ``g`` below 1 the first term of ``I`` is the
+   smaller of ``(W + B) / ((1 - g) * Wbg)`` and ``16 * W / Wbg``. For ``g`` of
+   1 or more it is ``16 * W / Wbg``, because a channel makes at most 15
+   guarantee grants in a row while ``bg`` is eligible on it and not behind
+   its own guarantee (see Arbitration and quality of service), so at least
+   one grant in 16 goes by the deficit rounds. ``QOS_GUAR_INT`` of ``bg``
+   does not shorten the term, because ``bg`` then takes turns with the hosts
+   that are behind their guarantees.
 
    The drain depends on the traffic in flight at ``P``. The requests of the
    old epoch are those that ``EPOCH_CNT0`` or ``EPOCH_CNT1`` of that epoch
@@ -1408,6 +1410,15 @@ on that channel is below its cap, and its count of requests reserved in that
 lane is below its park quota. Eligible requesters behind their minimum guarantee
 go first, in round robin. The rest share by deficit-weighted round robin with
 one line as the cost of a grant.
+
+A channel makes at most 15 guarantee grants in a row while an eligible
+requester is not behind its guarantee. The next grant then goes to one of the
+eligible requesters that are not behind, chosen as in a cycle in which no
+requester is behind (credit holders first, in the deficit round-robin order).
+Any grant made other than by guarantee starts the count again, and a cycle
+without a grant leaves it unchanged. The limit keeps the background requester
+and hosts without a guarantee moving while the guarantees together ask for a
+grant a cycle or more.
 
 Regulators
    Each requester has a peak regulator (interval ``QOS_PEAK_INT``, tolerance
