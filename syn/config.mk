@@ -56,5 +56,12 @@ else
 export CORE_UTILIZATION ?= $(or $(PD_CORE_UTILIZATION_$(DESIGN_NAME)),$(PD_UTIL_DEFAULT))
 endif
 export PLACE_DENSITY ?= 0.55
+
+# Detailed placement of pd_qos leaves one flop beside a macro unplaced within
+# the default search window, so that unit searches twice as far.
+PD_DETAIL_PLACEMENT_ARGS_pd_qos = -max_displacement {1000 200}
+ifneq ($(PD_DETAIL_PLACEMENT_ARGS_$(DESIGN_NAME)),)
+export DETAIL_PLACEMENT_ARGS = $(PD_DETAIL_PLACEMENT_ARGS_$(DESIGN_NAME))
+endif
 export MACRO_PLACE_HALO = 2 2
 export POST_FINAL_REPORT_TCL = $(PD_SYN_DIR)/corners.tcl
