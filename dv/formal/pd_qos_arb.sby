@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 10
+cover: depth 85
 
 [engines]
 prove: abc pdr

@@ -328,9 +328,23 @@ module pd_qos_arb_sva #(
   a_subset :
   assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~elig) == '0);
 
+  // guarantee grants in a row, held over cycles without a grant
+  logic [4:0] guar_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) guar_run_q <= '0;
+    else if ((gnt & ~behind) != '0) guar_run_q <= '0;
+    else if ((gnt & behind) != '0 && guar_run_q != 5'd31) guar_run_q <= guar_run_q + 1'b1;
+  end
+
+  wire at_limit = guar_run_q >= 5'd15 && (elig & ~behind) != '0;
+
   a_guarantee_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (elig & behind) != '0 |-> (gnt & behind) != '0);
+      (elig & behind) != '0 && !at_limit |-> (gnt & behind) != '0);
+
+  a_guarantee_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) at_limit |-> (gnt & ~behind) != '0);
 
 endmodule
 

@@ -9,8 +9,11 @@ module pd_qos_arb #(
     output wire [REQS-1:0] gnt
 );
 
+  localparam [3:0] GUAR_RUN_MAX = 4'd15;
+
   reg [REQS-1:0] guar_last_q;
   reg [REQS-1:0] share_last_q;
+  reg [     3:0] guar_run_q;
 
   // round robin after the last winner of a class
   function [REQS-1:0] pick;
@@ -33,9 +36,14 @@ module pd_qos_arb #(
     end
   endfunction
 
+  // After 15 guarantee grants in a row a requester that is not behind takes the
+  // turn as a share grant. Outside a guarantee turn every eligible requester is
+  // in open_req, so the share class always draws from it.
   wire [REQS-1:0] guar_req = elig & behind;
-  wire [REQS-1:0] share_req = elig & credit;
-  wire            use_guar = guar_req != {REQS{1'b0}};
+  wire [REQS-1:0] open_req = elig & ~behind;
+  wire [REQS-1:0] share_req = open_req & credit;
+  wire            run_full = guar_run_q == GUAR_RUN_MAX;
+  wire            use_guar = guar_req != {REQS{1'b0}} && !(run_full && open_req != {REQS{1'b0}});
   wire            use_credit = share_req != {REQS{1'b0}};
 
   // guarantees first, then deficit holders, then any eligible requester
@@ -44,17 +52,21 @@ module pd_qos_arb #(
   ) : use_credit ? pick(
       share_req, share_last_q
   ) : pick(
-      elig, share_last_q
+      open_req, share_last_q
   );
 
+  // guarantee grants in a row, held over cycles without a grant
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guar_last_q  <= {REQS{1'b0}};
       share_last_q <= {REQS{1'b0}};
+      guar_run_q   <= 4'd0;
     end else if (use_guar) begin
       guar_last_q <= gnt;
+      guar_run_q  <= run_full ? GUAR_RUN_MAX : guar_run_q + 4'd1;
     end else if (elig != {REQS{1'b0}}) begin
       share_last_q <= gnt;
+      guar_run_q   <= 4'd0;
     end
   end
 
