@@ -386,6 +386,51 @@ module tb_pd_qos;
     end
   endfunction
 
+  // Runs of grants to requesters known to be behind their guarantees, per lane. A
+  // run shorter than the limit is judged only after the first grant outside the
+  // class, because the run the arbiter carries in is not known to the testbench.
+  bit limit_on = 0;
+  bit limit_behind[REQS];
+  int limit_run[2];
+  bit limit_synced[2];
+  int limit_forced[2];
+
+  function automatic bit limit_open(int r, int c);
+    return expect_seq[r][c].size() >= 6 && arrival_cyc[r][c][5] <= cyc - 10 &&
+        outstanding[r][c] < cfg.cap[r][c] && reserved[r][c] < cfg.park[r][c];
+  endfunction
+
+  function automatic void limit_grant(int r, int c);
+    bit open_waiting = 0;
+    bit behind_waiting = 0;
+    for (int k = 0; k < REQS; k++) begin
+      if (!limit_open(k, c)) continue;
+      if (limit_behind[k]) behind_waiting = 1;
+      else open_waiting = 1;
+    end
+    if (limit_behind[r]) begin
+      limit_run[c]++;
+      if (limit_run[c] > 15 && open_waiting)
+        error($sformatf(
+              "lane %0d: guarantee grant %0d in a row to %0d while a requester not behind waits",
+              c,
+              limit_run[c],
+              r
+              ));
+    end else begin
+      if (limit_synced[c] && limit_run[c] < 15 && behind_waiting)
+        error($sformatf(
+              "lane %0d: requester %0d granted after %0d guarantee grants, a requester behind waits",
+              c,
+              r,
+              limit_run[c]
+              ));
+      if (limit_synced[c] && behind_waiting) limit_forced[c]++;
+      limit_synced[c] = 1;
+      limit_run[c] = 0;
+    end
+  endfunction
+
   // grant monitor, run at the falling edge of every cycle
   task automatic monitor_grants();
     longint t = cyc - 1;
@@ -430,6 +475,7 @@ module tb_pd_qos;
           error($sformatf("requester %0d lane %0d granted with nothing queued", r, c));
           continue;
         end
+        if (limit_on) limit_grant(r, c);
         if (expect_seq[r][c][0] != s)
           error($sformatf(
                 "requester %0d lane %0d order: got %0d expected %0d", r, c, s, expect_seq[r][c][0]
@@ -721,6 +767,65 @@ module tb_pd_qos;
     end_case();
   endtask
 
+  // Guarantees that ask for more than one lane can give, with host 3 and the
+  // background requester backlogged on the same lane. An interval of at most one
+  // cycle keeps a meter that gains at most one grant a cycle at or below zero, so
+  // hosts 0 to 2 stay behind for the whole case.
+  task automatic guarantee_limit_case(int c, int w3, int wbg, int stops);
+    longint base[REQS];
+    longint total = 0;
+    longint open_sum;
+    longint guar_sum;
+    int forced_base;
+    begin_case($sformatf(
+               "guarantee limit, lane %0d, weights %0d:%0d, stops %0d/1000", c, w3, wbg, stops));
+    cfg.guar_int[0] = ONE;
+    cfg.guar_int[1] = ONE;
+    cfg.guar_int[2] = ONE / 2;
+    for (int h = 0; h < 3; h++) cfg.guar_lim[h] = 16 * ONE;
+    cfg.weight[3] = w3;
+    cfg.weight[BG] = wbg;
+    cfg.cap[BG] = '{8, 8};
+    cfg.park[BG] = '{4, 4};
+    drive_config();
+    step(6);
+    foreach (limit_behind[r]) limit_behind[r] = r < 3;
+    limit_run = '{0, 0};
+    limit_synced = '{0, 0};
+    limit_forced = '{0, 0};
+    limit_on = 1;
+    for (int r = 0; r < REQS; r++) source(r, 1000, c + 1, 667);
+    stop_pm = stops;
+    step(1000);
+    foreach (base[r]) base[r] = grants_chan[r][c];
+    forced_base = limit_forced[c];
+    step(16000);
+    foreach (base[r]) total += grants_chan[r][c] - base[r];
+    open_sum = grants_chan[3][c] - base[3] + grants_chan[BG][c] - base[BG];
+    guar_sum = total - open_sum;
+
+    // one grant in 16 outside the guarantees, shared by weight
+    if (open_sum * 16 < total - 32 || open_sum * 16 > total + 32)
+      error($sformatf(
+            "%0d of %0d grants outside the guarantees, expected one in 16", open_sum, total));
+    else $display("  %0d of %0d grants outside the guarantees", open_sum, total);
+    if (open_sum > 0)
+      expect_range("host 3 share of those / weighted share",
+                   real'(grants_chan[3][c] - base[3]) / real'(open_sum) * real'(w3 + wbg) / w3,
+                   0.95, 1.05);
+    for (int h = 0; h < 3; h++)
+      expect_range($sformatf("host %0d share of guarantee grants", h),
+                   real'(grants_chan[h][c] - base[h]) / real'(guar_sum), 0.33, 0.34);
+    if (limit_forced[c] - forced_base < open_sum - 1)
+      error($sformatf(
+            "%0d of %0d grants outside the guarantees made at the limit",
+            limit_forced[c] - forced_base,
+            open_sum
+            ));
+    limit_on = 0;
+    end_case();
+  endtask
+
   // one host alone under its regulators
   task automatic regulator_case(string name, int pint, int ptol, int sint, int stol, int cycles);
     longint base;
@@ -873,6 +978,8 @@ module tb_pd_qos;
     // guarantees
     guarantee_case(512, 0.2425);
     guarantee_case(427, 0.295);
+    guarantee_limit_case(0, 1, 1, 0);
+    guarantee_limit_case(1, 3, 1, 150);
 
     // caps with read and write retirement
     begin_case("caps");
