@@ -617,3 +617,20 @@ literal port widths, and documents that kept the record of earlier trees.
      - ``make lint`` and ``make elab``, and Yosys elaboration of ``pd_top``
        before and after at release size, ``PD_REDUCED`` and
        ``PD_REDUCED_IDS``, identical
+   * - V11
+     - With host guarantees that together ask for a grant a cycle or more on
+       a channel, the hosts behind their guarantees took every grant of that
+       channel for as long as they stayed backlogged. The background
+       requester and every host without a guarantee waited as long, and a
+       release waiting for its sanitize never completed.
+     - high
+     - A channel makes at most 15 guarantee grants in a row while an
+       eligible requester is not behind its guarantee, and the next grant
+       goes to one of those requesters in the deficit order. The sanitize
+       bound of Completion bounds (Reconfiguration) takes ``16 * W / Wbg`` as
+       its first term for ``g`` of 1 or more.
+     - The ``pd_qos_arb`` proof and bound checker (no 16th guarantee grant
+       in a row, waits of at most 6 cycles behind a guarantee and 80 cycles
+       with credit), the guarantee limit cases of ``unit-pd_qos``, which fail
+       on an arbiter without the limit, and the top-level ``qos_oversub`` and
+       ``qos_oversub_san``

@@ -84,9 +84,12 @@ given under What the proofs leave out.
      - 0.5
    * - ``pd_qos_arb``
      - ``pd_qos_arb``, full size (5 requesters)
-     - one grant to an eligible requester, wait within 5 turns of its class
+     - one grant to an eligible requester, guarantees first with no 16th
+       guarantee grant in a row while a requester not behind is eligible,
+       waits within 6 cycles behind a guarantee and within 5 share grants
+       and 80 cycles with credit
      - abc pdr
-     - 0.6
+     - 15.5
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
@@ -149,9 +152,11 @@ is reached within the bound of its proof.
        (1), a channel refused on a bank conflict and granted in the next cycle,
        for each channel (2 and 3)
    * - ``pd_qos_arb``
-     - 10
-     - the first and the last requester granted after the longest wait of the
-       guarantee class and of the share class (5 and 6)
+     - 85
+     - the 15th guarantee grant in a row while a requester not behind is
+       eligible (15), the first and the last requester granted at the limit
+       (16), and each granted after its longest wait behind a guarantee (17),
+       in share grants (6 and 5) and in cycles with credit (81 and 80)
    * - ``pd_haz_tbl``
      - 10
      - a hit on a line inserted in the cycle before (4) and two cycles before
@@ -271,13 +276,13 @@ load average of about 15 and took 32 minutes.
      - abc pdr
      - unbounded
      - PASS
-     - 2.1
+     - 15.5
    * - ``pd_qos_arb``
      - cover
      - smtbmc yices
-     - depth 10
+     - depth 85
      - PASS
-     - 1.9
+     - 4.1
    * - ``pd_sf_coh``
      - bmc
      - abc bmc3
@@ -369,7 +374,10 @@ load average of about 15 and took 32 minutes.
 
 The three ``pd_sf_coh`` rows come from single ``sby`` runs of the deep file's
 tasks, not from ``make formal-deep``, and the ``cover_end`` time from a copy of
-the harness holding only that task's two covers.
+the harness holding only that task's two covers. The two ``pd_qos_arb`` rows
+of the ``make formal`` table, and its time in the first table, come from a run
+of that proof alone, made as ``make formal`` runs it, at a load average of
+about 18.
 
 Properties
 ----------
@@ -407,11 +415,30 @@ Write-data store reads
 
 Grant arbiter
    ``pd_qos_arb`` grants at most one requester a cycle, only an eligible one,
-   and grants one whenever any requester is eligible. A requester that stays
-   behind its guarantee is granted within 5 cycles. A requester that stays
-   eligible with deficit credit is granted within 5 cycles in which no
-   requester is behind its guarantee. Both bounds are tight, because a bound of
-   4 fails.
+   and grants one whenever any requester is eligible. Requesters behind their
+   guarantee go first, but no 16th guarantee grant in a row is made while an
+   eligible requester is not behind. The harness counts the guarantee grants
+   in a row from the ports (a grant to a requester that is behind), clears
+   the count at any other grant and keeps it over a cycle without a grant. At
+   the limit the grant goes to a requester that is not behind, and a grant
+   outside the guarantee class goes to a credit holder whenever an eligible
+   requester that is not behind holds credit.
+
+   A requester that stays behind its guarantee is granted within 6 cycles,
+   because four guarantee grants to the other requesters and one grant at the
+   limit can come first. A requester that stays eligible with deficit credit
+   and not behind is granted within 5 grants outside the guarantee class, and
+   so within 80 cycles, since each of those grants follows at most 15
+   guarantee grants. The cover task reaches each bound less one cycle or
+   grant, followed by the grant, for the first and the last requester, so the
+   three bounds and the limit of 15 are tight. A requester that turns behind
+   while it waits with credit starts its count again, because a grant at the
+   limit can pass over it while it is behind.
+
+   An arbiter without the limit fails the proof at step 16. One that grants
+   at the limit after 14 guarantee grants fails at step 15, and one whose
+   count is not cleared by a grant outside the guarantee class fails at step
+   17.
 
 Hazard table
    The harness feeds ``pd_haz_tbl`` as ``pd_haz`` does. The busy row is read
@@ -681,8 +708,9 @@ Simulation checkers
        ``a_fv_refused_next``
    * - ``pd_qos_arb_fv_sva``
      - both arbiters of ``pd_qos``
-     - ``a_fv_one_grant``, ``a_fv_no_idle``, ``a_fv_guar_wait``,
-       ``a_fv_share_wait``
+     - ``a_fv_one_grant``, ``a_fv_no_idle``, ``a_fv_guar_run``,
+       ``a_fv_guar_first``, ``a_fv_limit_share``, ``a_fv_credit_first``,
+       ``a_fv_guar_wait``, ``a_fv_share_wait``, ``a_fv_open_wait``
    * - ``pd_haz_tbl_fv_sva``
      - the table of both ``pd_haz``
      - ``a_fv_check_timing``, ``a_fv_alloc_miss``, ``a_fv_free_held``,
@@ -722,9 +750,9 @@ In simulation the FIFO checker follows the next accepted entry each time the
 previous one has left, instead of a random one. The checkers of the first six
 proofs were run against one planted fault per proof in the unit testbenches.
 Each fault that the testbench reached made the matching checker fail. A frozen
-guarantee pointer in ``pd_qos_arb`` was not reached by the ``pd_qos``
-testbench, which never keeps two requesters behind their guarantees together,
-and is caught by the proof only.
+guarantee pointer in ``pd_qos_arb`` makes ``a_fv_guar_wait`` fail in the
+guarantee limit cases of the ``pd_qos`` testbench (seed 1), which keep three
+requesters behind their guarantees together.
 
 The order checker keeps every request granted and not yet issued, in arrival
 order, and checks each issue against the oldest request to its line, so it

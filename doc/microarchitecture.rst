@@ -1290,7 +1290,11 @@ pd_qos
    Each regulator is kept as slack, with conformance after zero, one and two
    grants computed one cycle ahead. The per-lane arbiter serves requesters
    behind their guarantee first, then requesters holding deficit credit, then
-   any eligible requester, so a lane never idles with eligible work. A new
+   any eligible requester, so a lane never idles with eligible work. Each
+   arbiter counts its guarantee grants in a row in four bits that saturate at
+   the limit of 15. At the limit, while an eligible requester is not behind,
+   the turn goes to the requesters that are not behind in the order of the
+   share class, and any grant outside the guarantee class clears the count. A new
    deficit round starts only when no eligible requester holds credit; an
    ineligible requester's unspent credit is dropped at the round start, and
    debt is floored at minus four lines. A requester that may take only one more
