@@ -394,10 +394,15 @@ module tb_pd_qos;
   int limit_run[2];
   bit limit_synced[2];
   int limit_forced[2];
+  int limit_late[2];
+  longint limit_wait_max;
 
+  // a deep list, or a lone head that arrived well after the last pop
   function automatic bit limit_open(int r, int c);
-    return expect_seq[r][c].size() >= 6 && arrival_cyc[r][c][5] <= cyc - 10 &&
-        outstanding[r][c] < cfg.cap[r][c] && reserved[r][c] < cfg.park[r][c];
+    bit deep = expect_seq[r][c].size() >= 6 && arrival_cyc[r][c][5] <= cyc - 10;
+    bit lone = expect_seq[r][c].size() >= 1 && arrival_cyc[r][c][0] <= cyc - 8 &&
+        last_grant_cyc[r] <= cyc - 8;
+    return (deep || lone) && outstanding[r][c] < cfg.cap[r][c] && reserved[r][c] < cfg.park[r][c];
   endfunction
 
   function automatic void limit_grant(int r, int c);
@@ -418,6 +423,10 @@ module tb_pd_qos;
               r
               ));
     end else begin
+      longint since = arrival_cyc[r][c][0];
+      if (last_grant_cyc[r] > since) since = last_grant_cyc[r];
+      if (cyc - since > limit_wait_max) limit_wait_max = cyc - since;
+      if (limit_run[c] > 15) limit_late[c]++;
       if (limit_synced[c] && limit_run[c] < 15 && behind_waiting)
         error($sformatf(
               "lane %0d: requester %0d granted after %0d guarantee grants, a requester behind waits",
@@ -779,21 +788,7 @@ module tb_pd_qos;
     int forced_base;
     begin_case($sformatf(
                "guarantee limit, lane %0d, weights %0d:%0d, stops %0d/1000", c, w3, wbg, stops));
-    cfg.guar_int[0] = ONE;
-    cfg.guar_int[1] = ONE;
-    cfg.guar_int[2] = ONE / 2;
-    for (int h = 0; h < 3; h++) cfg.guar_lim[h] = 16 * ONE;
-    cfg.weight[3] = w3;
-    cfg.weight[BG] = wbg;
-    cfg.cap[BG] = '{8, 8};
-    cfg.park[BG] = '{4, 4};
-    drive_config();
-    step(6);
-    foreach (limit_behind[r]) limit_behind[r] = r < 3;
-    limit_run = '{0, 0};
-    limit_synced = '{0, 0};
-    limit_forced = '{0, 0};
-    limit_on = 1;
+    limit_setup(w3, wbg);
     for (int r = 0; r < REQS; r++) source(r, 1000, c + 1, 667);
     stop_pm = stops;
     step(1000);
@@ -824,6 +819,46 @@ module tb_pd_qos;
             ));
     limit_on = 0;
     end_case();
+  endtask
+
+  // Host 3 and the background requester now and then, so the run often passes
+  // 15 with neither waiting and the count must hold at the limit.
+  task automatic guarantee_limit_sparse_case(int c);
+    begin_case($sformatf("guarantee limit, lane %0d, sparse", c));
+    limit_setup(1, 1);
+    for (int r = 0; r < 3; r++) source(r, 1000, c + 1, 667);
+    source(3, 25, c + 1, 667);
+    source(BG, 25, c + 1, 667);
+    step(12000);
+    $display("  %0d grants after more than 15 guarantee grants, longest wait %0d cycles",
+             limit_late[c], limit_wait_max);
+    if (limit_late[c] < 20) error("too few grants made with the count at the limit");
+    // two cycles to the head, then at most two turns of 16 with equal weights
+    if (limit_wait_max > 34)
+      error($sformatf("host 3 or background waited %0d cycles", limit_wait_max));
+    limit_on = 0;
+    end_case();
+  endtask
+
+  // hosts 0 to 2 behind their guarantees on every lane, watch armed
+  task automatic limit_setup(int w3, int wbg);
+    cfg.guar_int[0] = ONE;
+    cfg.guar_int[1] = ONE;
+    cfg.guar_int[2] = ONE / 2;
+    for (int h = 0; h < 3; h++) cfg.guar_lim[h] = 16 * ONE;
+    cfg.weight[3] = w3;
+    cfg.weight[BG] = wbg;
+    cfg.cap[BG] = '{8, 8};
+    cfg.park[BG] = '{4, 4};
+    drive_config();
+    step(6);
+    foreach (limit_behind[r]) limit_behind[r] = r < 3;
+    limit_run = '{0, 0};
+    limit_synced = '{0, 0};
+    limit_forced = '{0, 0};
+    limit_late = '{0, 0};
+    limit_wait_max = 0;
+    limit_on = 1;
   endtask
 
   // one host alone under its regulators
@@ -980,6 +1015,7 @@ module tb_pd_qos;
     guarantee_case(427, 0.295);
     guarantee_limit_case(0, 1, 1, 0);
     guarantee_limit_case(1, 3, 1, 150);
+    guarantee_limit_sparse_case(0);
 
     // caps with read and write retirement
     begin_case("caps");
