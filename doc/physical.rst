@@ -919,14 +919,45 @@ by the end, which takes about 2,050 cycles for the initialization sweep.
 Results
 ~~~~~~~
 
-The netlist was synthesized from the tree just before the table address
-widths were added. Under ``PD_REDUCED_TRK`` that change narrows the tracker
-table addresses of ``pd_hin`` and ``pd_rsp`` from 8 to 6 bits, so the
-netlist differs from one of the present RTL in those tables. The netlist of
-the present RTL has not been checked, and neither has the release-size
-netlist of ``make synth``. ``make gate-netlist`` took 106 minutes on one core
-of a machine shared with three layout runs (Yosys 103 minutes, peaking at
-2.3 GB). Each check was run alone.
+Two netlists have been checked. The later one was synthesized by ``make
+gate-netlist`` from the RTL of the ``pd_sf`` sweep priority, which is the RTL
+of this tree except the limit of 15 guarantee grants in a row in
+``pd_qos_arb``. That change has not been checked at gate level. The run took
+22 minutes on one core of a machine shared with two layout runs (Yosys 21
+minutes, peaking at 3.4 GB). Its results come first in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Target
+     - Design
+     - Result
+   * - ``make gate-netlist``
+     - ``pd_top`` with ``PD_REDUCED_TRK``, sweep priority RTL
+     - 915,259 cells including the RAM macros, 225,346 um2, of which
+       ``dv/gate/inline_cells.py`` inlined 765,032 combinational cells and
+       149,933 flops
+   * - ``make gate-cells``
+     - the 169 combinational cells of the platform
+     - passes, no difference on any of the 19,683 input combinations
+   * - ``make gate-reset``
+     - the netlist above in Icarus
+     - passes, 56 control outputs known in each of 3,000 cycles after reset,
+       ``host_ready`` on every port from cycle 2,051. 6 minutes in all
+   * - ``make gate-sim``
+     - a netlist of the same RTL from an earlier run of ``make
+       gate-netlist``, in Verilator
+     - passes ``smoke`` with seed 1, 3,107 checks and none failed. 14
+       minutes in all, 6.9 GB
+
+The earlier netlist was synthesized from the tree just before the table
+address widths were added. Under ``PD_REDUCED_TRK`` that change narrows the
+tracker table addresses of ``pd_hin`` and ``pd_rsp`` from 8 to 6 bits, so
+that netlist differs from the later one in those tables. The release-size
+netlist of ``make synth`` has not been checked. ``make gate-netlist`` took
+106 minutes on one core of a machine shared with three layout runs (Yosys
+103 minutes, peaking at 2.3 GB). Each check was run alone.
 
 .. list-table::
    :header-rows: 1
@@ -967,7 +998,7 @@ of a machine shared with three layout runs (Yosys 103 minutes, peaking at
      - passes both, 56 control outputs known in each of 3,000 cycles after
        reset, ``host_ready`` on every port from cycle 2,051
 
-No other test or seed has run at gate level.
+No other test or seed has run at gate level on either netlist.
 
 The checks were shown to fail by hand. The reset harness run on the RTL with
 the reset left out found the AXI valids, ``apb_pready`` and the interrupts
