@@ -293,8 +293,12 @@ Every AXI burst is a single beat. Outside reset the block holds
 ``axi_rready`` and ``axi_bready`` high, so the memory may return responses at
 any rate.
 ``axi_awvalid`` and ``axi_wvalid`` of one write are raised in the same cycle,
-and the two handshakes may complete in either order. AXI requests leave in an
-order that is free except as stated under Ordering.
+and the two handshakes may complete in either order. The next write on the
+channel is raised only after both handshakes of the previous one, so W beats
+follow the order of their AW. AXI requests leave in an order that is free
+except as stated under Ordering. The ports have no lock, QoS, region or user
+signals other than ``axi_ruser``. Where the memory has such inputs, they are
+tied to zero.
 
 The memory may return responses in any order. Every read outstanding on a
 channel has its own ``axi_arid`` and every write its own ``axi_awid``, and an
@@ -348,11 +352,15 @@ Opcodes
      - request header
      - no-data completion with status protocol error
 
-A full write replaces the line. A partial write replaces the bytes whose mask bit
-is set and leaves the others as they were. A partial write whose mask is all
-zero leaves the line unchanged and still completes. The data bytes of a
-partial write are sent on AXI as the host gave them, including bytes whose mask
-bit is clear.
+A full write replaces the line and is sent on AXI with every ``axi_wstrb`` bit
+set. A partial write replaces the bytes whose mask bit is set and leaves the
+others as they were. It is sent with ``axi_wstrb`` equal to its mask, so a
+partial write whose mask is all zero leaves the line unchanged and still
+completes. The data bytes of a partial write are sent on AXI as the host gave
+them, including bytes whose mask bit is clear.
+
+The block does not interpret tags. A host may use one tag on several requests
+in flight, and each of them gets its own completion carrying that tag.
 
 Completion status
 -----------------
@@ -416,7 +424,11 @@ Outbound, the host gives the block credits for no-data completions
 (``host_cdt_ndc``), data completions (``host_cdt_dc``) and snoops
 (``host_cdt_snp``). The block sends one transfer per credit. It holds at most
 255 credits of each kind. The host chooses how many to give and may withhold
-them; doing so delays only that host's own completions and snoops.
+them. Withheld credits delay that host's own completions and snoops. Withheld
+data-completion credits can also hold the host's caps full and so delay the
+drain of a commit (see Completion bounds under Reconfiguration), and withheld
+snoop credits delay the writes of other hosts to lines the host may hold, up
+to the snoop time-out (see Back-invalidate and the host rule).
 
 Both sides start from zero credits when ``host_ready`` rises. The block returns
 its credits in the same cycle or later. The host must return no credit and send
@@ -921,9 +933,11 @@ same pool block is refused with code 7 after its own checks.
 A commit that holds at least one add sharer, remove sharer or release flips the
 epoch when it applies its commands. Add sharer, remove sharer, release and add
 owned of a dirty block leave work after the commit. That work runs one command
-at a time in queue order. Add sharer, remove sharer and release first wait
-until ``EPOCH_CNT`` of the old epoch reads zero, so no request mapped before
-the commit is still in flight. While any of this work is left,
+at a time in queue order. When the commit flipped the epoch, the work of every
+one of its commands, an add owned of a dirty block included, starts only once
+``EPOCH_CNT`` of the old epoch reads zero, so no request mapped before the
+commit is still in flight when an add sharer, remove sharer or release does
+its work. While any of this work is left,
 ``STATUS.RCFG_BUSY`` reads 1 and ``MAP_CMD`` and ``COMMIT`` are refused with
 code 2. Table reads are served throughout. A commit without these commands
 leaves the epoch unchanged and leaves ``RCFG_BUSY`` clear.
@@ -1516,9 +1530,10 @@ cycle, so the snapshot is one consistent interval of every host.
 
 A request is launched when it leaves the port's ingress queue for decode. That
 is two cycles after the cycle in which the port accepted it when the ingress
-queue is empty, and later when requests wait there. Every request that takes a
-request-header credit is launched, including one that ends in an error or whose
-completion is dropped by a port reset. A request with the reserved opcode is
+queue is empty, and later when requests wait there or the host is held at the
+decoder input (by a commit, a table read or a full arbitration buffer). Every
+request that takes a request-header credit is launched, including one that ends
+in an error or whose completion is dropped by a port reset. A request with the reserved opcode is
 counted in none of the three request counters.
 
 Completions are counted only when they are sent while the port is not in
@@ -1779,11 +1794,12 @@ Registers
 The register file is 32 bits wide at 16-bit byte addresses. Reads of unmapped
 addresses and writes to unmapped or read-only addresses complete with
 ``PSLVERR`` and have no effect. Every read answered with ``PSLVERR`` returns
-zero. ``PSTRB`` selects the bytes written in read-write registers. Writes to
-``MAP_CMD`` and ``COMMIT`` need all four strobes set and are refused with
-``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain registers answer with no wait
-state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0`` may insert wait states. A
-refused write sets ``RCFG_STATUS.LAST_ERR``.
+zero. Bits outside the fields listed in the tables read as zero, and writes to
+them are ignored. ``PSTRB`` selects the bytes written in read-write registers.
+Writes to ``MAP_CMD`` and ``COMMIT`` need all four strobes set and are refused
+with ``PSLVERR`` otherwise. ``PPROT`` is ignored. Plain registers answer with no
+wait state. ``MAP_CMD``, ``COMMIT`` and ``TBL_DATA0`` may insert wait states. A
+refused write, or a refused ``TBL_DATA0`` read, sets ``RCFG_STATUS.LAST_ERR``.
 
 A read of a plain register returns the value that the register holds in the
 cycle in which ``PREADY`` is high. A write to a plain register that completes
@@ -2158,7 +2174,10 @@ only at commit. QoS registers take effect within three cycles of the write.
 
 Addresses 0x0310 to 0x031C, 0x0338 to 0x033C and 0x0390 to 0x03FF are
 unmapped. The sanitize and scrub registers insert one wait state and the error
-log registers two.
+log registers two. An access that completes with ``PREADY`` high in cycle
+``D`` is served in cycle ``D - 1`` at a sanitize or scrub register and in
+cycle ``D - 2`` at an error log register: a read returns the value of that
+cycle, and a write takes effect at its end.
 
 A ``SAN_ERR`` write that completes in cycle ``D`` clears the count of the error
 responses accepted on AXI up to cycle ``D - 5``. An error response accepted in
@@ -2266,8 +2285,12 @@ The telemetry registers lie at 0x0400 to 0x07FF. Reads of unmapped addresses and
 of ``TEL_CMD``, and writes to unmapped or read-only addresses, complete with
 ``PSLVERR`` and have no effect. ``PSTRB`` selects the bytes written in
 read-write registers, and ``TEL_CMD`` acts only when ``PSTRB[0]`` is set. Every
-access other than a ``CM_EST`` read inserts two wait states. Refusals in this
-region do not change ``RCFG_STATUS.LAST_ERR``.
+access other than a ``CM_EST`` read inserts two wait states and is served in
+cycle ``D - 1``, where ``D`` is the cycle in which ``PREADY`` is high. A read
+returns the value of that cycle, and a write of ``CM_THRESH``,
+``CM_DECAY_INT`` or ``CM_QUERY`` takes effect at its end. A ``TEL_CMD`` write
+acts at the end of ``D`` (see Telemetry). Refusals in this region do not
+change ``RCFG_STATUS.LAST_ERR``.
 
 .. list-table:: Telemetry registers
    :header-rows: 1
