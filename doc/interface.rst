@@ -20,11 +20,15 @@ The block has one clock, ``clk``. Every port is synchronous to it.
 
 ``rst_n`` is the global active-low asynchronous reset. It clears all control
 state. Its deassertion is synchronized inside the block. After it, the block
-runs an initialization sweep of its tables that takes 2,048 cycles. Until the
-sweep finishes, no host port is ready, no credit is returned, and map
-commands and commit are refused with code 1 (``STATUS.INIT_DONE`` is 0). The
-first cycle in which ``STATUS.INIT_DONE`` reads 1, register commands are
-accepted.
+runs an initialization sweep of its tables that takes 2,048 cycles, so
+``STATUS.INIT_DONE`` reads 1 from the 2,050th rising edge of ``clk`` after
+``rst_n`` rises. Until the sweep finishes, no host port is ready, no credit is
+returned, and map commands and commit are refused with code 1 (``STATUS.INIT_DONE``
+is 0). The first cycle in which ``STATUS.INIT_DONE`` reads 1, register commands
+are accepted and the ``INIT_DONE`` fabric-manager interrupt source is raised,
+so software that wants this interrupt enables it before the sweep ends. A port
+whose ``host_rst_n`` was already high when ``rst_n`` rose leaves reset at the
+next rising edge.
 
 While ``rst_n`` is low, and for three cycles after it rises, ``apb_pready`` is
 low and no APB transfer completes. The register file samples a setup phase
@@ -1367,7 +1371,8 @@ Capture
    that wait for routing: the read returns of channel 0, those of channel 1,
    the write responses of channel 0, those of channel 1, and the time-outs. An
    event that finds its source's 4 places taken is lost and adds one to the
-   fabric manager's ``OVERFLOW``. Events of one source are routed in the order
+   fabric manager's ``OVERFLOW``. A lost event makes no report, so it raises
+   no ``ERRLOG`` interrupt source. Events of one source are routed in the order
    they occurred. The order among sources is free.
 
 Routing
