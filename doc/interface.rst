@@ -22,13 +22,13 @@ The block has one clock, ``clk``. Every port is synchronous to it.
 state. Its deassertion is synchronized inside the block. After it, the block
 runs an initialization sweep of its tables that takes 2,048 cycles, so
 ``STATUS.INIT_DONE`` reads 1 from the 2,050th rising edge of ``clk`` after
-``rst_n`` rises. Until the sweep finishes, no host port is ready, no credit is
-returned, and map commands and commit are refused with code 1 (``STATUS.INIT_DONE``
-is 0). The first cycle in which ``STATUS.INIT_DONE`` reads 1, register commands
-are accepted and the ``INIT_DONE`` fabric-manager interrupt source is raised,
-so software that wants this interrupt enables it before the sweep ends. A port
-whose ``host_rst_n`` was already high when ``rst_n`` rose leaves reset at the
-next rising edge.
+``rst_n`` rises. Until the sweep finishes, no host port is ready, no credit
+is returned, and map commands and commit are refused with code 1
+(``STATUS.INIT_DONE`` is 0). In the first cycle in which ``STATUS.INIT_DONE``
+reads 1, register commands are accepted and the ``INIT_DONE`` fabric-manager
+interrupt source is raised, so software that wants this interrupt enables it
+before the sweep ends. A port whose ``host_rst_n`` was already high when
+``rst_n`` rose leaves reset at the next rising edge.
 
 While ``rst_n`` is low, and for three cycles after it rises, ``apb_pready`` is
 low and no APB transfer completes. The register file samples a setup phase
@@ -937,8 +937,8 @@ same pool block is refused with code 7 after its own checks.
 A commit that holds at least one add sharer, remove sharer or release flips the
 epoch when it applies its commands. Add sharer, remove sharer, release and add
 owned of a dirty block leave work after the commit. That work runs one command
-at a time in queue order. When the commit flipped the epoch, the work of every
-one of its commands, an add owned of a dirty block included, starts only once
+at a time in queue order. When the commit flipped the epoch, the work of each
+of its commands, an add owned of a dirty block included, starts only once
 ``EPOCH_CNT`` of the old epoch reads zero, so no request mapped before the
 commit is still in flight when an add sharer, remove sharer or release does
 its work. While any of this work is left,
@@ -1538,8 +1538,8 @@ is two cycles after the cycle in which the port accepted it when the ingress
 queue is empty, and later when requests wait there or the host is held at the
 decoder input (by a commit, a table read or a full arbitration buffer). Every
 request that takes a request-header credit is launched, including one that ends
-in an error or whose completion is dropped by a port reset. A request with the reserved opcode is
-counted in none of the three request counters.
+in an error or whose completion is dropped by a port reset. A request with the
+reserved opcode is counted in none of the three request counters.
 
 Completions are counted only when they are sent while the port is not in
 reset (``host_ready`` high). The latency of a read is the number of cycles from
