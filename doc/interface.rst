@@ -1426,7 +1426,11 @@ Each channel grants at most one request per cycle among the four hosts and the
 background requester. A requester is eligible on a channel when it has a
 request for that channel, both of its regulators conform, its outstanding count
 on that channel is below its cap, and its count of requests reserved in that
-lane is below its park quota. Eligible requesters behind their minimum guarantee
+lane is below its park quota. No requester is eligible on a channel while that
+lane's ordering stage holds back grants because its input queue is nearly full.
+A requester whose regulators conform to one more grant in a cycle but not to
+two, and which could be eligible on both channels, is offered to one channel at
+a time, alternating by cycle. Eligible requesters behind their minimum guarantee
 go first, in round robin. The rest share by deficit-weighted round robin with
 one line as the cost of a grant.
 
