@@ -312,7 +312,9 @@ module tb_pd_sf;
   logic [10:0] sweep_block;
   bit [HOSTS-1:0] sweep_hosts;
   longint sweep_start;
+  longint sweep_done_cycle;
   longint sweep_foreign_write[longint];
+  bit sweep_beside[longint];
 
   function automatic void check(bit ok, string what);
     // verilator no_inline_task
@@ -1073,6 +1075,7 @@ module tb_pd_sf;
     check(sweep_on && !sweep_done_seen, "sweep: done with no sweep started");
     if (!sweep_on) return;
     sweep_done_seen = 1;
+    sweep_done_cycle = cycle;
     sweep_on = 0;
     n_sweeps++;
     for (int h = 0; h < HOSTS; h++) begin
@@ -1082,6 +1085,8 @@ module tb_pd_sf;
         line_t line = line_t'(lk);
         if (block_of(line) != sweep_block || !space.snoopable(h, lane, line)) continue;
         if (last_to[h] >= sweep_start || rst_rise[h] >= sweep_start) continue;
+        // a line read beside the sweep is not swept
+        if (sweep_beside.exists(lk)) continue;
         check(0, $sformatf(
               "sweep of block %h done while host %0d holds lane %0d line %h",
               sweep_block,
@@ -1123,6 +1128,7 @@ module tb_pd_sf;
     sweep_hosts = host_only ? HOSTS'(1 << host) : '1;
     sweep_start = cycle;
     sweep_foreign_write.delete();
+    sweep_beside.delete();
     sweep_on = 1;
     sweep_done_seen = 0;
     rcfg_sw_vld = 1'b1;
@@ -1826,6 +1832,7 @@ module tb_pd_sf;
     if (run("reset_clear")) test_reset_clear();
     if (run("sweep_parked_write")) test_sweep_parked_write();
     if (run("sweep_full_tracker")) test_sweep_full_tracker();
+    if (run("sweep_starved")) test_sweep_starved();
     foreach (seeds[i]) begin
       base_fail = failed;
       if (run("random_exact")) test_random_exact(seeds[i] + seed - 1);
@@ -1847,7 +1854,7 @@ module tb_pd_sf;
             "every event class reached");
     if (only == "")
       check(n_block_ack_xlt > 0 && n_full64 > 0 && n_parked_write > 0, "every event class reached");
-    if (only == "") check(n_sweeps >= 9 && n_walk_blocked > 0, "every sweep case reached");
+    if (only == "") check(n_sweeps >= 10 && n_walk_blocked > 0, "every sweep case reached");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_sf unit test failed");
     $finish;

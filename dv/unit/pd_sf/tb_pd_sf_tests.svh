@@ -1143,6 +1143,142 @@
     drain("sweep full tracker");
   endtask
 
+  // directed: host reads evict lines of a host that withholds its snoop
+  // credits, so every tracker entry stays busy until the time-out, while a
+  // block sweep runs. The sweep must end within the bound S of the
+  // specification (Reconfiguration, completion bounds), with K zero and the
+  // time-out on. The owner reads new lines of the block into the free ways of
+  // set 0 after the sweep has first read it, and the sweep must not snoop them.
+  task automatic test_sweep_starved();
+    // verilator no_inline_task
+    localparam int Tick = 400;
+    localparam int TrafficSets = 8;
+    localparam int SweptSets = 12;
+    localparam int SweptWays = 6;
+    localparam int BesideReads = PD_SF_WAYS - SweptWays;
+    localparam int BesideStart = 100;
+    localparam int FillLimit = 4000;
+    localparam int QueueLimit = 8;
+    localparam int WaitLimit = 48;
+    int sets[LANES][SweptSets];
+    bit recorded[longint];
+    bit beside[longint];
+    int beside_sent[LANES];
+    int waited;
+    longint lines;
+    longint entry_hold;
+    longint bound;
+    longint took;
+    int waiting;
+    phase = "sweep starved";
+    reset_dut(2, Tick, 0);
+
+    // lines of the swept block in set 0 and a few sets below the traffic
+    // sets, read by hosts 0 to 2
+    for (int c = 0; c < LANES; c++) begin
+      for (int k = 0; k < SweptSets; k++) begin
+        bit taken;
+        do begin
+          sets[c][k] = k == 0 ? 0 : $urandom_range(PD_SF_SETS - TrafficSets - 1, 1);
+          taken = 0;
+          for (int j = 0; j < k; j++) taken |= sets[c][j] == sets[c][k];
+        end while (taken);
+        for (int i = 0; i < SweptWays; i++) begin
+          line_t line = set_line(c, BLK_OMH, sets[c][k], 600 + k * SweptWays + i);
+          read_by(c, line, 4'($urandom_range(7, 1)));
+          recorded[line_key(c, line)] = 1;
+        end
+      end
+    end
+    wait_all(4000);
+
+    // host 3 reads new lines of another block in the top sets, so that once
+    // a set is full each read evicts a line that only host 3 holds
+    host_mode(3, 0, 1, 10, 0, 0);
+    foreach (starve_next[c]) starve_next[c] = 0;
+    waited = 0;
+    do begin
+      starve_traffic(TrafficSets, QueueLimit, WaitLimit);
+      tick();
+      waited++;
+    end while (!(sf_trk_count == PD_TRK_ENTRIES && in_sf[0] + in_sf[1] >= 2 * QueueLimit) &&
+               waited < FillLimit);
+    check(sf_trk_count == PD_TRK_ENTRIES, $sformatf(
+          "sweep starved: %0d tracker entries held before the sweep, expected %0d",
+          sf_trk_count,
+          PD_TRK_ENTRIES
+          ));
+
+    // S = K + 21 * (F + m) + (ceil(m / 63) + 2) * (E + 42), with E = 4 * TICK + 96.
+    // F and the 63 entries that a sweep can count on are taken at the size of
+    // the build, as the set count of a lane half and one short of the tracker.
+    lines = recorded.size();
+    entry_hold = 4 * Tick + 96;
+    bound = 21 * (longint'(PD_SF_SETS) + lines) +
+        ((lines + PD_TRK_ENTRIES - 2) / (PD_TRK_ENTRIES - 1) + 2) * (entry_hold + 42);
+    sweep_begin(BLK_OMH, 0, 0);
+    waited  = 0;
+    waiting = 0;
+    foreach (beside_sent[c]) beside_sent[c] = 0;
+    while (!sweep_done_seen && waited <= bound) begin
+      // The walk reads set 0 first, within a few cycles of its start.
+      for (int c = 0; c < LANES; c++) begin
+        line_t line;
+        if (beside_sent[c] == BesideReads || waited < BesideStart) continue;
+        line = set_line(c, BLK_OMH, 0, 800 + beside_sent[c]);
+        beside[line_key(c, line)] = 1;
+        sweep_beside[line_key(c, line)] = 1;
+        void'(send(c, 1, PD_LOP_RD, line));
+        beside_sent[c]++;
+      end
+      starve_traffic(TrafficSets, QueueLimit, WaitLimit);
+      tick();
+      waited++;
+      if (sf_trk_count == PD_TRK_ENTRIES && in_sf[0] + in_sf[1] >= 2 * QueueLimit) waiting++;
+    end
+    took = sweep_done_cycle - sweep_start + 1;
+    check(sweep_done_seen && took <= bound, $sformatf(
+          "sweep starved: block sweep of %0d lines not done within the bound of %0d cycles (%s)",
+          lines,
+          bound,
+          sweep_done_seen ? $sformatf(
+              "done after %0d", took
+          ) : "still running"
+          ));
+    check(waiting > 0, "sweep starved: host reads never waited on a full tracker during the sweep");
+    $display(
+        "sweep starved: %0d lines, bound %0d cycles, %s, full tracker with reads waiting %0d cycles",
+        lines, bound, sweep_done_seen ? $sformatf("done after %0d", took) : "not done", waiting);
+
+    // traffic stops, so a starved sweep still ends and the bench can drain
+    sweep_wait(40 * int'(bound));
+    wait_all(4000);
+    check_rows_clear("sweep starved", BLK_OMH, 0, '1, beside);
+    foreach (beside[lk]) begin
+      int lane = int'(lk >> 32);
+      line_t line = line_t'(lk);
+      check(snoops_of(1, lane, line) == 0, $sformatf(
+            "sweep starved: lane %0d line %h read beside the sweep was snooped", lane, line));
+    end
+    host_mode(3, 60, 1, 12, 0, 0);
+    drain("sweep starved");
+  endtask
+
+  // reads of host 3 to new lines of the top sets of each lane
+  // The reads waiting in pd_sf are kept below the park depth, so other
+  // requests can still reach the filter.
+  int starve_next[LANES];
+
+  function automatic void starve_traffic(int sets, int limit, int wait_limit);
+    // verilator no_inline_task
+    for (int c = 0; c < LANES; c++) begin
+      int set = PD_SF_SETS - 1 - starve_next[c] % sets;
+      if (hq[c].size() >= limit || in_sf[c] >= wait_limit) continue;
+      void'(send(c, 3, PD_LOP_RD, set_line(c, BLK_PLAIN, set, starve_next[c] / sets)));
+      starve_next[c]++;
+    end
+  endfunction
+
   // random: sweeps of blocks and hosts while the other traffic runs; the swept
   // hosts leave the block alone from the drain before the sweep to its end
   task automatic test_random_sweep(int seed);
