@@ -1143,6 +1143,21 @@
     drain("sweep full tracker");
   endtask
 
+  // reads of host 3 to new lines of the top sets of each lane
+  // The reads waiting in pd_sf are kept below the park depth, so other
+  // requests can still reach the filter.
+  int starve_next[LANES];
+
+  function automatic void starve_traffic(int sets, int limit, int wait_limit);
+    // verilator no_inline_task
+    for (int c = 0; c < LANES; c++) begin
+      int set = PD_SF_SETS - 1 - starve_next[c] % sets;
+      if (hq[c].size() >= limit || in_sf[c] >= wait_limit) continue;
+      void'(send(c, 3, PD_LOP_RD, set_line(c, BLK_PLAIN, set, starve_next[c] / sets)));
+      starve_next[c]++;
+    end
+  endfunction
+
   // directed: host reads evict lines of a host that withholds its snoop
   // credits, so every tracker entry stays busy until the time-out, while a
   // block sweep runs. The sweep must end within the bound S of the
@@ -1263,21 +1278,6 @@
     host_mode(3, 60, 1, 12, 0, 0);
     drain("sweep starved");
   endtask
-
-  // reads of host 3 to new lines of the top sets of each lane
-  // The reads waiting in pd_sf are kept below the park depth, so other
-  // requests can still reach the filter.
-  int starve_next[LANES];
-
-  function automatic void starve_traffic(int sets, int limit, int wait_limit);
-    // verilator no_inline_task
-    for (int c = 0; c < LANES; c++) begin
-      int set = PD_SF_SETS - 1 - starve_next[c] % sets;
-      if (hq[c].size() >= limit || in_sf[c] >= wait_limit) continue;
-      void'(send(c, 3, PD_LOP_RD, set_line(c, BLK_PLAIN, set, starve_next[c] / sets)));
-      starve_next[c]++;
-    end
-  endfunction
 
   // random: sweeps of blocks and hosts while the other traffic runs; the swept
   // hosts leave the block alone from the drain before the sweep to its end
