@@ -617,3 +617,33 @@ literal port widths, and documents that kept the record of earlier trees.
      - ``make lint`` and ``make elab``, and Yosys elaboration of ``pd_top``
        before and after at release size, ``PD_REDUCED`` and
        ``PD_REDUCED_IDS``, identical
+   * - V10
+     - Host requests that take tracker entries (writes to shared lines that
+       another host holds, reads that evict) kept all 64 entries busy while a
+       sweep ran. Every released entry went to a request that waited on the
+       full tracker before the sweep step read its set again, so a release or
+       remove sharer could run past its completion bound, and with the
+       time-out off wait for ever.
+     - high
+     - From the first sweep step that finds a line it cannot snoop until the
+       walk has read every set, ``pd_sf_walk`` holds ``sweep_hold`` and host
+       requests take no tracker entry. They wait as on a full tracker and are
+       woken by ``sweep_hold_end``. A sweep step snoops only the ways found at
+       its first read of the set, so lines read beside the sweep cannot keep
+       it there.
+     - Case ``sweep_starved`` of ``unit-pd_sf`` (seeds 1 to 5) and
+       ``unit-pd_sf_reduced`` (seeds 1 to 3). With the hold taken out of the
+       lanes in a copy of the RTL, the case fails on seed 1 with the sweep
+       still running at its bound of 33,218 cycles, where the design ends it
+       in about 6,000. The assertions of the pd_sf walk checker, each shown to
+       fire in the same case on a copy of the RTL with one line changed:
+       ``a_hold_no_host_alloc`` (host requests ignore the hold),
+       ``a_hold_in_sweep`` (the hold is set where it should clear),
+       ``a_hold_rise`` and ``a_hold_after_held`` (a step that snoops is taken
+       as held up), ``a_hold_end`` (the hold clears a cycle late),
+       ``a_hold_kept`` (the hold clears whenever no step is held up),
+       ``a_hold_wake`` (no end pulse) and ``a_sweep_way_once`` (a block sweep
+       takes every way of the block at each read). The top-level ``sf_``
+       tests, ``release_snoop``, ``release_port_reset``,
+       ``unshare_regulated``, ``unshare_last`` and ``rcfg_random`` (seed 57)
+       with the checkers bound.

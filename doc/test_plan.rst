@@ -440,6 +440,26 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        presented only when the reset starts later and that the block answers
        it otherwise (``port_reset_offsets``). The bench closes ``host_ready``
        one cycle before ``hin_port_rst`` rises, as ``pd_hin`` does.
+       In ``sweep_starved`` a host that withholds its snoop credits reads new
+       lines in every cycle it can, each read evicting a line that only it
+       holds, so the tracker stays full with up to 48 reads per lane waiting
+       while a block sweep of 144 lines runs at a tick of 400 cycles. The
+       sweep must end within the bound ``S`` of the specification, with
+       ``F`` and the 63 entries taken at the set count and tracker size of the
+       build, and the two lines that the owner reads into set 0 after the
+       walk has read it must not be snooped. In a scratch build that was not
+       kept, with the sweep priority taken out of a copy of the RTL, the
+       sweep was still running at the bound.
+       The walk checker holds the rule of the priority: no host request
+       takes a tracker entry while ``sweep_hold`` is high
+       (``a_hold_no_host_alloc``), the hold is high only while a sweep walks
+       (``a_hold_in_sweep``), it rises in the cycle after a sweep step that
+       neither snoops nor leaves its set and only then (``a_hold_rise``,
+       ``a_hold_after_held``), it stays high until the walk has read every
+       set and falls in the next cycle (``a_hold_kept``, ``a_hold_end``), and
+       ``sweep_hold_end`` pulses as it falls (``a_hold_wake``). A sweep step
+       snoops only ways found at the first read of its set, each at most
+       once (``a_sweep_way_once``).
    * - ``pd_sf_reduced``
      - The ``pd_sf`` bench built with ``+define+PD_REDUCED`` (8 tracker
        entries and 256 sets per lane half), the size at which the unit is laid
@@ -1706,10 +1726,6 @@ What is not tested
        last release of ``rcfg_random``
      - These tests end some 20,000 cycles into the sanitize. The sweep is
        checked through the start of the sanitize.
-   * - A sweep starved by host traffic without the sweep priority
-     - No test shows the starvation itself. ``unshare_last`` fails with a
-       planted fault that delays the end of a sweep, and the assertions of
-       the priority are bound in the ``pd_sf`` benches.
    * - The release-size netlist, and the netlist of the present RTL
      - Only a netlist of an earlier tree with ``PD_REDUCED_TRK`` has run at
        gate level, with ``smoke``, ``csr`` and ``all_hosts`` (see Physical
