@@ -644,6 +644,6 @@ literal port widths, and documents that kept the record of earlier trees.
        ``a_hold_kept`` (the hold clears whenever no step is held up),
        ``a_hold_wake`` (no end pulse) and ``a_sweep_way_once`` (a block sweep
        takes every way of the block at each read). The top-level ``sf_``
-       tests, ``release_snoop``, ``release_port_reset``,
+       tests, ``release_inflight``, ``release_snoop``, ``release_port_reset``,
        ``unshare_regulated``, ``unshare_last`` and ``rcfg_random`` (seed 57)
        with the checkers bound.
