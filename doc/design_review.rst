@@ -633,9 +633,9 @@ literal port widths, and documents that kept the record of earlier trees.
        it there.
      - Case ``sweep_starved`` of ``unit-pd_sf`` (seeds 1 to 5) and
        ``unit-pd_sf_reduced`` (seeds 1 to 3). With the hold taken out of the
-       lanes in a copy of the RTL, the case fails on seed 1 with the sweep
-       still running at its bound of 33,218 cycles, where the design ends it
-       in about 6,000. The assertions of the pd_sf walk checker, each shown to
+       lanes in a copy of the RTL, the case fails on seeds 1 to 3 at both
+       sizes with the sweep still running at its bound (33,218 cycles at
+       release size), where the design ends it in about 6,000. The assertions of the pd_sf walk checker, each shown to
        fire in the same case on a copy of the RTL with one line changed:
        ``a_hold_no_host_alloc`` (host requests ignore the hold),
        ``a_hold_in_sweep`` (the hold is set where it should clear),
@@ -646,4 +646,4 @@ literal port widths, and documents that kept the record of earlier trees.
        takes every way of the block at each read). The top-level ``sf_``
        tests, ``release_inflight``, ``release_snoop``, ``release_port_reset``,
        ``unshare_regulated``, ``unshare_last`` and ``rcfg_random`` (seed 57)
-       with the checkers bound.
+       pass with the checkers bound.
