@@ -636,7 +636,8 @@ literal port widths, and documents that kept the record of earlier trees.
        lanes in a copy of the RTL, the case fails on seeds 1 to 3 at both
        sizes with the sweep still running at its bound (33,218 cycles at
        release size), where the design ends it in about 6,000. The
-       assertions of the pd_sf walk checker, each shown to fire in the same case on a copy of the RTL with one line changed:
+       assertions of the pd_sf walk checker, each shown to fire in the same case on a
+       copy of the RTL with one line changed:
        ``a_hold_no_host_alloc`` (host requests ignore the hold),
        ``a_hold_in_sweep`` (the hold is set where it should clear),
        ``a_hold_rise`` and ``a_hold_after_held`` (a step that snoops is taken
