@@ -1123,10 +1123,12 @@ Completion bounds
    recorded for another host, or a read that evicts a filter line) compete
    with the sweep for the 64 entries, and a sweep step waits for the
    invalidation of a write in flight to its line. The sweep therefore takes
-   priority once it is held up. From the first sweep step that finds a line
-   to snoop but cannot snoop it, because no tracker entry is free for it or
-   the line waits for a write's invalidation, until the sweep has read every
-   set, no host request takes a tracker entry. Such a request waits as it
+   priority once it is held up. From the cycle after the first sweep step
+   that finds a line to snoop but cannot snoop it, because no tracker entry
+   is free for it or the line waits for a write's invalidation, until the
+   sweep has read every set, no host request takes a tracker entry. In the
+   cycle of that step the other lane may still take one, and it counts among
+   the entries held when the priority starts. Such a request waits as it
    would for a full tracker and goes on when the sweep has read every set,
    so it waits at most ``S``. The entries held when the priority starts are
    released within ``E``, and from then on only the sweep takes entries,
