@@ -139,6 +139,9 @@ class pd_tests;
       "port_ready_edge": t_port_ready_edge();
       "apb_err_zero": t_apb_err_zero();
       "perr_drop_status": t_perr_drop_status();
+      "qos_oversub": t_qos_oversub();
+      "qos_oversub_san": t_qos_oversub_san();
+      "qos_guar_below": t_qos_guar_below();
       default: pd_log::err($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -784,4 +787,5 @@ class pd_tests;
   `include "pd_tests_spec.svh"
   `include "pd_tests_mem.svh"
   `include "pd_tests_spec2.svh"
+  `include "pd_tests_qos2.svh"
 endclass

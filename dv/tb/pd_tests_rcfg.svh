@@ -1500,8 +1500,9 @@ function void rb_sweep_ended(int src);
   end
 endfunction
 
-// a sanitize at the share programmed for the background requester, or -1 with the reason
-function longint rb_sanitize(ref string why);
+// the interval I that the background requester can count on between its grants, and the grant to
+// response time l, or -1 with the reason
+function real rb_interval(ref string why, output real l);
   bit [15:0] bg = R_BG_BASE;
   bit [31:0] cap = rb_reg(bg + O_QOS_CAP, 32'h0040_0040);
   bit [31:0] park = rb_reg(bg + O_QOS_PARK, 32'h0008_0008);
@@ -1510,8 +1511,9 @@ function longint rb_sanitize(ref string why);
   real guar = real'(rb_reg(bg + O_QOS_GUAR_INT, 0) & 32'hFFFF) / 256.0;
   real g = 0.0;
   real b = 0.0;
-  real l, i, t;
+  real i, t;
   int cap_min = int'(cap[8:0]) < int'(cap[24:16]) ? int'(cap[8:0]) : int'(cap[24:16]);
+  l = 0.0;
   for (int h = 0; h < HOSTS; h++) begin
     real host_int = real'(rb_reg(hreg(h, O_QOS_GUAR_INT), 0) & 32'hFFFF);
     w_sum += real'(rb_reg(hreg(h, O_QOS_WEIGHT), 1) & 32'hFF);
@@ -1520,21 +1522,23 @@ function longint rb_sanitize(ref string why);
       b += real'(rb_reg(hreg(h, O_QOS_GUAR_LIM), 0) & 32'hFF_FFFF) / host_int + 2.0;
     end
   end
-  if (g >= 1.0) begin
-    why = $sformatf("the host guarantees ask for %0.3f grants a cycle", g);
-    return -1;
-  end
   if (cap_min == 0 || park[6:0] == 0 || park[22:16] == 0) begin
     why = "a background cap or park quota is zero";
-    return -1;
+    return -1.0;
   end
   if (env.san_lat_max == 0) begin
     why = "no zero write answered";
-    return -1;
+    return -1.0;
   end
   w_sum += w_bg;
   l = real'(env.san_lat_max + RB_GRANT_TO_W);
-  i = (w_sum + b) / ((1.0 - g) * w_bg);
+
+  // host guarantees of a grant a cycle or more leave one grant in 16 to the deficit rounds
+  i = 16.0 * w_sum / w_bg;
+  if (g < 1.0) begin
+    t = (w_sum + b) / ((1.0 - g) * w_bg);
+    if (t < i) i = t;
+  end
   if (g == 0.0 && guar != 0.0 && guar < i) i = guar;
   t = real'(rb_reg(bg + O_QOS_PEAK_INT, 0) & 32'hFFFF) / 256.0;
   if (t > i) i = t;
@@ -1543,6 +1547,14 @@ function longint rb_sanitize(ref string why);
   t = l / real'(cap_min);
   if (t > i) i = t;
   if (rb_reg(R_SCRUB_CTRL, 32'h0040_0000) & 32'h1) i = 2.0 * i;
+  return i;
+endfunction
+
+// a sanitize at the share programmed for the background requester, or -1 with the reason
+function longint rb_sanitize(ref string why);
+  real l, i;
+  i = rb_interval(why, l);
+  if (i < 0.0) return -1;
   return longint'($ceil(real'(BLOCK_LINES) * i + l + 16.0));
 endfunction
 
