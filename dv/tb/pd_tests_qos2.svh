@@ -25,6 +25,9 @@ endfunction
 // hosts 0 and 1 get guarantees and caps that let them take every grant of channel 0, hosts 2 and 3
 // none, and the background requester its own weight and cap
 task guar_qos(bit [31:0] guar_int[2], bit [31:0] guar_lim[2], int weight[4], int caps[4], int bg_weight, int bg_cap);
+  // At the 120-cycle base latency a host keeps only about a quarter line a cycle in flight on one
+  // channel, so two hosts could not ask for every grant. The memory answers in 24 cycles instead.
+  for (int c = 0; c < CHANS; c++) env.mem[c].latency = 24;
   set_caps(caps[0], caps[1], caps[2], caps[3]);
   wr(R_BG_BASE + O_QOS_CAP, {7'h0, 9'(bg_cap), 7'h0, 9'(bg_cap)});
   wr(R_BG_BASE + O_QOS_WEIGHT, 32'(bg_weight));
@@ -70,7 +73,7 @@ task t_qos_oversub();
   std_setup(8);
   guar_qos(guar_int, guar_lim, weight, caps, 1, 8);
   for (int h = 0; h < HOSTS; h++) begin
-    chan0_lines(h, 1024);
+    chan0_lines(h, 16384);
     reads_only(h);
   end
   cycles(3000);
@@ -203,7 +206,7 @@ task t_qos_oversub_san();
   guar_qos(guar_int, guar_lim, weight, SAN_CAPS, 4, 32);
   wr(R_FM_IRQ_ENABLE, 32'h1 << FM_DIRTY_ADD_DONE);
   for (int h = 0; h < 3; h++) begin
-    chan0_lines(h, 1024);
+    chan0_lines(h, 16384);
     flood(h);
   end
   cycles(3000);
@@ -241,7 +244,7 @@ task t_qos_guar_below();
   pb = pool_of(3, 0);
   fill_block(3, pb, 16, a);
   for (int h = 0; h < 3; h++) begin
-    chan0_lines(h, 1024);
+    chan0_lines(h, 16384);
     reads_only(h);
   end
   cycles(3000);
