@@ -995,6 +995,29 @@ measurements.
        write's answer and within the bound. A write of every other bit leaves
        it set, a write of 1 clears it and ``irq_fm`` falls, and the owner then
        reads zeros.
+   * - ``qos_oversub_san``
+     - 111
+     - Hosts 0 and 1 are each guaranteed one grant every 2.0 cycles (lateness
+       limit of 64 cycles), so together they ask for a grant a cycle, and
+       flood channel 0 at 2:1 reads to writes with host 2, which has no
+       guarantee. The background requester has weight 4 and cap 32, and the
+       memory answers in 24 cycles. A dirty block is added to host 3. Every
+       2,000 cycles from the commit, the zero writes acknowledged must leave
+       the rest of the block room before the bound of the Reconfiguration
+       section at one grant every ``I`` cycles, where the guarantee term of
+       ``I`` is ``16 * 8 / 4 = 32``. After 200,000 cycles the hosts drop to 2%
+       of cycles, the sanitize must end, ``DIRTY_ADD_DONE`` must rise after
+       the last zero write's answer and within the bound, and host 3 reads
+       zeros.
+   * - ``qos_guar_below``
+     - 112
+     - The same with guarantees of 0.75 grants a cycle (one grant every 2.0
+       and 4.0 cycles, lateness limits of 8 cycles) and reads only, where the
+       guarantee term is ``(8 + 10) / (0.25 * 4) = 18`` cycles. Host 2's
+       share of channel 0 is measured first (see Performance measurements),
+       then a block of host 3 holding 16 written lines is released under the
+       flood. ``RELEASE_DONE`` must rise within the bound and host 3, adding
+       the block again, reads zeros at its lines.
    * - ``err_route_selfcheck``
      - 67
      - The routing check alone, on events and entries the test makes up: an
@@ -1488,6 +1511,28 @@ on the present tree are in the README, Measured results.
        with every QoS register at its reset value, over the bound of
        11,000,000 cycles
      - at most 1
+   * - ``qos_oversub``
+     - 110
+     - Lines on channel 0 of hosts 2 and 3 (no guarantee, weights 1 and 2,
+       reads only) while hosts 0 and 1, each guaranteed a grant every cycle,
+       flood channel 0 too, in each of three 4,000-cycle windows after 3,000
+       cycles of warmup, with a 24-cycle memory. Hosts 0 and 1 stay behind,
+       so their lines less their two park quotas bound their guarantee grants
+       ``G`` from above, and the other grants number at least
+       ``ceil(G / 15) - 1``. Hosts 2 and 3 together must reach that count less
+       their park quotas, and each host must reach its weight for every whole
+       deficit round in it (rounds of at most 6 grants, the five weights)
+       less its park quota.
+     - at least the figure of the window
+   * - ``qos_guar_below``
+     - 112
+     - Lines on channel 0 of host 2 (no guarantee) over 4,000 cycles while
+       hosts 0 and 1 take 0.75 grants a cycle by guarantee, with a 24-cycle
+       memory. The deficit rounds get at least the lines of the window less
+       the park quotas of hosts 0 to 2 and less ``0.75 * 4000 + B``
+       (``B = 10``), and host 2 must reach one line for every whole round of
+       at most 8 grants in them, less its park quota.
+     - at least the figure of the window
 
 ``san_share`` gives the background requester a sustained regulator and a
 guarantee of one grant every 4.0 cycles (tolerance and lateness limit of 128
