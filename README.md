@@ -25,7 +25,7 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Four decoders per host, 1, 2, 4, 8, 3, 6 or 12 ways at 256 B to 16 KB, and the reverse path for snoops | `unit-pd_dec`, `unit-pd_dec_rev`, `decode`, `dec_move` | none |
 | Block maps and reverse ownership table, with an access error for an unmapped, revoked or wrongly interleaved access, which never reaches AXI | `access_err`, `init_busy`, `csr`, `unit-pd_csr`, the AXI monitor of every test, `pd_map_own` proof | none |
 | Atomic commit of shadow decoders and up to eight map commands: add owned (sanitizing a dirty block), add sharer, remove sharer, release, clear owner-may-hold | `unit-pd_csr`, `csr`, `sf_omh`, `release_*`, `unshare_*`, `dirty_reuse`, `rcfg_random`, `port_reset_commit`, `rst_commit` | release and dirty add at reset QoS settings in 0.2109 and 0.2112 of their bound (`bg_reset_*`, `make test-top`) |
-| Request buffers, peak and sustained cell-rate regulators, guarantees, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
+| Request buffers, peak and sustained cell-rate regulators, guarantees with at most 15 guarantee grants in a row per channel, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `qos_oversub`, `qos_oversub_san`, `qos_guar_below`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
 | Per-line ordering across hosts, scrub and sanitize, with park and re-injection | `unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_*`, `pd_haz_tbl` and `pd_haz` proofs | 0.9986 of the other hosts' throughput beside two hammering hosts (`hammer`, `make test-top`) |
 | Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, snoop credits, time-out, sweeps | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`, `make test-top`) |
 | Block sanitize at a programmed share | `unit-pd_bg`, `dirty_reuse`, `san_rst`, `san_share`, `san_err_clear` | 1.0000 of the programmed share (`san_share`, `make test-top`) |
@@ -59,6 +59,8 @@ The test figures are from the `make coverage` step of the two-core `.ci/run` on 
 | pool throughput with half the traffic on shared blocks | `perf_shared_mix` | 0.9982 | none |
 | sanitize and scrub rates under a four-host flood, over their programmed rates | `san_share`, `scrub_share` | 1.0000 and 1.0000 | 0.97 to 1.03 |
 | release and dirty add with every QoS register at reset, over the 11,000,000-cycle bound | `bg_reset_release`, `bg_reset_dirty_add` | 0.2109 and 0.2112 | at most 1 |
+| lines on channel 0 of the two hosts without a guarantee while two hosts guaranteed a grant a cycle flood it, worst 4,000-cycle window | `qos_oversub` | 249 | at least 220 |
+| dirty add beside guarantees of one grant a cycle, and release beside guarantees of 0.75 grants a cycle, over their bounds | `qos_oversub_san`, `qos_guar_below` | 0.0350 and 0.0607 | at most 1 |
 | worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (earlier tree, not run on the present one) | `make share-long` | 0.0193 and 0.0159, 0.2503 and 0.2503 | 0.03, 0.25 |
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 853 of 854 lines, 1,226 of 1,229 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
@@ -82,7 +84,6 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. The other 90 tests pass there. | A reduced port keeps at most 64 requests in flight. The reduced sizes serve layout only. |
 | With 64 AXI IDs (`PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel. | The cap-sum limit stays at 256 per channel. The define is not used for any shipped build. |
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
-| While the host guarantees together ask for one grant a cycle or more (`g` of 1 or more in the Reconfiguration section), the background requester and every host without a guarantee can go ungranted on a channel for as long as the guaranteed hosts stay backlogged, so a sanitize then has no bound. | Hosts behind their guarantees are granted first, and every `QOS_GUAR_INT` value is accepted. Below that the bound holds and is checked. A limit on consecutive guarantee grants is designed but has not landed. |
 | The outstanding-ID check of `pd_mem` (one flop per AXI ID and a 256-to-1 select after the R and B input registers) has not been synthesized or timed. | `make synth` was not run on this tree, and `pd_mem` has no layout. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
