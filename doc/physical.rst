@@ -715,15 +715,14 @@ routing.
        past which a unit is reduced
    * - ``pd_hin``
      - reduced (``PD_TRK_DEPTH`` 64, ``PD_QBUF_DEPTH`` 64)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - through global routing only, detailed routing not started
-       (``make pnr-pd_hin PNR_TARGET=grt``)
+     - 36,127
+     - 0
+     - 0
+     - 403.8
+     - 48.7
+     - 751.9
+     - 25.7
+     - passes (``make pnr-pd_hin``)
    * - ``pd_rsp``
      - reduced (``PD_TRK_DEPTH`` 64)
      -
@@ -765,6 +764,11 @@ the globally routed design with four threads (``FLOW_CORES=4``), and detailed
 routing then took 55 minutes at a peak of 17.9 GB, with 10,581 violations
 after the first pass, 1,087 after the second and none after the eighth. The
 summary line gives the 59 minutes of the resumed run.
+
+``pd_hin`` was laid out from the RTL of this tree on four cores shared with
+two other layout runs, in 82 minutes. Detailed routing took 64 minutes at a
+peak of 11.5 GB, with 9,560 violations after the first pass, 1,202 after the
+second and none after the seventh.
 
 ``pd_bg`` was laid out from the RTL of this tree on five shared cores in 63
 minutes. Detailed routing took 42 minutes at a peak of 14.2 GB, with 8,092
