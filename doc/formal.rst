@@ -65,18 +65,18 @@ given under What the proofs leave out.
      - ``pd_fifo``, 3 entries of 4 bits
      - order and contents of every accepted entry, count, empty and full
      - abc pdr
-     - 0.7
+     - 0.8
    * - ``pd_hin_free_list``
      - ``pd_hin_free_list``, 4 indexes, 3 frees a cycle
      - no index handed out twice, count exact
      - abc pdr
-     - 9.9
+     - 10.1
    * - ``pd_mem_idlist``
      - ``pd_mem_idlist``, 4 IDs
      - no ID issued twice, an ID offered whenever one is free, count of IDs
        in flight exact
      - abc pdr
-     - 1.9
+     - 2.3
    * - ``pd_wds``
      - ``pd_wds``, full size, bank contents left out
      - one read per bank and cycle, a refused channel wins the next cycle
@@ -89,25 +89,25 @@ given under What the proofs leave out.
        waits within 6 cycles behind a guarantee and within 5 share grants
        and 80 cycles with credit
      - abc pdr
-     - 15.5
+     - 15.4
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
      - abc pdr
-     - 2.2
+     - 2.6
    * - ``pd_haz``
      - ``pd_haz`` with its table and park buffer, 2 sets of 4 ways, 3-bit
        tags, 2 park slots
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
      - smtbmc bitwuzla, depth 11 (16 in ``make formal-deep``)
-     - 4.8
+     - 5.2
    * - ``pd_sf_trk``
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
        4 ticks and 5 cycles, and no line held twice in a lane
      - abc pdr, covers smtbmc yices to depth 12
-     - 12.0, covers 3.6
+     - 15.4, covers 4.4
    * - ``pd_sf_coh``
      - ``pd_sf_lane`` with ``pd_sf_trk`` and ``pd_sf_walk``, 2 hosts, 2 sets
        of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots
@@ -115,13 +115,13 @@ given under What the proofs leave out.
        recorded until it answers, no request passes and no evicted line
        returns while its snoops are owed (unbounded in ``make formal-deep``)
      - abc bmc3, depth 10, covers smtbmc yices to depth 10
-     - 22.6, covers 9.7
+     - 23.8, covers 11.1
    * - ``pd_map_own``
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
        check only to a listing block, no entry of a released or removed host
      - abc bmc3, depth 40 (61 in ``make formal-deep``)
-     - 20.1
+     - 32.0
 
 The cover tasks check the events below. Each is a cover statement of the
 harness, and the step in parentheses is the cycle, counted from 0 at reset, in
@@ -164,8 +164,8 @@ is reached within the bound of its proof.
    * - ``pd_haz``
      - 11
      - two requests to the watched line in the lane (3), a re-injection from
-       the park buffer (6), a request queued on its set (6), a write-back
-       issued while a request to its line waits (9)
+       the park buffer (6), a write-back issued while a request to its line
+       waits (6), a request queued on its set (9)
    * - ``pd_haz`` (deep)
      - 16
      - the four above, and a queued request checked again after a way frees
@@ -181,14 +181,15 @@ is reached within the bound of its proof.
        request of host 0 refused on a host block that passed before, after a
        release has finished (60)
 
-All ten proofs and their cover tasks pass. The times are wall-clock seconds
-of the run below, on the present tree, made while the build machine carried a
-layout run, a top-level test run and a two-core CI run, so they are several
-times those of an idle machine. In the two-core CI run of the README, on two
-cores of their own, the tasks took 0.4 to 81 s each (the ``pd_map_own`` cover
-task 81 s), before the coherence invariants were added. The run of ``make
-formal-deep`` below, of the ``pd_haz`` and ``pd_map_own`` files, was made at a
-load average of about 15 and took 32 minutes.
+All ten proofs and their cover tasks passed in the run of ``make formal``
+below, made on the present tree. The times are its wall-clock seconds. The
+whole run took about four minutes on the build machine while a layout run and
+other builds held it at a load average of 8 to 10 on its 8 cores. In the
+two-core CI run of the README, on an earlier tree before the coherence
+invariants were added, the tasks took 0.4 to 81 s each (the ``pd_map_own``
+cover task 81 s). The run of ``make formal-deep`` below, of the ``pd_haz``
+and ``pd_map_own`` files, was made on the present RTL and harnesses of those
+proofs at a load average of about 15 and took 32 minutes.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
@@ -204,121 +205,121 @@ load average of about 15 and took 32 minutes.
      - abc pdr
      - unbounded
      - PASS
-     - 3.0
+     - 0.8
    * - ``pd_fifo``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 2.1
+     - 0.5
    * - ``pd_haz``
      - bmc
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 25.2
+     - 5.2
    * - ``pd_haz``
      - cover
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 25.1
+     - 4.5
    * - ``pd_haz_tbl``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 12.6
+     - 2.6
    * - ``pd_haz_tbl``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 4.3
+     - 1.3
    * - ``pd_hin_free_list``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 24.6
+     - 10.1
    * - ``pd_hin_free_list``
-     - cover
-     - smtbmc yices
-     - depth 8
-     - PASS
-     - 1.2
-   * - ``pd_map_own``
-     - bmc
-     - abc bmc3
-     - depth 40
-     - PASS
-     - 137.5
-   * - ``pd_map_own``
-     - cover
-     - smtbmc yices
-     - depth 40
-     - PASS
-     - 385.1
-   * - ``pd_mem_idlist``
-     - prove
-     - abc pdr
-     - unbounded
-     - PASS
-     - 2.2
-   * - ``pd_mem_idlist``
      - cover
      - smtbmc yices
      - depth 8
      - PASS
      - 0.8
+   * - ``pd_map_own``
+     - bmc
+     - abc bmc3
+     - depth 40
+     - PASS
+     - 32.0
+   * - ``pd_map_own``
+     - cover
+     - smtbmc yices
+     - depth 40
+     - PASS
+     - 68.5
+   * - ``pd_mem_idlist``
+     - prove
+     - abc pdr
+     - unbounded
+     - PASS
+     - 2.3
+   * - ``pd_mem_idlist``
+     - cover
+     - smtbmc yices
+     - depth 8
+     - PASS
+     - 0.5
    * - ``pd_qos_arb``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 15.5
+     - 15.4
    * - ``pd_qos_arb``
      - cover
      - smtbmc yices
      - depth 85
      - PASS
-     - 4.1
+     - 3.5
    * - ``pd_sf_coh``
      - bmc
      - abc bmc3
      - depth 10
      - PASS
-     - 135.5
+     - 23.8
    * - ``pd_sf_coh``
      - cover
      - smtbmc yices
      - depth 10
      - PASS
-     - 54.9
+     - 11.1
    * - ``pd_sf_trk``
      - prove
      - abc pdr
      - unbounded
      - PASS
-     - 38.0
+     - 15.4
    * - ``pd_sf_trk``
      - cover
      - smtbmc yices
      - depth 12
      - PASS
-     - 15.2
+     - 4.4
    * - ``pd_wds``
      - prove
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 1.2
+     - 0.5
    * - ``pd_wds``
      - cover
      - smtbmc yices
      - depth 6
      - PASS
-     - 2.2
+     - 0.5
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
    :header-rows: 1
@@ -374,10 +375,10 @@ load average of about 15 and took 32 minutes.
 
 The three ``pd_sf_coh`` rows come from single ``sby`` runs of the deep file's
 tasks, not from ``make formal-deep``, and the ``cover_end`` time from a copy of
-the harness holding only that task's two covers. The two ``pd_qos_arb`` rows
-of the ``make formal`` table, and its time in the first table, come from a run
-of that proof alone, made as ``make formal`` runs it, at a load average of
-about 18.
+the harness holding only that task's two covers. They were made on the tree
+before the sweep priority of ``pd_sf``, which changed ``pd_sf_lane``,
+``pd_sf_lane_park``, ``pd_sf_lane_walk`` and ``pd_sf_walk``, and have not been
+repeated on the present RTL.
 
 Properties
 ----------
@@ -701,7 +702,7 @@ Simulation checkers
    * - ``pd_mem_idlist_fv_sva``
      - read and write ID lists of both ``pd_mem``
      - ``a_fv_take_offered``, ``a_fv_free_busy``, ``a_fv_alloc_unique``,
-       ``a_fv_avail``
+       ``a_fv_avail``, ``a_fv_taken``
    * - ``pd_wds_fv_sva``
      - ``pd_wds``
      - ``a_fv_bank_one_read``, ``a_fv_gnt_asked``, ``a_fv_lone_wins``,
@@ -817,7 +818,8 @@ requests).
 
 ``pd_sf_inv_fv_sva`` asserts the lane and tracker invariants of the
 coherence proof at full size, for every line and entry. It is bound in the
-top-level build only, like the coherence checkers. It counts the issues after
+top-level build and, unlike the coherence checkers, in the ``pd_sf`` and
+``pd_sf_reduced`` unit testbenches. It counts the issues after
 ``sf_stop`` rises itself, as the harness does. The invariants that rest on
 the harness's count of requests per host and per line have their simulation
 counterparts in ``a_conservation`` of ``pd_sf_lane_sva`` and in the one
@@ -963,14 +965,19 @@ set). Bounded checks of 11 cycles and more did not finish within 300 s, because
 each further cycle took about four times as long as the one before. The
 coherence proof is therefore also run without a bound in ``make formal-deep``,
 described below. The coherence proof leaves out the snoop path
-(``pd_sf_snp``) and the second
-lane, and the ownership proof leaves out the decoder checks, the move check and
-the epoch counts, each replaced as described under Properties.
+(``pd_sf_snp``) and the second lane. Its harness leaves the sweep priority
+unconnected (``sweep_hold`` and ``sweep_hold_end`` of the lane, ``walk_held``
+of the walk control), so the script makes the two inputs of the lane free in
+every cycle. That includes every behaviour of the real hold, but the proof
+says nothing about the hold itself, which rests on the checkers of
+``pd_sf_walk_sva``. The ownership proof leaves out the decoder checks, the
+move check and the epoch counts, each replaced as described under Properties.
 
 ``make formal-deep`` runs ``dv/formal/deep/pd_sf_coh.sby`` on the same
 harness. Its proof task closes every assertion of the harness, the four
 coherence assertions and the invariants, by k-induction of depth 2 with
-smtbmc and boolector, so the coherence proof holds at every depth. Its two
+smtbmc and boolector, so the coherence proof holds at every depth on the RTL
+it was run on, the tree before the sweep priority of ``pd_sf``. Its two
 cover tasks share the seven covers of the harness. The ``cover_end`` task
 holds the two at the end of the paths, the shared write that goes to memory
 after its snoops were answered and the watched line back in the filter after
@@ -982,9 +989,8 @@ tracker, the shortest trace to the line back in the filter takes about 22
 cycles: nine reads of one set evict the line at cycle 13, the snoop is
 acknowledged at cycle 17, the entry is released at cycle 20, and a read of
 the line installs it again in cycle 21. The figures below come from single ``sby`` runs on the build machine under a
-load average of 9 to 18 on its 8 cores. An earlier run of the proof task
-under the higher load took 860 s. The times of the ``pd_sf_coh`` and
-``pd_sf_trk`` rows in the first table come from the same kind of runs.
+load average of 9 to 18 on its 8 cores, on that earlier tree. An earlier run
+of the proof task under the higher load took 860 s.
 
 .. list-table:: ``pd_sf_coh`` in ``make formal-deep``
    :header-rows: 1
