@@ -17,7 +17,8 @@ for each bench), beside the logs of the top-level runs.
 
 A run passes when the simulation ends without an error, its closing line
 counts no failed check and no figure misses its target. Every run is made even
-when an earlier one fails, and the two longest tests (``dirty_reuse`` and
+when an earlier one fails, and the four longest tests (``COV_FIRST``:
+``bg_reset_release``, ``bg_reset_dirty_add``, ``dirty_reuse`` and
 ``release_inflight``) are started first.
 
 Only the RTL under ``rtl/`` is measured. The testbench, the memory models and
@@ -45,10 +46,16 @@ The target fails when any of the following holds:
 Results
 ~~~~~~~
 
-The figures below come from one ``.ci/run`` of the present tree on a clean
-clone restricted to four cores, whose test command ran ``make coverage``
-whole: 17 unit testbenches and the 103 tests of the top-level list, every run
-passing and every figure met, merged from the 120 databases of those runs.
+The figures below come from one ``.ci/run`` on a clean clone of an earlier
+tree, whose test command ran ``make coverage`` whole over its 17 unit
+testbenches and the 108 entries its top-level list then held. The README
+reports that run as passing. The present tree has the same 17 unit benches
+and 112 entries in ``dv/tests/top_tests.txt``, and its RTL has changed since
+in ``pd_sf`` (the sweep priority) and ``pd_qos_arb`` (the guarantee limit).
+A later eight-core ``.ci/run``, which the README reports as passing, ran
+``make coverage`` on the tree with the sweep priority, but its figures are
+not recorded here. No coverage has been measured on the tree with the
+guarantee limit.
 
 .. list-table::
    :header-rows: 1
@@ -103,9 +110,11 @@ hit, the port reset as a completion leaves 16 times and as a snoop leaves
 twice.
 
 The figures above are from a two-core run of ``.ci/run`` on a clean clone
-(``taskset``, the other six cores held by a layout run), of the tree with the
-present RTL and tests before the coherence invariants of the proofs were
-added. The test command took 2,407 s and the whole run 2,973 s. The hit counts
+(``taskset``, the other six cores held by a layout run), of the tree before
+the coherence invariants of the proofs, the tests ``cdt_same_cycle``,
+``port_ready_edge``, ``apb_err_zero`` and ``perr_drop_status``, the sweep
+priority of ``pd_sf`` and the guarantee limit of ``pd_qos_arb`` were added.
+The test command took 2,407 s and the whole run 2,973 s. The hit counts
 of the cover points are from an earlier run on four shared cores. The timing
 figures below are from an earlier run on two cores, of the tree before the AXI
 ID stop of ``pd_mem``, the full-tracker wake-up of ``pd_sf``, the reduced
