@@ -261,10 +261,15 @@ release rotation of ``pd_sf_trk``, and ``draw.sh --append 2 --unit pd_csr``
 gave M109 to M112 after the change to ``pd_csr_qos``. A draw takes lines from the whole unit,
 and only M89 fell on a line that these changes wrote. They removed no drawn
 line. Every row's line was followed through the history of its file
-from the commit that drew it, and each lands on an unchanged line with the
-row's old text, at the number the table now gives. An exact search does not
-find the text of M09, M12 and M17, because Verible aligns their columns with
-runs of blanks, which the runner compares as one. By unit the rows are
+from the commit that drew it, and each landed on an unchanged line with the
+row's old text. Later changes moved lines without updating the table, so 51
+rows now give a number at which their file holds other text (M13 gives line
+187 of ``pd_rsp.v``, and its text is at 231). The runner finds each of them
+as the nearest line with the old text. Each of those texts occurs once in
+its file, except that of M90, which ``pd_rsp_rbuf.v`` holds at lines 82 and
+91, and the nearer, 82, is the drawn line. An exact search does not find the
+text of M09, M12 and M17, because Verible aligns their columns with runs of
+blanks, which the runner compares as one. By unit the rows are
 ``pd_csr`` (20, including ``pd_rcfg``), ``pd_sf`` (20), ``pd_bg`` (17),
 ``pd_tel`` (16), ``pd_hin`` (12), ``pd_rsp`` (7), ``pd_dec`` (4), ``pd_qos``
 (3) and ``pd_haz`` (2). No line of ``pd_mem`` or ``pd_map`` was drawn. Every
@@ -323,10 +328,15 @@ waived, and M100 survived. The other rows were not run again. No row lies in
 ``pd_csr_qos``. M98 was then killed by a new unit test and M100 was dropped
 (see below).
 
-The table below gives the result of every row of the present table, 101 rows.
-The latest CI run (the ``.ci/run`` of the README's Running section, with
-``make mutants-ci`` beside the test command) ran all of them and ended with
-99 passed and 2 failed, M01 and M33, both surviving under their waivers.
+The table below gives the result of every row of the present table, 101 rows,
+from the CI run that last recorded them, on an earlier tree before the table
+address widths of the reduced units. It ran ``make mutants-ci`` beside the
+test command on all of them and ended with 99 passed and 2 failed, M01 and
+M33, both surviving under their waivers. The later ``.ci/run`` passes that
+the README reports also ran ``make mutants-ci``, but their row results are
+not recorded here. M06 and M28 lie in ``pd_qos_arb.v``, whose guarantee limit
+came after every one of those runs, so neither row has been run on the
+present text of that file.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
