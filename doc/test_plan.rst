@@ -12,11 +12,15 @@ faults and the coverage measurement are described in the documents Paide-PMC
 formal proofs, Back-invalidate protocol models, Mutation testing and
 Paide-PMC coverage.
 
-All results quoted here are from the ``.ci/run`` of the present tree unless
-a row says otherwise. Its test step, ``make coverage``, ran the 17 unit
-testbenches and the 103 entries of ``dv/tests/top_tests.txt`` on their seeds,
-and every run passed with every figure met. The figures it measured are in
-the README, Measured results.
+The test step of the test command, ``make coverage``, runs the 17 unit
+testbenches of ``dv/unit`` (``dv/tests/known_units.txt`` lists none) and the
+112 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
+come from the most recent ``.ci/run`` unless a row names another run. That
+run was made on an earlier tree. The guarantee limit of ``pd_qos_arb``, with
+its checkers and bench cases, and the checkers of the ``pd_sf`` sweep
+priority, with the ``sweep_starved`` case, came later and have not yet run
+in CI. The measured figures are in the README, Measured results, which names
+the run they come from.
 
 Testbench
 ---------
@@ -1414,8 +1418,8 @@ Device-added latency is the time from ``host_req_vld`` to ``host_dc_vld``
 minus the AXI round trip from the AR handshake to ``axi_rvalid``. The first
 five targets are the requirements' figures. The others are bounds set by the
 design review or by the test itself. Each test prints its figure with
-``PERF`` or ``FIGURE`` and fails when the figure misses. The values measured
-on the present tree are in the README, Measured results.
+``PERF`` or ``FIGURE`` and fails when the figure misses. The measured values
+are in the README, Measured results, with the run they come from.
 
 .. list-table::
    :header-rows: 1
@@ -1726,10 +1730,12 @@ What is not tested
        last release of ``rcfg_random``
      - These tests end some 20,000 cycles into the sanitize. The sweep is
        checked through the start of the sanitize.
-   * - The release-size netlist, and the netlist of the present RTL
-     - Only a netlist of an earlier tree with ``PD_REDUCED_TRK`` has run at
-       gate level, with ``smoke``, ``csr`` and ``all_hosts`` (see Physical
-       implementation, Gate-level checks).
+   * - The release-size netlist, and a netlist with the guarantee limit of
+       ``pd_qos_arb``
+     - Only ``PD_REDUCED_TRK`` netlists have run at gate level: one of the
+       present RTL without the guarantee limit with ``make gate-reset`` and
+       ``smoke``, and one of an earlier tree with ``smoke``, ``csr`` and
+       ``all_hosts`` (see Physical implementation, Gate-level checks).
    * - The share windows of a long run, and the seed sweep, on the present
        tree
      - Both were last run on an earlier tree (see Long share runs and Seeds
