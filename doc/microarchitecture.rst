@@ -849,7 +849,8 @@ Parking and re-injection
    entry and every slot waiting on a full tracker, including a request parking
    on it in the same cycle. A release of either lane wakes the full-tracker
    slots of both, because a lane can wait on a full tracker while the other
-   lane holds every entry. Ready slots are re-injected lowest slot first.
+   lane holds every entry. The end of a sweep hold (``sweep_hold_end``) wakes
+   them as well. Ready slots are re-injected lowest slot first.
 
 Tracker
    Each entry holds its lane, line, kind, set and way (write kind), and for
@@ -960,7 +961,17 @@ Sweep step
    behind an eviction. The set is read again until no selected way is left.
    A selected way with a pending write invalidation, or a step that finds no
    free tracker entry, makes the step read the same set again later. The
-   pseudo-LRU bits are not changed.
+   pseudo-LRU bits are not changed. A step selects only the ways that it
+   found at its first read of the set (``walk_todo_q`` of the lane), so a
+   line installed after that read cannot keep the walk on the set.
+
+   A sweep step that has selected ways but neither allocates nor leaves its
+   set reports ``walk_held``. From the next cycle ``pd_sf_walk`` raises
+   ``sweep_hold``, which stays high until the walk has read every set of
+   both lane halves. While it is high a host request of either lane sees no
+   free tracker entry and parks on a full tracker, so releases go to the
+   sweep. ``sweep_hold_end`` pulses in the cycle the hold falls and wakes
+   every slot waiting on a full tracker (design review, V10).
 
    A presence clear makes no tracker entry and sends no snoop. It clears the
    bits of all ways of the set in one step, pending writes or not, so every
