@@ -971,7 +971,7 @@ Sweep step
    both lane halves. While it is high a host request of either lane sees no
    free tracker entry and parks on a full tracker, so releases go to the
    sweep. ``sweep_hold_end`` pulses in the cycle the hold falls and wakes
-   every slot waiting on a full tracker (design review, V10).
+   every slot waiting on a full tracker (design review, row V10).
 
    A presence clear makes no tracker entry and sends no snoop. It clears the
    bits of all ways of the set in one step, pending writes or not, so every
