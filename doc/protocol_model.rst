@@ -35,19 +35,22 @@ are undefined, and a read of an undefined field is an error.
    * - ``message``
      - message model, no port reset, snoop responses in flight
      - 831,015
-     - 69
+     - 51
    * - ``message_reset``
      - message model, one port reset, snoop responses delivered at once
      - 869,488
-     - 84
+     - 73
    * - ``lane``
      - lane model
      - 1,268,633
-     - 70
+     - 65
 
-Times are for exploration and the liveness check on one core of the build
-machine and exclude the C compile. All three runs end with no error, and every
-cover point listed in the models is reached.
+The figures are from a run of ``make model`` on the present models with
+rumur 2025.02.02 from Debian, on a build machine shared with a layout run at a
+load average near 8. Times are for exploration and the liveness check on one
+core and exclude the C compile. All three runs end with no error, and every
+cover point listed in the models is reached. ``make model-negative`` was run
+beside it and every variant ended in the counterexample described below.
 
 Message model
 -------------
@@ -252,12 +255,13 @@ The snoop filter must follow them.
   them.
 * Requests woken together are re-injected in host and slot order.
 
-Tests to write with the snoop filter
-------------------------------------
+Tests from the counterexamples
+------------------------------
 
-Each counterexample becomes a directed top-level test. In release sizes a set
-has eight ways, so tests that need an eviction first fill the set with eight
-lines read by one host.
+Each counterexample became a directed top-level test, named in parentheses
+below and described with its present stimulus in the test plan. In release
+sizes a set has eight ways, so tests that need an eviction first fill the set
+with eight lines read by one host.
 
 .. list-table::
    :header-rows: 1
@@ -265,35 +269,35 @@ lines read by one host.
    * - Test
      - From run
      - Stimulus and check
-   * - same-set reads back to back
+   * - same-set reads back to back (``sf_same_set_reads``)
      - ``lane_no_filter_bypass``
      - Two hosts read two lines of one set in consecutive grants, then a third
        host writes each line. Both readers are snooped and no two ways hold one
        line.
-   * - same-line grants back to back
+   * - same-line grants back to back (``sf_same_line_grants``)
      - ``lane_no_haz_forward``
      - Two hosts read one line in consecutive grants. At most one AXI request
        for the line is outstanding at a time.
-   * - eviction crossing a parked write
+   * - eviction crossing a parked write (``sf_evict_parked_write``)
      - ``lane_no_reinject_check``
      - Host 0 reads line A. Host 1 writes A and parks behind the read. Host 0
        reads a line of the same set that evicts A. The write reaches AXI only
        after host 0 acknowledges the eviction snoop.
-   * - park reservations
+   * - park reservations (``sf_park_quota``)
      - ``lane_parked_quota``
      - Quotas summing to 64. Every host sends bursts of reads and writes to a
        few lines of one set with evictions. The park buffer never overflows and
        no host holds more reservations than its quota.
-   * - crossing writes of two sharers
+   * - crossing writes of two sharers (``sf_crossing_writes``)
      - ``message_held_ack``
      - Hosts A and B read line L, then both write it. The testbench host model
        acknowledges at once. Both writes complete and neither host keeps L.
-   * - eviction crossing a host's write
+   * - eviction crossing a host's write (``sf_evict_own_write``)
      - ``message_kept_write``
      - Host B reads and then writes L. An eviction of L is started before B's
        completion arrives. B keeps no copy, and a later write by another host
        sends B no snoop.
-   * - write without a copy
+   * - write without a copy (``sf_write_no_copy``)
      - ``message_write_miss``
      - Host A writes L without holding it, then host B writes L. B's write
        sends no snoop, and the scoreboard shows no copy of L at A.
