@@ -50,7 +50,7 @@ rumur 2025.02.02 from Debian, on a build machine shared with a layout run at a
 load average near 8. Times are for exploration and the liveness check on one
 core and exclude the C compile. All three runs end with no error, and every
 cover point listed in the models is reached. ``make model-negative`` was run
-beside it, and every variant failed on the check that its counterexample
+after it, and every variant failed on the check that its counterexample
 below breaks (the traces were not compared step by step).
 
 Message model
