@@ -14,7 +14,8 @@ may assert ``rst_n`` again in any later cycle.
 
 Every property is also written as concurrent SVA in a bound checker
 (``dv/sva/pd_<unit>_fv_sva.sv``), which runs at full size in the top-level
-build and in each unit testbench that contains the unit. What a harness assumes
+build and, except for the coherence checkers, in each unit testbench that
+contains the unit. What a harness assumes
 about the parent of the unit is an assertion in that checker, so simulation
 checks every assumption the proof relies on.
 
