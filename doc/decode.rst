@@ -181,7 +181,8 @@ Each test counts one check per request and fails when a stimulus class was not
 reached (a decode, a chunk-edge decode and a wrong position for every ways and
 granularity pair, a miss, and decodes in the top 256 MB of the host space).
 The test command runs both on seed 1. Both were also run on the present tree
-with seeds 1, 2, 3, 17 and 12345 and passed every check (45,233 to 45,244
-checks for ``tb_pd_dec`` and 47,594 to 47,788 for ``tb_pd_dec_rev``).
+by their make targets with ``SEED`` 1, 2, 3, 17 and 12345 and passed every
+check (45,233 to 45,244 checks for ``tb_pd_dec`` and 47,594 to 47,788 for
+``tb_pd_dec_rev``).
 ``pd_dec`` has a layout of its own, and ``pd_dec_rev`` is synthesized and timed
 with the whole design (see Physical implementation).
