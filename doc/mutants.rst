@@ -262,12 +262,10 @@ gave M109 to M112 after the change to ``pd_csr_qos``. A draw takes lines from th
 and only M89 fell on a line that these changes wrote. They removed no drawn
 line. Every row's line was followed through the history of its file
 from the commit that drew it, and each landed on an unchanged line with the
-row's old text. Later changes moved lines without updating the table, so 51
-rows now give a number at which their file holds other text (M13 gives line
-187 of ``pd_rsp.v``, and its text is at 231). The runner finds each of them
-as the nearest line with the old text. Each of those texts occurs once in
-its file, except that of M90, which ``pd_rsp_rbuf.v`` holds at lines 82 and
-91, and the nearer, 82, is the drawn line. An exact search does not find the
+row's old text. Later changes moved 51 of those lines, and the line column
+was then set again to where each text now stands, taking the nearest line
+where a text occurs more than once (only that of M90, which ``pd_rsp_rbuf.v``
+holds at lines 82 and 91, and the drawn line is 82). An exact search does not find the
 text of M09, M12 and M17, because Verible aligns their columns with runs of
 blanks, which the runner compares as one. By unit the rows are
 ``pd_csr`` (20, including ``pd_rcfg``), ``pd_sf`` (20), ``pd_bg`` (17),
@@ -335,8 +333,9 @@ test command on all of them and ended with 99 passed and 2 failed, M01 and
 M33, both surviving under their waivers. The later ``.ci/run`` passes that
 the README reports also ran ``make mutants-ci``, but their row results are
 not recorded here. M06 and M28 lie in ``pd_qos_arb.v``, whose guarantee limit
-came after every one of those runs, so neither row has been run on the
-present text of that file.
+came after every one of those runs. Both were run alone with
+``dv/mutants/run.sh`` on the present text of that file and both were killed,
+M06 by the ``unit-pd_qos`` share check and M28 by ``a_fv_no_idle``.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
