@@ -923,12 +923,15 @@ by the end, which takes about 2,050 cycles for the initialization sweep.
 Results
 ~~~~~~~
 
-Two netlists have been checked. The later one was synthesized by ``make
-gate-netlist`` from the RTL of the ``pd_sf`` sweep priority, which is the RTL
-of this tree except the limit of 15 guarantee grants in a row in
-``pd_qos_arb``. That change has not been checked at gate level. The run took
-22 minutes on one core of a machine shared with two layout runs (Yosys 21
-minutes, peaking at 3.4 GB). Its results come first in the table below.
+Three netlists have been checked. The latest was synthesized by ``make
+gate-netlist`` from the RTL of this tree, with the limit of 15 guarantee grants
+in a row in ``pd_qos_arb``. Yosys took 21 minutes on one core of a machine
+shared with two layout runs. The step after it, which reads the netlist into
+the flow's database, was stopped by the machine's out-of-memory limit at
+3.2 GB, and was run again alone in 57 s at 3.3 GB from the same netlist. The
+one before was synthesized from the RTL of the ``pd_sf`` sweep priority,
+which differs only in that limit, in 22 minutes (Yosys 21 minutes, peaking at
+3.4 GB). Their results come first in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -938,19 +941,28 @@ minutes, peaking at 3.4 GB). Its results come first in the table below.
      - Design
      - Result
    * - ``make gate-netlist``
-     - ``pd_top`` with ``PD_REDUCED_TRK``, sweep priority RTL
-     - 915,259 cells including the RAM macros, 225,346 um2, of which
-       ``dv/gate/inline_cells.py`` inlined 765,032 combinational cells and
-       149,933 flops
+     - ``pd_top`` with ``PD_REDUCED_TRK``, RTL of this tree
+     - 915,468 cells including the RAM macros, 225,411 um2, of which
+       ``dv/gate/inline_cells.py`` inlined 765,233 combinational cells and
+       149,941 flops
    * - ``make gate-cells``
      - the 169 combinational cells of the platform
      - passes, no difference on any of the 19,683 input combinations
    * - ``make gate-reset``
-     - the netlist above in Icarus
+     - the netlist of this tree in Icarus
+     - passes, 56 control outputs known in each of 3,000 cycles after reset,
+       ``host_ready`` on every port from cycle 2,051. 8 minutes in all
+   * - ``make gate-netlist``
+     - ``pd_top`` with ``PD_REDUCED_TRK``, sweep priority RTL
+     - 915,259 cells including the RAM macros, 225,346 um2, of which
+       ``dv/gate/inline_cells.py`` inlined 765,032 combinational cells and
+       149,933 flops
+   * - ``make gate-reset``
+     - the sweep priority netlist in Icarus
      - passes, 56 control outputs known in each of 3,000 cycles after reset,
        ``host_ready`` on every port from cycle 2,051. 6 minutes in all
    * - ``make gate-sim``
-     - a netlist of the same RTL from an earlier run of ``make
+     - a netlist of the sweep priority RTL from an earlier run of ``make
        gate-netlist``, in Verilator
      - passes ``smoke`` with seed 1, 3,107 checks and none failed. 14
        minutes in all, 6.9 GB
