@@ -389,7 +389,7 @@ module pd_sf_coh_env_fv_sva (
 
   for (genvar h = 0; h < H; h++) begin : g_host
     wire [ID_W-1:0] send_id = snp_send_id[h*ID_W+:ID_W];
-    wire [31:0] pair = 32'(h * E) + 32'(send_id);
+    wire [31:0] pair = h * E + 32'(send_id);
 
     a_fv_port_rst_empty :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(

@@ -201,7 +201,7 @@ module pd_sf_inv_fv_sva #(
   // input queue
   a_fv_inv_inq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inq_count <= 4'(INQ) && 3'(inq_wr_ptr - inq_rd_ptr) == inq_count[2:0] &&
+      inq_count <= 4'(INQ) && (inq_wr_ptr - inq_rd_ptr) == inq_count[2:0] &&
       (sf_stop ? inq_count <= 4'd5 + 4'(stop_issues_q) : inq_count <= 4'd4))
   else $error("pd_sf lane %0d: input queue count %0d inconsistent", LANE, inq_count);
 

@@ -123,10 +123,10 @@ class pd_axi_mem;
   longint n_corr;
   longint n_bresp_err;
 
-  function new(virtual pd_top_if vif, pd_env env, int c, bit [63:0] seed);
-    this.vif = vif;
-    this.env = env;
-    this.c = c;
+  function new(virtual pd_top_if top_if, pd_env environment, int channel, bit [63:0] seed);
+    vif = top_if;
+    env = environment;
+    c = channel;
     rng = new(seed);
     stray_rng = new(seed ^ 64'h5757_A7E5);
   endfunction
@@ -357,7 +357,7 @@ class pd_axi_mem;
 
     // a write answered with an error leaves the line as it was, and a zero write is kept as a bit
     if (a.san) begin
-      void'(mem.delete(a.addr[39:6]));
+      mem.delete(a.addr[39:6]);
       san_out++;
       if (fail_san > 0) begin
         fail_san--;
@@ -368,7 +368,7 @@ class pd_axi_mem;
     end else if (a.wb) begin
       wb_rec.push_back(a);
       if (fail_write.exists(a.addr[39:6])) begin
-        void'(fail_write.delete(a.addr[39:6]));
+        fail_write.delete(a.addr[39:6]);
         a.resp = 2'b10;
         n_bresp_err++;
       end else mem[a.addr[39:6]] = merge_line(peek(a.addr), w.data, w.strb);
@@ -449,7 +449,7 @@ class pd_axi_mem;
     end
   endfunction
   function void id_free(ref bit open[bit [7:0]], ref bit [7:0] freed[$], input bit [7:0] id);
-    void'(open.delete(id));
+    open.delete(id);
     freed.push_back(id);
     if (freed.size() > 8) void'(freed.pop_front());
   endfunction

@@ -217,7 +217,7 @@ class pd_rand;
   endfunction
 
   function int range(int lo, int hi);
-    return lo + int'(below(int'(hi - lo + 1)));
+    return lo + int'(below(hi - lo + 1));
   endfunction
 
   function bit chance(int unsigned permille);

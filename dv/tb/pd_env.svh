@@ -5,8 +5,8 @@ class pd_apb;
   int max_wait = 5000;
   bit aborted;
 
-  function new(virtual pd_top_if vif);
-    this.vif = vif;
+  function new(virtual pd_top_if top_if);
+    vif = top_if;
     vif.apb_psel = 0;
     vif.apb_penable = 0;
     vif.apb_pwrite = 0;
@@ -163,8 +163,8 @@ class pd_env;
   bit debug;
   bit [127:0] debug_prev;
 
-  function new(virtual pd_top_if vif, int seed);
-    this.vif = vif;
+  function new(virtual pd_top_if top_if, int seed);
+    vif = top_if;
     ref_model = new();
     scrub_ref = new(ref_model);
     err_ref = new(ref_model);
@@ -411,10 +411,10 @@ class pd_env;
   endfunction
 
   // scoreboard: request sent
-  function void on_send(pd_txn t, longint now);
+  function void on_send(pd_txn t, longint cycle);
     bit [1:0] st;
-    t.send_cycle = now;
-    last_progress = now;
+    t.send_cycle = cycle;
+    last_progress = cycle;
     if (t.no_hdr_cdt) return;
     if (t.op == OP_RSVD || t.no_wd_cdt) begin
       t.exp_status = ST_PROTO_ERR;
@@ -435,7 +435,7 @@ class pd_env;
       send_shared(t);
       return;
     end
-    if (t.op != OP_RD) void'(host[t.host].cache.delete(t.key));
+    if (t.op != OP_RD) host[t.host].cache.delete(t.key);
     if (t.op == OP_RD) begin
       t.cacheable = host[t.host].cache_blocks.exists(t.pool_block);
       t.exp_dc = 1;
@@ -454,7 +454,7 @@ class pd_env;
       t.exp_wdata = t.data;
       t.axi_optional = t.exp_strb == 0;
       if (!t.axi_optional && mem[t.chan].fail_write.exists(t.axi_addr[39:6])) begin
-        void'(mem[t.chan].fail_write.delete(t.axi_addr[39:6]));
+        mem[t.chan].fail_write.delete(t.axi_addr[39:6]);
         t.inj_bresp = 2'b10;
       end else if (!t.axi_optional && mem[t.chan].wr_err_pm != 0 && mem[t.chan].rng.chance(mem[t.chan].wr_err_pm)) begin
         t.inj_bresp = mem[t.chan].rng.chance(500) ? 2'b11 : 2'b10;
@@ -529,7 +529,7 @@ class pd_env;
         if (!exp_ax[k][i].refused)
           pd_log::err($sformatf("axi%0d: zero write to %h while host%0d tag %h to the line is still expected", c, addr,
                                 exp_ax[k][i].host, exp_ax[k][i].tag));
-    void'(uncertain.delete(k));
+    uncertain.delete(k);
     lines_by_host[4]++;
     n_san_w++;
     san_w_at[k] = now;
@@ -542,7 +542,7 @@ class pd_env;
     if (resp != 2'b00) err_ref.line_event(EK_WRITE_ERR, 4, 2 + c, ref_model.pool_line(c, addr));
     if (san_w_at.exists(pd_ref::key_of(c, addr))) begin
       if (now - san_w_at[pd_ref::key_of(c, addr)] > san_lat_max) san_lat_max = now - san_w_at[pd_ref::key_of(c, addr)];
-      void'(san_w_at.delete(pd_ref::key_of(c, addr)));
+      san_w_at.delete(pd_ref::key_of(c, addr));
     end
     ref_model.san_ack(pd_ref::key_of(c, addr));
   endfunction
@@ -588,12 +588,12 @@ class pd_env;
     return 1;
   endfunction
 
-  function void on_wb_b(int c, pd_axi_ent e, longint now);
+  function void on_wb_b(int c, pd_axi_ent e, longint cycle);
     bit [31:0] pl = ref_model.pool_line(c, e.addr);
-    last_progress = now;
+    last_progress = cycle;
     scrub_ref.leave(c);
     scrub_ref.n_wb_b++;
-    scrub_ref.wb_b_cycle[pl] = now;
+    scrub_ref.wb_b_cycle[pl] = cycle;
     if (e.resp != 2'b00) err_ref.line_event(EK_WRITE_ERR, 4, 2 + c, pl);
   endfunction
 
@@ -658,7 +658,7 @@ class pd_env;
       t.axi_optional = t.exp_strb == 0;
       t.held_at_send = hp.holds(t.key);
       if (!t.axi_optional && mem[t.chan].fail_write.exists(t.axi_addr[39:6])) begin
-        void'(mem[t.chan].fail_write.delete(t.axi_addr[39:6]));
+        mem[t.chan].fail_write.delete(t.axi_addr[39:6]);
         t.inj_bresp = 2'b10;
       end else if (!t.axi_optional && mem[t.chan].wr_err_pm != 0 && mem[t.chan].rng.chance(mem[t.chan].wr_err_pm)) begin
         t.inj_bresp = mem[t.chan].rng.chance(500) ? 2'b11 : 2'b10;
@@ -777,15 +777,15 @@ class pd_env;
     return 0;
   endfunction
 
-  function pd_txn on_ar(int c, bit [7:0] id, bit [39:0] addr, longint now);
+  function pd_txn on_ar(int c, bit [7:0] id, bit [39:0] addr, longint cycle);
     pd_txn t;
-    last_progress = now;
+    last_progress = cycle;
     lines_by_chan[c]++;
     last_ar_scrub = 0;
     if (!host_read_open(pd_ref::key_of(c, addr))) begin
       bit [31:0] pl = ref_model.pool_line(c, addr);
       if (scrub_ref.armed) begin
-        string e = scrub_ref.claim(c, pl, now);
+        string e = scrub_ref.claim(c, pl, cycle);
         if (e != "") pd_log::err($sformatf("axi%0d: %s", c, e));
         else pd_log::ok();
         last_ar_scrub = 1;
@@ -797,7 +797,7 @@ class pd_env;
     end
     t = match_axi(c, addr, 1, "AR");
     if (t == null) return null;
-    t.ar_cycle = now;
+    t.ar_cycle = cycle;
     lines_by_host[t.host]++;
     if (t.shared) return t;
     count_enter(t, 1);
@@ -806,9 +806,9 @@ class pd_env;
   endfunction
 
   // a shared write takes effect in memory: order against the host's own earlier writes, new version
-  function void shared_write_effect(pd_txn t, longint now);
+  function void shared_write_effect(pd_txn t, longint cycle);
     bit [36:0] k = own_key(t);
-    t.w_cycle = now;
+    t.w_cycle = cycle;
     last_w[t.key].push_back(t);
     if (last_w[t.key].size() > 4) void'(last_w[t.key].pop_front());
     if (own_sh.exists(k))
@@ -843,9 +843,9 @@ class pd_env;
     pd_log::ok();
   endfunction
 
-  function pd_txn on_w(int c, bit [7:0] id, bit [39:0] addr, bit [511:0] data, bit [63:0] strb, longint now);
+  function pd_txn on_w(int c, bit [7:0] id, bit [39:0] addr, bit [511:0] data, bit [63:0] strb, longint cycle);
     pd_txn t;
-    last_progress = now;
+    last_progress = cycle;
     lines_by_chan[c]++;
     last_w_wb = 0;
     last_w_san = san_w(c, addr, data, strb);
@@ -855,8 +855,8 @@ class pd_env;
     t = match_axi(c, addr, 0, "write", data, strb);
     if (t == null) return null;
     count_enter(t, 1);
-    t.axi_cycle = now;
-    if (t.shared) shared_write_effect(t, now);
+    t.axi_cycle = cycle;
+    if (t.shared) shared_write_effect(t, cycle);
     lines_by_host[t.host]++;
     if (strb != t.exp_strb || (data & strobe_bits(strb)) != (t.exp_wdata & strobe_bits(strb)))
       pd_log::err($sformatf("axi%0d: write to %h from host %0d tag %h has wrong data or strobes (strb %h, expected %h)",
@@ -866,10 +866,10 @@ class pd_env;
     return t;
   endfunction
 
-  function void on_r(int c, pd_txn t, longint now);
-    last_progress = now;
+  function void on_r(int c, pd_txn t, longint cycle);
+    last_progress = cycle;
     if (t != null) begin
-      t.r_cycle = now;
+      t.r_cycle = cycle;
       t.resp_seen = 1;
       if (t.shared) begin
         if (sh_r_avail.exists(t.key)) sh_r_avail[t.key]++;
@@ -878,11 +878,11 @@ class pd_env;
     end
   endfunction
 
-  function void on_b(int c, pd_txn t, longint now);
-    last_progress = now;
+  function void on_b(int c, pd_txn t, longint cycle);
+    last_progress = cycle;
     if (t != null) begin
       t.resp_seen = 1;
-      t.b_cycle = now;
+      t.b_cycle = cycle;
       b_leave.push_back(t);
     end
   endfunction
@@ -896,15 +896,15 @@ class pd_env;
   bit rec_dev_lat;
   int dev_lat[$];
 
-  function void on_ndc(pd_host hp, bit [15:0] tag, bit [1:0] status, longint now);
+  function void on_ndc(pd_host hp, bit [15:0] tag, bit [1:0] status, longint cycle);
     pd_txn t;
-    last_progress = now;
+    last_progress = cycle;
     if (!hp.outst.exists(int'(tag))) begin
       pd_log::err($sformatf("host%0d: no-data completion with tag %h that is not outstanding", hp.h, tag));
       return;
     end
     t = hp.outst[int'(tag)];
-    void'(hp.outst.delete(int'(tag)));
+    hp.outst.delete(int'(tag));
     hp.n_done++;
     if (t.op == OP_RD || !t.axi_seen) count_leave(t);
     if (t.either) n_either_done++;
@@ -929,7 +929,7 @@ class pd_env;
     end
     if (t.inj_bresp != 2'b00) n_werr_done++;
     if (t.axi_exp && !t.axi_seen) remove_exp(t);
-    t.done_cycle = now;
+    t.done_cycle = cycle;
     if (t.shared) shared_write_done(hp, t, status);
     pd_log::ok();
   endfunction
@@ -944,7 +944,7 @@ class pd_env;
     if (!t.shared) return;
     own_remove(t);
     if (t.op != OP_RD) begin
-      void'(hp.cache.delete(t.key));
+      hp.cache.delete(t.key);
       return;
     end
 
@@ -976,7 +976,7 @@ class pd_env;
         pd_log::err($sformatf("host%0d: keeps version %0d of line %h after its write tag %h, but version %0d is current",
                               hp.h, v, t.key, t.tag, last));
       hp.cache[t.key] = last;
-    end else void'(hp.cache.delete(t.key));
+    end else hp.cache.delete(t.key);
   endfunction
 
   // a shared read returns a version between the one current at its send and the one current now,
@@ -1016,15 +1016,15 @@ class pd_env;
     hp.install(t.key, ref_model.hist_last(t.key));
   endfunction
 
-  function void on_dc(pd_host hp, bit [15:0] tag, bit [511:0] data, bit poison, bit [1:0] load, longint now);
+  function void on_dc(pd_host hp, bit [15:0] tag, bit [511:0] data, bit poison, bit [1:0] load, longint cycle);
     pd_txn t;
-    last_progress = now;
+    last_progress = cycle;
     if (!hp.outst.exists(int'(tag))) begin
       pd_log::err($sformatf("host%0d: data completion with tag %h that is not outstanding", hp.h, tag));
       return;
     end
     t = hp.outst[int'(tag)];
-    void'(hp.outst.delete(int'(tag)));
+    hp.outst.delete(int'(tag));
     hp.n_done++;
     load_seen[hp.h][load]++;
     check_load_value(hp.h, load);
@@ -1056,7 +1056,7 @@ class pd_env;
         !(ref_model.rev_state[t.pool_block] == BLK_OWNED && int'(ref_model.rev_owner[t.pool_block]) == t.stale_writer))
       pd_log::err($sformatf("host%0d: tag %h addr %h returned data written by host %0d before the block was reassigned",
                             hp.h, tag, t.addr, t.stale_writer));
-    t.done_cycle = now;
+    t.done_cycle = cycle;
     if (t.shared) shared_read_done(hp, t, data, poison);
     else if (!poison && data != t.exp_data && !uncertain.exists(t.key)) begin
       pd_log::err($sformatf("host%0d: tag %h addr %h read data mismatch (got %h.., expected %h..)", hp.h, tag, t.addr,
@@ -1064,8 +1064,8 @@ class pd_env;
       return;
     end else if (t.cacheable && !poison) hp.install(t.key, 0);
     if (poison) n_poison_done++;
-    if (hp.keep_lat) hp.lat.push_back(int'(now - t.send_cycle));
-    if (rec_dev_lat) dev_lat.push_back(int'((now - t.send_cycle) - (t.r_cycle - t.ar_cycle)));
+    if (hp.keep_lat) hp.lat.push_back(int'(cycle - t.send_cycle));
+    if (rec_dev_lat) dev_lat.push_back(int'((cycle - t.send_cycle) - (t.r_cycle - t.ar_cycle)));
     pd_log::ok();
   endfunction
 endclass

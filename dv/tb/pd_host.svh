@@ -26,9 +26,9 @@ class pd_gen;
   bit no_zero_mask;
   int rd_avoid_chan = -1;
 
-  function new(int h, pd_ref ref_model, bit [63:0] seed);
-    this.h = h;
-    this.ref_model = ref_model;
+  function new(int host_index, pd_ref model, bit [63:0] seed);
+    h = host_index;
+    ref_model = model;
     rng = new(seed);
   endfunction
 
@@ -206,11 +206,11 @@ class pd_host;
   int lat[$];
   bit keep_lat;
 
-  function new(virtual pd_top_if vif, pd_env env, int h, bit [63:0] seed, pd_gen gen);
-    this.vif = vif;
-    this.env = env;
-    this.h = h;
-    this.gen = gen;
+  function new(virtual pd_top_if top_if, pd_env environment, int host_index, bit [63:0] seed, pd_gen generator);
+    vif = top_if;
+    env = environment;
+    h = host_index;
+    gen = generator;
     rng = new(seed);
     tag_next = int'(rng.below(65536));
   endfunction
@@ -396,7 +396,7 @@ class pd_host;
       pd_log::err($sformatf("host%0d: snoop ID %0d sent again before the host answered it", h, id));
     snp_pending[id] = key;
     if (known) begin
-      void'(cache.delete(key));
+      cache.delete(key);
       if (outst.first(t))
         do
           if (outst[t].shared && outst[t].key == key) begin
@@ -404,7 +404,7 @@ class pd_host;
             if (outst[t].op == OP_RD) reading = 1;
           end
         while (outst.next(t));
-      if (!reading) void'(may_rec.delete(key));
+      if (!reading) may_rec.delete(key);
     end
     if (silent) begin
       failed = 1;
@@ -419,7 +419,7 @@ class pd_host;
       int skip = int'(rng.below(cache.num()));
       if (cache.first(k)) begin
         while (skip-- > 0) void'(cache.next(k));
-        void'(cache.delete(k));
+        cache.delete(k);
       end
     end
     cache[key] = ver;
@@ -504,7 +504,7 @@ class pd_host;
           if (snp_pending.exists(id)) begin
             ack_key_log.push_back(snp_pending[id]);
             ack_cycle_log.push_back(now);
-            void'(snp_pending.delete(id));
+            snp_pending.delete(id);
             n_ack++;
           end
           break;

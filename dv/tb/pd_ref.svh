@@ -80,16 +80,16 @@ class pd_ref;
 
   function void global_reset();
     for (int h = 0; h < HOSTS; h++)
-    for (int d = 0; d < 4; d++) begin
-      shadow[h][d] = '0;
-      active[h][d] = '0;
-    end
+      for (int d = 0; d < 4; d++) begin
+        shadow[h][d] = '0;
+        active[h][d] = '0;
+      end
     for (int h = 0; h < HOSTS; h++)
-    for (int b = 0; b < 2048; b++) begin
-      fwd_valid[h][b] = 0;
-      fwd_shared[h][b] = 0;
-      fwd_omh[h][b] = 0;
-    end
+      for (int b = 0; b < 2048; b++) begin
+        fwd_valid[h][b] = 0;
+        fwd_shared[h][b] = 0;
+        fwd_omh[h][b] = 0;
+      end
     for (int b = 0; b < 2048; b++) begin
       omh_ever[b] = 0;
       ever_shared[b] = 0;
@@ -413,10 +413,10 @@ class pd_ref;
     zero_bits[pb][i/64][i%64] = 1;
     pass_sent[pb]++;
     san_started[pb] = 1;
-    void'(content.delete(key));
-    void'(writer_of.delete(key));
-    void'(hist.delete(key));
-    void'(hist_host.delete(key));
+    content.delete(key);
+    writer_of.delete(key);
+    hist.delete(key);
+    hist_host.delete(key);
     return "";
   endfunction
 
@@ -433,10 +433,10 @@ class pd_ref;
     if (pass_sent[pb] != BLOCK_LINES || pass_acked[pb] != BLOCK_LINES)
       r = $sformatf("sanitize of pool block %0d ended with %0d of %0d lines written and %0d acknowledged", pb,
                     pass_sent[pb], BLOCK_LINES, pass_acked[pb]);
-    void'(pass_bits.delete(pb));
-    void'(pass_sent.delete(pb));
-    void'(pass_acked.delete(pb));
-    void'(san_started.delete(pb));
+    pass_bits.delete(pb);
+    pass_sent.delete(pb);
+    pass_acked.delete(pb);
+    san_started.delete(pb);
     return r;
   endfunction
 
@@ -473,39 +473,39 @@ class pd_ref;
 
     // decoder fields, range, overlap
     for (int h = 0; h < HOSTS; h++)
-    for (int d = 0; d < 4; d++) begin
-      pd_dec_t c = shadow[h][d];
-      if (!c.en) continue;
-      if (c.size == 0 || c.ways > 6 || c.gran > 6 || longint'(c.pos) >= ways_n(c.ways)) begin
-        codes.push_back(E_DEC_FIELD);
-      end else begin
-        if (hpa_hi(c) > (64'h1 << 52) || dpa_hi(c) > (64'h1 << 38)) codes.push_back(E_DEC_RANGE);
+      for (int d = 0; d < 4; d++) begin
+        pd_dec_t c = shadow[h][d];
+        if (!c.en) continue;
+        if (c.size == 0 || c.ways > 6 || c.gran > 6 || longint'(c.pos) >= ways_n(c.ways)) begin
+          codes.push_back(E_DEC_FIELD);
+        end else begin
+          if (hpa_hi(c) > (64'h1 << 52) || dpa_hi(c) > (64'h1 << 38)) codes.push_back(E_DEC_RANGE);
+        end
       end
-    end
     for (int h = 0; h < HOSTS; h++)
-    for (int d = 0; d < 4; d++)
-    for (int e = d + 1; e < 4; e++) begin
-      pd_dec_t a = shadow[h][d], b = shadow[h][e];
-      if (!a.en || !b.en) continue;
-      if (ways_n(a.ways) == 0 || ways_n(b.ways) == 0) continue;
-      if ((hpa_lo(a) < hpa_hi(b) && hpa_lo(b) < hpa_hi(a)) ||
-          (dpa_lo(a) < dpa_hi(b) && dpa_lo(b) < dpa_hi(a)))
-        codes.push_back(E_DEC_OVERLAP);
-    end
+      for (int d = 0; d < 4; d++)
+        for (int e = d + 1; e < 4; e++) begin
+          pd_dec_t a = shadow[h][d], b = shadow[h][e];
+          if (!a.en || !b.en) continue;
+          if (ways_n(a.ways) == 0 || ways_n(b.ways) == 0) continue;
+          if ((hpa_lo(a) < hpa_hi(b) && hpa_lo(b) < hpa_hi(a)) ||
+              (dpa_lo(a) < dpa_hi(b) && dpa_lo(b) < dpa_hi(a)))
+            codes.push_back(E_DEC_OVERLAP);
+        end
     if (codes.size() != 0) return;
 
     // an active decoder that changes while its DPA range holds a mapped block of its host
     for (int h = 0; h < HOSTS; h++)
-    for (int d = 0; d < 4; d++) begin
-      pd_dec_t a = active[h][d];
-      if (!a.en || shadow[h][d] == a) continue;
-      for (int b = 2 * int'(a.dbase); b < 2 * (int'(a.dbase) + int'(a.size)) && b < 2048; b++)
-        if (fwd_valid[h][b]) begin
-          codes.push_back(E_UNSUP);
-          index = h * 4 + d;
-          return;
-        end
-    end
+      for (int d = 0; d < 4; d++) begin
+        pd_dec_t a = active[h][d];
+        if (!a.en || shadow[h][d] == a) continue;
+        for (int b = 2 * int'(a.dbase); b < 2 * (int'(a.dbase) + int'(a.size)) && b < 2048; b++)
+          if (fwd_valid[h][b]) begin
+            codes.push_back(E_UNSUP);
+            index = h * 4 + d;
+            return;
+          end
+      end
 
     // queued commands in order, each against the tables as the earlier ones leave them
     st = rev_state;
@@ -696,7 +696,7 @@ class pd_ref;
           for (int k = 0; k < HOSTS; k++) rev_hblk[pb][k] = 0;
           omh_ever[pb] = 0;
           ever_shared[pb] = 0;
-          void'(was_shared.delete(pb));
+          was_shared.delete(pb);
         end
       endcase
     end
@@ -830,8 +830,8 @@ class pd_err_ref;
   pd_err_event ev_list[$];
   pd_err_seen seen[5][$];
 
-  function new(pd_ref ref_model);
-    this.ref_model = ref_model;
+  function new(pd_ref model);
+    ref_model = model;
   endfunction
 
   function void clear();
@@ -1118,8 +1118,8 @@ class pd_scrub_ref;
   // they are released meanwhile
   bit entered[bit [10:0]];
 
-  function new(pd_ref ref_model);
-    this.ref_model = ref_model;
+  function new(pd_ref model);
+    ref_model = model;
   endfunction
 
   function void reset();
@@ -1148,12 +1148,12 @@ class pd_scrub_ref;
     end
   endfunction
 
-  function void run_start(bit [31:0] pos, int interval);
+  function void run_start(bit [31:0] pos, int period);
     run_ar = n_ar;
     armed = 1;
     used = 1;
     start = pos;
-    this.interval = interval;
+    interval = period;
     entered.delete();
   endfunction
 

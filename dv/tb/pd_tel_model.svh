@@ -98,12 +98,12 @@ class pd_tel_sketch;
 
   function void reset();
     for (int c = 0; c < CHANS; c++)
-    for (int r = 0; r < TEL_ROWS; r++)
-    for (int i = 0; i < TEL_COLS; i++) begin
-      lo[c][r][i] = 0;
-      hi[c][r][i] = 0;
-      during[c][r][i] = 0;
-    end
+      for (int r = 0; r < TEL_ROWS; r++)
+        for (int i = 0; i < TEL_COLS; i++) begin
+          lo[c][r][i] = 0;
+          hi[c][r][i] = 0;
+          during[c][r][i] = 0;
+        end
     walking = 0;
     count.delete();
     counts_valid = 1;
@@ -136,17 +136,17 @@ class pd_tel_sketch;
   // counter ends between the two orders.
   function void walk_close();
     for (int c = 0; c < CHANS; c++)
-    for (int r = 0; r < TEL_ROWS; r++)
-    for (int i = 0; i < TEL_COLS; i++) begin
-      longint w = during[c][r][i];
-      if (walk_decay) begin
-        lo[c][r][i] = tel_sat(longint'(lo[c][r][i]) + w) >> 1;
-        hi[c][r][i] = tel_sat(longint'(hi[c][r][i] >> 1) + w);
-      end else begin
-        lo[c][r][i] = 0;
-        hi[c][r][i] = tel_sat(w);
-      end
-    end
+      for (int r = 0; r < TEL_ROWS; r++)
+        for (int i = 0; i < TEL_COLS; i++) begin
+          longint w = during[c][r][i];
+          if (walk_decay) begin
+            lo[c][r][i] = tel_sat(longint'(lo[c][r][i]) + w) >> 1;
+            hi[c][r][i] = tel_sat(longint'(hi[c][r][i] >> 1) + w);
+          end else begin
+            lo[c][r][i] = 0;
+            hi[c][r][i] = tel_sat(w);
+          end
+        end
     if (walk_decay) counts_valid = 0;
     else begin
       count.delete();
@@ -198,8 +198,8 @@ class pd_tel_sketch;
     if (count.first(k))
       do for (int r = 0; r < TEL_ROWS; r++) sum[k[25]][r][index(r, k[24:0])] += count[k]; while (count.next(k));
     for (int c = 0; c < CHANS; c++)
-    for (int r = 0; r < TEL_ROWS; r++)
-    for (int i = 0; i < TEL_COLS; i++) if (lo[c][r][i] != tel_sat(sum[c][r][i]) || hi[c][r][i] != lo[c][r][i]) bad++;
+      for (int r = 0; r < TEL_ROWS; r++)
+        for (int i = 0; i < TEL_COLS; i++) if (lo[c][r][i] != tel_sat(sum[c][r][i]) || hi[c][r][i] != lo[c][r][i]) bad++;
     return bad;
   endfunction
 endclass
@@ -226,17 +226,17 @@ class pd_tel_hot;
     int low = -1;
     if (thr == 0 || e < thr) return;
     for (int i = 0; i < TEL_HOT; i++)
-    if (valid[i] && page[i] == p) begin
-      est[i] = e;
-      return;
-    end
+      if (valid[i] && page[i] == p) begin
+        est[i] = e;
+        return;
+      end
     for (int i = 0; i < TEL_HOT; i++)
-    if (!valid[i]) begin
-      valid[i] = 1;
-      page[i]  = p;
-      est[i]   = e;
-      return;
-    end
+      if (!valid[i]) begin
+        valid[i] = 1;
+        page[i]  = p;
+        est[i]   = e;
+        return;
+      end
     for (int i = 0; i < TEL_HOT; i++) if (low < 0 || est[i] < est[low]) low = i;
     if (e > est[low]) begin
       page[low] = p;
@@ -327,9 +327,9 @@ class pd_tel_model;
   longint watched;
   longint idle_cycles[CHANS][$];
 
-  function new(virtual pd_top_if vif, pd_env env);
-    this.vif = vif;
-    this.env = env;
+  function new(virtual pd_top_if top_if, pd_env environment);
+    vif = top_if;
+    env = environment;
     sketch   = new();
     for (int c = 0; c < CHANS; c++) begin
       hot[c] = new();
@@ -404,7 +404,7 @@ class pd_tel_model;
     // completions at the port
     if (vif.host_ndc_vld[h]) begin
       if (vif.host_ndc_status[h*2+:2] != ST_OK) total[h][TC_ERR]++;
-      void'(rd_sent[h].delete(int'(vif.host_ndc_tag[h*16+:16])));
+      rd_sent[h].delete(int'(vif.host_ndc_tag[h*16+:16]));
     end
     if (vif.host_dc_vld[h]) begin
       int tag = int'(vif.host_dc_tag[h*16+:16]);
@@ -416,7 +416,7 @@ class pd_tel_model;
         if (lat > total[h][TC_LAT_MAX]) total[h][TC_LAT_MAX] = lat;
         dc_cycle[h].push_back(now);
         dc_lat[h].push_back(lat);
-        void'(rd_sent[h].delete(tag));
+        rd_sent[h].delete(tag);
       end else pd_log::err($sformatf("telemetry monitor: host%0d data completion tag %h with no read sent", h, tag));
     end
   endfunction
@@ -625,7 +625,7 @@ class pd_tel_model;
   function int lat_min_in(int h, longint from, longint to);
     int m = -1;
     foreach (dc_cycle[h][i])
-    if (dc_cycle[h][i] >= from && dc_cycle[h][i] <= to && (m < 0 || dc_lat[h][i] < m)) m = dc_lat[h][i];
+      if (dc_cycle[h][i] >= from && dc_cycle[h][i] <= to && (m < 0 || dc_lat[h][i] < m)) m = dc_lat[h][i];
     return m;
   endfunction
 endclass

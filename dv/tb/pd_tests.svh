@@ -17,8 +17,8 @@ class pd_tests;
   // first cycle of irq_fm high in irq_watch, or -1
   longint irq_rise;
 
-  function new(virtual pd_top_if vif);
-    this.vif = vif;
+  function new(virtual pd_top_if top_if);
+    vif = top_if;
   endfunction
 
   task run();
@@ -355,7 +355,7 @@ class pd_tests;
   endtask
 
   // generator targets: every mapped block of the host, a small line set and some errors
-  function void std_traffic(int h, int set_lines = 64);
+  function void std_traffic(int h, int line_count = 64);
     pd_gen g = env.gen[h];
     g.clear();
     for (int hb = 0; hb < 2048; hb++)
@@ -369,7 +369,7 @@ class pd_tests;
           end
         end
       end
-    for (int i = 0; i < set_lines && g.region_dec.size() != 0; i++) g.lines.push_back(g.pick_addr());
+    for (int i = 0; i < line_count && g.region_dec.size() != 0; i++) g.lines.push_back(g.pick_addr());
     g.err_lines.push_back(52'(longint'(h) << 34) + 52'(64'd31 << 27) + 52'h1C0);
     g.err_lines.push_back(52'(longint'(h) << 34) + 52'h1_2000_0000);
     g.err_lines.push_back(52'h8_0000_0000_0000 + 52'(h) * 52'h4000);
@@ -662,14 +662,14 @@ class pd_tests;
     bit [34:0] gone[$];
     if (o.cache.first(k))
       do if (env.ref_model.block_of_key(k) == pb) gone.push_back(k); while (o.cache.next(k));
-    foreach (gone[i]) void'(o.cache.delete(gone[i]));
-    void'(o.cache_blocks.delete(pb));
+    foreach (gone[i]) o.cache.delete(gone[i]);
+    o.cache_blocks.delete(pb);
     map_cmd(map_word(0, 11'd0, pb, MAP_CLEAR_OMH));
     commit();
   endtask
 
   task sf_tick(int ticks);
-    wr(R_SF_CTRL, 32'(ticks));
+    wr(R_SF_CTRL, ticks);
   endtask
 
   task sf_to_cnt(int h, output int n);
@@ -696,7 +696,7 @@ class pd_tests;
   // channel line L of a pool block: set L[9:0]^L[19:10]^L[29:20]^{9'b0,L[30]}, folded in fields
   // of PD_SF_SET_W bits (8 in a reduced build)
   static function bit [9:0] sf_set(bit [30:0] l);
-    return 10'(l[0+:SF_SET_W] ^ l[SF_SET_W+:SF_SET_W] ^ l[2*SF_SET_W+:SF_SET_W] ^ SF_SET_W'(l[30]));
+    return l[0+:SF_SET_W] ^ l[SF_SET_W+:SF_SET_W] ^ l[2*SF_SET_W+:SF_SET_W] ^ SF_SET_W'(l[30]);
   endfunction
 
   function bit [34:0] key_of_pool_line(bit [31:0] pline);
@@ -717,7 +717,7 @@ class pd_tests;
       bit [37:0] pool;
       l = k0[30:0];
       l[SF_SET_W+:SF_SET_W] = SF_SET_W'((first + i) % SF_SETS);
-      l[0+:SF_SET_W] = SF_SET_W'(s) ^ l[SF_SET_W+:SF_SET_W] ^ l[2*SF_SET_W+:SF_SET_W] ^ SF_SET_W'(l[30]);
+      l[0+:SF_SET_W] = s[0+:SF_SET_W] ^ l[SF_SET_W+:SF_SET_W] ^ l[2*SF_SET_W+:SF_SET_W] ^ SF_SET_W'(l[30]);
       k = {1'(c), 3'b0, l};
       pool = env.ref_model.chan_join(c, {k[33:0], 6'h0});
       if (pool[37:27] != pb) continue;

@@ -384,10 +384,10 @@ task t_scrub_pwr_second();
   std_setup(2);
   bg_room(3);
   p = {pool_of(0, 0), 21'(rng.below(1 << 20)) & ~21'h7};
-  for (int i = 0; i < lines; i++) mark_corr(p + 32'(i));
+  for (int i = 0; i < lines; i++) mark_corr(p + i);
   scrub_start(p, 1000);
   for (int i = 0; i < lines; i++) begin
-    bit [31:0] pl = p + 32'(i);
+    bit [31:0] pl = p + i;
     wait_line_read(pl, 3000);
     cycles((i * 37) % 240);
     w.push_back(req(0, OP_PWR, haddr(0, key_of_pool_line(pl)), rng.line(), rng.next() | 64'h1));
@@ -402,7 +402,7 @@ endtask
 // the write after its line's write-back, and its bytes in memory and in a read by the host
 task pwr_survived(bit [31:0] p, pd_txn w[$], bit after_wb = 1);
   foreach (w[i]) begin
-    bit [31:0] pl = p + 32'(i);
+    bit [31:0] pl = p + i;
     bit [511:0] m = mem_line(pl);
     bit [511:0] s = strobe_bits(w[i].mask);
     if (after_wb)
@@ -427,7 +427,7 @@ task t_scrub_pwr_first();
   bg_room(3);
   p = {pool_of(0, 0), 21'(rng.below(1 << 20)) & ~21'h7};
   for (int i = 0; i < lines; i++) begin
-    bit [31:0] pl = p + 32'(i);
+    bit [31:0] pl = p + i;
     int k = 0;
     pd_txn t;
     mark_corr(pl);
@@ -569,7 +569,7 @@ task t_scrub_share();
   std_setup(8);
   bg_room(3);
   p = {pool_of(1, 0), 21'h0};
-  for (int i = 0; i < 6; i++) mark_corr(p + 32'(100 + 100 * i));
+  for (int i = 0; i < 6; i++) mark_corr(p + (100 + 100 * i));
   for (int h = 0; h < HOSTS; h++) flood(h);
   cycles(2000);
   scrub_start(p, 32);
@@ -631,7 +631,7 @@ task t_share_scrub();
   wr(R_BG_BASE + O_QOS_CAP, 0);
   set_caps(112, 64, 32, 32);
   scrub_bg_on(0, 128);
-  for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), 32'(weight[h]));
+  for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), weight[h]);
   for (int h = 0; h < HOSTS; h++) flood(h);
   cycles(5000);
   for (int w = 0; w < windows; w++) begin
@@ -750,7 +750,7 @@ task t_err_route();
 
   p = {pb, 21'(rng.below(1 << 20)) & ~21'h7};
   for (int i = 0; i < 4; i++) begin
-    bit [31:0] pl = p + 32'(4 * i + i / 2);
+    bit [31:0] pl = p + 4 * i + i / 2;
     mark_poison(pl);
     read_line_of(i % 2, pl);
     cycles(40);
@@ -864,8 +864,8 @@ task t_err_overflow();
   p = {pool_of(0, 0), 21'h8000};
 
   // twelve poisoned reads on channel 0, one at a time
-  for (int i = 0; i < 14; i++) mark_poison(p + 32'(8 * i));
-  for (int i = 0; i < 12; i++) read_line_of(0, p + 32'(8 * i));
+  for (int i = 0; i < 14; i++) mark_poison(p + 8 * i);
+  for (int i = 0; i < 12; i++) read_line_of(0, p + 8 * i);
   cycles(200);
   log_head(0, r, d);
   pd_log::check(d[15:12] == ERRLOG_DEPTH && d[31:16] == 12 - ERRLOG_DEPTH,
@@ -889,8 +889,8 @@ task t_err_overflow();
   end
 
   // two more: one fills the freed entry, one overflows
-  read_line_of(0, p + 32'(8 * 12));
-  read_line_of(0, p + 32'(8 * 13));
+  read_line_of(0, p + 8 * 12);
+  read_line_of(0, p + 8 * 13);
   logs_expect(2 * ERRLOG_DEPTH, "after POP and CLEAR_OVF");
   irq_check("two more poisoned reads");
 

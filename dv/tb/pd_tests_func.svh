@@ -363,7 +363,7 @@ task t_csr();
   // identity and status
   rd_check(R_ID, 32'h5044_0001);
   pd_log::check(env.apb.waits == 0, "ID read inserted wait states");
-  rd_check(R_INSTANCE, 32'(seed & 3), 32'h3);
+  rd_check(R_INSTANCE, seed & 3, 32'h3);
   rd_check(R_STATUS, 32'h0F1, 32'hFF7);
 
   // reset values
@@ -726,16 +726,16 @@ task t_same_line();
   std_setup(2);
   for (int round = 0; round < 20; round++) begin
     for (int h = 0; h < HOSTS; h++)
-    for (int c = 0; c < CHANS; c++) begin
-      bit [51:0] a = line_on_chan(h, c);
-      for (int i = 0; i < 6; i++)
-        case (rng.below(3))
-          0: void'(req(h, OP_WR, a, rng.line()));
-          1: void'(req(h, OP_PWR, a, rng.line(), rng.next()));
-          default: void'(req(h, OP_RD, a));
-        endcase
-      void'(req(h, OP_RD, a));
-    end
+      for (int c = 0; c < CHANS; c++) begin
+        bit [51:0] a = line_on_chan(h, c);
+        for (int i = 0; i < 6; i++)
+          case (rng.below(3))
+            0: void'(req(h, OP_WR, a, rng.line()));
+            1: void'(req(h, OP_PWR, a, rng.line(), rng.next()));
+            default: void'(req(h, OP_RD, a));
+          endcase
+        void'(req(h, OP_RD, a));
+      end
     if (round % 5 == 4) drain();
   end
   drain();

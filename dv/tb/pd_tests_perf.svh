@@ -28,7 +28,7 @@ task t_perf_share();
   // the hosts' caps take the whole channel, so the background requester gives up its reset cap
   wr(R_BG_BASE + O_QOS_CAP, 0);
   set_caps(128, 64, 32, 32);
-  for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), 32'(weight[h]));
+  for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), weight[h]);
   for (int h = 0; h < HOSTS; h++) flood(h);
   cycles(5000);
   if (long_cycles > 0) begin

@@ -30,8 +30,8 @@ task guar_qos(bit [31:0] guar_int[2], bit [31:0] guar_lim[2], int weight[4], int
   for (int c = 0; c < CHANS; c++) env.mem[c].latency = 24;
   set_caps(caps[0], caps[1], caps[2], caps[3]);
   wr(R_BG_BASE + O_QOS_CAP, {7'h0, 9'(bg_cap), 7'h0, 9'(bg_cap)});
-  wr(R_BG_BASE + O_QOS_WEIGHT, 32'(bg_weight));
-  for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), 32'(weight[h]));
+  wr(R_BG_BASE + O_QOS_WEIGHT, bg_weight);
+  for (int h = 0; h < HOSTS; h++) wr(hreg(h, O_QOS_WEIGHT), weight[h]);
   for (int h = 0; h < 2; h++) begin
     wr(hreg(h, O_QOS_GUAR_INT), guar_int[h]);
     wr(hreg(h, O_QOS_GUAR_LIM), guar_lim[h]);
@@ -120,11 +120,11 @@ task guar_below_window(int n, int weight[4], real weight_sum, real g, real exces
   perf("guar_below_host2_lines", real'(d[2]), real'(floor_host), d[2] >= floor_host);
 endtask
 
-// The sanitize of pb is watched from the commit: the hosts keep their flood for flood cycles and then
+// The sanitize of pb is watched from the commit: the hosts keep their flood for flood_cycles cycles and then
 // drop to 2% of cycles. At every look the zero writes acknowledged must leave the rest of the block
 // room before the bound at one grant every I cycles. The interval and the bound are those of the
 // registers as written and the longest write latency seen so far.
-task san_bound_watch(bit [10:0] pb, int src, string what, int flood, output longint done_at);
+task san_bound_watch(bit [10:0] pb, int src, string what, int flood_cycles, output longint done_at);
   int looks = 0;
   int checked = 0;
   bit thinned = 0;
@@ -157,7 +157,7 @@ task san_bound_watch(bit [10:0] pb, int src, string what, int flood, output long
       pd_log::ok();
     end
     if (looks % 5 == 0) san_progress();
-    if (!thinned && env.now - rb_p >= flood) begin
+    if (!thinned && env.now - rb_p >= flood_cycles) begin
       thinned = 1;
       $display("[%0d] %s: %0d zero writes acknowledged under the flood", env.now, what, acked);
       pd_log::check(checked >= looks / 2, $sformatf("%s: the bound was known at %0d of %0d looks (%s)", what, checked,

@@ -38,15 +38,15 @@ task wait_san_start(bit [10:0] pb, int n, longint limit = 400000);
   end
 endtask
 
-task release_block(bit [10:0] pb, bit wait_done = 1);
+task release_block(bit [10:0] pb, bit wait_commit = 1);
   int o = int'(env.ref_model.rev_owner[pb]);
   map_cmd(map_word(o, hblk_of(o, pb), pb, MAP_RELEASE));
-  commit(wait_done);
+  commit(wait_commit);
 endtask
 
-task remove_sharer(int h, bit [10:0] pb, bit wait_done = 1);
+task remove_sharer(int h, bit [10:0] pb, bit wait_commit = 1);
   map_cmd(map_word(h, hblk_of(h, pb), pb, MAP_REMOVE_SHARER));
-  commit(wait_done);
+  commit(wait_commit);
 endtask
 
 task check_rev_state(bit [10:0] pb, bit [2:0] st);
@@ -238,7 +238,7 @@ task t_release_inflight();
       // requests of the releasing block while it drains and after
       for (int i = 0; i < 40; i++) begin
         cycles(25);
-        late.push_back(req(0, i % 2 ? OP_RD : OP_WR, a[i % a.size()], rng.line()));
+        late.push_back(req(0, i % 2 != 0 ? OP_RD : OP_WR, a[i % a.size()], rng.line()));
       end
       cycles(20000);
       thin_traffic();
@@ -655,7 +655,7 @@ task t_rcfg_selfcheck();
   // a copy left behind by a sweep
   env.host[1].cache[pd_ref::key_of(c, axi)] = 0;
   check_no_lines(1, pb, "release");
-  void'(env.host[1].cache.delete(pd_ref::key_of(c, axi)));
+  env.host[1].cache.delete(pd_ref::key_of(c, axi));
   pd_log::check_caught(1, "a copy kept after a release");
   pd_log::expecting = 0;
   drain();
@@ -939,8 +939,8 @@ task scrub_errors(bit [10:0] pb, int lines, int interval, output bit [31:0] from
   bit [31:0] pl;
   from = {pb, 21'(rng.below(BLOCK_LINES / 2))};
   pl = from;
-  while (pl < from + 32'(lines)) begin
-    pl += 32'(rng.range(30, 50));
+  while (pl < from + lines) begin
+    pl += rng.range(30, 50);
     if (rng.chance(300)) mark_poison(pl);
     else mark_corr(pl);
   end
@@ -1572,7 +1572,7 @@ endfunction
 // add sharer for SHARE_DONE), or -1 with the reason when the specification gives no figure.
 function longint rb_bound(int src, ref string why, input bit to_sanitize = 0);
   longint x = rb_p + longint'(rb_n) + 1;
-  longint start, found = -1;
+  longint work_start, found = -1;
   bit flip = 0;
   if (src == FM_COMMIT_DONE) return x;
   foreach (rb_cmds[i]) if (rb_cmds[i][30:28] inside {MAP_ADD_SHARER, MAP_REMOVE_SHARER, MAP_RELEASE}) flip = 1;
@@ -1582,8 +1582,8 @@ function longint rb_bound(int src, ref string why, input bit to_sanitize = 0);
       why = "the AXI response of a request of the old epoch is not known";
       return -1;
     end
-    start = (last > x ? last : x) + RB_DRAIN + 1;
-  end else start = x + 1;
+    work_start = (last > x ? last : x) + RB_DRAIN + 1;
+  end else work_start = x + 1;
 
   // the work of each command after the one before it
   foreach (rb_cmds[i]) begin
@@ -1601,7 +1601,7 @@ function longint rb_bound(int src, ref string why, input bit to_sanitize = 0);
       end
       MAP_RELEASE: begin
         s = rb_sweep(pb, 4'hF, why);
-        if (to_sanitize && s_src == src) return s < 0 ? -1 : start + s + RB_WORK;
+        if (to_sanitize && s_src == src) return s < 0 ? -1 : work_start + s + RB_WORK;
         z = rb_sanitize(why);
         work = s < 0 || z < 0 ? -1 : s + z + RB_WORK;
       end
@@ -1612,10 +1612,10 @@ function longint rb_bound(int src, ref string why, input bit to_sanitize = 0);
     endcase
     if (work < 0) return -1;
     if (s_src == src) begin
-      found = start + work;
+      found = work_start + work;
       if (src != FM_SHARE_DONE) return found;
     end
-    start += work + 1;
+    work_start += work + 1;
   end
   if (found < 0) why = "no command of the commit raises it";
   return found;

@@ -370,7 +370,7 @@ task t_sf_poison();
     from = env.host[a].snp_key_log.size();
     w = wr_line(b, k, round[0]);
     wait_done(w);
-    void'(env.mem[k[34]].poison_line.delete(axi[39:6]));
+    env.mem[k[34]].poison_line.delete(axi[39:6]);
     pd_log::check(snoops_of(a, k, from) != 0, $sformatf("round %0d: the reader of a poisoned line was not snooped", round));
     r = rd_line(a, k);
     wait_done(r);
@@ -706,11 +706,11 @@ task t_sf_selfcheck();
   env.host[3].cache[k] = env.ref_model.hist_last(k);
   wait_done(wr_line(2, k));
   pd_log::check_caught(1, "a stale copy at a shared write");
-  void'(env.host[3].cache.delete(k));
+  env.host[3].cache.delete(k);
 
   // host 1 forgets its record, so the write's snoop to it is unexplained
   wait_done(rd_line(1, k));
-  void'(env.host[1].may_rec.delete(k));
+  env.host[1].may_rec.delete(k);
   wait_done(wr_line(2, k));
   pd_log::check_caught(1, "a snoop to a line the host never read");
   pd_log::expecting = 0;

@@ -830,13 +830,13 @@ task t_write_event();
     for (int on = 1; on >= 0; on--) begin
       port = (off + 2 + on) % HOSTS;
       offs[port] = off;
-      wr(R_FM_IRQ_ENABLE, on ? 32'h0 : 32'h1 << FM_PROTO_ERR);
+      wr(R_FM_IRQ_ENABLE, on != 0 ? 32'h0 : 32'h1 << FM_PROTO_ERR);
       rd_check(R_FM_IRQ_STATUS, 0, 32'h3FF);
       fork
         irq_watch(env.now + 20);
-        w1c_round(R_FM_IRQ_ENABLE, on ? 32'h1 << FM_PROTO_ERR : 32'h0, 4'(1 << port), offs, done, sent);
+        w1c_round(R_FM_IRQ_ENABLE, on != 0 ? 32'h1 << FM_PROTO_ERR : 32'h0, 4'(1 << port), offs, done, sent);
       join
-      set = on ? sent[port] >= done + 1 : sent[port] <= done;
+      set = on != 0 ? sent[port] >= done + 1 : sent[port] <= done;
       rd_check(R_FM_IRQ_STATUS, 32'(set) << FM_PROTO_ERR, 32'h3FF);
       pd_log::check(vif.irq_fm == set, $sformatf("irq_fm %0d with PROTO_ERR %0d", vif.irq_fm, set));
       pd_log::check(set == (irq_rise >= 0), $sformatf("irq_fm rose in cycle %0d with PROTO_ERR %0d", irq_rise, set));

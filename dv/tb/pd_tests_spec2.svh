@@ -197,7 +197,7 @@ task cdt_data_rounds(int h, int rounds);
       n++;
       c_wd = int'(vif.pd_cdt_wd[h*2+:2]);
       if (c_wd != 0 && hp.wd_cdt == c_wd && hp.req_cdt > 0) begin
-        used.push_back(cdt_send(h, r % 2 ? OP_PWR : OP_WR, env.gen[h].lines[r%64], 1, 1));
+        used.push_back(cdt_send(h, r % 2 != 0 ? OP_PWR : OP_WR, env.gen[h].lines[r%64], 1, 1));
         uses++;
         break;
       end

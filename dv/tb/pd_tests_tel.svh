@@ -237,7 +237,7 @@ function void tel_check_snapshot(longint d, longint got[HOSTS][TC_N], bit exact_
     longint lines, sum, mx, span;
     for (int i = 0; i <= TC_LINES; i++) tel_cum[h][i] += got[h][i];
     for (int i = TC_ERR; i <= TC_LINES; i++)
-    tel_check_cnt(h, i, tel_cum[h][i], tel.total_at(h, i, at), tel.total_at(h, i, at), "since reset");
+      tel_check_cnt(h, i, tel_cum[h][i], tel.total_at(h, i, at), tel.total_at(h, i, at), "since reset");
     for (int i = TC_RD; i <= TC_PWR; i++) begin
       longint up = tel.total_at(h, i, at - TEL_LAUNCH);
       longint low = exact_launch || at_rest ? up : tel.total_at(h, i, at - TEL_LAUNCH - TEL_QUEUE_WAIT);
@@ -316,8 +316,8 @@ task tel_check_hot();
       for (int i = 0; i < TEL_HOT; i++) begin
         if (!valid[i]) continue;
         for (int j = 0; j < i; j++)
-        pd_log::check(!valid[j] || page[j] != page[i], $sformatf("channel %0d hot list holds page %h twice", c, page[i]
-                      ));
+          pd_log::check(!valid[j] || page[j] != page[i],
+                        $sformatf("channel %0d hot list holds page %h twice", c, page[i]));
         tel.sketch.bounds(c, page[i], l, h);
         if (tel.sketch.counts_valid)
           pd_log::check(est[i] >= tel.thr && est[i] <= h, $sformatf(
@@ -353,10 +353,10 @@ endtask
 // before it, or -1
 function longint tel_op_start();
   for (int i = tel.cmd_cycle.size() - 1; i >= 0; i--)
-  if (tel.cmd_bits[i][2:1] != 0) begin
-    if (tel.decay_int != 0 || tel.decay_int_cycle >= tel.cmd_cycle[i] - 2) return -1;
-    return tel.cmd_cycle[i];
-  end
+    if (tel.cmd_bits[i][2:1] != 0) begin
+      if (tel.decay_int != 0 || tel.decay_int_cycle >= tel.cmd_cycle[i] - 2) return -1;
+      return tel.cmd_cycle[i];
+    end
   return -1;
 endfunction
 
@@ -365,10 +365,10 @@ function longint tel_walk_fall(longint s);
   longint last = s + TEL_WALK;
   int q = 0;
   foreach (tel_est_took[i])
-  if (tel_est_took[i] > s && tel_est_took[i] <= last) begin
-    q++;
-    last++;
-  end
+    if (tel_est_took[i] > s && tel_est_took[i] <= last) begin
+      q++;
+      last++;
+    end
   return last + TEL_BUSY_TAIL;
 endfunction
 
@@ -651,7 +651,7 @@ task t_tel_saturate();
   tel_start();
   std_setup(2);
   backpressure(0, 0);
-  for (int c = 0; c < CHANS; c++) env.mem[c].latency = 16;
+  for (int m = 0; m < CHANS; m++) env.mem[m].latency = 16;
   wr(R_BG_BASE + O_QOS_CAP, 32'h0);
   set_caps(192, 16, 16, 16);
   a = env.gen[0].pick_addr();
