@@ -111,17 +111,18 @@ task hold_reads(int n);
   cycles(20);
 endtask
 
-// host 0 holds n reads at the block and takes their completions one at a time
-task load_steps(bit [8:0] t1, bit [8:0] t2, bit [8:0] t3, int n);
+// the n reads that host 0 holds at the block complete one at a time, and each completion sees the
+// count before it leaves, n down to 1
+task release_in_steps(int n, string shown, string where, bit every_level = 0);
   pd_host hp = env.host[0];
   int checks, exact, wait_n;
   int expect_seen[4] = '{0, 0, 0, 0};
   int prior[4];
-  wr(hreg(0, O_QOS_LOAD_THR), {3'h0, t3, 1'b0, t2, 1'b0, t1});
-  hold_reads(n);
-
-  // each completion sees the count before it leaves, n down to 1
   for (int k = n; k >= 1; k--) expect_seen[env.load_level(0, k)]++;
+  if (every_level)
+    for (int v = 0; v < 4; v++)
+      pd_log::check(expect_seen[v] != 0, $sformatf("the model's reset thresholds give no completion at load %0d", v));
+
   prior = env.load_seen[0];
   checks = env.load_checks[0];
   exact = env.load_exact[0];
@@ -133,15 +134,24 @@ task load_steps(bit [8:0] t1, bit [8:0] t2, bit [8:0] t3, int n);
     wait_n += 10;
   end
   hp.dc_period = 0;
-  $display("thresholds %0d %0d %0d, %0d reads: loads %0d %0d %0d %0d, expected %0d %0d %0d %0d", t1, t2, t3, n,
+
+  $display("%s: loads %0d %0d %0d %0d, expected %0d %0d %0d %0d", shown,
            env.load_seen[0][0] - prior[0], env.load_seen[0][1] - prior[1], env.load_seen[0][2] - prior[2],
            env.load_seen[0][3] - prior[3], expect_seen[0], expect_seen[1], expect_seen[2], expect_seen[3]);
   for (int v = 0; v < 4; v++)
     pd_log::check(env.load_seen[0][v] - prior[v] == expect_seen[v],
-                  $sformatf("thresholds %0d %0d %0d: %0d completions with load %0d, expected %0d", t1, t2, t3,
-                            env.load_seen[0][v] - prior[v], v, expect_seen[v]));
+                  $sformatf("%s%0d completions with load %0d, expected %0d", where, env.load_seen[0][v] - prior[v], v,
+                            expect_seen[v]));
   pd_log::check(env.load_checks[0] - checks == n && env.load_exact[0] - exact == n,
                 "load indicator checks were not exact for every completion");
+endtask
+
+// host 0 holds n reads at the block and takes their completions one at a time
+task load_steps(bit [8:0] t1, bit [8:0] t2, bit [8:0] t3, int n);
+  wr(hreg(0, O_QOS_LOAD_THR), {3'h0, t3, 1'b0, t2, 1'b0, t1});
+  hold_reads(n);
+  release_in_steps(n, $sformatf("thresholds %0d %0d %0d, %0d reads", t1, t2, t3, n),
+                   $sformatf("thresholds %0d %0d %0d: ", t1, t2, t3));
 endtask
 
 // completions back to back while the count falls; each must see the count three cycles before it

@@ -809,7 +809,6 @@ endtask
 task t_load_reset();
   pd_host hp = env.host[0];
   int n = 2 * QOS_CAP_RESET;
-  int expect_seen[4] = '{0, 0, 0, 0};
   int prior[4];
   int checks, exact, wait_n;
   start();
@@ -817,30 +816,9 @@ task t_load_reset();
   env.gen[0].set_pm = 0;
   for (int h = 0; h < HOSTS; h++) rd_check(hreg(h, O_QOS_LOAD_THR), QOS_LOAD_THR_RESET);
 
-  // one completion at a time, each seeing the count before it leaves, n down to 1
+  // one completion at a time
   hold_reads(n);
-  for (int k = n; k >= 1; k--) expect_seen[env.load_level(0, k)]++;
-  for (int v = 0; v < 4; v++)
-    pd_log::check(expect_seen[v] != 0, $sformatf("the model's reset thresholds give no completion at load %0d", v));
-  prior = env.load_seen[0];
-  checks = env.load_checks[0];
-  exact = env.load_exact[0];
-  hp.dc_period = 12;
-  hp.hold_dc = 0;
-  wait_n = 0;
-  while (hp.outst.num() != 0 && wait_n < 20 * n + 2000) begin
-    cycles(10);
-    wait_n += 10;
-  end
-  hp.dc_period = 0;
-  $display("%0d reads released one at a time: loads %0d %0d %0d %0d, expected %0d %0d %0d %0d", n,
-           env.load_seen[0][0] - prior[0], env.load_seen[0][1] - prior[1], env.load_seen[0][2] - prior[2],
-           env.load_seen[0][3] - prior[3], expect_seen[0], expect_seen[1], expect_seen[2], expect_seen[3]);
-  for (int v = 0; v < 4; v++)
-    pd_log::check(env.load_seen[0][v] - prior[v] == expect_seen[v], $sformatf(
-                  "%0d completions with load %0d, expected %0d", env.load_seen[0][v] - prior[v], v, expect_seen[v]));
-  pd_log::check(env.load_checks[0] - checks == n && env.load_exact[0] - exact == n,
-                "load indicator checks were not exact for every completion");
+  release_in_steps(n, $sformatf("%0d reads released one at a time", n), "", 1);
 
   // back to back while the count falls, each against the count exactly three cycles before it
   env.load_late_min = 3;
