@@ -59,7 +59,7 @@ module tb_pd_haz;
       end
     endfunction
 
-    function automatic void grant(desc_t desc, longint cycle);
+    function automatic void grant(desc_t desc, longint now);
       int seq = seq_of(desc);
       request_t req;
       req.desc = desc;
@@ -68,7 +68,7 @@ module tb_pd_haz;
       req.retired = 0;
       req.written_back = 0;
       req.hidx = -1;
-      req.grant_cycle = cycle;
+      req.grant_cycle = now;
       req.issue_cycle = -1;
       req.wb_issue_cycle = -1;
       req.retire_cycle = -1;
@@ -78,7 +78,7 @@ module tb_pd_haz;
       live++;
     endfunction
 
-    function automatic void issue(desc_t desc, int hidx, longint cycle);
+    function automatic void issue(desc_t desc, int hidx, longint now);
       int seq = seq_of(desc);
       line_t line = desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
       bit ok;
@@ -95,15 +95,15 @@ module tb_pd_haz;
             seq,
             line,
             hidx,
-            cycle
+            now
             ));
       requests[seq].issued = 1;
       requests[seq].hidx = hidx;
-      requests[seq].issue_cycle = cycle;
+      requests[seq].issue_cycle = now;
       entry_owner[hidx] = seq;
     endfunction
 
-    function automatic void issue_wb(desc_t desc, int hidx, longint cycle);
+    function automatic void issue_wb(desc_t desc, int hidx, longint now);
       int seq = seq_of(desc);
       desc_t read_desc;
       bit ok;
@@ -119,12 +119,12 @@ module tb_pd_haz;
       ok = ok && requests[seq].hidx == hidx && entry_owner.exists(hidx) && entry_owner[hidx] == seq;
       ok = ok && line_queue[requests[seq].line][0] == seq;
       check(ok, $sformatf(
-            "write-back of %0d entry %0d at cycle %0d not on its read's entry", seq, hidx, cycle));
+            "write-back of %0d entry %0d at cycle %0d not on its read's entry", seq, hidx, now));
       requests[seq].written_back   = 1;
-      requests[seq].wb_issue_cycle = cycle;
+      requests[seq].wb_issue_cycle = now;
     endfunction
 
-    function automatic void retire(int hidx, longint cycle);
+    function automatic void retire(int hidx, longint now);
       int seq;
       line_t line;
       if (!entry_owner.exists(hidx)) begin
@@ -138,7 +138,7 @@ module tb_pd_haz;
       void'(line_queue[line].pop_front());
       if (line_queue[line].size() == 0) line_queue.delete(line);
       requests[seq].retired = 1;
-      requests[seq].retire_cycle = cycle;
+      requests[seq].retire_cycle = now;
       live--;
     endfunction
   endclass
@@ -451,7 +451,7 @@ module tb_pd_haz;
     desc_t desc;
     while (!may_grant()) tick();
     seq = next_seq++;
-    desc = {$urandom, $urandom, $urandom};
+    desc = desc_t'({$urandom, $urandom, $urandom});
     desc[PD_LD_RID_LSB+:PD_RID_W] = seq[PD_RID_W-1:0];
     desc[PD_LD_SLOT_LSB+:9] = seq[PD_RID_W+:9];
     desc[PD_LD_OP_LSB+:3] = op;
@@ -641,7 +641,7 @@ module tb_pd_haz;
     int late = 0;
     int stops = stop_cycles;
     line_t base = random_line();
-    line_t other = {random_line() >> 8, 8'h00};
+    line_t other = line_t'({random_line() >> 8, 8'h00});
     longint pass_cycles;
     delay_min = 100;
     delay_max = 120;
@@ -913,7 +913,7 @@ module tb_pd_haz;
     delay_min   = min_delay;
     delay_max   = max_delay;
     sf_stop_pct = stop_pct;
-    full_slack  = $urandom_range(1);
+    full_slack  = 1'($urandom_range(1));
     for (int i = 0; i < cycles; i++) begin
       if ($urandom_range(99) < grant_pct && may_grant()) begin
         pick = $urandom_range(99);

@@ -571,7 +571,7 @@ module tb_pd_mem;
       axi_rvalid <= 1'b0;
       found = -1;
       foreach (r_pend[i])
-      if (found < 0 && r_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
+        if (found < 0 && r_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
       if ($urandom_range(99) < inj_rate) begin
         inject_r();
       end else if (found >= 0) begin
@@ -587,7 +587,7 @@ module tb_pd_mem;
       axi_bvalid <= 1'b0;
       found = -1;
       foreach (b_pend[i])
-      if (found < 0 && b_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
+        if (found < 0 && b_pend[i].due <= cycle && $urandom_range(3) != 0) found = i;
       if ($urandom_range(99) < inj_rate) begin
         inject_b();
       end else if (found >= 0) begin

@@ -194,11 +194,11 @@ module tb_pd_qos;
       return -1;
     endfunction
 
-    function int outstanding();
+    function int pending();
       int n = 0;
       for (int r = 0; r < REQS; r++)
-      for (int c = 0; c < 2; c++)
-      n += pass_due[r][c].size() + rd_due[r][c].size() + wr_due[r][c].size();
+        for (int c = 0; c < 2; c++)
+          n += pass_due[r][c].size() + rd_due[r][c].size() + wr_due[r][c].size();
       return n;
     endfunction
   endclass
@@ -462,7 +462,7 @@ module tb_pd_qos;
         int allowed = allowed_grants(r, now);
         int got = 0;
         for (int c = 0; c < 2; c++)
-        if (qos_gnt_vld[c] && qos_gnt_desc[c*LDW+PD_LD_SRC_LSB+:3] == 3'(r)) got++;
+          if (qos_gnt_vld[c] && qos_gnt_desc[c*LDW+PD_LD_SRC_LSB+:3] == 3'(r)) got++;
         greedy_cycles++;
         if (got != allowed)
           error($sformatf("requester %0d granted %0d, regulators allow %0d", r, got, allowed));
@@ -661,7 +661,7 @@ module tb_pd_qos;
       end
     end
     drive_config();
-    while ((queued() > 0 || lanes.outstanding() > 0) && waited < 20000) begin
+    while ((queued() > 0 || lanes.pending() > 0) && waited < 20000) begin
       step(1);
       waited++;
     end
@@ -669,15 +669,15 @@ module tb_pd_qos;
     if (queued() > 0) begin
       error($sformatf("%0d requests never granted", queued()));
       for (int r = 0; r < REQS; r++)
-      for (int c = 0; c < 2; c++)
-      if (expect_seq[r][c].size() > 0)
-        $display(
-            "  requester %0d lane %0d: %0d left, first %0d",
-            r,
-            c,
-            expect_seq[r][c].size(),
-            expect_seq[r][c][0]
-        );
+        for (int c = 0; c < 2; c++)
+          if (expect_seq[r][c].size() > 0)
+            $display(
+                "  requester %0d lane %0d: %0d left, first %0d",
+                r,
+                c,
+                expect_seq[r][c].size(),
+                expect_seq[r][c][0]
+            );
       $display("  buffer 0: ucnt %0d/%0d occ %0d/%0d fill %b/%b rd %0d/%0d",
                u_dut.g_req[0].u_buf.ucnt_q[0], u_dut.g_req[0].u_buf.ucnt_q[1],
                u_dut.g_req[0].u_buf.occ_q[0], u_dut.g_req[0].u_buf.occ_q[1],
@@ -686,7 +686,7 @@ module tb_pd_qos;
       $display("  elig %b head %b cap %b park %b", u_dut.elig, u_dut.head_rdy, u_dut.cap_below,
                u_dut.park_below);
     end
-    if (lanes.outstanding() > 0) error("returns still pending after drain");
+    if (lanes.pending() > 0) error("returns still pending after drain");
     for (int r = 0; r < REQS; r++) begin
       if (sent[r] != popped[r])
         error($sformatf("requester %0d: %0d sent, %0d popped", r, sent[r], popped[r]));
@@ -1147,16 +1147,16 @@ module tb_pd_qos;
     for (int h = 0; h < HOSTS; h++) source(h, 1000, 0, 500);
     step(6000);
     for (int h = 1; h < HOSTS; h++)
-    for (int k = 0; k < 2; k++) begin
-      bit used;
-      used = (k == 0) ? cfg.peak_int[h] != 0 : cfg.sust_int[h] != 0;
-      $display("  host %0d %s: reported %0d cycles, model %0d settled cycles", h,
-               (k == 0) ? "peak" : "sustained", held_seen[h][k], held_expected[h][k]);
-      if (used && held_expected[h][k] < 1000)
-        error($sformatf("host %0d: too few held cycles to compare", h));
-      if (!used && held_seen[h][k] != 0)
-        error($sformatf("host %0d: hold reported for a regulator that is off", h));
-    end
+      for (int k = 0; k < 2; k++) begin
+        bit used;
+        used = (k == 0) ? cfg.peak_int[h] != 0 : cfg.sust_int[h] != 0;
+        $display("  host %0d %s: reported %0d cycles, model %0d settled cycles", h,
+                 (k == 0) ? "peak" : "sustained", held_seen[h][k], held_expected[h][k]);
+        if (used && held_expected[h][k] < 1000)
+          error($sformatf("host %0d: too few held cycles to compare", h));
+        if (!used && held_seen[h][k] != 0)
+          error($sformatf("host %0d: hold reported for a regulator that is off", h));
+      end
     $display("  host 0 (cap 1): reported %0d cycles, model %0d settled cycles", held_seen[0][0],
              held_expected[0][0]);
     end_case();

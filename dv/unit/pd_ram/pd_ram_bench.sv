@@ -121,7 +121,7 @@ module pd_ram_bench #(
     raddr = '0;
     wdata = '0;
     #1;
-    state = 32'(seed) * 32'h9E3779B1 ^ 32'(SALT) * 32'h85EBCA6B;
+    state = seed * 32'h9E3779B1 ^ SALT * 32'h85EBCA6B;
     if (state == 0) state = 32'h1;
 
     // fill every word, the two-port RAM reading behind the writes
