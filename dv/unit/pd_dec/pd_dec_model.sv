@@ -40,7 +40,7 @@ package pd_dec_model_pkg;
 
     function void shuffle(ref int unsigned list[$]);
       for (int i = list.size() - 1; i > 0; i--) begin
-        int unsigned k = below(i + 1);
+        int unsigned k = 32'(below(i + 1));
         int unsigned t = list[i];
         list[i] = list[k];
         list[k] = t;
@@ -147,9 +147,9 @@ package pd_dec_model_pkg;
 
     // fields that a commit would accept, for a disabled decoder too
     function void scramble(pd_rng rng);
-      ways_code = rng.below(7);
-      gran_code = rng.below(7);
-      pos = rng.below(ways());
+      ways_code = 32'(rng.below(7));
+      gran_code = 32'(rng.below(7));
+      pos = 32'(rng.below(ways()));
       size = rng.span(1, 64);
       base = rng.below(HpaUnits - size * ways());
       dpa_base = rng.below(PoolUnits - size);
@@ -238,11 +238,11 @@ package pd_dec_model_pkg;
         pd_decoder dj = dec[order[j]];
         longint unsigned room = dpa_slack - (count - 1 - j);
         dj.en = 1;
-        dj.ways_code = rng.below(7);
-        dj.gran_code = rng.below(7);
+        dj.ways_code = 32'(rng.below(7));
+        dj.gran_code = 32'(rng.below(7));
         if (j == 0 && ways_code >= 0) dj.ways_code = ways_code;
         if (j == 0 && gran_code >= 0) dj.gran_code = gran_code;
-        dj.pos = rng.below(dj.ways());
+        dj.pos = 32'(rng.below(dj.ways()));
         if (j == 0 && pos >= 0) dj.pos = pos;
         if (j == 0 && size > 0) dj.size = size;
         else if (fill_pool && j == count - 1) dj.size = rng.span((room + 1) / 2, room);

@@ -171,7 +171,7 @@ module tb_pd_dec;
     @(posedge clk);
     load(addr);
     if (rng.chance(20)) begin
-      int unsigned gap = 1 + rng.below(2);
+      int unsigned gap = 32'(1 + rng.below(2));
       repeat (gap) begin
         @(posedge clk);
         hin_req_vld  <= 1'b0;
@@ -278,7 +278,7 @@ module tb_pd_dec;
         for (int p = 0; p < int'(ways_of(w)); p++) begin
           pd_host_cfg cfg = new();
           int unsigned d = cfg.build(
-              rng, 1 + rng.below(4), rng.chance(20), rng.chance(20), w, g, p, rng.chance(50) ? 0 : 1
+              rng, 32'(1 + rng.below(4)), rng.chance(20), rng.chance(20), w, g, p, rng.chance(50) ? 0 : 1
           );
           commit(cfg);
           send_boundaries(cfg.dec[d]);
@@ -304,7 +304,7 @@ module tb_pd_dec;
   task automatic random_configs(int unsigned count);
     repeat (count) begin
       pd_host_cfg cfg = new();
-      void'(cfg.build(rng, 1 + rng.below(4), rng.chance(15), rng.chance(15)));
+      void'(cfg.build(rng, 32'(1 + rng.below(4)), rng.chance(15), rng.chance(15)));
       commit(cfg);
       random_traffic(cfg, 100);
     end
@@ -325,7 +325,7 @@ module tb_pd_dec;
     #3;
     rst_n = 1'b1;
     hin_req_vld = 1'b1;
-    hin_req_line = pick_addr(cfg) >> 6;
+    hin_req_line = 46'(pick_addr(cfg) >> 6);
     @(posedge clk);
     hin_req_vld <= 1'b0;
     random_traffic(cfg, 30);

@@ -178,7 +178,7 @@ module tb_pd_dec_rev;
   // mostly inside a decoder, sometimes just outside, sometimes anywhere in dpa space
   task automatic send_random(int unsigned count);
     repeat (count) begin
-      int unsigned host = rng.below(Hosts);
+      int unsigned host = 32'(rng.below(Hosts));
       pd_host_cfg cfg = cur_cfg[host];
       pd_decoder dd = cfg.dec[cfg.pick_enabled(rng)];
       longint unsigned g = dd.gran();
@@ -233,9 +233,7 @@ module tb_pd_dec_rev;
             next_cfg[h] = new();
             d[h] = next_cfg[h].build(
                 rng,
-                1 + rng.below(
-                    4
-                ),
+                32'(1 + rng.below(4)),
                 rng.chance(
                     20
                 ),
@@ -277,7 +275,7 @@ module tb_pd_dec_rev;
     repeat (count) begin
       for (int h = 0; h < Hosts; h++) begin
         next_cfg[h] = new();
-        void'(next_cfg[h].build(rng, 1 + rng.below(4), rng.chance(15), rng.chance(15)));
+        void'(next_cfg[h].build(rng, 32'(1 + rng.below(4)), rng.chance(15), rng.chance(15)));
       end
       commit();
       send_random(100);
@@ -288,7 +286,7 @@ module tb_pd_dec_rev;
     random_configs(1);
     send_random(20);
     @(posedge clk);
-    load(rng.below(Hosts), rng.below(PoolTop / Line) * Line);
+    load(32'(rng.below(Hosts)), rng.below(PoolTop / Line) * Line);
     #3;
     rst_n = 1'b0;
     sf_xlt_vld = 1'b0;
@@ -314,7 +312,7 @@ module tb_pd_dec_rev;
       end
     end
     for (int h = 0; h < Hosts; h++)
-    tally.check(host_hit_count[h] > 0, $sformatf("no hit on host %0d", h));
+      tally.check(host_hit_count[h] > 0, $sformatf("no hit on host %0d", h));
     tally.check(miss_count > 0, "no miss");
     tally.check(top_hit_count > 0, "no hit in the top 256 MB of the host space");
     tally.check(pool_top_hit_count > 0, "no hit in the top 256 MB of the pool");
