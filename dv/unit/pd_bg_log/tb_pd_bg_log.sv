@@ -268,7 +268,7 @@ module tb_pd_bg_log;
     // verilator no_inline_task
     logic [52:0] e;
     int pick = $urandom_range(0, 99);
-    e = {$urandom, $urandom};
+    e = 53'({$urandom, $urandom});
     if (pick < 40) e[2:0] = PD_BLK_OWNED;
     else if (pick < 75) e[2:0] = PD_BLK_SHARED;
     else e[2:0] = 3'($urandom_range(0, 7));
@@ -425,7 +425,7 @@ module tb_pd_bg_log;
     logic [10:0] rid;
     bit scrub = $urandom_range(0, 2) == 0;
     bit poison = 0;
-    bit corr = $urandom_range(0, 1);
+    bit corr = 1'($urandom_range(0, 1));
     bit logged = can_log() && $urandom_range(0, 99) < err_rate;
     logic [2:0] kind;
     if (!noise_only && fm_only_src == c && $urandom_range(0, 99) < proto_rate) begin
@@ -435,7 +435,7 @@ module tb_pd_bg_log;
     if (scrub) rid = {PD_SRC_BG, 1'b1, 4'd0, 3'($urandom)};
     else rid = {1'b0, 2'($urandom), 8'($urandom)};
     if (logged) begin
-      poison = scrub ? $urandom_range(0, 1) : 1'b1;
+      poison = scrub ? 1'($urandom_range(0, 1)) : 1'b1;
       if (scrub && !poison) corr = 1;
       kind = !scrub ? KIND_READ_POISON : poison ? KIND_SCRUB_UNCORR : KIND_SCRUB_CORR;
       void'(add_event(c, kind, {1'b0, rid[10:8]}, c, cline));
@@ -655,7 +655,7 @@ module tb_pd_bg_log;
 
       // reverse data two cycles after the grant, other traffic on the bus otherwise
       if (rev_pending) map_rev_rdata <= rev_table[rev_pending_addr];
-      else map_rev_rdata <= {$urandom, $urandom};
+      else map_rev_rdata <= 53'({$urandom, $urandom});
       rev_pending = log_rev_req && log_rev_gnt;
       rev_pending_addr = log_rev_addr;
       gnt_allow <= !stall && $urandom_range(0, 99) >= refuse_rate;
@@ -778,16 +778,16 @@ module tb_pd_bg_log;
         addr = log_base($urandom_range(0, 4)) + 8'hC;
       end
       2: begin
-        we   = $urandom_range(0, 1);
+        we   = 1'($urandom_range(0, 1));
         addr = log_base($urandom_range(0, 4)) + 8'($urandom_range(1, 15));
         if (addr[1:0] == 2'b00) addr[0] = 1'b1;
       end
       3: begin
-        we   = $urandom_range(0, 1);
+        we   = 1'($urandom_range(0, 1));
         addr = {2'($urandom), 4'($urandom), 2'b00} & 8'h3C;
       end
       default: begin
-        we   = $urandom_range(0, 1);
+        we   = 1'($urandom_range(0, 1));
         addr = 8'h90 + 8'(4 * $urandom_range(0, 27));
       end
     endcase
@@ -804,7 +804,7 @@ module tb_pd_bg_log;
     bit err;
     int l = $urandom_range(0, 4);
     int index = $urandom_range(0, 2);
-    logic [31:0] action = 32'($urandom_range(1, 3)) | (32'($urandom) & 32'hFFFF_FFFC);
+    logic [31:0] action = $urandom_range(1, 3) | ($urandom & 32'hFFFF_FFFC);
     if (pops && l != LOG_FM && $urandom_range(0, 1) == 0) begin
       if (action[1] && $urandom_range(0, 3) != 0) action[1] = 1'b0;
       reg_access(1, log_base(l) + 8'hC, action, 4'($urandom), d, err);
@@ -932,7 +932,7 @@ module tb_pd_bg_log;
     reg_access(0, base + 8'h8, 0, 4'hF, hi, err);
     check(lo == 0 && hi == 0, $sformatf("empty log %0d address 0x%08x_%08x", l, hi, lo));
     if (clear_ovf) begin
-      reg_access(1, base + 8'hC, 32'h2 | 32'($urandom) & 32'hFFFF_FFFC, 4'h1, d, err);
+      reg_access(1, base + 8'hC, 32'h2 | $urandom & 32'hFFFF_FFFC, 4'h1, d, err);
       if (l == LOG_FM) ovf_model[l] = 0;
       reg_access(0, base, 0, 4'hF, d, err);
       check(d == 32'd0, $sformatf("log %0d head 0x%08x after CLEAR_OVF", l, d));
@@ -1230,7 +1230,7 @@ module tb_pd_bg_log;
 
     // sparse events: nothing lost, few reports, every routing seen alone
     for (int i = 0; i < 6; i++) begin
-      burst($sformatf("sparse %0d", i), 400, 2, 30, 20, 0, i % 2, i >= 3);
+      burst($sformatf("sparse %0d", i), 400, 2, 30, 20, 0, 1'(i % 2), i >= 3);
     end
 
     // noise only: returns that are not errors are never logged
@@ -1240,21 +1240,21 @@ module tb_pd_bg_log;
 
     // bursts that overflow the queues and the logs, with grant refusals and stalls
     for (int i = 0; i < 8; i++) begin
-      burst($sformatf("flood %0d", i), 300 + 100 * i, 60, 50, 10 * i, i >= 3, i % 3 == 2, i % 2);
+      burst($sformatf("flood %0d", i), 300 + 100 * i, 60, 50, 10 * i, i >= 3, i % 3 == 2, 1'(i % 2));
     end
 
     // beats dropped by pd_mem: fabric manager only, with no address, alone and
     // among line events and time-outs
     for (int i = 0; i < 4; i++) begin
       proto_rate = 40;
-      burst($sformatf("dropped beats sparse %0d", i), 400, 2, 30, 20, 0, i % 2, i >= 2);
+      burst($sformatf("dropped beats sparse %0d", i), 400, 2, 30, 20, 0, 1'(i % 2), i >= 2);
     end
     proto_rate = 100;
     burst("dropped beats only", 600, 2, 0, 0, 0, 0, 0);
     for (int i = 0; i < 4; i++) begin
       proto_rate = 30;
-      burst($sformatf("dropped beats flood %0d", i), 400 + 100 * i, 60, 50, 20 * i, i >= 2, i % 2,
-            i % 2);
+      burst($sformatf("dropped beats flood %0d", i), 400 + 100 * i, 60, 50, 20 * i, i >= 2, 1'(i % 2),
+            1'(i % 2));
     end
     proto_rate = 100;
     burst("dropped beats only flood", 800, 60, 0, 0, 0, 1, 0);

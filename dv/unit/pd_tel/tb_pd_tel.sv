@@ -264,15 +264,15 @@ module tb_pd_tel;
     else exact[c][page] = 1;
     if (thresh_m == 0 || est < thresh_m) return;
     for (int i = 0; i < HOT; i++)
-    if (hot[c][i].vld && hot[c][i].page == page) begin
-      hot[c][i].est = est;
-      return;
-    end
+      if (hot[c][i].vld && hot[c][i].page == page) begin
+        hot[c][i].est = est;
+        return;
+      end
     for (int i = 0; i < HOT; i++)
-    if (!hot[c][i].vld) begin
-      hot[c][i] = '{1, page, est};
-      return;
-    end
+      if (!hot[c][i].vld) begin
+        hot[c][i] = '{1, page, est};
+        return;
+      end
     victim = 0;
     for (int i = 1; i < HOT; i++) if (hot[c][i].est < hot[c][victim].est) victim = i;
     if (est > hot[c][victim].est) hot[c][victim] = '{1, page, est};
@@ -281,7 +281,7 @@ module tb_pd_tel;
   function automatic void model_op(bit halve);
     for (int c = 0; c < C; c++) begin
       for (int r = 0; r < ROWS; r++)
-      for (int i = 0; i < CNTS; i++) cm[c][r][i] = halve ? cm[c][r][i] / 2 : 0;
+        for (int i = 0; i < CNTS; i++) cm[c][r][i] = halve ? cm[c][r][i] / 2 : 0;
       for (int i = 0; i < HOT; i++) begin
         if (halve) hot[c][i].est = hot[c][i].est / 2;
         else hot[c][i].vld = 0;
@@ -326,9 +326,9 @@ module tb_pd_tel;
     // per-host events, then the snapshot that closes at this cycle
     for (int h = 0; h < H; h++) begin
       for (int e = 0; e < 8; e++)
-      if (hev[k][h][e]) begin
-        if (acc[h][e] < 64'hFFFF_FFFF) acc[h][e]++;
-      end
+        if (hev[k][h][e]) begin
+          if (acc[h][e] < 64'hFFFF_FFFF) acc[h][e]++;
+        end
       if (hev[k][h][EV_LINES]) begin
         acc[h][8] = (acc[h][8] + hlat[k][h]) % SUM_MOD;
         if (hlat[k][h] > acc[h][10]) acc[h][10] = hlat[k][h];
@@ -355,13 +355,13 @@ module tb_pd_tel;
           "CM_BUSY %0d at cycle %0d, model %0d", busy_dut[k], t, busy_t));
     if (walking) begin
       for (int c = 0; c < C; c++)
-      if (walked[c] < WALK_WORDS) begin
-        if (q_inj[k][c]) walk_queries[c]++;
-        else begin
-          walked[c]++;
-          if (walked[c] == WALK_WORDS) last_slot[c] = t;
+        if (walked[c] < WALK_WORDS) begin
+          if (q_inj[k][c]) walk_queries[c]++;
+          else begin
+            walked[c]++;
+            if (walked[c] == WALK_WORDS) last_slot[c] = t;
+          end
         end
-      end
       if (!busy_t) begin
         // the bound of the specification: S + 132 + q
         int q = (walk_queries[0] > walk_queries[1]) ? walk_queries[0] : walk_queries[1];
@@ -516,7 +516,7 @@ module tb_pd_tel;
       host_dc_poison[h] = 1'($urandom());
       host_ndc_status[h*2+:2] = 2'($urandom());
     end
-    sf_iss_desc = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    sf_iss_desc = (C*70)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
     for (int h = 0; h < H; h++) begin
       hev[k][h] = 0;
       // port resets come and go, and a completion during one reaches no host
@@ -575,7 +575,7 @@ module tb_pd_tel;
       end
       // frees of indexes that end without a data completion
       for (int i = 0; i < 256; i++)
-      if (busy_idx[h][i] && free_at[h][i] == cycle) busy_idx[h][i] = 0;
+        if (busy_idx[h][i] && free_at[h][i] == cycle) busy_idx[h][i] = 0;
       // select a data completion for next cycle
       if (rd_out[h].size() > 0 && $urandom_range(99) < dc_rate) begin
         int n = $urandom_range(rd_out[h].size() - 1);
@@ -862,7 +862,7 @@ module tb_pd_tel;
         rd(A_HOT + 10'(c * 32 + i * 8), pg);
         rd(A_HOT + 10'(c * 32 + i * 8 + 4), es);
         if (hot[c][i].vld)
-          check(pg == {1'b1, 6'd0, 25'(hot[c][i].page)} && es == 32'(hot[c][i].est), $sformatf(
+          check(pg == {1'b1, 6'd0, 25'(hot[c][i].page)} && es == hot[c][i].est, $sformatf(
                 "%s: hot ch%0d entry %0d reads %h %0d, model %h %0d",
                 phase,
                 c,
@@ -883,7 +883,7 @@ module tb_pd_tel;
   task automatic random_queries(int n);
     for (int q = 0; q < n; q++) begin
       int c = $urandom_range(C - 1);
-      int p = ($urandom_range(1)) ? hot_pages[$urandom_range(7)] : pick_page(c);
+      int p = ($urandom_range(1) != 0) ? hot_pages[$urandom_range(7)] : pick_page(c);
       query(c, p);
       run($urandom_range(0, 20));
     end
@@ -933,7 +933,7 @@ module tb_pd_tel;
   endfunction
 
   int seed;
-  bit [31:0] data;
+  bit [31:0] read_data;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1017,19 +1017,19 @@ module tb_pd_tel;
     quiet_check("after reset");
 
     // registers
-    rd(A_CMD, data, 1);
+    rd(A_CMD, read_data, 1);
     wr(A_STATUS, 1, 1);
     wr(A_EST, 1, 1);
-    rd(10'h018, data, 1);
-    rd(A_HOST + 10'h02C, data, 1);
-    rd(A_HOST + 10'h0EC, data, 1);
-    rd(A_HOT + 10'h040, data, 1);
-    rd(10'h300, data, 1);
-    rd(10'h3FC, data, 1);
+    rd(10'h018, read_data, 1);
+    rd(A_HOST + 10'h02C, read_data, 1);
+    rd(A_HOST + 10'h0EC, read_data, 1);
+    rd(A_HOT + 10'h040, read_data, 1);
+    rd(10'h300, read_data, 1);
+    rd(10'h3FC, read_data, 1);
     wr(10'h104, 0, 1);
     wr(A_QUERY, 32'hFFFF_FFFF);
-    rd(A_QUERY, data);
-    check(data == 32'h11FF_FFFF, $sformatf("CM_QUERY reads %h", data));
+    rd(A_QUERY, read_data);
+    check(read_data == 32'h11FF_FFFF, $sformatf("CM_QUERY reads %h", read_data));
     begin
       bit [31:0] rdata;
       bit err;
@@ -1037,8 +1037,8 @@ module tb_pd_tel;
       csr(1, A_DECAY, 32'hA5A5_5A5A, 4'b0101, rdata, err, d);
       check(!err, "strobed write refused");
     end
-    rd(A_DECAY, data);
-    check(data == 32'h00A5_005A, $sformatf("CM_DECAY_INT after strobed write reads %h", data));
+    rd(A_DECAY, read_data);
+    check(read_data == 32'h00A5_005A, $sformatf("CM_DECAY_INT after strobed write reads %h", read_data));
     wr(A_DECAY, 0);
     begin
       bit [31:0] rdata;
@@ -1049,8 +1049,8 @@ module tb_pd_tel;
       check(!err, "command without strobe refused");
     end
     wr(A_THRESH, 32'hFFFF_0000 | 24);
-    rd(A_THRESH, data);
-    check(data == 24, $sformatf("CM_THRESH reads %h", data));
+    rd(A_THRESH, read_data);
+    check(read_data == 24, $sformatf("CM_THRESH reads %h", read_data));
 
     // random traffic with snapshots and queries
     traffic_on = 1;
@@ -1088,7 +1088,7 @@ module tb_pd_tel;
     run(300);
     for (int n = 0; n < 8; n++) begin
       query(n % 2, hot_pages[$urandom_range(7)]);
-      command($urandom_range(1), n % 3 == 0, n % 3 != 0);
+      command(1'($urandom_range(1)), n % 3 == 0, n % 3 != 0);
       for (int q = 0; q < 22; q++) query_again();
       status();
       random_queries(2);
@@ -1128,7 +1128,7 @@ module tb_pd_tel;
     for (int n = 0; n < 8; n++) begin
       run($urandom_range(50, 400));
       if (n % 2 == 0) wait_idle();
-      command($urandom_range(1), n % 3 == 0, n % 3 != 0);
+      command(1'($urandom_range(1)), n % 3 == 0, n % 3 != 0);
       run($urandom_range(2, 60));
       random_queries(3);
       command(0, 0, 1);
