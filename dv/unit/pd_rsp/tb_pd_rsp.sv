@@ -159,8 +159,8 @@ module tb_pd_rsp;
   function automatic int pick_host();
     int cand[$];
     for (int h = 0; h < H; h++)
-    if (!quiet[h] && idx_pool[h].size() > POOL_SPARE && outstanding[h] < host_limit[h])
-      cand.push_back(h);
+      if (!quiet[h] && idx_pool[h].size() > POOL_SPARE && outstanding[h] < host_limit[h])
+        cand.push_back(h);
     if (cand.size() == 0) return -1;
     return cand[$urandom_range(cand.size()-1)];
   endfunction
@@ -183,12 +183,12 @@ module tb_pd_rsp;
 
   // one clock of model, checks and stimulus
   // variables of the clocked block are static, so none is declared with an initializer
-  int           idx;
+  int           index;
   int           id;
-  int           h;
-  logic [511:0] d;
+  int           host;
+  logic [511:0] line_data;
   bit           p;
-  bit           e;
+  bit           write_error;
   logic [  1:0] st;
 
   always @(posedge clk) begin
@@ -198,77 +198,77 @@ module tb_pd_rsp;
       cycle++;
 
       // port exit sees the tracker as it was before this cycle's frees
-      for (h = 0; h < H; h++)
-      port_rst_d[h] = !port_rst_n[h] || (hin_port_rst[h] && outstanding[h] != 0);
+      for (host = 0; host < H; host++)
+        port_rst_d[host] = !port_rst_n[host] || (hin_port_rst[host] && outstanding[host] != 0);
 
       // a completion freed last cycle leaves exactly when its port is ready
-      for (h = 0; h < H; h++) begin
-        if (host_dc_vld[h]) begin
-          dc_seen[h]++;
-          check(exp_dc[h].vld, $sformatf("host %0d data completion with nothing freed", h));
-          check(host_ready[h], $sformatf("host %0d data completion while in reset", h));
-          check(host_dc_tag[h*16+:16] == exp_dc[h].tag, $sformatf(
-                "host %0d data tag %h, expected %h", h, host_dc_tag[h*16+:16], exp_dc[h].tag));
-          check(host_dc_data[h*512+:512] == exp_dc[h].data, $sformatf("host %0d data mismatch", h));
-          check(host_dc_poison[h] == exp_dc[h].poison, $sformatf("host %0d poison mismatch", h));
-          check(host_dc_load[h*2+:2] == exp_dc[h].load, $sformatf("host %0d load mismatch", h));
-          check(dc_seen[h] <= dc_taken[h], $sformatf("host %0d data completion without credit", h));
+      for (host = 0; host < H; host++) begin
+        if (host_dc_vld[host]) begin
+          dc_seen[host]++;
+          check(exp_dc[host].vld, $sformatf("host %0d data completion with nothing freed", host));
+          check(host_ready[host], $sformatf("host %0d data completion while in reset", host));
+          check(host_dc_tag[host*16+:16] == exp_dc[host].tag, $sformatf(
+                "host %0d data tag %h, expected %h", host, host_dc_tag[host*16+:16], exp_dc[host].tag));
+          check(host_dc_data[host*512+:512] == exp_dc[host].data, $sformatf("host %0d data mismatch", host));
+          check(host_dc_poison[host] == exp_dc[host].poison, $sformatf("host %0d poison mismatch", host));
+          check(host_dc_load[host*2+:2] == exp_dc[host].load, $sformatf("host %0d load mismatch", host));
+          check(dc_seen[host] <= dc_taken[host], $sformatf("host %0d data completion without credit", host));
           completions++;
           last_completion = cycle;
-        end else if (exp_dc[h].vld) begin
-          check(!host_ready[h], $sformatf("host %0d data completion %h lost", h, exp_dc[h].tag));
-          dc_held[h]++;
-          if (!hin_port_rst[h]) dc_held_first[h]++;
+        end else if (exp_dc[host].vld) begin
+          check(!host_ready[host], $sformatf("host %0d data completion %h lost", host, exp_dc[host].tag));
+          dc_held[host]++;
+          if (!hin_port_rst[host]) dc_held_first[host]++;
         end
-        if (host_ndc_vld[h]) begin
-          ndc_seen[h]++;
-          check(exp_ndc[h].vld, $sformatf("host %0d no-data completion with nothing freed", h));
-          check(host_ready[h], $sformatf("host %0d no-data completion while in reset", h));
-          check(host_ndc_tag[h*16+:16] == exp_ndc[h].tag, $sformatf(
-                "host %0d no-data tag %h, expected %h", h, host_ndc_tag[h*16+:16], exp_ndc[h].tag));
-          check(host_ndc_status[h*2+:2] == exp_ndc[h].status, $sformatf(
-                "host %0d status mismatch", h));
-          check(ndc_seen[h] <= ndc_taken[h], $sformatf(
-                "host %0d no-data completion without credit", h));
+        if (host_ndc_vld[host]) begin
+          ndc_seen[host]++;
+          check(exp_ndc[host].vld, $sformatf("host %0d no-data completion with nothing freed", host));
+          check(host_ready[host], $sformatf("host %0d no-data completion while in reset", host));
+          check(host_ndc_tag[host*16+:16] == exp_ndc[host].tag, $sformatf(
+                "host %0d no-data tag %h, expected %h", host, host_ndc_tag[host*16+:16], exp_ndc[host].tag));
+          check(host_ndc_status[host*2+:2] == exp_ndc[host].status, $sformatf(
+                "host %0d status mismatch", host));
+          check(ndc_seen[host] <= ndc_taken[host], $sformatf(
+                "host %0d no-data completion without credit", host));
           completions++;
           last_completion = cycle;
-        end else if (exp_ndc[h].vld) begin
-          check(!host_ready[h], $sformatf("host %0d no-data %h lost", h, exp_ndc[h].tag));
-          ndc_held[h]++;
-          if (!hin_port_rst[h]) ndc_held_first[h]++;
+        end else if (exp_ndc[host].vld) begin
+          check(!host_ready[host], $sformatf("host %0d no-data %h lost", host, exp_ndc[host].tag));
+          ndc_held[host]++;
+          if (!hin_port_rst[host]) ndc_held_first[host]++;
         end
-        exp_dc[h].vld  = 0;
-        exp_ndc[h].vld = 0;
+        exp_dc[host].vld  = 0;
+        exp_ndc[host].vld = 0;
       end
 
       // tracker frees this cycle
-      for (h = 0; h < H; h++) begin
-        if (rsp_dc_free[h]) begin
-          idx = rsp_dc_idx[h*8+:8];
-          check(ent[h][idx].busy && ent[h][idx].is_dc, $sformatf(
-                "host %0d frees idle data index %0d", h, idx));
-          exp_dc[h] = '{
+      for (host = 0; host < H; host++) begin
+        if (rsp_dc_free[host]) begin
+          index = rsp_dc_idx[host*8+:8];
+          check(ent[host][index].busy && ent[host][index].is_dc, $sformatf(
+                "host %0d frees idle data index %0d", host, index));
+          exp_dc[host] = '{
               1,
-              ent[h][idx].tag,
-              ent[h][idx].data,
-              ent[h][idx].poison,
-              qos_load[h*2+:2],
+              ent[host][index].tag,
+              ent[host][index].data,
+              ent[host][index].poison,
+              qos_load[host*2+:2],
               2'd0
           };
-          if (!hin_port_rst[h] && cycle - ent[h][idx].born > dc_lat_max[h])
-            dc_lat_max[h] = cycle - ent[h][idx].born;
-          ent[h][idx].busy = 0;
-          idx_pool[h].push_back(idx);
-          outstanding[h]--;
+          if (!hin_port_rst[host] && cycle - ent[host][index].born > dc_lat_max[host])
+            dc_lat_max[host] = cycle - ent[host][index].born;
+          ent[host][index].busy = 0;
+          idx_pool[host].push_back(index);
+          outstanding[host]--;
         end
-        if (rsp_ndc_free[h]) begin
-          idx = rsp_ndc_idx[h*8+:8];
-          check(ent[h][idx].busy && !ent[h][idx].is_dc, $sformatf(
-                "host %0d frees idle no-data index %0d", h, idx));
-          exp_ndc[h] = '{1, ent[h][idx].tag, '0, 0, 2'd0, ent[h][idx].status};
-          ent[h][idx].busy = 0;
-          idx_pool[h].push_back(idx);
-          outstanding[h]--;
+        if (rsp_ndc_free[host]) begin
+          index = rsp_ndc_idx[host*8+:8];
+          check(ent[host][index].busy && !ent[host][index].is_dc, $sformatf(
+                "host %0d frees idle no-data index %0d", host, index));
+          exp_ndc[host] = '{1, ent[host][index].tag, '0, 0, 2'd0, ent[host][index].status};
+          ent[host][index].busy = 0;
+          idx_pool[host].push_back(index);
+          outstanding[host]--;
         end
       end
 
@@ -287,10 +287,10 @@ module tb_pd_rsp;
             scrub_out[c]--;
             scrub_freed++;
           end else begin
-            h = rd_host[c][id];
+            host = rd_host[c][id];
             check(rd_busy[c][id], $sformatf("channel %0d frees idle read id %0d", c, id));
-            check(rsp_rd_retire_src[c*3+:3] == 3'(h), "cap release for the wrong source");
-            check(rsp_dc_free[h] && rsp_dc_idx[h*8+:8] == 8'(rd_idx[c][id]),
+            check(rsp_rd_retire_src[c*3+:3] == 3'(host), "cap release for the wrong source");
+            check(rsp_dc_free[host] && rsp_dc_idx[host*8+:8] == 8'(rd_idx[c][id]),
                   "read id freed apart from its tracker index");
             rd_busy[c][id] = 0;
           end
@@ -302,30 +302,30 @@ module tb_pd_rsp;
       end
 
       // credits inside pd_hin
-      for (h = 0; h < H; h++) begin
-        if (rsp_dc_take[h]) begin
-          check(dc_cdt[h] > 0, $sformatf("host %0d data credit taken at zero", h));
-          dc_cdt[h]--;
-          dc_taken[h]++;
+      for (host = 0; host < H; host++) begin
+        if (rsp_dc_take[host]) begin
+          check(dc_cdt[host] > 0, $sformatf("host %0d data credit taken at zero", host));
+          dc_cdt[host]--;
+          dc_taken[host]++;
         end
-        if (rsp_ndc_take[h]) begin
-          check(ndc_cdt[h] > 0, $sformatf("host %0d no-data credit taken at zero", h));
-          ndc_cdt[h]--;
-          ndc_taken[h]++;
+        if (rsp_ndc_take[host]) begin
+          check(ndc_cdt[host] > 0, $sformatf("host %0d no-data credit taken at zero", host));
+          ndc_cdt[host]--;
+          ndc_taken[host]++;
         end
-        if (port_rst_d[h]) begin
-          dc_cdt[h]  = 0;
-          ndc_cdt[h] = 0;
-        end else if (host_ready[h]) begin
-          if (!withhold_dc[h] && $urandom_range(99) < cdt_rate) dc_cdt[h] += $urandom_range(3);
-          if ($urandom_range(99) < cdt_rate) ndc_cdt[h] += $urandom_range(3);
-          if (dc_cdt[h] > 255) dc_cdt[h] = 255;
-          if (ndc_cdt[h] > 255) ndc_cdt[h] = 255;
+        if (port_rst_d[host]) begin
+          dc_cdt[host]  = 0;
+          ndc_cdt[host] = 0;
+        end else if (host_ready[host]) begin
+          if (!withhold_dc[host] && $urandom_range(99) < cdt_rate) dc_cdt[host] += $urandom_range(3);
+          if ($urandom_range(99) < cdt_rate) ndc_cdt[host] += $urandom_range(3);
+          if (dc_cdt[host] > 255) dc_cdt[host] = 255;
+          if (ndc_cdt[host] > 255) ndc_cdt[host] = 255;
         end
-        hin_dc_cdt_ok[h]  <= dc_cdt[h] != 0;
-        hin_ndc_cdt_ok[h] <= ndc_cdt[h] != 0;
-        hin_port_rst[h]   <= port_rst_d[h];
-        qos_load[h*2+:2]  <= 2'($urandom);
+        hin_dc_cdt_ok[host]  <= dc_cdt[host] != 0;
+        hin_ndc_cdt_ok[host] <= ndc_cdt[host] != 0;
+        hin_port_rst[host]   <= port_rst_d[host];
+        qos_load[host*2+:2]  <= 2'($urandom);
       end
 
       // returns from memory
@@ -337,81 +337,81 @@ module tb_pd_rsp;
         mem_r_corr[c] <= 1'($urandom);
         mem_b_hidx[c*10+:10] <= 10'($urandom);
         mem_b_epoch[c] <= 1'($urandom);
-        h   = pick_host();
-        idx = -1;
-        for (int s = SCRUB_SLOTS - 1; s >= 0; s--) if (!scrub_slot_busy[c][s]) idx = s;
+        host = pick_host();
+        index = -1;
+        for (int s = SCRUB_SLOTS - 1; s >= 0; s--) if (!scrub_slot_busy[c][s]) index = s;
         if (c == 0 && probe_rd[0] + probe_rd[1] + probe_rd[2] + probe_rd[3] != 0 &&
             rdid_pool[c].size() != 0) begin
           // one read of a probed host
-          for (int k = 0; k < H; k++) if (probe_rd[k] != 0) h = k;
-          probe_rd[h] = 0;
+          for (int k = 0; k < H; k++) if (probe_rd[k] != 0) host = k;
+          probe_rd[host] = 0;
           id = rdid_pool[c].pop_front();
-          d = rand_line();
-          idx = take_idx(h, 1, d, 0, 2'd0);
+          line_data = rand_line();
+          index = take_idx(host, 1, line_data, 0, 2'd0);
           rd_busy[c][id] = 1;
-          rd_host[c][id] = h;
-          rd_idx[c][id] = idx;
+          rd_host[c][id] = host;
+          rd_idx[c][id] = index;
           mem_r_vld[c] <= 1'b1;
           mem_r_rdid[c*8+:8] <= 8'(id);
-          mem_r_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
-          mem_r_data[c*512+:512] <= d;
+          mem_r_rid[c*11+:11] <= {1'b0, 2'(host), 8'(index)};
+          mem_r_data[c*512+:512] <= line_data;
           mem_r_poison[c] <= 1'b0;
-        end else if ($urandom_range(99) < scrub_rate && idx >= 0 && rdid_pool[c].size() != 0) begin
+        end else if ($urandom_range(99) < scrub_rate && index >= 0 && rdid_pool[c].size() != 0) begin
           // scrub read: background request id with index bit 7 set and its slot below
           id = rdid_pool[c].pop_front();
           scrub_busy[c][id] = 1;
           scrub_due[c][id] = cycle + 1 + SCRUB_FREE_LAT;
-          scrub_slot[c][id] = idx;
-          scrub_slot_busy[c][idx] = 1;
+          scrub_slot[c][id] = index;
+          scrub_slot_busy[c][index] = 1;
           scrub_out[c]++;
           scrub_sent++;
           mem_r_vld[c] <= 1'b1;
           mem_r_rdid[c*8+:8] <= 8'(id);
-          mem_r_rid[c*11+:11] <= {SRC_BG, 5'b10000, 3'(idx)};
+          mem_r_rid[c*11+:11] <= {SRC_BG, 5'b10000, 3'(index)};
           mem_r_data[c*512+:512] <= rand_line();
           mem_r_poison[c] <= 1'($urandom);
-        end else if ($urandom_range(99) < r_rate && h >= 0 && rdid_pool[c].size() != 0) begin
+        end else if ($urandom_range(99) < r_rate && host >= 0 && rdid_pool[c].size() != 0) begin
           id = rdid_pool[c].pop_front();
-          d = rand_line();
+          line_data = rand_line();
           p = ($urandom_range(7) == 0);
-          idx = take_idx(h, 1, d, p, 2'd0);
+          index = take_idx(host, 1, line_data, p, 2'd0);
           rd_busy[c][id] = 1;
-          rd_host[c][id] = h;
-          rd_idx[c][id] = idx;
+          rd_host[c][id] = host;
+          rd_idx[c][id] = index;
           mem_r_vld[c] <= 1'b1;
           mem_r_rdid[c*8+:8] <= 8'(id);
-          mem_r_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
-          mem_r_data[c*512+:512] <= d;
+          mem_r_rid[c*11+:11] <= {1'b0, 2'(host), 8'(index)};
+          mem_r_data[c*512+:512] <= line_data;
           mem_r_poison[c] <= p;
         end
-        h = pick_host();
+        host = pick_host();
         if (c == 0 && probe_wr[0] + probe_wr[1] + probe_wr[2] + probe_wr[3] != 0) begin
           // one write response of a probed host
-          for (int k = 0; k < H; k++) if (probe_wr[k] != 0) h = k;
-          probe_wr[h] = 0;
-          idx = take_idx(h, 0, '0, 0, 2'd0);
+          for (int k = 0; k < H; k++) if (probe_wr[k] != 0) host = k;
+          probe_wr[host] = 0;
+          index = take_idx(host, 0, '0, 0, 2'd0);
           mem_b_vld[c] <= 1'b1;
-          mem_b_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
+          mem_b_rid[c*11+:11] <= {1'b0, 2'(host), 8'(index)};
           mem_b_err[c] <= 1'b0;
-        end else if ($urandom_range(99) < b_rate && h >= 0) begin
-          e   = ($urandom_range(7) == 0);
-          idx = take_idx(h, 0, '0, 0, e ? 2'd1 : 2'd0);
+        end else if ($urandom_range(99) < b_rate && host >= 0) begin
+          write_error = ($urandom_range(7) == 0);
+          index = take_idx(host, 0, '0, 0, write_error ? 2'd1 : 2'd0);
           mem_b_vld[c] <= 1'b1;
-          mem_b_rid[c*11+:11] <= {1'b0, 2'(h), 8'(idx)};
-          mem_b_err[c] <= e;
+          mem_b_rid[c*11+:11] <= {1'b0, 2'(host), 8'(index)};
+          mem_b_err[c] <= write_error;
         end
       end
-      for (h = 0; h < H; h++) begin
-        map_err_vld[h] <= 1'b0;
+      for (host = 0; host < H; host++) begin
+        map_err_vld[host] <= 1'b0;
         if ($urandom_range(
                 99
-            ) < e_rate && !quiet[h] && idx_pool[h].size() > POOL_SPARE &&
-                outstanding[h] < host_limit[h]) begin
-          st  = $urandom_range(1) ? 2'd1 : 2'd2;
-          idx = take_idx(h, 0, '0, 0, st);
-          map_err_vld[h] <= 1'b1;
-          map_err_idx[h*8+:8] <= 8'(idx);
-          map_err_status[h*2+:2] <= st;
+            ) < e_rate && !quiet[host] && idx_pool[host].size() > POOL_SPARE &&
+                outstanding[host] < host_limit[host]) begin
+          st  = $urandom_range(1) != 0 ? 2'd1 : 2'd2;
+          index = take_idx(host, 0, '0, 0, st);
+          map_err_vld[host] <= 1'b1;
+          map_err_idx[host*8+:8] <= 8'(index);
+          map_err_status[host*2+:2] <= st;
         end
       end
 
@@ -605,8 +605,8 @@ module tb_pd_rsp;
     scrub_rate = 5;
     run(6000);
     for (int h = 0; h < 3; h++)
-    check(dc_lat_max[h] <= 12, $sformatf(
-          "host %0d read latency %0d while host 3 withholds", h, dc_lat_max[h]));
+      check(dc_lat_max[h] <= 12, $sformatf(
+            "host %0d read latency %0d while host 3 withholds", h, dc_lat_max[h]));
     $display("max data completion latency with host 3 withholding: %0d %0d %0d", dc_lat_max[0],
              dc_lat_max[1], dc_lat_max[2]);
     check(outstanding[3] > 0, "host 3 withheld credits but holds nothing");
@@ -680,14 +680,14 @@ module tb_pd_rsp;
     end
 
     for (int h = 0; h < H; h++)
-    $display(
-        "host %0d held back %0d %0d, first cycle %0d %0d",
-        h,
-        dc_held[h],
-        ndc_held[h],
-        dc_held_first[h],
-        ndc_held_first[h]
-    );
+      $display(
+          "host %0d held back %0d %0d, first cycle %0d %0d",
+          h,
+          dc_held[h],
+          ndc_held[h],
+          dc_held_first[h],
+          ndc_held_first[h]
+      );
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_rsp unit test failed");
     $finish;
