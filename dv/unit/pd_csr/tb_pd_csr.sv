@@ -767,7 +767,7 @@ module tb_pd_csr;
         end
         Op_Release: begin
           for (int h = 0; h < 4; h++)
-          if ((rev_hvalid[c.pool] >> h) & 1) fwd[h][rev_hblk[c.pool][h]] = '0;
+            if ((rev_hvalid[c.pool] >> h) & 1) fwd[h][rev_hblk[c.pool][h]] = '0;
           rev_state[c.pool] = St_Releasing;
           jobs.push_back('{c.op, c.host, 0, c.pool, 0, o});
           ev_exp.push_back('{0, c.pool, 0, 0});
@@ -806,7 +806,7 @@ module tb_pd_csr;
   function automatic void model_share_done();
     // verilator no_inline_task
     foreach (pend_sharers[n])
-    fwd[pend_sharers[n].host][pend_sharers[n].hblk] = sharer_entry(pend_sharers[n]);
+      fwd[pend_sharers[n].host][pend_sharers[n].hblk] = sharer_entry(pend_sharers[n]);
     pend_sharers.delete();
   endfunction
 
@@ -858,13 +858,13 @@ module tb_pd_csr;
 
   // apb driver
 
-  task automatic apb(input bit wr, input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
-                     output logic [31:0] rd, output bit err);
+  task automatic apb(input bit write, input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
+                     output logic [31:0] read_value, output bit err);
     int waits;
     @(negedge clk);
     psel = 1;
     penable = 0;
-    pwrite = wr;
+    pwrite = write;
     paddr = a;
     pwdata = d;
     pstrb = s;
@@ -878,10 +878,10 @@ module tb_pd_csr;
       waits++;
     end
     // only the command registers, the table read and the forwarded regions may wait
-    if (!((wr && (a == A_MAP_CMD || a == A_COMMIT)) || (!wr && a == A_TBL_DATA0) ||
+    if (!((write && (a == A_MAP_CMD || a == A_COMMIT)) || (!write && a == A_TBL_DATA0) ||
           (a[1:0] == 0 && a >= A_BG && a < 16'h0800)))
       check(waits == 0, $sformatf("no wait state on 0x%04h", a));
-    rd  = prdata;
+    read_value = prdata;
     err = pslverr;
     @(posedge clk);
     #1;
@@ -957,7 +957,7 @@ module tb_pd_csr;
       kinds.push_back(3);
     end
     for (int n = 0; n < tags.size(); n++)
-      expect_read(A_PERR_LOG, {tags[n], 9'd0, 1'((n == 0) && (lost != 0)), 2'(hosts[n]),
+      expect_read(A_PERR_LOG, {tags[n], 9'd0, (n == 0 && lost != 0), 2'(hosts[n]),
                                3'(kinds[n]), 1'b1}, $sformatf("%s: entry %0d", what, n));
     expect_read(A_PERR_LOG, 0, $sformatf("%s: empty", what));
     hin_perr_kind = kind_before;
@@ -1062,24 +1062,24 @@ module tb_pd_csr;
 
   // after a commit that left jobs: busy until every job has ended, then the sweeps and
   // sanitizes seen are exactly those expected, in queue order
-  task automatic wait_jobs_done(input string what, input int release_count,
-                                input int unshare_count);
+  task automatic wait_jobs_done(input string what, input int release_base,
+                                input int unshare_base);
     // verilator no_inline_task
     int releases = count_jobs(Op_Release);
     int removes = count_jobs(Op_RemoveSharer);
     int adds = count_jobs(Op_AddOwned);
     wait_rcfg_idle(50000, {what, ": RCFG_BUSY falls after the jobs"});
     repeat (2) @(posedge clk);
-    check(release_done_seen == release_count + releases, $sformatf(
+    check(release_done_seen == release_base + releases, $sformatf(
           "%s: %0d RELEASE_DONE events, expected %0d",
           what,
-          release_done_seen - release_count,
+          release_done_seen - release_base,
           releases
           ));
-    check(unshare_done_seen == unshare_count + removes, $sformatf(
+    check(unshare_done_seen == unshare_base + removes, $sformatf(
           "%s: %0d UNSHARE_DONE events, expected %0d",
           what,
-          unshare_done_seen - unshare_count,
+          unshare_done_seen - unshare_base,
           removes
           ));
     check(dirty_add_done_seen == dirty_add_count + adds, $sformatf(
@@ -1201,11 +1201,11 @@ module tb_pd_csr;
     bit err;
     wr(base + 0, 32'(s.base), err);
     check(!err, "DEC_BASE write");
-    wr(base + 4, 32'(s.size), err);
+    wr(base + 4, s.size, err);
     check(!err, "DEC_SIZE write");
     wr(base + 8, {12'd0, 4'(s.pos), 5'd0, 3'(s.gran), 1'b0, 3'(s.ways), 3'd0, s.en}, err);
     check(!err, "DEC_CTRL write");
-    wr(base + 12, 32'(s.dbase), err);
+    wr(base + 12, s.dbase, err);
     check(!err, "DEC_DPA_BASE write");
   endtask
 
@@ -1314,13 +1314,13 @@ module tb_pd_csr;
   // a pending sharer's entry may be written once the old epoch has drained
   function automatic int pending_sharer(int h, int hblk);
     foreach (pend_sharers[n])
-    if (pend_sharers[n].host == h && pend_sharers[n].hblk == hblk) return n;
+      if (pend_sharers[n].host == h && pend_sharers[n].hblk == hblk) return n;
     return -1;
   endfunction
 
   function automatic int pending_entry(int h, int hblk);
     foreach (pend_entries[n])
-    if (pend_entries[n].host == h && pend_entries[n].hblk == hblk) return n;
+      if (pend_entries[n].host == h && pend_entries[n].hblk == hblk) return n;
     return -1;
   endfunction
 
@@ -1419,15 +1419,15 @@ module tb_pd_csr;
   always @(posedge clk) begin
     if (trace_tables && rst_n && rcfg_init_done) begin
       for (int h = 0; h < 4; h++)
-      if (rcfg_fwd_en[h] && rcfg_fwd_we)
-        $display(
-            "cycle %0d: forward h%0d[%0d] <= 0x%04h, state %0d",
-            ncycle,
-            h,
-            rcfg_fwd_addr[h*11+:11],
-            rcfg_fwd_wdata[h*16+:16],
-            u_rcfg.state_q
-        );
+        if (rcfg_fwd_en[h] && rcfg_fwd_we)
+          $display(
+              "cycle %0d: forward h%0d[%0d] <= 0x%04h, state %0d",
+              ncycle,
+              h,
+              rcfg_fwd_addr[h*11+:11],
+              rcfg_fwd_wdata[h*16+:16],
+              u_rcfg.state_q
+          );
       if (rcfg_rev_en && rcfg_rev_we)
         $display(
             "cycle %0d: reverse [%0d] <= 0x%014h, state %0d",
@@ -1575,7 +1575,7 @@ module tb_pd_csr;
   // no host reaches the block through a valid forward entry
   function automatic bit block_unmapped(int b, logic [52:0] v);
     for (int h = 0; h < 4; h++)
-    if (v[5+h] && fwd_backdoor(h, int'(v[9+11*h+:11])) [F_Valid]) return 0;
+      if (v[5+h] && fwd_backdoor(h, int'(v[9+11*h+:11])) [F_Valid]) return 0;
     return 1;
   endfunction
 
@@ -1797,7 +1797,7 @@ module tb_pd_csr;
     push_cmd(0, 3, 40, "first command after init");
     check(queue.size() == 1, "queued after init");
     exp_fm_status |= 4;
-    expect_read(A_FM_STATUS, 32'(exp_fm_status), "INIT_DONE interrupt");
+    expect_read(A_FM_STATUS, exp_fm_status, "INIT_DONE interrupt");
     check(irq_fm, "irq_fm on INIT_DONE");
     expect_write(A_FM_STATUS, 32'h4, 0, 0, "clear INIT_DONE");
     exp_fm_status &= ~4;
@@ -1823,7 +1823,7 @@ module tb_pd_csr;
     expect_read(A_TBL_ADDR, 0, "TBL_ADDR");
     for (int r = 0; r < 5; r++) begin
       for (int q = 0; q < ((r == 4) ? 9 : 10); q++) begin
-        expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, 32'(qos[r][q]), $sformatf(
+        expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, qos[r][q], $sformatf(
                     "QoS r%0d reg %0d", r, q));
       end
     end
@@ -2189,7 +2189,7 @@ module tb_pd_csr;
       if (q == 7) v = (($urandom_range(0, 80)) << 16) | $urandom_range(0, 80);
       if (q == 8) v = (($urandom_range(0, 20)) << 16) | $urandom_range(0, 20);
       if (q == 0 && $urandom_range(0, 3) == 0) v = 0;
-      merged = ((32'(qos[r][q]) & ~m) | (v & m)) & fmask;
+      merged = ((qos[r][q] & ~m) | (v & m)) & fmask;
       if (q == 0 && merged == 0) code = E_Weight;
       if (q == 7 && qos_sum_over(7, r, merged, 'h1ff, 256)) code = E_Cap;
       if (q == 8 && qos_sum_over(8, r, merged, 'h7f, 64)) code = E_Park;
@@ -2197,7 +2197,7 @@ module tb_pd_csr;
       check(err == (code != 0), $sformatf("QoS r%0d reg %0d write, code %0d", r, q, code));
       if (code != 0) note_refusal(code, r);
       else qos[r][q] = int'(merged);
-      expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, 32'(qos[r][q]), "QoS readback");
+      expect_read(16'h1080 + 16'(r) * 16'h100 + 16'(q) * 4, qos[r][q], "QoS readback");
     end
     check_rcfg_status("after QoS");
 
@@ -2328,7 +2328,7 @@ module tb_pd_csr;
     @(negedge clk);
     hin_perr_vld = 4'b0000;
     for (int n = 0; n < 8; n++)
-      expect_read(A_PERR_LOG, {16'h7777, 9'd0, 1'(n == 0), 2'(n % 4), 3'(n % 4 + 1), 1'b1},
+      expect_read(A_PERR_LOG, {16'h7777, 9'd0, (n == 0), 2'(n % 4), 3'(n % 4 + 1), 1'b1},
                   $sformatf("PERR_LOG after overflow %0d", n));
     expect_read(A_PERR_LOG, 0, "PERR_LOG empty after overflow");
     expect_write(A_PORT_ERR, 32'hf, 0, 0, "clear PORT_ERR");
@@ -2415,9 +2415,9 @@ module tb_pd_csr;
     repeat (30) @(posedge clk);
     traffic_on = 0;
     repeat (12) @(posedge clk);
-    rd(model_epoch ? A_EPOCH_CNT1 : A_EPOCH_CNT0, d, err);
+    rd(model_epoch != 0 ? A_EPOCH_CNT1 : A_EPOCH_CNT0, d, err);
     check(
-        !err && d <= 32'(tb_epoch_cnt[model_epoch] + 4) && d + 4 >= 32'(tb_epoch_cnt[model_epoch]),
+        !err && d <= tb_epoch_cnt[model_epoch] + 4 && d + 4 >= tb_epoch_cnt[model_epoch],
         "EPOCH_CNT of the current epoch tracks requests in flight");
     repeat (200) @(posedge clk);
     expect_read(A_EPOCH_CNT0, 0, "EPOCH_CNT0 drains");
@@ -2527,7 +2527,7 @@ module tb_pd_csr;
     // verilator no_inline_task
     int code;
     int index;
-    int share_count;
+    int share_base;
     int writes_before;
     bit err;
     logic [31:0] d;
@@ -2550,7 +2550,7 @@ module tb_pd_csr;
     push_op(Op_AddSharer, 2, 1531, 1530, "sharer 2");
     model_commit_check(code, index);
     check(code == 0, "sharing commit valid");
-    share_count   = share_done_seen;
+    share_base   = share_done_seen;
     writes_before = sharer_writes;
     wr(A_COMMIT, 32'h1, err);
     check(!err, "sharing commit accepted");
@@ -2572,21 +2572,21 @@ module tb_pd_csr;
     repeat (300) @(posedge clk);
     rd(A_STATUS, d, err);
     check(d[2], "still busy while the old epoch is in flight");
-    check(share_done_seen == share_count, "no SHARE_DONE yet");
+    check(share_done_seen == share_base, "no SHARE_DONE yet");
     check(sharer_writes == writes_before, "no sharer entry written yet");
     rd(A_FM_STATUS, d, err);
     check(!d[5], "SHARE_DONE not raised yet");
 
     // responses return, the old epoch drains and both entries are written
     hold_returns = 0;
-    wait_share_done("drain", share_count);
+    wait_share_done("drain", share_base);
     check(sharer_writes == writes_before + 2, "both sharer entries written");
     traffic_on = 0;
     hot_hblk   = '{-1, -1, -1, -1};
     repeat (40) @(posedge clk);
     check_table(0, 1, 1531);
     check_table(0, 2, 1531);
-    expect_read(A_FM_STATUS, 32'(exp_fm_status), "SHARE_DONE raised");
+    expect_read(A_FM_STATUS, exp_fm_status, "SHARE_DONE raised");
     check(irq_fm, "irq_fm on SHARE_DONE");
     expect_write(A_FM_STATUS, 32'h3f, 0, 0, "clear");
     exp_fm_status = 0;
@@ -2872,7 +2872,7 @@ module tb_pd_csr;
     san_stall = 0;
     commit_finish("release of the owned block");
     check_block(1600);
-    expect_read(A_FM_STATUS, 32'(exp_fm_status), "RELEASE_DONE and COMMIT_DONE raised");
+    expect_read(A_FM_STATUS, exp_fm_status, "RELEASE_DONE and COMMIT_DONE raised");
 
     // release of the shared block, and a new owner of the freed block
     push_op(Op_Release, 1, 0, 1602, "release of the shared block");
@@ -2984,14 +2984,14 @@ module tb_pd_csr;
     expect_busy("dirty add");
     rd(A_STATUS, d, err);
     check(d[3] == 1'(epoch), "a dirty add leaves the epoch");
-    expect_read(A_FM_STATUS, 32'(exp_fm_status), "no DIRTY_ADD_DONE while sanitizing");
+    expect_read(A_FM_STATUS, exp_fm_status, "no DIRTY_ADD_DONE while sanitizing");
     repeat (300) @(posedge clk);
     san_stall = 0;
     commit_finish("two dirty blocks");
     check(model_epoch == epoch, "model: epoch kept");
     check_block(1900);
     check_block(1901);
-    expect_read(A_FM_STATUS, 32'(exp_fm_status), "DIRTY_ADD_DONE after the dirty adds");
+    expect_read(A_FM_STATUS, exp_fm_status, "DIRTY_ADD_DONE after the dirty adds");
     check((exp_fm_status & Fm_DirtyAddDone) != 0, "model: DIRTY_ADD_DONE expected");
     check(irq_fm, "irq_fm from DIRTY_ADD_DONE");
     expect_write(A_FM_MASK, Fm_DirtyAddDone | 2, 0, 0, "mask DIRTY_ADD_DONE and COMMIT_DONE");
@@ -3007,7 +3007,7 @@ module tb_pd_csr;
     push_cmd(2, 1902, 1902, "third dirty block");
     commit("dirty add with the source disabled");
     check_block(1902);
-    expect_read(A_FM_STATUS, 32'(exp_fm_status), "no DIRTY_ADD_DONE while disabled");
+    expect_read(A_FM_STATUS, exp_fm_status, "no DIRTY_ADD_DONE while disabled");
     expect_write(A_FM_STATUS, 32'h3ff, 0, 0, "clear every source");
     exp_fm_status = 0;
     traffic_on = 0;
@@ -3219,7 +3219,7 @@ module tb_pd_csr;
     end
 
     for (int c = 1; c <= E_Share; c++)
-    check(code_seen[c] > 0, $sformatf("refusal code %0d met", c));
+      check(code_seen[c] > 0, $sformatf("refusal code %0d met", c));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_csr unit test failed");
