@@ -50,7 +50,7 @@ package pd_sf_ref_pkg;
     int pos = 2 + gran;
     logic [31:0] wide = {1'b0, line};
     logic [31:0] low_mask = (32'd1 << pos) - 1;
-    return ((wide & ~low_mask) << 1) | (32'(lane) << pos) | (wide & low_mask);
+    return ((wide & ~low_mask) << 1) | (lane << pos) | (wide & low_mask);
   endfunction
 
   function automatic int lane_of_pool(logic [31:0] pool, int gran);
@@ -85,11 +85,11 @@ package pd_sf_ref_pkg;
     endfunction
 
     function automatic logic [31:0] hline_key(int host);
-      return 32'(32'h5bd1_e995 * (host + 1));
+      return 32'h5bd1_e995 * (host + 1);
     endfunction
 
     function automatic bit dpa_miss(int host, logic [31:0] dpa);
-      logic [31:0] hash = 32'(dpa * 32'h9e37_79b1) ^ 32'(host * 32'h85eb_ca6b);
+      logic [31:0] hash = dpa * 32'h9e37_79b1 ^ host * 32'h85eb_ca6b;
       if (!lossy.exists(int'(dpa[31:21] ^ hblk(host, 11'd0)))) return 0;
       return hash[31:28] == 4'd0;
     endfunction
@@ -173,8 +173,8 @@ package pd_sf_ref_pkg;
     int owner_snoops;
     int full_parks;
 
-    function new(sf_space space);
-      this.space = space;
+    function new(sf_space layout);
+      space = layout;
     endfunction
 
     function automatic void row_touch(int key);

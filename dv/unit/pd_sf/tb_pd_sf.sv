@@ -390,7 +390,7 @@ module tb_pd_sf;
     r.omh = shared && space.omh.exists(b) && space.omh[b];
     r.owner = space.owner.exists(b) ? space.owner[b] : 0;
     r.line = line;
-    desc = {$urandom, $urandom, $urandom};
+    desc = desc_t'({$urandom, $urandom, $urandom});
     desc[PD_LD_IDX_LSB+:8] = 8'(index);
     desc[PD_LD_SRC_LSB+:PD_SRC_W] = r.bg ? PD_SRC_BG : 3'(host);
     desc[PD_LD_OP_LSB+:3] = op;
@@ -1046,18 +1046,18 @@ module tb_pd_sf;
   // a good answer that crossed a time-out of its snoop is a late answer
   function automatic void settle_suspects();
     // verilator no_inline_task
-    for (int i = 0; i < suspect.size(); i++) begin
-      bit crossed = to_cycle >= suspect[i].seen - 3 && to_hosts_seen[suspect[i].host];
-      if (crossed || cycle > suspect[i].seen + 3) begin
-        check(crossed, $sformatf(
+    int i = 0;
+    while (i < suspect.size()) begin
+      bit crossed_timeout = to_cycle >= suspect[i].seen - 3 && to_hosts_seen[suspect[i].host];
+      if (crossed_timeout || cycle > suspect[i].seen + 3) begin
+        check(crossed_timeout, $sformatf(
               "host %0d: good response id %0d reported bad at %0d",
               suspect[i].host,
               suspect[i].id,
               suspect[i].seen
               ));
         suspect.delete(i);
-        i--;
-      end
+      end else i++;
     end
   endfunction
 
@@ -1137,7 +1137,7 @@ module tb_pd_sf;
     rcfg_sw_host = PD_HOST_W'(host);
     if (exact) begin
       for (int c = 0; c < LANES; c++)
-      model.walk(c, host_only ? WALK_HOST : WALK_BLOCK, block, sweep_hosts, cycle + 1);
+        model.walk(c, host_only ? WALK_HOST : WALK_BLOCK, block, sweep_hosts, cycle + 1);
       model_settle();
     end
     tick();
@@ -1255,8 +1255,8 @@ module tb_pd_sf;
       upper = model.active.size();
       // a sweep entry may wait for its translation long after the reference resolved it
       foreach (model.done[i])
-      if (model.done[i].resolved > cycle - RELEASE_WINDOW || (model.done[i].sweep && sweep_on))
-        upper++;
+        if (model.done[i].resolved > cycle - RELEASE_WINDOW || (model.done[i].sweep && sweep_on))
+          upper++;
       check(int'(sf_trk_count) >= lower && int'(sf_trk_count) <= upper, $sformatf(
             "sf_trk_count %0d, reference between %0d and %0d", sf_trk_count, lower, upper));
     end
@@ -1323,12 +1323,13 @@ module tb_pd_sf;
 
   function automatic void drive_memory();
     for (int c = 0; c < LANES; c++) begin
-      for (int i = 0; i < mem_q[c].size(); i++) begin
+      int i;
+      i = 0;
+      while (i < mem_q[c].size()) begin
         if (mem_q[c][i].due <= cycle) begin
           retire(mem_q[c][i].seq);
           mem_q[c].delete(i);
-          i--;
-        end
+        end else i++;
       end
       if (mem_stop_pct == 0) mem_stop[c] = 1'b0;
       else if ($urandom_range(99) < mem_stop_pct) mem_stop[c] = !mem_stop[c];
@@ -1391,7 +1392,7 @@ module tb_pd_sf;
   function automatic void drive_hosts();
     int visible_id[HOSTS];
     for (int h = 0; h < HOSTS; h++)
-    visible_id[h] = sf_snp_vld[h] ? int'(sf_snp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]) : -1;
+      visible_id[h] = sf_snp_vld[h] ? int'(sf_snp_id[h*PD_SNP_ID_W+:PD_SNP_ID_W]) : -1;
     for (int h = 0; h < HOSTS; h++) begin
       int pick = -1;
       crossed[h] = 0;
@@ -1470,13 +1471,13 @@ module tb_pd_sf;
 
   function automatic void drive_tables();
     rev_busy = $urandom_range(99) < 30;
-    map_rev_rdata = {$urandom, $urandom};
+    map_rev_rdata = PD_REV_W'({$urandom, $urandom});
     while (rev_q.size() != 0 && rev_q[0].due < cycle) void'(rev_q.pop_front());
     if (rev_q.size() != 0 && rev_q[0].due == cycle)
       map_rev_rdata = space.rev_entry(rev_q.pop_front().block);
     dec_xlt_vld  = 1'b0;
     dec_xlt_hit  = 1'($urandom);
-    dec_xlt_line = {$urandom, $urandom};
+    dec_xlt_line = PD_HLINE_W'({$urandom, $urandom});
     while (xlt_q.size() != 0 && xlt_q[0].due < cycle) void'(xlt_q.pop_front());
     if (xlt_q.size() != 0 && xlt_q[0].due == cycle) begin
       xlt_t item = xlt_q.pop_front();
@@ -1497,7 +1498,7 @@ module tb_pd_sf;
         haz_iss_desc[c*PD_LD_W+:PD_LD_W]   = reqs[plan_seq[c]].desc;
         haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W] = PD_HAZ_W'(reqs[plan_seq[c]].hidx);
       end else begin
-        haz_iss_desc[c*PD_LD_W+:PD_LD_W]   = {$urandom, $urandom, $urandom};
+        haz_iss_desc[c*PD_LD_W+:PD_LD_W]   = PD_LD_W'({$urandom, $urandom, $urandom});
         haz_iss_hidx[c*PD_HAZ_W+:PD_HAZ_W] = PD_HAZ_W'($urandom);
       end
 

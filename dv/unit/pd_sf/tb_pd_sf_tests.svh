@@ -92,9 +92,9 @@
     // private requests around shared ones
     for (int i = 0; i < 400; i++) begin
       int c = $urandom_range(1);
-      if ($urandom_range(1)) seq = send(c, $urandom_range(3), random_op(), private_line(c));
+      if ($urandom_range(1) != 0) seq = send(c, $urandom_range(3), random_op(), private_line(c));
       else seq = send(c, $urandom_range(3), random_op(), block_line(c, BLK_PLAIN, rand_offset()));
-      if ($urandom_range(1)) tick();
+      if ($urandom_range(1) != 0) tick();
     end
     drain("latency");
   endtask
@@ -263,8 +263,8 @@
           ));
     wait_all(4000);
     foreach (writes[i])
-    check(reqs[writes[i]].state == ST_DONE, $sformatf(
-          "full by the other lane: lane 0 write %0d not done", i));
+      check(reqs[writes[i]].state == ST_DONE, $sformatf(
+            "full by the other lane: lane 0 write %0d not done", i));
     drain("full by the other lane");
   endtask
 
@@ -507,7 +507,7 @@
         read_by(c, others[i], 4'b0100);
       end
       check(model.victim_line(c, set) == target, "eviction crossing write: target is the victim");
-      wr = send(c, 1, round % 2 ? PD_LOP_PWR : PD_LOP_WR, target);
+      wr = send(c, 1, round % 2 != 0 ? PD_LOP_PWR : PD_LOP_WR, target);
       host_mode(0, 80, 250, 250, 0, 0);
       evictor = send(c, 0, PD_LOP_RD, set_line(c, BLK_PLAIN, set, 700 + round));
       wait_issued(evictor, 200);
@@ -579,7 +579,7 @@
       line = block_line(c, round % 3 == 2 ? BLK_LOSSY : BLK_PLAIN, rand_offset());
       read_by(c, line, 4'b0101);
       host_mode(2, 70, 40, 60, 0, 0);
-      seq = send(c, 0, round % 2 ? PD_LOP_PWR : PD_LOP_WR, line);
+      seq = send(c, 0, round % 2 != 0 ? PD_LOP_PWR : PD_LOP_WR, line);
       wait_issued(seq, 1000);
       if (space.snoopable(2, c, line)) begin
         check(ack_of(c, line) > 0 && reqs[seq].iss > ack_of(c, line), $sformatf(
@@ -705,8 +705,8 @@
         if (i == CreditAt) credits[3] = 1;
         if (i == rst_at) rst_req[3] = 1;
         for (int c = 0; c < LANES; c++)
-        if ($urandom_range(99) < 70)
-          traffic.push_back(send(c, $urandom_range(2), random_op(), private_line(c)));
+          if ($urandom_range(99) < 70)
+            traffic.push_back(send(c, $urandom_range(2), random_op(), private_line(c)));
         tick();
       end
       n_traffic = traffic.size();
@@ -733,8 +733,8 @@
             "port reset offset %0d: host 3 still owes %0d answers", offset, outst[3].size()));
       foreach (traffic[i]) wait_done(traffic[i], 2000);
       foreach (traffic[i])
-      check(reqs[traffic[i]].state == ST_DONE, $sformatf(
-            "port reset offset %0d: request %0d of another host not done", offset, traffic[i]));
+        check(reqs[traffic[i]].state == ST_DONE, $sformatf(
+              "port reset offset %0d: request %0d of another host not done", offset, traffic[i]));
       rst_req[3] = 0;
       idle(4);
       $display("port reset offset %0d: %0d snoops to host 3, %0d requests of other hosts",
@@ -850,7 +850,7 @@
     foreach (rst_until[h]) rst_until[h] = 0;
     for (int i = 0; i < 25000; i++) begin
       if (i % 500 == 0) begin
-        full_slack = $urandom_range(1);
+        full_slack = 1'($urandom_range(1));
         for (int h = 0; h < HOSTS; h++) begin
           int mode = $urandom_range(9);
           if (mode < 2) host_mode(h, 0, 1, 30, 3, 4);
@@ -997,8 +997,8 @@
   function automatic bit snoop_open(int host, int lane, line_t line);
     // verilator no_inline_task
     foreach (outst[host][id])
-    if (outst[host][id].lane == lane && outst[host][id].line == line && !outst[host][id].to_maybe)
-      return 1;
+      if (outst[host][id].lane == lane && outst[host][id].line == line && !outst[host][id].to_maybe)
+        return 1;
     return 0;
   endfunction
 
@@ -1319,7 +1319,7 @@
       // pick a sweep, drain the swept hosts' requests to the block, sweep
       if (step == 0 && i % 3500 == 200) begin
         block = blocks[$urandom_range(2)];
-        host_only = $urandom_range(1);
+        host_only = 1'($urandom_range(1));
         host = $urandom_range(3);
         quiet = host_only ? HOSTS'(1 << host) : '1;
         step = 1;
