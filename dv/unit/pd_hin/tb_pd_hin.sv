@@ -187,7 +187,8 @@ module tb_pd_hin;
   int n_fail = 0;
   int cyc = 0;
 
-  // the message is formatted only on a failure
+  // the message is formatted only on a failure, and a call takes no semicolon because the
+  // macro is a whole block
   `define CHK(ok, what) begin if (ok) n_pass++; else fail(what); end
 
   function automatic void fail(string what);
@@ -289,8 +290,8 @@ module tb_pd_hin;
     return d;
   endfunction
 
-  function automatic int pct(int p);
-    return int'($urandom_range(99, 0) < p);
+  function automatic bit pct(int p);
+    return $urandom_range(99, 0) < p;
   endfunction
 
   function automatic int clip(int v, int hi);
@@ -300,14 +301,14 @@ module tb_pd_hin;
   // registered outputs of the cycle, before inputs change
   task automatic sample_regs(int p);
     bit rdy = ready[p];
-    if (ready_pred_vld[p]) `CHK(rdy == ready_pred[p], $sformatf("port %0d host_ready %0b", p, rdy));
-    `CHK(in_reset[p] == !rdy, "hin_port_rst is the inverse of host_ready");
+    if (ready_pred_vld[p]) `CHK(rdy == ready_pred[p], $sformatf("port %0d host_ready %0b", p, rdy))
+    `CHK(in_reset[p] == !rdy, "hin_port_rst is the inverse of host_ready")
     if (!rdy) begin
       `CHK(cdt_req[p] == 0 && cdt_wd[p] == 0 && cdt_srsp[p] == 0, $sformatf(
-           "port %0d returned credit while not ready", p));
+           "port %0d returned credit while not ready", p))
     end
     if (exp_srsp_ret[p] && rdy) begin
-      `CHK(cdt_srsp[p] >= 1, $sformatf("port %0d snoop-response credit not returned", p));
+      `CHK(cdt_srsp[p] >= 1, $sformatf("port %0d snoop-response credit not returned", p))
     end
     if (rdy) begin
       hdr_held[p] += cdt_req[p];
@@ -322,34 +323,34 @@ module tb_pd_hin;
          "port %0d header credits %0d beyond queue room (%0d queued)",
          p,
          hdr_held[p],
-         unlaunched[p]));
+         unlaunched[p]))
     `CHK(hdr_held[p] + live_trk[p] <= TRK_TOTAL, $sformatf(
-         "port %0d header credits beyond tracker room", p));
+         "port %0d header credits beyond tracker room", p))
     `CHK(wd_held[p] + live_slot[p] <= WD_TOTAL, $sformatf(
          "port %0d write-data credits %0d beyond free slots (%0d held)",
          p,
          wd_held[p],
-         live_slot[p]));
-    `CHK(snp_held[p] <= SNP_TOTAL, $sformatf("port %0d snoop-response credits above 64", p));
-    `CHK(dc_ok[p] == (dc_cnt[p] != 0), $sformatf("port %0d dc credit flag", p));
-    `CHK(ndc_ok[p] == (ndc_cnt[p] != 0), $sformatf("port %0d ndc credit flag", p));
-    `CHK(snp_ok[p] == (snp_cnt[p] != 0), $sformatf("port %0d snoop credit flag", p));
+         live_slot[p]))
+    `CHK(snp_held[p] <= SNP_TOTAL, $sformatf("port %0d snoop-response credits above 64", p))
+    `CHK(dc_ok[p] == (dc_cnt[p] != 0), $sformatf("port %0d dc credit flag", p))
+    `CHK(ndc_ok[p] == (ndc_cnt[p] != 0), $sformatf("port %0d ndc credit flag", p))
+    `CHK(snp_ok[p] == (snp_cnt[p] != 0), $sformatf("port %0d snoop credit flag", p))
     if (exp_fwd[p]) begin
-      `CHK(fwd_vld[p] && fwd_id[p] == exp_fwd_id[p], $sformatf("port %0d snoop response lost", p));
+      `CHK(fwd_vld[p] && fwd_id[p] == exp_fwd_id[p], $sformatf("port %0d snoop response lost", p))
     end else begin
-      `CHK(!fwd_vld[p], $sformatf("port %0d unexpected snoop response", p));
+      `CHK(!fwd_vld[p], $sformatf("port %0d unexpected snoop response", p))
     end
     if (perr_vld[p]) match_perr(p);
     if (perr_lost[p]) lost_seen[p]++;
     if (!relaxed_perr[p]) begin
       if (!loose_srsp[p] && !loose_cdt[p])
-        `CHK(!perr_lost[p], $sformatf("port %0d protocol error lost", p));
+        `CHK(!perr_lost[p], $sformatf("port %0d protocol error lost", p))
       if (exp_req_cyc[p].size() != 0)
-        `CHK(cyc - exp_req_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d request error late", p));
+        `CHK(cyc - exp_req_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d request error late", p))
       if (exp_srsp_cyc[p].size() != 0)
-        `CHK(cyc - exp_srsp_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d snoop error late", p));
+        `CHK(cyc - exp_srsp_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d snoop error late", p))
       if (exp_cdt_cyc[p].size() != 0)
-        `CHK(cyc - exp_cdt_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d credit error late", p));
+        `CHK(cyc - exp_cdt_cyc[p][0] <= PERR_LATENCY, $sformatf("port %0d credit error late", p))
     end
   endtask
 
@@ -359,7 +360,7 @@ module tb_pd_hin;
     if (relaxed_perr[p]) return;
     if (k >= 1 && k <= 3) begin
       if (exp_req_kind[p].size() == 0) begin
-        `CHK(0, $sformatf("port %0d unexpected protocol error kind %0d", p, k));
+        `CHK(0, $sformatf("port %0d unexpected protocol error kind %0d", p, k))
         return;
       end
       `CHK(exp_req_kind[p][0] == k && exp_req_tag[p][0] == perr_tag[p], $sformatf(
@@ -369,25 +370,25 @@ module tb_pd_hin;
            perr_tag[p],
            exp_req_kind[p][0],
            exp_req_tag[p][0]
-           ));
+           ))
       void'(exp_req_kind[p].pop_front());
       void'(exp_req_tag[p].pop_front());
       void'(exp_req_cyc[p].pop_front());
     end else if (k == 4) begin
       if (loose_srsp[p]) return;
-      `CHK(exp_srsp_cyc[p].size() != 0, $sformatf("port %0d unexpected snoop error", p));
+      `CHK(exp_srsp_cyc[p].size() != 0, $sformatf("port %0d unexpected snoop error", p))
       if (exp_srsp_cyc[p].size() != 0) begin
         `CHK(perr_tag[p] == 16'(exp_srsp_id[p][0]), $sformatf(
-             "port %0d snoop error tag %h, expected %h", p, perr_tag[p], exp_srsp_id[p][0]));
+             "port %0d snoop error tag %h, expected %h", p, perr_tag[p], exp_srsp_id[p][0]))
         void'(exp_srsp_cyc[p].pop_front());
         void'(exp_srsp_id[p].pop_front());
       end
     end else if (k == 5) begin
       if (loose_cdt[p]) return;
-      `CHK(exp_cdt_cyc[p].size() != 0, $sformatf("port %0d unexpected credit error", p));
+      `CHK(exp_cdt_cyc[p].size() != 0, $sformatf("port %0d unexpected credit error", p))
       if (exp_cdt_cyc[p].size() != 0) void'(exp_cdt_cyc[p].pop_front());
     end else begin
-      `CHK(0, $sformatf("port %0d bad error kind %0d", p, k));
+      `CHK(0, $sformatf("port %0d bad error kind %0d", p, k))
     end
   endtask
 
@@ -404,18 +405,18 @@ module tb_pd_hin;
     for (int c = 0; c < C; c++) begin
       if (rd_dvld[c]) begin
         if (ch_ret[c].size() == 0) begin
-          `CHK(0, $sformatf("channel %0d data with no read", c));
+          `CHK(0, $sformatf("channel %0d data with no read", c))
         end else begin
           req_c r = ch_ret[c].pop_front();
           int   g = ch_ret_cyc[c].pop_front();
-          `CHK(cyc - g == 2, $sformatf("channel %0d data %0d cycles after grant", c, cyc - g));
+          `CHK(cyc - g == 2, $sformatf("channel %0d data %0d cycles after grant", c, cyc - g))
           `CHK(rd_data[c*512+:512] == r.data && rd_mask[c*64+:64] == r.stored_mask(), $sformatf(
-               "channel %0d port %0d slot %0d data mismatch", c, r.port, r.slot));
+               "channel %0d port %0d slot %0d data mismatch", c, r.port, r.slot))
           reads_checked++;
           free_q[r.port*3+c].push_back(r);
         end
       end else if (ch_ret[c].size() != 0) begin
-        `CHK(cyc - ch_ret_cyc[c][0] < 2, $sformatf("channel %0d data missing", c));
+        `CHK(cyc - ch_ret_cyc[c][0] < 2, $sformatf("channel %0d data missing", c))
       end
     end
   endtask
@@ -446,9 +447,9 @@ module tb_pd_hin;
 
     // request
     req_vld[p]  = 1'b0;
-    req_op[p]   = $urandom;
-    req_tag[p]  = $urandom;
-    req_addr[p] = {$urandom, $urandom};
+    req_op[p]   = 2'($urandom);
+    req_tag[p]  = 16'($urandom);
+    req_addr[p] = 52'({$urandom, $urandom});
     req_data[p] = rand_data();
     req_mask[p] = {$urandom, $urandom};
     if (pct(p_bad_op[p])) req_op[p] = OP_RSVD;
@@ -514,18 +515,18 @@ module tb_pd_hin;
     snp_take[p] = snoops_on[p] && snp_ok[p] && snp_pend[p] < 60 && pct(20);
     take_snp = snp_take[p];
     srsp_vld[p] = 1'b0;
-    srsp_id[p] = $urandom;
+    srsp_id[p] = 6'($urandom);
     srsp_pass = 0;
     next_fwd[p] = 0;
     next_srsp_ret[p] = 0;
     sfbad[p] = pct(p_srsp_bad[p]) || shot[p][1];
-    sfbad_id[p] = $urandom;
+    sfbad_id[p] = 6'($urandom);
     if (rdy || junk_sends[p]) begin
       if ((snp_pend[p] > 0 && pct(40)) || pct(p_srsp_any[p])) srsp_vld[p] = 1'b1;
     end
     if (srsp_vld[p] && rdy) begin
       // credits return every cycle, so a host never runs out of them
-      `CHK(snp_held[p] > 0, $sformatf("port %0d holds no snoop-response credit", p));
+      `CHK(snp_held[p] > 0, $sformatf("port %0d holds no snoop-response credit", p))
       if (snp_held[p] > 0) begin
         snp_held[p]--;
         next_srsp_ret[p] = 1;
@@ -555,9 +556,9 @@ module tb_pd_hin;
       if (cdt_flood[p][1]) andc = 3;
       if (cdt_flood[p][2]) asnp = 3;
     end
-    add_dc[p]  = adc;
-    add_ndc[p] = andc;
-    add_snp[p] = asnp;
+    add_dc[p]  = 2'(adc);
+    add_ndc[p] = 2'(andc);
+    add_snp[p] = 2'(asnp);
     if (!rdy) begin
       adc  = 0;
       andc = 0;
@@ -569,7 +570,7 @@ module tb_pd_hin;
     resv_start[p] = resv[p];
     pops = 0;
     if (!resv_stall[p]) pops = pop_all[p] ? clip(resv[p], 2) : clip($urandom_range(2, 0), resv[p]);
-    buf_pop[p] = pops;
+    buf_pop[p] = 2'(pops);
     drop[p] = !resv_stall[p] && !pop_all[p] && (resv[p] > pops) && pct(10);
     resv[p] -= pops + int'(drop[p]);
 
@@ -580,15 +581,15 @@ module tb_pd_hin;
     ndc_free[p] = 1'b0;
     dc_take[p] = 1'b0;
     ndc_take[p] = 1'b0;
-    dc_idx[p] = $urandom;
-    ndc_idx[p] = $urandom;
+    dc_idx[p] = 8'($urandom);
+    ndc_idx[p] = 8'($urandom);
     take_dc = 0;
     take_ndc = 0;
     if (!comp_stall[p] && comp_dc[p].size() != 0 && (!rdy || dc_cnt[p] > 0) && pct(p_comp[p])) begin
       int i = $urandom_range(comp_dc[p].size() - 1, 0);
       r = comp_dc[p][i];
       comp_dc[p].delete(i);
-      dc_idx[p] = r.idx;
+      dc_idx[p] = 8'(r.idx);
       dc_free[p] = 1'b1;
       dc_take[p] = rdy;
       take_dc = rdy;
@@ -602,7 +603,7 @@ module tb_pd_hin;
       int i = $urandom_range(comp_ndc[p].size() - 1, 0);
       r = comp_ndc[p][i];
       comp_ndc[p].delete(i);
-      ndc_idx[p] = r.idx;
+      ndc_idx[p] = 8'(r.idx);
       ndc_free[p] = 1'b1;
       ndc_take[p] = rdy;
       take_ndc = rdy;
@@ -613,12 +614,12 @@ module tb_pd_hin;
 
     // slot releases: two channels and the map error path
     sfree_vld[p] = '0;
-    sfree[p] = $urandom;
+    sfree[p] = 21'($urandom);
     for (int s = 0; s < 3; s++) begin
       if (!free_stall[p] && free_q[p*3+s].size() != 0 && pct(70)) begin
         r = free_q[p*3+s].pop_front();
         sfree_vld[p][s] = 1'b1;
-        sfree[p][s*7+:7] = r.slot;
+        sfree[p][s*7+:7] = 7'(r.slot);
         slot_owner[p][r.slot] = null;
         live_slot[p]--;
         if (!r.early_done) comp_ndc[p].push_back(r);
@@ -666,9 +667,9 @@ module tb_pd_hin;
     if (out_vld[p]) begin
       launches[p]++;
       `CHK(!hold[p] && resv_start[p] < RESV_TOTAL, $sformatf(
-           "port %0d launched past hold or reservation", p));
+           "port %0d launched past hold or reservation", p))
       if (exp_launch[p].size() == 0) begin
-        `CHK(0, $sformatf("port %0d launched with nothing accepted", p));
+        `CHK(0, $sformatf("port %0d launched with nothing accepted", p))
       end else begin
         r = exp_launch[p].pop_front();
         unlaunched[p]--;
@@ -683,14 +684,14 @@ module tb_pd_hin;
              r.op,
              r.line,
              r.perr
-             ));
+             ))
         `CHK(trk_owner[p][out_idx[p]] == null, $sformatf(
-             "port %0d tracker index %0d in use", p, out_idx[p]));
+             "port %0d tracker index %0d in use", p, out_idx[p]))
         r.idx = out_idx[p];
         trk_owner[p][r.idx] = r;
         if (r.has_slot) begin
           `CHK(out_slot[p] == r.slot, $sformatf(
-               "port %0d launch slot %0d, written to %0d", p, out_slot[p], r.slot));
+               "port %0d launch slot %0d, written to %0d", p, out_slot[p], r.slot))
           if (pct(15)) free_q[p*3+2].push_back(r);
           else rd_pending.push_back(r);
           // the order of a slot release and the completion is free here
@@ -709,22 +710,22 @@ module tb_pd_hin;
     // store write from the port register
     if (wd_prev[p] != null) begin
       r = wd_prev[p];
-      `CHK(wd_vld[p], $sformatf("port %0d write data not stored", p));
+      `CHK(wd_vld[p], $sformatf("port %0d write data not stored", p))
       `CHK(wd_data[p*512+:512] == r.data && wd_mask[p*64+:64] == r.stored_mask(), $sformatf(
-           "port %0d write data or mask wrong", p));
+           "port %0d write data or mask wrong", p))
       `CHK(slot_owner[p][wd_slot[p*7+:7]] == null, $sformatf(
-           "port %0d slot %0d written while held", p, wd_slot[p*7+:7]));
+           "port %0d slot %0d written while held", p, wd_slot[p*7+:7]))
       r.slot = wd_slot[p*7+:7];
       slot_owner[p][r.slot] = r;
     end else begin
-      `CHK(!wd_vld[p], $sformatf("port %0d unexpected store write", p));
+      `CHK(!wd_vld[p], $sformatf("port %0d unexpected store write", p))
     end
     wd_prev[p] = wd_cur[p];
     wd_cur[p]  = null;
 
     // tag lookups
-    if (done_dc[p] != null) `CHK(dc_tag[p] == done_dc[p].tag, $sformatf("port %0d dc tag", p));
-    if (done_ndc[p] != null) `CHK(ndc_tag[p] == done_ndc[p].tag, $sformatf("port %0d ndc tag", p));
+    if (done_dc[p] != null) `CHK(dc_tag[p] == done_dc[p].tag, $sformatf("port %0d dc tag", p))
+    if (done_ndc[p] != null) `CHK(ndc_tag[p] == done_ndc[p].tag, $sformatf("port %0d ndc tag", p))
     if (done_dc[p] != null && done_ndc[p] != null) double_tag_cycles++;
 
     exp_fwd[p] = next_fwd[p];
@@ -736,13 +737,13 @@ module tb_pd_hin;
     if (rd_vld == 2'b11 && rd_slot[8:7] == rd_slot[17:16]) conflict_cycles++;
     for (int c = 0; c < C; c++) begin
       if (rd_gnt[c]) begin
-        `CHK(ch_cur[c] != null, $sformatf("channel %0d granted with no read", c));
+        `CHK(ch_cur[c] != null, $sformatf("channel %0d granted with no read", c))
         ch_ret[c].push_back(ch_cur[c]);
         ch_ret_cyc[c].push_back(cyc);
         ch_cur[c] = null;
       end else if (ch_cur[c] != null) begin
         ch_wait[c]++;
-        `CHK(ch_wait[c] <= 1, $sformatf("channel %0d waited %0d cycles", c, ch_wait[c]));
+        `CHK(ch_wait[c] <= 1, $sformatf("channel %0d waited %0d cycles", c, ch_wait[c]))
       end
     end
     if (wd_vld == 4'hf) four_write_cycles++;
@@ -756,7 +757,7 @@ module tb_pd_hin;
       @(negedge clk);
       cyc++;
       if (cyc > WATCHDOG) begin
-        `CHK(0, "watchdog expired");
+        `CHK(0, "watchdog expired")
         finish_test();
       end
       if (running) begin
@@ -805,11 +806,11 @@ module tb_pd_hin;
 
   task automatic check_full_credits(string where);
     for (int p = 0; p < P; p++) begin
-      `CHK(all_drained(p), $sformatf("%s: port %0d not drained", where, p));
+      `CHK(all_drained(p), $sformatf("%s: port %0d not drained", where, p))
       `CHK(hdr_held[p] == HDR_TOTAL && wd_held[p] == WD_TOTAL && snp_held[p] == SNP_TOTAL,
            $sformatf(
            "%s: port %0d holds %0d/%0d/%0d credits", where, p, hdr_held[p], wd_held[p], snp_held[p]
-           ));
+           ))
     end
   endtask
 
@@ -819,7 +820,7 @@ module tb_pd_hin;
     shot[p] = sources;
     wait_cycles(10);
     `CHK(seen_kind[p][1] + seen_kind[p][4] + seen_kind[p][5] == seen + events, $sformatf(
-         "errors from sources %b not all reported", sources));
+         "errors from sources %b not all reported", sources))
   endtask
 
   int seed;
@@ -861,7 +862,7 @@ module tb_pd_hin;
     rst_n   = 1;
     running = 1;
     wait_cycles(40);
-    for (int p = 0; p < P; p++) `CHK(!ready[p], "port ready before initialization finished");
+    for (int p = 0; p < P; p++) `CHK(!ready[p], "port ready before initialization finished")
     init_drive = 1;
     wait_cycles(60);
     check_full_credits("after initialization");
@@ -880,7 +881,7 @@ module tb_pd_hin;
     set_traffic(2, 100, 0);
     p_bad_op[2] = 0;
     wait_cycles(60);
-    `CHK(made_kind[2][1] > 0, "no request without a header credit was sent");
+    `CHK(made_kind[2][1] > 0, "no request without a header credit was sent")
     allow_no_hdr[2] = 0;
     hold_mode[2] = 0;
     set_traffic(2, 60, 40);
@@ -892,7 +893,7 @@ module tb_pd_hin;
     set_traffic(3, 100, 100);
     p_bad_op[3] = 0;
     wait_cycles(400);
-    `CHK(made_kind[3][2] > 0, "no write without a write-data credit was sent");
+    `CHK(made_kind[3][2] > 0, "no write without a write-data credit was sent")
     free_stall[3]  = 0;
     allow_no_wd[3] = 0;
     set_traffic(3, 60, 40);
@@ -906,8 +907,8 @@ module tb_pd_hin;
     wait_cycles(400);
     p_srsp_bad[1] = 0;
     p_srsp_any[1] = 0;
-    `CHK(made_kind[1][4] > 0, "no bad-ID report was sent");
-    `CHK(fwd_unsolicited > 0, "no response without a snoop was sent");
+    `CHK(made_kind[1][4] > 0, "no bad-ID report was sent")
+    `CHK(fwd_unsolicited > 0, "no response without a snoop was sent")
 
     // outbound credit overflow
     p_bad_op[0]   = 0;
@@ -917,10 +918,10 @@ module tb_pd_hin;
       mark[0] = made_kind[0][5];
       cdt_flood[0] = 3'(1 << k);
       wait_cycles(120);
-      `CHK(made_kind[0][5] - mark[0] > 10, $sformatf("credit count %0d did not overflow", k));
+      `CHK(made_kind[0][5] - mark[0] > 10, $sformatf("credit count %0d did not overflow", k))
     end
     `CHK(dc_cnt[0] == OUT_MAX && ndc_cnt[0] == OUT_MAX && snp_cnt[0] == OUT_MAX,
-         "credit counts did not saturate");
+         "credit counts did not saturate")
     cdt_flood[0]  = 0;
     comp_stall[0] = 0;
     snoops_on[0]  = 1;
@@ -937,7 +938,7 @@ module tb_pd_hin;
     wait_cycles(90);
     cdt_flood[1] = 0;
     wait_cycles(20);
-    `CHK(hdr_held[1] == 0 && dc_cnt[1] == OUT_MAX, "triple error setup failed");
+    `CHK(hdr_held[1] == 0 && dc_cnt[1] == OUT_MAX, "triple error setup failed")
     error_shot(1, 3'b111, 3);
     error_shot(1, 3'b010, 1);
     error_shot(1, 3'b111, 3);
@@ -960,13 +961,13 @@ module tb_pd_hin;
     cdt_flood[1]  = 0;
     wait_cycles(10);
     `CHK(seen_kind[1][1] + seen_kind[1][4] + seen_kind[1][5] - mark[1] >= 38,
-         "error flood not reported at one a cycle");
-    `CHK(lost_seen[1] > 0, "error flood lost nothing");
-    for (int k = 1; k <= 5; k++) `CHK(seen_kind[1][k] <= made_kind[1][k], "more errors than made");
+         "error flood not reported at one a cycle")
+    `CHK(lost_seen[1] > 0, "error flood lost nothing")
+    for (int k = 1; k <= 5; k++) `CHK(seen_kind[1][k] <= made_kind[1][k], "more errors than made")
     wait_cycles(20);
 
     // overflows and requests among snoop-response errors sent every cycle
-    `CHK(hdr_held[1] == 0 && dc_cnt[1] == OUT_MAX, "overflow turn setup failed");
+    `CHK(hdr_held[1] == 0 && dc_cnt[1] == OUT_MAX, "overflow turn setup failed")
     relaxed_perr[1] = 0;
     loose_srsp[1]   = 1;
     p_srsp_bad[1]   = 100;
@@ -982,13 +983,13 @@ module tb_pd_hin;
     p_srsp_bad[1] = 0;
     wait_cycles(PERR_LATENCY + 4);
     `CHK(made_kind[1][5] - made_shots[5] == 24 && made_kind[1][1] - made_shots[1] == 8,
-         "overflow turn stimulus wrong");
+         "overflow turn stimulus wrong")
     `CHK(seen_kind[1][5] - mark_kind[5] == 24, $sformatf(
-         "%0d of 24 overflows reported among snoop errors", seen_kind[1][5] - mark_kind[5]));
+         "%0d of 24 overflows reported among snoop errors", seen_kind[1][5] - mark_kind[5]))
     `CHK(seen_kind[1][1] - mark_kind[1] == 8, $sformatf(
-         "%0d of 8 request errors reported among snoop errors", seen_kind[1][1] - mark_kind[1]));
+         "%0d of 8 request errors reported among snoop errors", seen_kind[1][1] - mark_kind[1]))
     `CHK(seen_kind[1][4] - mark_kind[4] > 100 && seen_kind[1][4] <= made_kind[1][4],
-         "snoop errors not reported during the overflow case");
+         "snoop errors not reported during the overflow case")
     loose_srsp[1] = 0;
 
     // requests among credit overflows sent every cycle
@@ -1006,14 +1007,14 @@ module tb_pd_hin;
     cdt_flood[1] = 0;
     wait_cycles(PERR_LATENCY + 4);
     `CHK(made_kind[1][1] - made_shots[1] == 8 && made_kind[1][5] - made_shots[5] > 80,
-         "request turn stimulus wrong");
+         "request turn stimulus wrong")
     `CHK(seen_kind[1][1] - mark_kind[1] == 8, $sformatf(
-         "%0d of 8 request errors reported among overflows", seen_kind[1][1] - mark_kind[1]));
+         "%0d of 8 request errors reported among overflows", seen_kind[1][1] - mark_kind[1]))
     `CHK(seen_kind[1][5] - mark_kind[5] >= made_kind[1][5] - made_shots[5] - 8, $sformatf(
          "%0d of %0d overflows reported among request errors",
          seen_kind[1][5] - mark_kind[5],
          made_kind[1][5] - made_shots[5]
-         ));
+         ))
     loose_cdt[1] = 0;
     allow_no_hdr[1] = 0;
     hold_mode[1] = 0;
@@ -1024,7 +1025,7 @@ module tb_pd_hin;
     // write flood from all four ports into the store
     for (int p = 0; p < P; p++) set_traffic(p, 100, 100);
     wait_cycles(2000);
-    `CHK(four_write_cycles > 100, "store never took four writes in one cycle");
+    `CHK(four_write_cycles > 100, "store never took four writes in one cycle")
     quiesce(600);
     check_full_credits("after write flood");
 
@@ -1037,8 +1038,8 @@ module tb_pd_hin;
     t0 = sends[0];
     wait_cycles(1000);
     `CHK(launches[0] - mark[0] >= 995, $sformatf(
-         "port 0 launched %0d in 1000 cycles", launches[0] - mark[0]));
-    `CHK(sends[0] - t0 >= 995, $sformatf("port 0 sent %0d in 1000 cycles", sends[0] - t0));
+         "port 0 launched %0d in 1000 cycles", launches[0] - mark[0]))
+    `CHK(sends[0] - t0 >= 995, $sformatf("port 0 sent %0d in 1000 cycles", sends[0] - t0))
     pop_all[0] = 0;
     p_comp[0]  = 70;
     quiesce(400);
@@ -1048,7 +1049,7 @@ module tb_pd_hin;
     comp_stall[2] = 1;
     set_traffic(2, 100, 0);
     wait_cycles(300);
-    `CHK(resv[2] == RESV_TOTAL, $sformatf("reservation reached %0d", resv[2]));
+    `CHK(resv[2] == RESV_TOTAL, $sformatf("reservation reached %0d", resv[2]))
     resv_stall[2] = 0;
     comp_stall[2] = 0;
     quiesce(500);
@@ -1058,7 +1059,7 @@ module tb_pd_hin;
     comp_stall[2] = 1;
     set_traffic(2, 100, 0);
     wait_cycles(500);
-    `CHK(live_trk[2] == TRK_TOTAL, $sformatf("tracker reached %0d entries", live_trk[2]));
+    `CHK(live_trk[2] == TRK_TOTAL, $sformatf("tracker reached %0d entries", live_trk[2]))
     comp_stall[2] = 0;
     quiesce(500);
     check_full_credits("after tracker full");
@@ -1078,18 +1079,18 @@ module tb_pd_hin;
     rst_drive[1]  = 0;
     for (int p = 0; p < P; p++) mark[p] = launches[p];
     wait_cycles(5);
-    `CHK(!ready[1], "port 1 still ready in reset");
+    `CHK(!ready[1], "port 1 still ready in reset")
     `CHK(live_trk[1] > 0 && live_slot[1] > 0 && exp_launch[1].size() > 0,
-         "port 1 reset without requests in flight");
+         "port 1 reset without requests in flight")
     hold_mode[1] = 0;
     wait_cycles(20);
     rst_drive[1] = 1;
     wait_cycles(150);
-    `CHK(!ready[1], "port 1 left reset with requests in flight");
-    `CHK(live_trk[1] > 0, "port 1 drained before its completions were released");
+    `CHK(!ready[1], "port 1 left reset with requests in flight")
+    `CHK(live_trk[1] > 0, "port 1 drained before its completions were released")
     for (int p = 0; p < P; p++) begin
       if (p != 1)
-        `CHK(launches[p] - mark[p] > 50, $sformatf("port %0d stalled by port 1 reset", p));
+        `CHK(launches[p] - mark[p] > 50, $sformatf("port %0d stalled by port 1 reset", p))
     end
     first_ready_cycle[1] = -1;
     accepted_first_ready[1] = 0;
@@ -1097,14 +1098,14 @@ module tb_pd_hin;
     set_traffic(1, 100, 40);
     comp_stall[1] = 0;
     wait_cycles(60);
-    `CHK(live_trk[1] == 0 && live_slot[1] > 0, "port 1 reset drain without slots held last");
-    `CHK(!ready[1], "port 1 left reset with write slots held");
+    `CHK(live_trk[1] == 0 && live_slot[1] > 0, "port 1 reset drain without slots held last")
+    `CHK(!ready[1], "port 1 left reset with write slots held")
     free_stall[1] = 0;
     p_early[1] = 20;
     wait_cycles(300);
-    `CHK(ready[1], "port 1 did not leave reset after draining");
+    `CHK(ready[1], "port 1 did not leave reset after draining")
     `CHK(first_ready_cycle[1] > 0 && accepted_first_ready[1] == 1,
-         "no request in the first cycle after port reset");
+         "no request in the first cycle after port reset")
 
     // an idle port reset leaves at once
     set_traffic(3, 0, 0);
@@ -1114,21 +1115,21 @@ module tb_pd_hin;
     wait_cycles(3);
     rst_drive[3] = 1;
     wait_cycles(3);
-    `CHK(ready[3], "idle port 3 did not leave reset");
+    `CHK(ready[3], "idle port 3 did not leave reset")
     set_traffic(3, 60, 40);
     wait_cycles(500);
 
     // drain
     quiesce(800);
     check_full_credits("at end");
-    `CHK(double_tag_cycles > 0, "no cycle with two tag lookups");
-    `CHK(conflict_cycles > 0, "no store bank conflict");
-    `CHK(reads_checked > 1000, "too few store reads");
-    `CHK(min_latency == 2, $sformatf("shortest launch %0d cycles after the request", min_latency));
+    `CHK(double_tag_cycles > 0, "no cycle with two tag lookups")
+    `CHK(conflict_cycles > 0, "no store bank conflict")
+    `CHK(reads_checked > 1000, "too few store reads")
+    `CHK(min_latency == 2, $sformatf("shortest launch %0d cycles after the request", min_latency))
     for (int p = 0; p < P; p++) begin
       for (int k = 1; k <= 3; k++)
       `CHK(seen_kind[p][k] == made_kind[p][k] || p == 1, $sformatf(
-           "port %0d kind %0d count", p, k));
+           "port %0d kind %0d count", p, k))
     end
     $display("launches %0d %0d %0d %0d, store reads %0d, double lookups %0d, conflicts %0d",
              launches[0], launches[1], launches[2], launches[3], reads_checked, double_tag_cycles,
