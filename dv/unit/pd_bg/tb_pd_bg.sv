@@ -382,7 +382,7 @@ module tb_pd_bg;
 
   function automatic logic [52:0] rev_entry(logic [10:0] blk);
     // verilator no_inline_task
-    logic [52:0] e = {21'($urandom), 32'($urandom)};
+    logic [52:0] e = {21'($urandom), $urandom};
     e[PD_REV_STATE_LSB+:3] = rev_state[blk];
     e[PD_REV_HBLK_LSB+:11] = blk;
     return e;
@@ -422,7 +422,7 @@ module tb_pd_bg;
     a.data = 32'd0;
     case (addr)
       REG_STATUS: a.data = {5'd0, block, 15'd0, model_busy()};
-      REG_SENT: a.data = 32'(sent);
+      REG_SENT: a.data = sent;
       REG_ACKED: a.data = 32'(acked_model);
       REG_ERR: a.data = {5'd0, err_block_model, 16'(err_model)};
       REG_SCRUB_CTRL: a.data = ctrl_now;
@@ -432,9 +432,9 @@ module tb_pd_bg;
         a.data[12:8] = 5'(in_flight());
         a.data[31:16] = 16'(m_passes);
       end
-      REG_SCRUB_READS: a.data = 32'(ret_hist[(t-2)%4]);
-      REG_SCRUB_CORR: a.data = 32'(corr_hist[(t-2)%4]);
-      REG_SCRUB_UNCORR: a.data = 32'(unc_hist[(t-2)%4]);
+      REG_SCRUB_READS: a.data = ret_hist[(t-2)%4];
+      REG_SCRUB_CORR: a.data = corr_hist[(t-2)%4];
+      REG_SCRUB_UNCORR: a.data = unc_hist[(t-2)%4];
       default: a.err = 1'b1;
     endcase
     return a;
@@ -669,22 +669,22 @@ module tb_pd_bg;
 
   // variables of the clocked block
   int                  pick;
-  int                  chan;
+  int                  channel;
   int                  due_count;
   int                  off;
   int                  ack_now;
   int                  err_now;
   bit                  start_now;
   bit                  clear_now;
-  logic    [  LDW-1:0] desc;
-  logic    [     30:0] cline;
-  write_t              w;
-  read_t               r;
+  logic    [  LDW-1:0] descriptor;
+  logic    [     30:0] cache_line;
+  write_t              write_entry;
+  read_t               read_entry;
   wb_t                 x;
-  logic    [RID_W-1:0] rid;
+  logic    [RID_W-1:0] read_id;
   access_t             acc;
   logic    [     32:0] la;
-  bit                  we;
+  bit                  write_enable;
   bit                  is_scrub;
 
   always @(posedge clk) begin
@@ -742,8 +742,8 @@ module tb_pd_bg;
       scrub_decide(cycle - 2);
       is_scrub = 0;
       if (bg_req_vld) begin
-        desc = bg_req_desc;
-        is_scrub = desc[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_RD;
+        descriptor = bg_req_desc;
+        is_scrub = descriptor[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_RD;
         `CHECK(buf_list[0].size() + buf_list[1].size() < BUF_DEPTH, $sformatf(
                "push into a full background buffer (%0d entries)",
                buf_list[0].size() + buf_list[1].size()
@@ -752,14 +752,14 @@ module tb_pd_bg;
           scrub_send(cycle - 2);
         end else begin
           `CHECK(in_san && model_busy(), "zero write while not sanitizing");
-          cline = desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
-          `CHECK(cline[30:LOW_W] == block, $sformatf(
-                 "zero write to block %0d, expected %0d", cline[30:LOW_W], block));
-          `CHECK(desc == expected_desc(cline, epoch_hist[(cycle-1)%8]), $sformatf(
+          cache_line = descriptor[PD_LD_CLINE_LSB+:PD_CLINE_W];
+          `CHECK(cache_line[30:LOW_W] == block, $sformatf(
+                 "zero write to block %0d, expected %0d", cache_line[30:LOW_W], block));
+          `CHECK(descriptor == expected_desc(cache_line, epoch_hist[(cycle-1)%8]), $sformatf(
                  "descriptor 0x%0x, expected 0x%0x",
-                 desc,
+                 descriptor,
                  expected_desc(
-                     cline, epoch_hist[(cycle-1)%8]
+                     cache_line, epoch_hist[(cycle-1)%8]
                  )
                  ));
           sent++;
@@ -798,16 +798,16 @@ module tb_pd_bg;
       ack_now = 0;
       err_now = 0;
       for (int c = 0; c < 2; c++) begin
-        rid = mem_b_rid[c*RID_W+:RID_W];
-        if (mem_b_vld[c] && rid[10:8] == PD_SRC_BG && !rid[7]) begin
+        read_id = mem_b_rid[c*RID_W+:RID_W];
+        if (mem_b_vld[c] && read_id[10:8] == PD_SRC_BG && !read_id[7]) begin
           ack_now++;
           err_now += int'(mem_b_err[c]);
         end
-        if (mem_b_vld[c] && scrub_rid(rid)) begin
-          `CHECK(slot_busy[c][rid[SLOT_W-1:0]] && slot_wb[c][rid[SLOT_W-1:0]],
+        if (mem_b_vld[c] && scrub_rid(read_id)) begin
+          `CHECK(slot_busy[c][read_id[SLOT_W-1:0]] && slot_wb[c][read_id[SLOT_W-1:0]],
                  "write-back response to a free slot");
-          slot_busy[c][rid[SLOT_W-1:0]] = 0;
-          slot_wb[c][rid[SLOT_W-1:0]]   = 0;
+          slot_busy[c][read_id[SLOT_W-1:0]] = 0;
+          slot_wb[c][read_id[SLOT_W-1:0]]   = 0;
           frees_cum++;
         end
         if (mem_r_vld[c] && scrub_rid(mem_r_rid[c*RID_W+:RID_W])) scrub_return(c);
@@ -856,9 +856,9 @@ module tb_pd_bg;
               bg_wb_rd_data[c*512+:512] == wb_check[c][0].data, $sformatf(
               "write-back data of slot %0d differs from its corrected return", wb_check[c][0].slot
               ));
-          w.rid = {PD_SRC_BG, SCRUB_IDX | 8'(wb_check[c][0].slot)};
-          w.due = cycle + $urandom_range(1, 40);
-          wbb_list[c].push_back(w);
+          write_entry.rid = {PD_SRC_BG, SCRUB_IDX | 8'(wb_check[c][0].slot)};
+          write_entry.due = cycle + $urandom_range(1, 40);
+          wbb_list[c].push_back(write_entry);
           void'(wb_check[c].pop_front());
         end
       end
@@ -866,29 +866,29 @@ module tb_pd_bg;
       // grant one entry of the background buffer, popped in the next cycle
       qos_bg_pop <= 1'b0;
       if (!pause && $urandom_range(0, 99) < gnt_rate) begin
-        chan = $urandom_range(0, 1);
-        if (buf_list[chan].size() == 0 || outstanding[chan] >= cap) chan = 1 - chan;
-        if (buf_list[chan].size() != 0 && outstanding[chan] < cap) begin
-          desc  = buf_list[chan].pop_front();
-          cline = desc[PD_LD_CLINE_LSB+:PD_CLINE_W];
-          outstanding[chan]++;
-          if (desc[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_RD) begin
-            r.rid = desc[PD_LD_RID_LSB+:RID_W];
-            r.cline = cline;
-            r.due = cycle + $urandom_range(rd_lat_min, rd_lat_max);
-            r.poison = $urandom_range(0, 99) < poison_rate;
-            r.corr = $urandom_range(0, 99) < corr_rate;
-            r.data = random_line();
-            r.hidx = 10'($urandom);
-            rd_list[chan].push_back(r);
+        channel = $urandom_range(0, 1);
+        if (buf_list[channel].size() == 0 || outstanding[channel] >= cap) channel = 1 - channel;
+        if (buf_list[channel].size() != 0 && outstanding[channel] < cap) begin
+          descriptor = buf_list[channel].pop_front();
+          cache_line = descriptor[PD_LD_CLINE_LSB+:PD_CLINE_W];
+          outstanding[channel]++;
+          if (descriptor[PD_LD_OP_LSB+:3] == PD_LOP_SCRUB_RD) begin
+            read_entry.rid = descriptor[PD_LD_RID_LSB+:RID_W];
+            read_entry.cline = cache_line;
+            read_entry.due = cycle + $urandom_range(rd_lat_min, rd_lat_max);
+            read_entry.poison = $urandom_range(0, 99) < poison_rate;
+            read_entry.corr = $urandom_range(0, 99) < corr_rate;
+            read_entry.data = random_line();
+            read_entry.hidx = 10'($urandom);
+            rd_list[channel].push_back(read_entry);
           end else begin
-            off = pool_offset(chan[0], cline[LOW_W-1:0], gran);
+            off = pool_offset(channel[0], cache_line[LOW_W-1:0], gran);
             `CHECK(!seen[off], $sformatf("pool line offset 0x%0x written twice", off));
             seen[off] = 1;
             granted++;
-            w.rid = desc[PD_LD_RID_LSB+:RID_W];
-            w.due = cycle + $urandom_range(lat_min, lat_max);
-            mem_list[chan].push_back(w);
+            write_entry.rid = descriptor[PD_LD_RID_LSB+:RID_W];
+            write_entry.due = cycle + $urandom_range(lat_min, lat_max);
+            mem_list[channel].push_back(write_entry);
           end
           qos_bg_pop <= 1'b1;
         end
@@ -929,7 +929,7 @@ module tb_pd_bg;
                 if (pick == 0) begin
                   mem_b_vld[c] <= 1'b1;
                   mem_b_rid[c*RID_W+:RID_W] <= wbb_list[c][i].rid;
-                  mem_b_err[c] <= $urandom_range(0, 1);
+                  mem_b_err[c] <= 1'($urandom_range(0, 1));
                   wbb_list[c].delete(i);
                   break;
                 end
@@ -940,7 +940,7 @@ module tb_pd_bg;
         end else if ($urandom_range(0, 99) < foreign_rate) begin
           mem_b_vld[c] <= 1'b1;
           mem_b_rid[c*RID_W+:RID_W] <= foreign_rid();
-          mem_b_err[c] <= $urandom_range(0, 1);
+          mem_b_err[c] <= 1'($urandom_range(0, 1));
         end
 
         // read returns out of order
@@ -950,21 +950,21 @@ module tb_pd_bg;
         mem_r_hidx[c*10+:10] <= 10'($urandom);
         mem_r_data[c*512+:512] <= {16{$urandom}};
         mem_r_line[c*31+:31] <= 31'($urandom);
-        mem_r_poison[c] <= $urandom_range(0, 1);
-        mem_r_corr[c] <= $urandom_range(0, 1);
+        mem_r_poison[c] <= 1'($urandom_range(0, 1));
+        mem_r_corr[c] <= 1'($urandom_range(0, 1));
         if (due_count != 0) begin
           pick = $urandom_range(0, due_count - 1);
           foreach (rd_list[c][i]) begin
             if (rd_list[c][i].due <= cycle) begin
               if (pick == 0) begin
-                r = rd_list[c][i];
+                read_entry = rd_list[c][i];
                 mem_r_vld[c] <= 1'b1;
-                mem_r_rid[c*RID_W+:RID_W] <= r.rid;
-                mem_r_hidx[c*10+:10] <= r.hidx;
-                mem_r_data[c*512+:512] <= r.data;
-                mem_r_line[c*31+:31] <= r.cline;
-                mem_r_poison[c] <= r.poison;
-                mem_r_corr[c] <= r.corr;
+                mem_r_rid[c*RID_W+:RID_W] <= read_entry.rid;
+                mem_r_hidx[c*10+:10] <= read_entry.hidx;
+                mem_r_data[c*512+:512] <= read_entry.data;
+                mem_r_line[c*31+:31] <= read_entry.cline;
+                mem_r_poison[c] <= read_entry.poison;
+                mem_r_corr[c] <= read_entry.corr;
                 rd_list[c].delete(i);
                 outstanding[c]--;
                 break;
@@ -990,7 +990,7 @@ module tb_pd_bg;
       end
 
       // reverse-table stand-in: the entry two cycles after the grant, noise otherwise
-      map_rev_rdata <= rev_data_next ? rev_entry_next : {21'($urandom), 32'($urandom)};
+      map_rev_rdata <= rev_data_next ? rev_entry_next : {21'($urandom), $urandom};
       rev_data_next = bg_rev_req && map_rev_bg_gnt;
       if (rev_data_next) rev_entry_next = rev_entry(bg_rev_addr);
       rv_req = bg_rev_req;
@@ -1021,7 +1021,7 @@ module tb_pd_bg;
         csr_bg_wdata <= acc.data;
         csr_bg_strb <= acc.strb;
       end else if (!reg_busy && !csr_bg_req && $urandom_range(0, 99) < csr_rate) begin
-        we = ($urandom_range(0, 99) < write_rate);
+        write_enable = ($urandom_range(0, 99) < write_rate);
         case ($urandom_range(
             0, 9
         ))
@@ -1031,10 +1031,10 @@ module tb_pd_bg;
           default: acc.addr = {6'($urandom), 2'b00};
         endcase
         // the test program alone writes the scrub control and position
-        if (we && (acc.addr == REG_SCRUB_CTRL || acc.addr == REG_SCRUB_POS)) acc.addr = 8'h28;
+        if (write_enable && (acc.addr == REG_SCRUB_CTRL || acc.addr == REG_SCRUB_POS)) acc.addr = 8'h28;
         reg_busy = 1;
         csr_bg_req <= 1'b1;
-        csr_bg_we <= we;
+        csr_bg_we <= write_enable;
         csr_bg_addr <= acc.addr;
         csr_bg_wdata <= $urandom;
         csr_bg_strb <= 4'($urandom);
@@ -1169,7 +1169,7 @@ module tb_pd_bg;
     };
     for (int b = 0; b < 2048; b++) begin
       if ($urandom_range(0, 99) < owned_pct) begin
-        rev_state[b] = $urandom_range(0, 1) ? PD_BLK_OWNED : PD_BLK_SHARED;
+        rev_state[b] = $urandom_range(0, 1) != 0 ? PD_BLK_OWNED : PD_BLK_SHARED;
       end else begin
         rev_state[b] = skip_states[$urandom_range(0, 5)];
       end
@@ -1215,8 +1215,8 @@ module tb_pd_bg;
 
   int            seed;
   int            dones;
-  logic   [31:0] value;
-  bit            err;
+  logic   [31:0] word;
+  bit            access_error;
   longint        t_start;
   int            sends_before;
   int            san_before;
@@ -1261,8 +1261,8 @@ module tb_pd_bg;
     run(50);
 
     // reset values
-    reg_read(REG_SCRUB_CTRL, value);
-    check(value == CTRL_RESET, $sformatf("SCRUB_CTRL resets to 0x%08x", value));
+    reg_read(REG_SCRUB_CTRL, word);
+    check(word == CTRL_RESET, $sformatf("SCRUB_CTRL resets to 0x%08x", word));
 
     // sanitize alone at two granularities
     knobs(100, 20, 160, 0, 20);
@@ -1285,10 +1285,10 @@ module tb_pd_bg;
     home = 11'($urandom_range(1, 2046));
     rev_state[home] = PD_BLK_SHARED;
     scrub_knobs(2, 60, 50, 20, 30);
-    value = m_passes;
+    word = m_passes;
     scrub_walk("scrub pass", 2, {home, 21'h1FFFC0}, 0, 64 + 400);
-    check(m_passes == value + 1, "scrub pass: no pass counted at the wrap");
-    reg_read(REG_SCRUB_POS, value);
+    check(m_passes == word + 1, "scrub pass: no pass counted at the wrap");
+    reg_read(REG_SCRUB_POS, word);
 
     // pacing at the reset interval
     fill_blocks(100);
@@ -1302,7 +1302,7 @@ module tb_pd_bg;
     check(scrub_sends - sends_before >= 299 && scrub_sends - sends_before <= 301, $sformatf(
           "scrub pacing: %0d reads in 300 intervals of 64", scrub_sends - sends_before));
     $display("scrub pacing: %0d reads in %0d cycles", scrub_sends - sends_before, 64 * 300);
-    reg_access(1, REG_SCRUB_CTRL, 32'h0002_0000, 4'b0100, value, err);
+    reg_access(1, REG_SCRUB_CTRL, 32'h0002_0000, 4'b0100, word, access_error);
     run(4000);
     scrub_stop("scrub pacing");
 
@@ -1330,10 +1330,10 @@ module tb_pd_bg;
     sends_before = scrub_sends;
     san_before   = san_sends;
     run(40000);
-    value = scrub_sends - sends_before;
-    check(value * 100 >= 20 * (value + san_sends - san_before), $sformatf(
-          "shared buffer: %0d scrub reads and %0d zero writes", value, san_sends - san_before));
-    $display("shared buffer: %0d scrub reads and %0d zero writes", value, san_sends - san_before);
+    word = scrub_sends - sends_before;
+    check(word * 100 >= 20 * (word + san_sends - san_before), $sformatf(
+          "shared buffer: %0d scrub reads and %0d zero writes", word, san_sends - san_before));
+    $display("shared buffer: %0d scrub reads and %0d zero writes", word, san_sends - san_before);
     knobs(100, 50, 250, 2, 10);
     scrub_knobs(50, 250, 30, 10, 60);
     sanitize_finish("shared with scrub", t_start, block, 2, 1);
@@ -1371,15 +1371,15 @@ module tb_pd_bg;
               $sformatf("pass %0d: PASSES model %0d after %0d", wraps, m_passes, passes_before));
         wraps++;
         if (wraps == 65534 || wraps == 65535 + 8) begin
-          reg_read(REG_SCRUB_STATUS, value);
-          check(value[31:16] == 16'(m_passes), $sformatf(
-                "SCRUB_STATUS.PASSES %0d after %0d wraps", value[31:16], wraps));
+          reg_read(REG_SCRUB_STATUS, word);
+          check(word[31:16] == 16'(m_passes), $sformatf(
+                "SCRUB_STATUS.PASSES %0d after %0d wraps", word[31:16], wraps));
         end
       end
       check(stuck == 0, "scrub walk did not leave block 2047");
-      check(value[31:16] == 16'hFFFF && m_passes == 16'hFFFF, $sformatf(
-            "PASSES %0d after %0d wraps, expected to hold at 0xFFFF", value[31:16], wraps));
-      $display("scrub passes: %0d wraps, PASSES 0x%04x", wraps, value[31:16]);
+      check(word[31:16] == 16'hFFFF && m_passes == 16'hFFFF, $sformatf(
+            "PASSES %0d after %0d wraps, expected to hold at 0xFFFF", word[31:16], wraps));
+      $display("scrub passes: %0d wraps, PASSES 0x%04x", wraps, word[31:16]);
     end
     scrub_stop("passes saturated");
 
@@ -1398,10 +1398,10 @@ module tb_pd_bg;
     rst_n = 1;
     run(400);
     check(done_count == dones, "done after a reset in the middle of a sanitize");
-    reg_read(REG_SCRUB_CTRL, value);
-    check(value == CTRL_RESET, $sformatf("SCRUB_CTRL 0x%08x after reset", value));
-    reg_read(REG_SCRUB_READS, value);
-    check(value == 0, $sformatf("SCRUB_READS %0d after reset", value));
+    reg_read(REG_SCRUB_CTRL, word);
+    check(word == CTRL_RESET, $sformatf("SCRUB_CTRL 0x%08x after reset", word));
+    reg_read(REG_SCRUB_READS, word);
+    check(word == 0, $sformatf("SCRUB_READS %0d after reset", word));
     sanitize("after reset", 11'($urandom), $urandom_range(0, 4), 0);
 
     check(u_dut.u_log.errors == 0 && u_dut.u_log.grants > 100, $sformatf(
