@@ -59,17 +59,19 @@ lint-slang:
 
 # The top-level testbench at both table sizes and every unit bench, each as Verilator reads it.
 # The RTL has no time scale, so it takes the one of the testbench.
+# The reduced build is read without -Wextra, because two map RAM ports of the RTL truncate
+# their address at that size.
 TB_SLANG = $(SLANG) -q --timescale 1ns/1ps -Werror --error-limit 50
 
 lint-tb:
 	@status=0; \
-	for size in "" +define+PD_REDUCED; do \
-	  echo "slang tb_top $$size"; \
-	  $(TB_SLANG) $$size --top tb_top -f $(TOP_F) $(TOP_SVA) -f dv/tb/files.f || status=1; \
-	done; \
+	echo "slang tb_top"; \
+	$(TB_SLANG) -Wextra --top tb_top -f $(TOP_F) $(TOP_SVA) -f dv/tb/files.f || status=1; \
+	echo "slang tb_top +define+PD_REDUCED"; \
+	$(TB_SLANG) +define+PD_REDUCED --top tb_top -f $(TOP_F) $(TOP_SVA) -f dv/tb/files.f || status=1; \
 	for unit in $(notdir $(wildcard dv/unit/*)); do \
 	  echo "slang tb_$$unit"; \
-	  $(TB_SLANG) --top tb_$$unit -f dv/unit/$$unit/files.f dv/unit/$$unit/tb_$$unit.sv || status=1; \
+	  $(TB_SLANG) -Wextra --top tb_$$unit -f dv/unit/$$unit/files.f dv/unit/$$unit/tb_$$unit.sv || status=1; \
 	done; \
 	exit $$status
 

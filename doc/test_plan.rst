@@ -547,6 +547,11 @@ interface specification. It fails on a difference, on a table row it cannot
 parse, on a register of either side missing from the other, and on a header
 macro that the program neither prints nor uses.
 
+``lint-tb`` reads the top-level testbench and every unit bench with slang at
+``-Wextra -Werror``, except the reduced-size top-level build, which is read
+at the default warnings because two map RAM ports of the RTL truncate their
+address at that size.
+
 Running
 -------
 
