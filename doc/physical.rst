@@ -952,6 +952,10 @@ which differs only in that limit, in 22 minutes (Yosys 21 minutes, peaking at
      - the netlist of this tree in Icarus
      - passes, 56 control outputs known in each of 3,000 cycles after reset,
        ``host_ready`` on every port from cycle 2,051. 8 minutes in all
+   * - ``make gate-sim``
+     - the netlist of this tree in Verilator
+     - passes ``smoke`` with seed 1, 3,107 checks and none failed. 15
+       minutes in all
    * - ``make gate-netlist``
      - ``pd_top`` with ``PD_REDUCED_TRK``, sweep priority RTL
      - 915,259 cells including the RAM macros, 225,346 um2, of which
