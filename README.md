@@ -1,6 +1,6 @@
-# Paide-PMC
+# Paide-PMC 1.0
 
-Paide-PMC is a four-host pooled-memory controller. Four host ports, each carrying one 64-byte line a cycle, reach a 256 GB pool of 128 MB blocks behind two 512-bit AXI4 manager ports. Requests are decoded through per-host interleave decoders, checked against per-host block maps, shared among the hosts by weighted arbitration with per-host regulators, ordered per line, kept coherent for shared blocks by a back-invalidate snoop filter, and issued to memory. Blocks are sanitized before reuse, a patrol scrub writes back corrected lines, error logs report memory errors to the hosts that hold the block, and per-host counters and a count-min hot-page tracker report the traffic. An APB4 subordinate carries all management. The RTL is Verilog-2005, and the testbench is class-based SystemVerilog on Verilator 5.052.
+This is release 1.0 of Paide-PMC, a four-host pooled-memory controller. Four host ports, each carrying one 64-byte line a cycle, reach a 256 GB pool of 128 MB blocks behind two 512-bit AXI4 manager ports. Requests are decoded through per-host interleave decoders, checked against per-host block maps, shared among the hosts by weighted arbitration with per-host regulators, ordered per line, kept coherent for shared blocks by a back-invalidate snoop filter, and issued to memory. Blocks are sanitized before reuse, a patrol scrub writes back corrected lines, error logs report memory errors to the hosts that hold the block, and per-host counters and a count-min hot-page tracker report the traffic. An APB4 subordinate carries all management. The RTL is Verilog-2005, and the testbench is class-based SystemVerilog on Verilator 5.052.
 
 ```
  host port h (x4)                                  lane c (x2, one per AXI port)
@@ -27,7 +27,7 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Atomic commit of shadow decoders and up to eight map commands: add owned (sanitizing a dirty block), add sharer, remove sharer, release, clear owner-may-hold | `unit-pd_csr`, `csr`, `sf_omh`, `release_*`, `unshare_*`, `dirty_reuse`, `rcfg_random`, `port_reset_commit`, `rst_commit` | release and dirty add at reset QoS settings in 0.2109 and 0.2112 of their bound (`bg_reset_*`, `make test-top`) |
 | Request buffers, peak and sustained cell-rate regulators, guarantees with at most 15 guarantee grants in a row per channel, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `qos_oversub`, `qos_oversub_san`, `qos_guar_below`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
 | Per-line ordering across hosts, scrub and sanitize, with park and re-injection | `unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_*`, `pd_haz_tbl` and `pd_haz` proofs | 0.9986 of the other hosts' throughput beside two hammering hosts (`hammer`, `make test-top`) |
-| Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, snoop credits, time-out, sweeps | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`, `make test-top`) |
+| Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, snoop credits, time-out, sweeps with priority on the tracker once held up | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`, `make test-top`) |
 | Block sanitize at a programmed share | `unit-pd_bg`, `dirty_reuse`, `san_rst`, `san_share`, `san_err_clear` | 1.0000 of the programmed share (`san_share`, `make test-top`) |
 | Patrol scrub with write-back of corrected lines | `unit-pd_bg`, `scrub_*`, `throughput_scrub`, `share_scrub`, `latency_scrub`, `p99_scrub` | the four host targets met with scrub running (`make test-top`) |
 | Error logs per host and for the fabric manager, reported to every holder of the block | `unit-pd_bg_log`, `err_*`, `rcfg_random_err`, `mem_proto` | none |
@@ -41,7 +41,7 @@ The scoreboard and host models check the four invariants of the block in every t
 
 ## Measured results
 
-The test figures are from the `make coverage` step of the two-core `.ci/run` on a clean clone described under Running, which runs the list of `make test-top` on the same seeds. The later changes of the tree add proof invariants and their simulation twins, the processor-time limit of the proofs and documents, and leave the RTL unchanged. The memory model serves one line a cycle per channel with 120 cycles of base latency.
+The test, coverage, proof and planted-fault figures are from one `.ci/run` on a clean clone of this tree's RTL, tests and proofs, before the testbench's `-Wextra` cleanup (see Running). Its `make coverage` step runs the list of `make test-top` on the same seeds. The memory model serves one line a cycle per channel with 120 cycles of base latency.
 
 | figure | measured by | measured | target |
 |---|---|---|---|
@@ -62,14 +62,14 @@ The test figures are from the `make coverage` step of the two-core `.ci/run` on 
 | lines on channel 0 of the two hosts without a guarantee while two hosts guaranteed a grant a cycle flood it, worst 4,000-cycle window | `qos_oversub` | 249 | at least 220 |
 | dirty add beside guarantees of one grant a cycle, and release beside guarantees of 0.75 grants a cycle, over their bounds | `qos_oversub_san`, `qos_guar_below` | 0.0350 and 0.0607 | at most 1 |
 | worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (earlier tree, not run on the present one) | `make share-long` | 0.0193 and 0.0159, 0.2503 and 0.2503 | 0.03, 0.25 |
-| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 853 of 854 lines, 1,226 of 1,229 branches, every point hit | 90%, every point |
+| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 858 of 859 lines, 1,234 of 1,237 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
-| deeper proofs (outside CI) | `make formal-deep` | the coherence proof closes by k-induction (depth 2) and its covers reach a shared write leaving for memory after its snoops and an evicted line installed again only after its snoops (cycle 24), the order proof to depth 16 reaches a queued request rechecked after a way frees, and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release | all pass, every cover reached |
-| planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent (M27 and M92 by eqy in 31 s and 131 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
+| deeper proofs (outside CI, on the tree before the sweep priority of `pd_sf`, not run on the present one) | `make formal-deep` | the coherence proof closes by k-induction (depth 2) and its covers reach a shared write leaving for memory after its snoops and an evicted line installed again only after its snoops (cycle 24), the order proof to depth 16 reaches a queued request rechecked after a way frees, and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release | all pass, every cover reached |
+| planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent (M27 and M92 by eqy in 32 s and 123 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
 
-The `make synth` figures are from an earlier tree, before the outstanding-ID check of `pd_mem`, the `PERR_LOG` and reset-threshold changes of `pd_csr` and the time-out mask of `pd_sf`, which have not been synthesized. Layout and gate-level figures are in Physical implementation.
+The `make synth` figures are from an earlier tree, before the outstanding-ID check of `pd_mem`, the `PERR_LOG` and reset-threshold changes of `pd_csr`, the time-out mask and sweep priority of `pd_sf` and the guarantee limit of `pd_qos`, which have not been synthesized at release size. Layout and gate-level figures are in Physical implementation.
 
 ## Known issues
 
