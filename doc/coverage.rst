@@ -46,16 +46,12 @@ The target fails when any of the following holds:
 Results
 ~~~~~~~
 
-The figures below come from one ``.ci/run`` on a clean clone of an earlier
-tree, whose test command ran ``make coverage`` whole over its 17 unit
-testbenches and the 108 entries its top-level list then held. The README
-reports that run as passing. The present tree has the same 17 unit benches
-and 112 entries in ``dv/tests/top_tests.txt``, and its RTL has changed since
-in ``pd_sf`` (the sweep priority) and ``pd_qos_arb`` (the guarantee limit).
-A later eight-core ``.ci/run``, which the README reports as passing, ran
-``make coverage`` on the tree with the sweep priority, but its figures are
-not recorded here. No coverage has been measured on the tree with the
-guarantee limit.
+The figures below come from one ``.ci/run`` on a clean clone of the RTL,
+tests and proofs of this tree, before the cleanup of the testbenches under
+slang's ``-Wextra``, which changed no stimulus or check. Its test command
+ran ``make coverage`` whole over the 17 unit testbenches and the 115 entries
+of ``dv/tests/top_tests.txt``, and every run passed. It ran on eight cores
+shared with a layout run and other builds.
 
 .. list-table::
    :header-rows: 1
@@ -90,31 +86,30 @@ guarantee limit.
      - 58 of 58 (100%)
    * - ``pd_qos``
      - 40 of 40 (100%)
-     - 98 of 98 (100%)
+     - 100 of 100 (100%)
    * - ``pd_rsp``
      - 28 of 28 (100%)
      - 78 of 78 (100%)
    * - ``pd_sf``
-     - 133 of 133 (100%)
-     - 212 of 212 (100%)
+     - 138 of 138 (100%)
+     - 218 of 218 (100%)
    * - ``pd_tel``
      - 66 of 66 (100%)
      - 137 of 138 (99.3%)
    * - Total
-     - 853 of 854 (99.9%)
-     - 1,226 of 1,229 (99.8%)
+     - 858 of 859 (99.9%)
+     - 1,234 of 1,237 (99.8%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
 Toggle and expression coverage are not collected. Every listed cover point was
 hit, the port reset as a completion leaves 16 times and as a snoop leaves
 twice.
 
-The figures above are from a two-core run of ``.ci/run`` on a clean clone
-(``taskset``, the other six cores held by a layout run), of the tree before
-the coherence invariants of the proofs, the tests ``cdt_same_cycle``,
-``port_ready_edge``, ``apb_err_zero`` and ``perr_drop_status``, the sweep
-priority of ``pd_sf`` and the guarantee limit of ``pd_qos_arb`` were added.
-The test command took 2,407 s and the whole run 2,973 s. The hit counts
+An earlier two-core run of ``.ci/run`` on a clean clone (``taskset``, the
+other six cores held by a layout run), of a tree before the coherence
+invariants of the proofs, four register-timing tests, the sweep priority of
+``pd_sf`` and the guarantee limit of ``pd_qos_arb``, took 2,407 s for the
+test command and 2,973 s in all. The hit counts
 of the cover points are from an earlier run on four shared cores. The timing
 figures below are from an earlier run on two cores, of the tree before the AXI
 ID stop of ``pd_mem``, the full-tracker wake-up of ``pd_sf``, the reduced

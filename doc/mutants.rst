@@ -327,15 +327,12 @@ waived, and M100 survived. The other rows were not run again. No row lies in
 (see below).
 
 The table below gives the result of every row of the present table, 101 rows,
-from the CI run that last recorded them, on an earlier tree before the table
-address widths of the reduced units. It ran ``make mutants-ci`` beside the
-test command on all of them and ended with 99 passed and 2 failed, M01 and
-M33, both surviving under their waivers. The later ``.ci/run`` passes that
-the README reports also ran ``make mutants-ci``, but their row results are
-not recorded here. M06 and M28 lie in ``pd_qos_arb.v``, whose guarantee limit
-came after every one of those runs. Both were run alone with
-``dv/mutants/run.sh`` on the present text of that file and both were killed,
-M06 by the ``unit-pd_qos`` share check and M28 by ``a_fv_no_idle``.
+from the ``.ci/run`` of the RTL, tests and proofs of this tree that the README
+reports. It ran ``make mutants-ci`` beside the test command on all of them
+and ended with 99 passed and 2 failed, M01 and M33, both surviving under
+their waivers. M06 and M28, which lie in ``pd_qos_arb.v``, were killed on the
+text of the guarantee limit, M06 by the ``unit-pd_qos`` share check and M28
+by ``a_fv_no_idle``. The run took 2,553 s on eight shared cores.
 
 .. list-table:: Results of the whole table
    :header-rows: 1

@@ -14,13 +14,13 @@ Paide-PMC coverage.
 
 The test step of the test command, ``make coverage``, runs the 17 unit
 testbenches of ``dv/unit`` (``dv/tests/known_units.txt`` lists none) and the
-112 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
+115 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
 come from the most recent ``.ci/run`` unless a row names another run. That
-run was made on an earlier tree. The guarantee limit of ``pd_qos_arb``, with
-its checkers and bench cases, and the checkers of the ``pd_sf`` sweep
-priority, with the ``sweep_starved`` case, came later and have not yet run
-in CI. The measured figures are in the README, Measured results, which names
-the run they come from.
+run had the RTL, tests and proofs of this tree, with the guarantee limit of
+``pd_qos_arb`` and the ``sweep_starved`` case, and passed every bench and
+entry. The later cleanup of the testbenches under slang's ``-Wextra``
+changed no stimulus or check. The measured figures are in the README,
+Measured results.
 
 Testbench
 ---------
