@@ -725,14 +725,15 @@ routing.
      - passes (``make pnr-pd_hin``)
    * - ``pd_rsp``
      - reduced (``PD_TRK_DEPTH`` 64)
+     - 67,890 (after synthesis)
+     - 36
+     - not routed
+     - -117.7 (after clock tree synthesis)
      -
      -
      -
-     -
-     -
-     -
-     -
-     - not run
+     - global routing did not converge in two runs (``make pnr-pd_rsp
+       PNR_TARGET=grt``), a listed miss
    * - ``pd_mem``
      - release
      - 59,028
@@ -769,6 +770,20 @@ summary line gives the 59 minutes of the resumed run.
 two other layout runs, in 82 minutes. Detailed routing took 64 minutes at a
 peak of 11.5 GB, with 9,560 violations after the first pass, 1,202 after the
 second and none after the seventh.
+
+``pd_rsp`` has no finished layout. It is 67,890 cells with 36 RAM macros at
+its reduced size, above the 50,000 past which a unit is reduced, because its
+read-return buffers keep their entries in flops at either size. In two runs
+global routing did not remove its overflow: at 40% core utilization 7,005
+global-routing cells still overflowed after 20 of the 30 extra iterations,
+and at 30% (``PD_CORE_UTILIZATION_pd_rsp=30`` on the command line) 6,628
+after 10. Both runs were stopped there, because the detailed routing of
+``pd_qos`` needed the memory. After clock tree synthesis the worst setup
+slack was -117.7 ps at 40% and -173.1 ps at 30%, on the path from the input
+``hin_port_rst[3]`` (375 ps input delay) through the port-reset logic to
+the head pointer of a read-return buffer (``g_buf[0].u_rbuf/head_q[7]``).
+Registering ``hin_port_rst`` at the unit's input would remove that path at
+the cost of one cycle of port-reset latency, and has not been tried.
 
 ``pd_bg`` was laid out from the RTL of this tree on five shared cores in 63
 minutes. Detailed routing took 42 minutes at a peak of 14.2 GB, with 8,092
