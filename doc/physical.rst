@@ -774,7 +774,9 @@ second and none after the seventh.
 ``pd_rsp`` has no finished layout. It is 67,890 cells with 36 RAM macros at
 its reduced size, above the 50,000 past which a unit is reduced. The two
 read-return buffers (``pd_rsp_rbuf``) hold 22,900 cells each outside their
-RAM macros, and ``PD_TRK_DEPTH`` does not size them. In two runs
+RAM macros, mostly the link and tracker index of each of the 256 read IDs of
+a channel (``PD_RD_IDS``), kept in flops, and ``PD_REDUCED`` keeps the 256
+IDs. In two runs
 global routing did not remove its overflow: at 40% core utilization 7,005
 global-routing cells still overflowed after 20 of the 30 extra iterations,
 and at 30% (``PD_CORE_UTILIZATION_pd_rsp=30`` on the command line) 6,628
