@@ -704,15 +704,15 @@ routing.
      - passes (``make pnr-pd_sf``)
    * - ``pd_qos``
      - reduced (``PD_QBUF_DEPTH`` 64, ``PD_QBUF_BG_DEPTH`` 8)
+     - 81,370
+     - 16
+     - not routed
+     - 29.1 (estimate)
      -
      -
-     -
-     -
-     -
-     -
-     -
-     - not run, 75,679 cells after synthesis, a listed miss of the 50,000
-       past which a unit is reduced
+     - 30.2 (estimate)
+     - through global routing only, detailed routing stopped by the
+       machine's memory in two runs (``make pnr-pd_qos``), a listed miss
    * - ``pd_hin``
      - reduced (``PD_TRK_DEPTH`` 64, ``PD_QBUF_DEPTH`` 64)
      - 36,127
@@ -751,7 +751,7 @@ a peak of 17.8 GB, with 12,290 violations after the first pass and none after
 the fifth. The steps before detailed routing took about 16 minutes and less
 than 2 GB for either unit.
 
-The eight passing units have no router DRC violation and no negative slack at
+The nine passing units have no router DRC violation and no negative slack at
 either corner. Their runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
 (``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
@@ -771,13 +771,24 @@ two other layout runs, in 82 minutes. Detailed routing took 64 minutes at a
 peak of 11.5 GB, with 9,560 violations after the first pass, 1,202 after the
 second and none after the seventh.
 
+``pd_qos`` has no finished layout. It is 75,521 cells after synthesis at its
+reduced size and 81,370 after placement, above the 50,000 past which a unit
+is reduced, and no setting of the include takes it lower. Detailed placement
+left one flop beside a macro unplaced in the default search window, so the
+configuration doubles that window for this unit. The steps up to global
+routing then took 33 minutes on two cores, and global routing estimated
+29.1 ps of setup and 30.2 ps of hold slack. Detailed routing was stopped by
+the machine's out-of-memory killer twice in its first pass: with four
+threads at 19.3 GB after 18 minutes, and with three threads at 23.2 GB after
+28 minutes, 70% through the pass with 6,721 violations. The machine has
+23 GB.
+
 ``pd_rsp`` has no finished layout. It is 67,890 cells with 36 RAM macros at
 its reduced size, above the 50,000 past which a unit is reduced. The two
 read-return buffers (``pd_rsp_rbuf``) hold 22,900 cells each outside their
 RAM macros, mostly the link and tracker index of each of the 256 read IDs of
 a channel (``PD_RD_IDS``), kept in flops, and ``PD_REDUCED`` keeps the 256
-IDs. In two runs
-global routing did not remove its overflow: at 40% core utilization 7,005
+IDs. In two runs global routing did not remove its overflow: at 40% core utilization 7,005
 global-routing cells still overflowed after 20 of the 30 extra iterations,
 and at 30% (``PD_CORE_UTILIZATION_pd_rsp=30`` on the command line) 6,628
 after 10. Both runs were stopped there, because the detailed routing of
@@ -806,8 +817,7 @@ more than its cells. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
 figures, and in both the first detailed-routing pass had reached 9.6 GB and
 had not finished when the run was stopped.
 
-
-``pd_qos`` and ``pd_rsp`` have not been laid out, and ``pd_hin`` has been taken through global routing only. A
+``pd_haz``, ``pd_qos`` and ``pd_rsp`` are listed misses after two runs each. A
 unit run takes two to six hours on two shared cores here, and detailed
 routing of a unit of 35,000 cells or more needs 10 to 18 GB, so only one such
 unit routes at a time on this machine, with four router threads where the
