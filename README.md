@@ -68,26 +68,27 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent (M27 and M92 by eqy in 32 s and 123 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
+| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | nine of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 33.9 ps of setup and 10.0 ps of hold), five of them at the reduced sizes of `PD_REDUCED` | every unit passes |
+| gate level, netlist of this tree with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | 56 control outputs known in each of 3,000 cycles after reset from X, and `smoke` seed 1 passes (3,107 checks) | every output known, the test passes |
 
-The `make synth` figures are from an earlier tree, before the outstanding-ID check of `pd_mem`, the `PERR_LOG` and reset-threshold changes of `pd_csr`, the time-out mask and sweep priority of `pd_sf` and the guarantee limit of `pd_qos`, which have not been synthesized at release size. Layout and gate-level figures are in Physical implementation.
+The `make synth` figures are from an earlier tree, before the outstanding-ID check of `pd_mem`, the `PERR_LOG` and reset-threshold changes of `pd_csr`, the time-out mask and sweep priority of `pd_sf` and the guarantee limit of `pd_qos`, which have not been synthesized at release size. The layout and gate-level rows are detailed in Physical implementation.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
-| Layout is not complete. `pd_dec`, `pd_csr`, `pd_map`, `pd_mem`, `pd_rcfg` (reduced), `pd_tel` (reduced), `pd_bg` (reduced) and `pd_sf` (reduced) pass `make pnr-<unit>`, `pd_csr` on RTL before this tree's `PERR_LOG` and reset-threshold changes. `pd_haz` has no finished layout after two runs (15.2 ps of setup slack at global routing). `pd_hin` has been taken through global routing only. `pd_qos` and `pd_rsp` have not been laid out, and `pd_qos` is 75,679 cells at its reduced size, above the 50,000 past which a unit is reduced. | A unit run takes one to six hours here, and detailed routing of 35,000 cells or more needs 10 to 18 GB, so one such unit routes at a time. No setting of the include takes `pd_qos` lower. |
-| `make gate-reset` ran on a netlist of an earlier tree with 64 tag trackers per port (`PD_REDUCED_TRK`). On the netlist of the pd_sf sweep change (`make gate-netlist`, 19 minutes), `make gate-cells` passes and `make gate-sim` passes `smoke` seed 1 (3,107 checks, 14 minutes, 6.9 GB); `make gate-reset` has not run on it. The release-size netlist has not been checked. | The checks need up to 7 GB each and were run between layouts. |
+| Three of the twelve units have no finished layout, each after two runs: `pd_haz` (release size, 15.2 ps of setup slack estimated at global routing, detailed routing unfinished), `pd_qos` (reduced, 81,370 cells, 29.1 ps of setup slack estimated at global routing, detailed routing stopped by the machine's memory at 19.3 and 23.2 GB) and `pd_rsp` (reduced, 67,890 cells, global routing left 6,628 cells overflowing, -117.7 ps of setup slack after clock tree synthesis on the path from `hin_port_rst` to a read-return buffer head pointer). `pd_qos` and `pd_rsp` are above the 50,000 cells past which a unit is reduced, at their reduced sizes. The layout of `pd_csr` predates this tree's `PERR_LOG` and reset-threshold changes. | The machine has 23 GB, and detailed routing of the larger units needs more. No setting of the include takes `pd_qos` or `pd_rsp` lower, and `pd_rsp` needs its port-reset input registered to meet timing when placed. |
+| The gate-level checks ran on the netlist of this tree with 64 tag trackers per port (`PD_REDUCED_TRK`), not on the release-size netlist, and `make gate-sim` ran one test (`smoke`, seed 1). | The release-size netlist is about 1,060,000 cells, and the checks need up to 7 GB each on the reduced one. |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (about 90 minutes of processor time in all, outside CI). No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
 | At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. The other 90 tests pass there. | A reduced port keeps at most 64 requests in flight. The reduced sizes serve layout only. |
 | With 64 AXI IDs (`PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel. | The cap-sum limit stays at 256 per channel. The define is not used for any shipped build. |
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
-| The outstanding-ID check of `pd_mem` (one flop per AXI ID and a 256-to-1 select after the R and B input registers) has not been synthesized or timed. | `make synth` was not run on this tree, and `pd_mem` has no layout. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| CI on two cores has not been timed since this round's changes. On eight cores with no layout running, a clean clone with an empty `HOME` passed `.ci/run` ("129 passed, 0 failed") in 869 s. | The two-core figure under Running (2,973 s) is from an earlier tree. |
+| CI on two cores has not been timed on this tree. A clean clone of this tree's RTL, tests and proofs passed `.ci/run` with an empty `HOME` ("132 passed, 0 failed") in 2,558 s on eight cores shared with a layout run and two other test runs, and a clean clone of the tree with the `-Wextra` cleanup of the testbenches passed it in 1,865 s on six of the cores (`taskset`), shared with a layout run. | The two-core figure under Running (2,973 s) is from an earlier tree. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
 ## Running
