@@ -595,9 +595,7 @@ Every layout below was made with the configuration and the SDC above, on a
 machine shared with other builds, so the run times are long and vary. The
 layouts of ``pd_dec``, ``pd_map`` and ``pd_rcfg`` were made before their
 ports took named widths, which leaves their logic unchanged (the elaborated
-design is identical). The layout of ``pd_csr`` predates two logic changes of
-this tree, the ``PERR_LOG`` room on a pop and the reset values of
-``QOS_LOAD_THR``, and has not been repeated. Slack is in ps. The figures of a passing unit
+design is identical). Slack is in ps. The figures of a passing unit
 are the fields of ``syn/pnr_summary.sh``. The figures of a unit taken through
 global routing only are the cells, macros and worst setup and hold slack of
 the flow's global-route report, which are estimates. That report gives one
@@ -632,13 +630,13 @@ routing.
      - passes (``make pnr-pd_dec``)
    * - ``pd_csr``
      - release
-     - 23,389
+     - 24,180
      - 0
      - 0
-     - 33.9
-     - 36.8
-     - 646.3
-     - 25.5
+     - 44.4
+     - 34.0
+     - 645.4
+     - 26.4
      - passes (``make pnr-pd_csr``)
    * - ``pd_map``
      - release
@@ -752,7 +750,7 @@ the fifth. The steps before detailed routing took about 16 minutes and less
 than 2 GB for either unit.
 
 The nine passing units have no router DRC violation and no negative slack at
-either corner. Their runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
+either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
 (``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
 same RTL, whose steps up to global routing took 73 minutes more.
@@ -765,6 +763,13 @@ the globally routed design with four threads (``FLOW_CORES=4``), and detailed
 routing then took 55 minutes at a peak of 17.9 GB, with 10,581 violations
 after the first pass, 1,087 after the second and none after the eighth. The
 summary line gives the 59 minutes of the resumed run.
+
+``pd_csr`` was laid out again from the RTL of this tree, with the
+``PERR_LOG`` room on a pop and the reset values of ``QOS_LOAD_THR``. The
+steps up to global routing took 10 minutes on two cores, and the rest 16
+minutes on five, of which detailed routing took 14 minutes at a peak of
+7.5 GB, with 5,566 violations after the first pass and none after the
+fifth.
 
 ``pd_hin`` was laid out from the RTL of this tree on four cores shared with
 two other layout runs, in 82 minutes. Detailed routing took 64 minutes at a

@@ -68,7 +68,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent (M27 and M92 by eqy in 32 s and 123 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
-| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | nine of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 33.9 ps of setup and 10.0 ps of hold), five of them at the reduced sizes of `PD_REDUCED` | every unit passes |
+| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | nine of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 44.4 ps of setup and 10.0 ps of hold), five of them at the reduced sizes of `PD_REDUCED` | every unit passes |
 | gate level, netlist of this tree with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | 56 control outputs known in each of 3,000 cycles after reset from X, and `smoke` seed 1 passes (3,107 checks) | every output known, the test passes |
 
 The `make synth` figures are from an earlier tree, before the outstanding-ID check of `pd_mem`, the `PERR_LOG` and reset-threshold changes of `pd_csr`, the time-out mask and sweep priority of `pd_sf` and the guarantee limit of `pd_qos`, which have not been synthesized at release size. The layout and gate-level rows are detailed in Physical implementation.
@@ -78,7 +78,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
-| Three of the twelve units have no finished layout, each after two runs: `pd_haz` (release size, 15.2 ps of setup slack estimated at global routing, detailed routing unfinished), `pd_qos` (reduced, 81,370 cells, 29.1 ps of setup slack estimated at global routing, detailed routing stopped by the machine's memory at 19.3 and 23.2 GB) and `pd_rsp` (reduced, 67,890 cells, global routing left 6,628 cells overflowing, -117.7 ps of setup slack after clock tree synthesis on the path from `hin_port_rst` to a read-return buffer head pointer). `pd_qos` and `pd_rsp` are above the 50,000 cells past which a unit is reduced, at their reduced sizes. The layout of `pd_csr` predates this tree's `PERR_LOG` and reset-threshold changes. | The machine has 23 GB, and detailed routing of the larger units needs more. No setting of the include takes `pd_qos` or `pd_rsp` lower, and `pd_rsp` needs its port-reset input registered to meet timing when placed. |
+| Three of the twelve units have no finished layout, each after two runs: `pd_haz` (release size, 15.2 ps of setup slack estimated at global routing, detailed routing unfinished), `pd_qos` (reduced, 81,370 cells, 29.1 ps of setup slack estimated at global routing, detailed routing stopped by the machine's memory at 19.3 and 23.2 GB) and `pd_rsp` (reduced, 67,890 cells, global routing left 6,628 cells overflowing, -117.7 ps of setup slack after clock tree synthesis on the path from `hin_port_rst` to a read-return buffer head pointer). `pd_qos` and `pd_rsp` are above the 50,000 cells past which a unit is reduced, at their reduced sizes. | The machine has 23 GB, and detailed routing of the larger units needs more. No setting of the include takes `pd_qos` or `pd_rsp` lower, and `pd_rsp` needs its port-reset input registered to meet timing when placed. |
 | The gate-level checks ran on the netlist of this tree with 64 tag trackers per port (`PD_REDUCED_TRK`), not on the release-size netlist, and `make gate-sim` ran one test (`smoke`, seed 1). | The release-size netlist is about 1,060,000 cells, and the checks need up to 7 GB each on the reduced one. |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (about 90 minutes of processor time in all, outside CI). No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
