@@ -88,7 +88,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| CI on two cores has not been timed on this tree. A clean clone of this tree's RTL, tests and proofs passed `.ci/run` with an empty `HOME` ("132 passed, 0 failed") in 2,558 s on eight cores shared with a layout run and two other test runs, and a clean clone of the tree with the `-Wextra` cleanup of the testbenches passed it in 1,865 s on six of the cores (`taskset`), shared with a layout run. | The two-core figure under Running (2,973 s) is from an earlier tree. |
+| CI on two cores has not been timed on this tree. A clean clone of this tree's RTL, tests and proofs passed `.ci/run` with an empty `HOME` ("132 passed, 0 failed") in 2,558 s on eight cores shared with a layout run and two other test runs, a clean clone of the tree with the `-Wextra` cleanup of the testbenches passed it in 1,865 s on six of the cores (`taskset`), shared with a layout run, and a clean clone of this tree, whose later changes are documents only, passed it in 1,165 s on eight idle cores. | The two-core figure under Running (2,973 s) is from an earlier tree. |
 | Some checks are weaker than the rule they serve. The `qos_guar_below` share floor is about a tenth of the measured share, and `qos_oversub` assumes that the hosts without a guarantee always have a request ready. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively, so a violation in the first cycles after an arrival is not seen. `sweep_starved` runs with the snoop time-out on only. The coherence proof leaves the sweep-priority inputs of `pd_sf` free, and `make formal-deep` has not run since the sweep priority. The `pd_sf` bench takes its reset-clear timing from the design's walk. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
