@@ -29,11 +29,12 @@ module tb_pd_bg_log;
   localparam logic [2:0] KIND_SNP_TIMEOUT = 3'd5;
   localparam logic [2:0] KIND_MEM_PROTO = 3'd6;
 
-  // unit latencies: an event enters its queue in the cycle after it is
-  // presented, and its reverse read is requested at most POP_TO_REQ cycles
-  // after it leaves the queue
-  localparam int CAPTURE_LAT = 1;
-  localparam int POP_TO_REQ = 3;
+  // router timing, in cycles from a pick or a grant
+  localparam int PICK_TO_REPORT = 3;
+  localparam int FM_ONLY_BUSY = 3;
+  localparam int GRANT_TO_IDLE = 6;
+  localparam int GRANT_TO_IDLE_HOSTS = 9;
+  localparam int LOSS_TO_OVF = 2;
   localparam int REG_TIMEOUT = 16;
 
   logic clk = 1'b0;
@@ -87,7 +88,7 @@ module tb_pd_bg_log;
       .mem_r_poison   (mem_r_poison),
       .mem_r_corr     (mem_r_corr),
       .mem_r_drop     (mem_r_drop),
-      .mem_r_drop_id(mem_r_drop_id),
+      .mem_r_drop_id  (mem_r_drop_id),
       .mem_r_drop_last(mem_r_drop_last),
       .mem_b_vld      (mem_b_vld),
       .mem_b_rid      (mem_b_rid),
@@ -125,6 +126,8 @@ module tb_pd_bg_log;
     logic [31:0] pool;
     int          t_in;
     int          t_req;
+    int          t_pick;
+    bit          lost;
   } event_t;
 
   typedef struct {
@@ -133,13 +136,6 @@ module tb_pd_bg_log;
     bit          avalid;
     logic [45:0] line;
   } entry_t;
-
-  // one way of reading a source's losses: reports placed so far and the
-  // routing cycles of its latest kept events
-  typedef struct {
-    int placed;
-    int marks[$];
-  } reading_t;
 
   // events of the current burst
   event_t events[$];
@@ -154,20 +150,30 @@ module tb_pd_bg_log;
   int injected_src[SRCS];
   int injected_proto;
   int proto_src[SRCS];
-  int proto_events[SRCS][$];
-  int fm_proto_pos[SRCS];
 
-  // Reports to the fabric manager that come with no reverse read route a
-  // time-out or a dropped beat. A burst takes those from one source only, so
-  // each such report belongs to that source.
+  // time-outs and dropped beats come from one source, or from all with proto_all
   int fm_only_src;
-  int fm_only_pulses[$];
+  bit proto_all;
   int line_pulses;
   int req_starts;
   bit req_new;
   int proto_bursts;
   int proto_lost_total;
   int proto_routed_total;
+
+  // capture and routing model: events wait a cycle in the registered stage,
+  // then join their queue or are lost; the router picks one queue at a time
+  int arriving[$];
+  int cap_q[SRCS][$];
+  int rr_last;
+  int next_pick;
+  int route_wait;
+  int fm_due[$];
+  int req_due[$];
+  int req_due_event[$];
+  int ovf_due[$];
+  int contested_full;
+  int lost_together;
 
   // reverse table and translation stand-ins
   logic [52:0] rev_table[BLOCKS];
@@ -189,10 +195,10 @@ module tb_pd_bg_log;
   logic [HOSTS-1:0] cur_left;
 
   // log model
-  entry_t host_log[HOSTS][$];
-  entry_t pending[HOSTS][$];
-  bit pop_prev[HOSTS];
-  bit clear_prev[HOSTS];
+  entry_t host_log[LOGS][$];
+  entry_t pending[LOGS][$];
+  bit pop_prev[LOGS];
+  bit clear_prev[LOGS];
   bit answer_due;
   logic [7:0] answer_addr;
   bit answer_err;
@@ -203,9 +209,6 @@ module tb_pd_bg_log;
   int host_pulses[HOSTS];
   int fm_pulses;
   int grants;
-  int fm_line_pos;
-  int fm_to_pos;
-  int fm_held;
 
   // knobs, written by the test program only
   int density[SRCS];
@@ -291,7 +294,7 @@ module tb_pd_bg_log;
     block_event.delete();
     src_pos.delete();
     for (int b = 0; b < BLOCKS; b++) block_used[b] = 0;
-    blocks_taken = 0;
+    blocks_taken  = 0;
     // a memory protocol event carries no line, so a wrong reverse read of it names block 0
     block_used[0] = 1;
     for (int s = 0; s < SRCS; s++) begin
@@ -299,13 +302,17 @@ module tb_pd_bg_log;
       last_routed_pos[s] = -1;
       injected_src[s] = 0;
       proto_src[s] = 0;
-      proto_events[s].delete();
-      fm_proto_pos[s] = 0;
+      cap_q[s].delete();
     end
+    arriving.delete();
+    route_wait = -1;
+    fm_due.delete();
+    req_due.delete();
+    req_due_event.delete();
+    ovf_due.delete();
     injected = 0;
     injected_proto = 0;
     fm_only_src = SRC_TO;
-    fm_only_pulses.delete();
     line_pulses = 0;
     req_starts = 0;
     for (int h = 0; h < HOSTS; h++) begin
@@ -314,8 +321,6 @@ module tb_pd_bg_log;
     end
     fm_pulses = 0;
     grants = 0;
-    fm_line_pos = 0;
-    fm_to_pos = 0;
     cur_event = -1;
     cur_left = '0;
     req_seen = 0;
@@ -324,15 +329,17 @@ module tb_pd_bg_log;
   function automatic void reset_model();
     // verilator no_inline_task
     clear_burst();
-    for (int h = 0; h < HOSTS; h++) begin
-      host_log[h].delete();
-      pending[h].delete();
-      pop_prev[h]   = 0;
-      clear_prev[h] = 0;
+    for (int l = 0; l < LOGS; l++) begin
+      host_log[l].delete();
+      pending[l].delete();
+      pop_prev[l]   = 0;
+      clear_prev[l] = 0;
+      ovf_model[l]  = 0;
     end
     answer_due = 0;
-    for (int l = 0; l < LOGS; l++) ovf_model[l] = 0;
-    fm_held = 0;
+    // the pick pointer after reset is not specified, see new_events
+    rr_last = -1;
+    next_pick = 0;
     rev_pending = 0;
     for (int i = 0; i < 2; i++) xlt_pipe_vld[i] = 0;
   endfunction
@@ -342,24 +349,20 @@ module tb_pd_bg_log;
     return (a + b > OVF_MAX) ? OVF_MAX : a + b;
   endfunction
 
-  // a new logged event with a block no other event of the burst uses
-  function automatic int add_event(int src, logic [2:0] kind, logic [3:0] info, int chan,
-                                   output logic [30:0] cline);
+  // an event presented in the next cycle
+  function automatic int new_event(int src, logic [2:0] kind, logic [3:0] info, logic [31:0] pool);
     // verilator no_inline_task
     event_t e;
-    int b;
-    do b = $urandom_range(0, BLOCKS - 1); while (block_used[b]);
-    block_used[b] = 1;
-    blocks_taken++;
-    cline   = {11'(b), 20'($urandom)};
-    e.src   = src;
-    e.kind  = kind;
-    e.info  = info;
-    e.pool  = pool_of(chan, cline, int'(csr_chan_gran));
-    e.t_in  = cycle + 1;
-    e.t_req = -1;
+    e.src    = src;
+    e.kind   = kind;
+    e.info   = info;
+    e.pool   = pool;
+    e.t_in   = cycle + 1;
+    e.t_req  = -1;
+    e.t_pick = -1;
+    e.lost   = 0;
     events.push_back(e);
-    block_event[b] = events.size() - 1;
+    arriving.push_back(events.size() - 1);
     src_pos[events.size()-1] = src_events[src].size();
     src_events[src].push_back(events.size() - 1);
     injected++;
@@ -367,37 +370,22 @@ module tb_pd_bg_log;
     return events.size() - 1;
   endfunction
 
-  function automatic void add_timeout(logic [3:0] hosts);
+  // a new logged event with a block no other event of the burst uses
+  function automatic void add_event(int src, logic [2:0] kind, logic [3:0] info, int chan,
+                                    output logic [30:0] cline);
     // verilator no_inline_task
-    event_t e;
-    e.src   = SRC_TO;
-    e.kind  = KIND_SNP_TIMEOUT;
-    e.info  = hosts;
-    e.pool  = '0;
-    e.t_in  = cycle + 1;
-    e.t_req = -1;
-    events.push_back(e);
-    src_events[SRC_TO].push_back(events.size() - 1);
-    injected++;
-    injected_src[SRC_TO]++;
+    int b;
+    do b = $urandom_range(0, BLOCKS - 1); while (block_used[b]);
+    block_used[b] = 1;
+    blocks_taken++;
+    cline = {11'(b), 20'($urandom)};
+    block_event[b] = new_event(src, kind, info, pool_of(chan, cline, int'(csr_chan_gran)));
   endfunction
 
   // a beat dropped by pd_mem: fabric manager only, no address
   function automatic void add_proto(int src, logic [3:0] info);
     // verilator no_inline_task
-    event_t e;
-    e.src   = src;
-    e.kind  = KIND_MEM_PROTO;
-    e.info  = info;
-    e.pool  = '0;
-    e.t_in  = cycle + 1;
-    e.t_req = -1;
-    events.push_back(e);
-    src_pos[events.size()-1] = src_events[src].size();
-    src_events[src].push_back(events.size() - 1);
-    proto_events[src].push_back(events.size() - 1);
-    injected++;
-    injected_src[src]++;
+    void'(new_event(src, KIND_MEM_PROTO, info, '0));
     injected_proto++;
     proto_src[src]++;
   endfunction
@@ -405,6 +393,11 @@ module tb_pd_bg_log;
   function automatic bit can_log();
     // verilator no_inline_task
     return !noise_only && blocks_taken < BLOCKS_PER_BURST;
+  endfunction
+
+  function automatic bit proto_from(int src);
+    // verilator no_inline_task
+    return !noise_only && (proto_all || fm_only_src == src);
   endfunction
 
   // a dropped read beat with either reason or both, the return buses carrying noise
@@ -428,7 +421,7 @@ module tb_pd_bg_log;
     bit corr = 1'($urandom_range(0, 1));
     bit logged = can_log() && $urandom_range(0, 99) < err_rate;
     logic [2:0] kind;
-    if (!noise_only && fm_only_src == c && $urandom_range(0, 99) < proto_rate) begin
+    if (proto_from(c) && $urandom_range(0, 99) < proto_rate) begin
       drive_read_drop(c);
       return;
     end
@@ -438,7 +431,7 @@ module tb_pd_bg_log;
       poison = scrub ? 1'($urandom_range(0, 1)) : 1'b1;
       if (scrub && !poison) corr = 1;
       kind = !scrub ? KIND_READ_POISON : poison ? KIND_SCRUB_UNCORR : KIND_SCRUB_CORR;
-      void'(add_event(c, kind, {1'b0, rid[10:8]}, c, cline));
+      add_event(c, kind, {1'b0, rid[10:8]}, c, cline);
     end else if (scrub) begin
       corr = 0;
     end
@@ -454,7 +447,7 @@ module tb_pd_bg_log;
     logic [30:0] cline = 31'($urandom);
     logic [10:0] rid;
     bit logged = can_log() && $urandom_range(0, 99) < err_rate;
-    if (!noise_only && fm_only_src == CHANS + c && $urandom_range(0, 99) < proto_rate) begin
+    if (proto_from(CHANS + c) && $urandom_range(0, 99) < proto_rate) begin
       mem_b_drop[c] <= 1'b1;
       mem_b_line[c*31+:31] <= cline;
       add_proto(CHANS + c, {2'b01, 1'b1, 1'(c)});
@@ -467,7 +460,7 @@ module tb_pd_bg_log;
       1: rid = {PD_SRC_BG, 1'b1, 4'd0, 3'($urandom)};
       default: rid = {1'b0, 2'($urandom), 8'($urandom)};
     endcase
-    if (logged) void'(add_event(CHANS + c, KIND_WRITE_ERR, {1'b0, rid[10:8]}, c, cline));
+    if (logged) add_event(CHANS + c, KIND_WRITE_ERR, {1'b0, rid[10:8]}, c, cline);
     mem_b_vld[c] <= 1'b1;
     mem_b_rid[c*RID_W+:RID_W] <= rid;
     mem_b_line[c*31+:31] <= cline;
@@ -524,28 +517,161 @@ module tb_pd_bg_log;
 
   // A report is pushed two cycles before its pulse is sampled, and a pop one
   // cycle before its request is sampled, so pops wait one edge to line up.
-  function automatic void host_logs_update();
+  function automatic void logs_update();
     // verilator no_inline_task
     entry_t e;
     bit full;
-    for (int h = 0; h < HOSTS; h++) begin
-      full = host_log[h].size() == LOG_DEPTH;
-      if (pop_prev[h] && host_log[h].size() != 0) void'(host_log[h].pop_front());
-      if (clear_prev[h]) ovf_model[h] = 0;
-      if (bg_err_event[h]) begin
-        host_pulses[h]++;
-        pulse_edge = cycle;
-        if (pending[h].size() == 0) begin
-          check(0, $sformatf("report to host %0d with no event for it", h));
+    bit pulse;
+    for (int l = 0; l < LOGS; l++) begin
+      full  = host_log[l].size() == LOG_DEPTH;
+      pulse = l == LOG_FM ? bg_fm_event : bg_err_event[l];
+      if (pop_prev[l] && host_log[l].size() != 0) void'(host_log[l].pop_front());
+      if (clear_prev[l]) ovf_model[l] = 0;
+      if (pulse) begin
+        if (l != LOG_FM) begin
+          host_pulses[l]++;
+          pulse_edge = cycle;
+        end
+        if (pending[l].size() == 0) begin
+          check(0, $sformatf("report to log %0d with no event for it", l));
         end else begin
-          e = pending[h].pop_front();
-          if (!full || pop_prev[h]) host_log[h].push_back(e);
-          else ovf_model[h] = add_sat(ovf_model[h], 1);
+          e = pending[l].pop_front();
+          if (!full || pop_prev[l]) host_log[l].push_back(e);
+          else ovf_model[l] = add_sat(ovf_model[l], 1);
         end
       end
-      pop_prev[h]   = 0;
-      clear_prev[h] = 0;
+      pop_prev[l]   = 0;
+      clear_prev[l] = 0;
     end
+
+    // events lost in capture count in the fabric manager's OVERFLOW two cycles later
+    while (ovf_due.size() != 0 && ovf_due[0] <= cycle) begin
+      void'(ovf_due.pop_front());
+      ovf_model[LOG_FM] = add_sat(ovf_model[LOG_FM], 1);
+    end
+  endfunction
+
+  function automatic bit fm_only(logic [2:0] kind);
+    // verilator no_inline_task
+    return kind == KIND_SNP_TIMEOUT || kind == KIND_MEM_PROTO;
+  endfunction
+
+  // Round-robin pick among the capture queues, starting after the source
+  // picked last. The pointer's value after reset is not specified, so until
+  // the first pick the bench presents events of one source a cycle at most.
+  function automatic int pick_source();
+    // verilator no_inline_task
+    int found = -1;
+    int held = 0;
+    if (rr_last < 0) begin
+      for (int s = 0; s < SRCS; s++) begin
+        if (cap_q[s].size() != 0) begin
+          found = s;
+          held++;
+        end
+      end
+      check(held <= 1, $sformatf("first pick after reset among %0d queues", held));
+      return found;
+    end
+    for (int i = 1; i <= SRCS; i++) begin
+      found = (rr_last + i) % SRCS;
+      if (cap_q[found].size() != 0) return found;
+    end
+    return -1;
+  endfunction
+
+  // Capture and routing model, one call per cycle after the reverse reads
+  // of the cycle are seen. An event presented in cycle T is registered, and
+  // at the end of T + 1 joins its queue or, with 4 places taken in that
+  // cycle, is lost. An idle router picks in the cycle a queue holds an event,
+  // and both the report to the fabric manager and a line event's reverse read
+  // start three cycles after the pick. A time-out or dropped beat keeps the
+  // router 3 cycles, and a line event until 6 cycles after its grant, or 9
+  // plus one per reported host.
+  function automatic void model_step();
+    // verilator no_inline_task
+    int id;
+    int s;
+    int hosts;
+    int fm_only_in;
+    int fm_only_lost;
+    entry_t fm;
+
+    // the pick of three cycles before, seen at the ports
+    if (fm_due.size() != 0 && fm_due[0] == cycle) begin
+      check(bg_fm_event, $sformatf(
+            "no report to the fabric manager for the pick of cycle %0d", cycle - PICK_TO_REPORT));
+      void'(fm_due.pop_front());
+    end else begin
+      check(!bg_fm_event, "report to the fabric manager with no pick three cycles before");
+    end
+    if (req_due.size() != 0 && req_due[0] == cycle) begin
+      void'(req_due.pop_front());
+      id = req_due_event.pop_front();
+      check(req_new && req_event == id, $sformatf(
+            "reverse read of block %0d (source %0d) not started three cycles after its pick",
+            events[id].pool[31:21],
+            events[id].src
+            ));
+    end else begin
+      check(!req_new, "reverse read with no line event picked three cycles before");
+    end
+
+    // the router is free again a fixed time after the grant
+    if (route_wait >= 0 && log_rev_req && log_rev_gnt) begin
+      hosts = $countones(cur_left);
+      next_pick = cycle + (hosts == 0 ? GRANT_TO_IDLE : GRANT_TO_IDLE_HOSTS + hosts);
+      route_wait = -1;
+    end
+
+    if (route_wait < 0 && cycle >= next_pick) begin
+      s = pick_source();
+      if (s >= 0) begin
+        id = cap_q[s].pop_front();
+        rr_last = s;
+        events[id].t_pick = cycle;
+        fm.kind = events[id].kind;
+        fm.info = events[id].info;
+        fm.avalid = !fm_only(fm.kind);
+        fm.line = fm.avalid ? {14'd0, events[id].pool} : '0;
+        pending[LOG_FM].push_back(fm);
+        fm_due.push_back(cycle + PICK_TO_REPORT);
+        if (fm.avalid) begin
+          req_due.push_back(cycle + PICK_TO_REPORT);
+          req_due_event.push_back(id);
+          route_wait = id;
+        end else begin
+          next_pick = cycle + FM_ONLY_BUSY;
+        end
+      end
+    end
+
+    // Captures of the events presented in the cycle before. The pick of this
+    // cycle frees its place for them, as a pop does in the logs.
+    fm_only_in   = 0;
+    fm_only_lost = 0;
+    while (arriving.size() != 0 && events[arriving[0]].t_in < cycle) begin
+      id = arriving.pop_front();
+      s  = events[id].src;
+      check(events[id].t_in == cycle - 1, $sformatf(
+            "event of cycle %0d not captured", events[id].t_in));
+      fm_only_in += int'(fm_only(events[id].kind));
+      if (cap_q[s].size() >= CAP_DEPTH) begin
+        events[id].lost = 1;
+        fm_only_lost += int'(fm_only(events[id].kind));
+        ovf_due.push_back(cycle + LOSS_TO_OVF);
+      end else begin
+        cap_q[s].push_back(id);
+      end
+    end
+    if (fm_only_in >= 2 && host_log[LOG_FM].size() == LOG_DEPTH) contested_full++;
+    if (fm_only_lost >= 2) lost_together++;
+  endfunction
+
+  // until the first pick after reset, events of one source a cycle
+  function automatic bit alone_ok(int events_before);
+    // verilator no_inline_task
+    return rr_last >= 0 || events.size() == events_before;
   endfunction
 
   // the bench's own decode of the region, and the host log state seen by the request
@@ -560,8 +686,8 @@ module tb_pd_bg_log;
     answer_addr  = log_reg_addr;
     answer_err   = !mapped || (log_reg_we != (index == 3));
     answer_data  = '0;
-    answer_check = answer_err || log_reg_we || l != LOG_FM;
-    if (answer_err || l == LOG_FM) return;
+    answer_check = 1;
+    if (answer_err) return;
     if (log_reg_we) begin
       if (log_reg_strb[0]) begin
         pop_prev[l]   = log_reg_wdata[0];
@@ -597,8 +723,8 @@ module tb_pd_bg_log;
     end else begin
       cycle++;
 
-      // host logs: pops of the cycle before the last, then that cycle's reports
-      host_logs_update();
+      // logs: pops of the cycle before the last, then that cycle's reports
+      logs_update();
       fm_pulses += int'(bg_fm_event);
 
       // register answers, one per request
@@ -651,7 +777,7 @@ module tb_pd_bg_log;
 
       // a line event's report to the fabric manager is pushed as its reverse read starts
       if (bg_fm_event && req_new) line_pulses++;
-      else if (bg_fm_event) fm_only_pulses.push_back(cycle);
+      model_step();
 
       // reverse data two cycles after the grant, other traffic on the bus otherwise
       if (rev_pending) map_rev_rdata <= rev_table[rev_pending_addr];
@@ -714,15 +840,18 @@ module tb_pd_bg_log;
       mem_b_err <= 2'($urandom);
       sf_to_hosts <= 4'($urandom);
       if (inject) begin
+        automatic int events_before = events.size();
+        automatic bit timeout;
         for (int c = 0; c < CHANS; c++) begin
-          if ($urandom_range(0, 99) < density[c]) drive_read(c);
-          if ($urandom_range(0, 99) < density[CHANS+c]) drive_write(c);
+          if ($urandom_range(0, 99) < density[c] && alone_ok(events_before)) drive_read(c);
+          if ($urandom_range(0, 99) < density[CHANS+c] && alone_ok(events_before)) drive_write(c);
         end
-        if ($urandom_range(0, 99) < density[SRC_TO] && !noise_only && fm_only_src == SRC_TO) begin
+        timeout = $urandom_range(0, 99) < density[SRC_TO];
+        if (timeout && proto_from(SRC_TO) && alone_ok(events_before)) begin
           automatic logic [3:0] hosts = 4'($urandom_range(1, 15));
           sf_to_vld   <= 1'b1;
           sf_to_hosts <= hosts;
-          add_timeout(hosts);
+          void'(new_event(SRC_TO, KIND_SNP_TIMEOUT, hosts, '0));
         end
       end
     end
@@ -795,9 +924,7 @@ module tb_pd_bg_log;
     check(err, $sformatf("%s of 0x%02x not refused", we ? "write" : "read", addr));
   endtask
 
-  // An access during traffic. Host logs are checked against the model as it
-  // stands in the request cycle. The fabric manager's head depends on the
-  // order among sources, so only its own consistency is checked here.
+  // an access during traffic, checked against the model of its request cycle
   task automatic live_access(bit pops);
     // verilator no_inline_task
     logic [31:0] d;
@@ -811,10 +938,6 @@ module tb_pd_bg_log;
       return;
     end
     reg_access(0, log_base(l) + 8'(4 * index), 0, 4'($urandom), d, err);
-    if (l == LOG_FM && index == 0) begin
-      check(d[15:12] <= LOG_DEPTH && d[0] == (d[15:12] != 0) && d[11:9] == 0, $sformatf(
-            "fabric manager head 0x%08x is not consistent", d));
-    end
   endtask
 
   function automatic logic [31:0] head_word(bit vld, entry_t e, int count, int ovf);
@@ -831,49 +954,7 @@ module tb_pd_bg_log;
     return w;
   endfunction
 
-  // expected entry of the fabric manager's log for the head just read
-  function automatic bit fm_expected(logic [31:0] head, output entry_t e);
-    // verilator no_inline_task
-    int s;
-    if (head[3:1] == KIND_MEM_PROTO) begin
-      // dropped beats keep their order per source, and one lost to a full queue is skipped
-      s = head[5] ? CHANS + int'(head[4]) : int'(head[4]);
-      while (fm_proto_pos[s] < proto_events[s].size() &&
-             events[proto_events[s][fm_proto_pos[s]]].info != head[7:4]) begin
-        fm_proto_pos[s]++;
-      end
-      if (fm_proto_pos[s] >= proto_events[s].size()) return 0;
-      e.kind   = KIND_MEM_PROTO;
-      e.info   = events[proto_events[s][fm_proto_pos[s]]].info;
-      e.avalid = 0;
-      e.line   = '0;
-      fm_proto_pos[s]++;
-      return 1;
-    end
-    if (head[3:1] == KIND_SNP_TIMEOUT) begin
-      // time-outs keep their order, and one lost to a full queue is skipped
-      while (fm_to_pos < src_events[SRC_TO].size() &&
-             events[src_events[SRC_TO][fm_to_pos]].info != head[7:4]) begin
-        fm_to_pos++;
-      end
-      if (fm_to_pos >= src_events[SRC_TO].size()) return 0;
-      e.kind   = KIND_SNP_TIMEOUT;
-      e.info   = events[src_events[SRC_TO][fm_to_pos]].info;
-      e.avalid = 0;
-      e.line   = '0;
-      fm_to_pos++;
-      return 1;
-    end
-    if (fm_line_pos >= route_order.size()) return 0;
-    e.kind   = events[route_order[fm_line_pos]].kind;
-    e.info   = events[route_order[fm_line_pos]].info;
-    e.avalid = 1;
-    e.line   = {14'd0, events[route_order[fm_line_pos]].pool};
-    fm_line_pos++;
-    return 1;
-  endfunction
-
-  // drain one log through its registers, host log answers checked as they arrive
+  // drain one log through its registers, every answer checked as it arrives
   task automatic drain_log(int l, bit clear_ovf);
     // verilator no_inline_task
     logic [31:0] d;
@@ -881,7 +962,7 @@ module tb_pd_bg_log;
     logic [31:0] hi;
     bit err;
     entry_t e;
-    int count = l == LOG_FM ? fm_held : host_log[l].size();
+    int count = host_log[l].size();
     int guard = 0;
     logic [7:0] base = log_base(l);
     logic [3:0] strb;
@@ -889,37 +970,14 @@ module tb_pd_bg_log;
       guard++;
       reg_access(0, base, 0, 4'($urandom), d, err);
       if (!d[0]) break;
-      if (l == LOG_FM) begin
-        if (!fm_expected(d, e)) begin
-          check(0, $sformatf("fabric manager entry 0x%08x matches no event", d));
-          e.kind   = d[3:1];
-          e.info   = d[7:4];
-          e.avalid = d[8];
-          e.line   = '0;
-        end
-        check(d == head_word(1, e, count, ovf_model[l]), $sformatf(
-              "fabric manager head 0x%08x, expected 0x%08x", d, head_word(1, e, count, ovf_model[l])
-              ));
-      end
       reg_access(0, base + 8'h4, 0, 4'hF, lo, err);
       reg_access(0, base + 8'h8, 0, 4'hF, hi, err);
-      if (l == LOG_FM) begin
-        check(lo == {e.line[25:0], 6'd0} && hi == {26'd0, e.line[31:26]}, $sformatf(
-              "fabric manager address 0x%08x_%08x, expected 0x%08x", hi, lo, e.line[31:0]));
-      end
 
       // a pop without the low strobe does nothing
       strb = 4'($urandom);
       if ($urandom_range(0, 3) != 0) strb[0] = 1'b1;
       reg_access(1, base + 8'hC, 32'h1, strb, d, err);
-      if (strb[0]) begin
-        count--;
-        if (l == LOG_FM) fm_held--;
-      end else if (l == LOG_FM) begin
-        if (e.kind == KIND_SNP_TIMEOUT) fm_to_pos--;
-        else if (e.kind == KIND_MEM_PROTO) fm_proto_pos[e.info[1] ? CHANS + int'(e.info[0]) : int'(e.info[0])]--;
-        else fm_line_pos--;
-      end
+      if (strb[0]) count--;
     end
     check(count == 0, $sformatf("log %0d not drained, %0d entries left", l, count));
 
@@ -933,7 +991,6 @@ module tb_pd_bg_log;
     check(lo == 0 && hi == 0, $sformatf("empty log %0d address 0x%08x_%08x", l, hi, lo));
     if (clear_ovf) begin
       reg_access(1, base + 8'hC, 32'h2 | $urandom & 32'hFFFF_FFFC, 4'h1, d, err);
-      if (l == LOG_FM) ovf_model[l] = 0;
       reg_access(0, base, 0, 4'hF, d, err);
       check(d == 32'd0, $sformatf("log %0d head 0x%08x after CLEAR_OVF", l, d));
     end
@@ -943,9 +1000,9 @@ module tb_pd_bg_log;
   task automatic check_burst(string name, bit clear_ovf);
     // verilator no_inline_task
     int routed_to;
-    int kept;
     bit proto_kept;
     int lost_line = 0;
+    int lost_other = 0;
     int order[$] = '{0, 1, 2, 3, 4};
     phase = name;
     check(cur_left == '0, $sformatf("hosts 0x%0x of the last event never translated", cur_left));
@@ -964,137 +1021,67 @@ module tb_pd_bg_log;
           ));
     // a source that held at most its queue depth of events lost none
     proto_kept = 1;
-    for (int s = 0; s < SRC_TO; s++) if (proto_src[s] != 0 && injected_src[s] > CAP_DEPTH) proto_kept = 0;
+    for (int s = 0; s < SRC_TO; s++)
+      if (proto_src[s] != 0 && injected_src[s] > CAP_DEPTH) proto_kept = 0;
     if (injected_src[SRC_TO] <= 4 && proto_kept) begin
       check(routed_to == injected_src[SRC_TO] + injected_proto, $sformatf(
-            "%0d of %0d time-outs and %0d dropped beats reported", routed_to,
-            injected_src[SRC_TO], injected_proto));
+            "%0d of %0d time-outs and %0d dropped beats reported",
+            routed_to,
+            injected_src[SRC_TO],
+            injected_proto
+            ));
     end else if (injected_src[SRC_TO] <= 4) begin
       check(routed_to >= injected_src[SRC_TO], $sformatf(
             "%0d of %0d time-outs reported", routed_to, injected_src[SRC_TO]));
     end
     check(line_pulses == req_starts, $sformatf(
-          "%0d reverse reads, %0d of them with the fabric manager's report", req_starts, line_pulses));
-    check_losses();
-    if (fm_only_src < SRC_TO && injected_proto != 0) begin
-      proto_lost_total += injected_proto - fm_only_pulses.size();
-      proto_routed_total += fm_only_pulses.size();
+          "%0d reverse reads, %0d of them with the fabric manager's report", req_starts, line_pulses
+          ));
+
+    // every event lost in capture or picked, as the model has it
+    check(arriving.size() == 0 && route_wait < 0 && fm_due.size() == 0 && ovf_due.size() == 0,
+          "capture or routing still busy after the burst");
+    for (int s = 0; s < SRCS; s++) begin
+      check(cap_q[s].size() == 0, $sformatf(
+            "source %0d: %0d events never picked", s, cap_q[s].size()));
     end
-    kept = fm_pulses < LOG_DEPTH ? fm_pulses : LOG_DEPTH;
-    fm_held = kept;
-    ovf_model[LOG_FM] = add_sat(ovf_model[LOG_FM], injected - kept);
-    for (int s = 0; s < SRC_TO; s++) begin
-      foreach (src_events[s][i]) begin
-        lost_line += int'(events[src_events[s][i]].t_req < 0 &&
-                          events[src_events[s][i]].kind != KIND_MEM_PROTO);
+    foreach (events[i]) begin
+      check(events[i].lost != (events[i].t_pick >= 0), $sformatf(
+            "event %0d of source %0d: lost %0d, picked in cycle %0d",
+            i,
+            events[i].src,
+            events[i].lost,
+            events[i].t_pick
+            ));
+      if (!fm_only(events[i].kind)) begin
+        check(events[i].lost == (events[i].t_req < 0), $sformatf(
+              "line event %0d of source %0d: lost %0d, reverse read in cycle %0d",
+              i,
+              events[i].src,
+              events[i].lost,
+              events[i].t_req
+              ));
       end
+      if (events[i].kind == KIND_MEM_PROTO) begin
+        proto_lost_total += int'(events[i].lost);
+        proto_routed_total += int'(!events[i].lost);
+      end
+      if (fm_only(events[i].kind)) lost_other += int'(events[i].lost);
+      else lost_line += int'(events[i].lost);
     end
+    check(routed_to + grants == injected - lost_line - lost_other, $sformatf(
+          "%0d reports to the fabric manager, %0d events kept",
+          fm_pulses,
+          injected - lost_line - lost_other
+          ));
 
     order.shuffle();
     foreach (order[i]) drain_log(order[i], clear_ovf);
-    if (fm_pulses < LOG_DEPTH) begin
-      check(fm_line_pos == grants, $sformatf(
-            "%0d line events in the fabric manager's log, %0d routed", fm_line_pos, grants));
-    end
     $display(
         "%s: %0d events, %0d routed, %0d line events lost, %0d time-outs and dropped beats lost, %0d reports",
-        name, injected, fm_pulses, lost_line, injected_src[SRC_TO] + injected_proto - routed_to,
+        name, injected, fm_pulses, lost_line, lost_other,
         reports[0] + reports[1] + reports[2] + reports[3]);
   endtask
-
-  // An event may be lost only when a full queue of older events of its source
-  // was still held, and must be lost when one certainly was. A routing after
-  // the event's capture cycle proves the older event queued then. A line event
-  // is seen kept or lost by its reverse read. A time-out or dropped beat is not,
-  // so every reading of which of them were lost is followed in capture order,
-  // each kept one taking the next report with no reverse read as its routing,
-  // and one reading must place every such report.
-  function automatic void check_losses();
-    // verilator no_inline_task
-    for (int s = 0; s < SRCS; s++) begin
-      reading_t readings[$];
-      reading_t next[$];
-      reading_t r;
-      bit seen[string];
-      string key;
-      string failure;
-      int placed_max;
-      bit dead = 0;
-      r.placed = 0;
-      r.marks.delete();
-      readings.push_back(r);
-      foreach (src_events[s][i]) begin
-        event_t e = events[src_events[s][i]];
-        bit fm_only = e.kind == KIND_SNP_TIMEOUT || e.kind == KIND_MEM_PROTO;
-        if (fm_only && s != fm_only_src) begin
-          check(0, $sformatf("source %0d: event %0d of kind %0d outside the burst's source %0d", s,
-                             i, e.kind, fm_only_src));
-          dead = 1;
-          break;
-        end
-        next.delete();
-        seen.delete();
-        failure = "";
-        foreach (readings[k]) begin
-          int after_in = 0;
-          int after_late = 0;
-          int pulse = -1;
-          r = readings[k];
-          for (int m = 0; m < r.marks.size(); m++) begin
-            if (r.marks[m] > e.t_in) after_in++;
-            if (r.marks[m] > e.t_in + CAPTURE_LAT + POP_TO_REQ) after_late++;
-          end
-          if (fm_only && r.placed < fm_only_pulses.size() && fm_only_pulses[r.placed] > e.t_in)
-            pulse = fm_only_pulses[r.placed];
-
-          // kept
-          if ((fm_only && pulse >= 0) || (!fm_only && e.t_req >= 0)) begin
-            if (after_late < CAP_DEPTH) begin
-              r.marks.push_back(fm_only ? pulse : e.t_req);
-              if (r.marks.size() > CAP_DEPTH + 2) void'(r.marks.pop_front());
-              if (fm_only) r.placed++;
-              key = $sformatf("%0d %p", r.placed, r.marks);
-              if (!seen.exists(key)) begin
-                seen[key] = 1;
-                next.push_back(r);
-              end
-            end else begin
-              failure = $sformatf("kept behind %0d queued events", after_late);
-            end
-          end
-
-          // lost
-          if (fm_only || e.t_req < 0) begin
-            if (after_in >= CAP_DEPTH) begin
-              r = readings[k];
-              key = $sformatf("%0d %p", r.placed, r.marks);
-              if (!seen.exists(key)) begin
-                seen[key] = 1;
-                next.push_back(r);
-              end
-            end else if (!fm_only || pulse < 0) begin
-              failure = $sformatf("lost with only %0d older events queued", after_in);
-            end
-          end
-        end
-        if (next.size() == 0) begin
-          check(0, $sformatf("source %0d: event %0d (kind %0d) %s", s, i, e.kind, failure));
-          dead = 1;
-          break;
-        end
-        readings = next;
-      end
-      if (dead || s != fm_only_src) continue;
-      placed_max = 0;
-      foreach (readings[k]) if (readings[k].placed > placed_max) placed_max = readings[k].placed;
-      check(placed_max == fm_only_pulses.size(), $sformatf(
-            "source %0d: %0d reports to the fabric manager with no reverse read, at most %0d placed on its events",
-            s,
-            fm_only_pulses.size(),
-            placed_max
-            ));
-    end
-  endfunction
 
   // one burst: traffic, then quiet with grants open, then the logs read back
   task automatic burst(string name, int cycles, int dens, int err, int refuse, bit stalls,
@@ -1204,6 +1191,9 @@ module tb_pd_bg_log;
     mem_b_drop = 0;
     proto_rate = 0;
     proto_bursts = 0;
+    proto_all = 0;
+    contested_full = 0;
+    lost_together = 0;
     proto_lost_total = 0;
     proto_routed_total = 0;
     sf_to_vld = 0;
@@ -1240,7 +1230,8 @@ module tb_pd_bg_log;
 
     // bursts that overflow the queues and the logs, with grant refusals and stalls
     for (int i = 0; i < 8; i++) begin
-      burst($sformatf("flood %0d", i), 300 + 100 * i, 60, 50, 10 * i, i >= 3, i % 3 == 2, 1'(i % 2));
+      burst($sformatf("flood %0d", i), 300 + 100 * i, 60, 50, 10 * i, i >= 3, i % 3 == 2,
+            1'(i % 2));
     end
 
     // beats dropped by pd_mem: fabric manager only, with no address, alone and
@@ -1253,15 +1244,37 @@ module tb_pd_bg_log;
     burst("dropped beats only", 600, 2, 0, 0, 0, 0, 0);
     for (int i = 0; i < 4; i++) begin
       proto_rate = 30;
-      burst($sformatf("dropped beats flood %0d", i), 400 + 100 * i, 60, 50, 20 * i, i >= 2, 1'(i % 2),
-            1'(i % 2));
+      burst($sformatf("dropped beats flood %0d", i), 400 + 100 * i, 60, 50, 20 * i, i >= 2,
+            1'(i % 2), 1'(i % 2));
     end
     proto_rate = 100;
     burst("dropped beats only flood", 800, 60, 0, 0, 0, 1, 0);
+
+    // dropped beats on every channel and time-outs in the same cycles, the
+    // fabric manager's log full and the queues overflowing
+    proto_all = 1;
+    for (int i = 0; i < 4; i++) begin
+      proto_rate = 30 + 20 * i;
+      burst($sformatf("dropped beats every source %0d", i), 600 + 100 * i, 60 + 10 * i, 50, 20 * i,
+            i >= 2, 1'(i % 2), 1'(i % 2));
+    end
+    proto_rate = 100;
+    burst("dropped beats every source only", 800, 100, 0, 0, 0, 1, 0);
+    proto_all = 0;
+    check(contested_full > 0 && lost_together > 0, $sformatf(
+          "time-outs and dropped beats of several sources in one cycle: %0d with the log full, %0d with two or more lost",
+          contested_full,
+          lost_together
+          ));
+    $display(
+        "time-outs and dropped beats of several sources in one cycle: %0d with the log full, %0d with two or more lost",
+        contested_full, lost_together);
     proto_rate = 0;
     check(proto_lost_total > 0 && proto_routed_total > 0, $sformatf(
-          "dropped beats: %0d lost and %0d routed over the bursts", proto_lost_total,
-          proto_routed_total));
+          "dropped beats: %0d lost and %0d routed over the bursts",
+          proto_lost_total,
+          proto_routed_total
+          ));
     $display("dropped beats: %0d lost and %0d routed over the bursts", proto_lost_total,
              proto_routed_total);
 
