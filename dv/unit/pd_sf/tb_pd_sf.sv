@@ -301,6 +301,7 @@ module tb_pd_sf;
   int n_idle_checks;
   int n_sweeps;
   int n_walk_blocked;
+  int walk_blocked_lane[LANES];
   int n_snp_held;
   int n_snp_held_first;
   int n_crossed;
@@ -1064,12 +1065,11 @@ module tb_pd_sf;
   // a sweep is done only once every copy it had to remove is invalidated
   function automatic void monitor_sweep();
     // verilator no_inline_task
-    for (int c = 0; c < LANES; c++) begin
-      if (c == 0 && u_dut.g_lane[0].u_lane.walk_s2 && u_dut.g_lane[0].u_lane.walk_blocked)
-        n_walk_blocked++;
-      if (c == 1 && u_dut.g_lane[1].u_lane.walk_s2 && u_dut.g_lane[1].u_lane.walk_blocked)
-        n_walk_blocked++;
-    end
+    if (u_dut.g_lane[0].u_lane.walk_s2 && u_dut.g_lane[0].u_lane.walk_blocked)
+      walk_blocked_lane[0]++;
+    if (u_dut.g_lane[1].u_lane.walk_s2 && u_dut.g_lane[1].u_lane.walk_blocked)
+      walk_blocked_lane[1]++;
+    n_walk_blocked = walk_blocked_lane[0] + walk_blocked_lane[1];
     if (sweep_on && cycle > sweep_start) check(sf_sw_busy || sf_sw_done, "sweep: busy dropped");
     if (!sf_sw_done) return;
     check(sweep_on && !sweep_done_seen, "sweep: done with no sweep started");
@@ -1574,6 +1574,13 @@ module tb_pd_sf;
     end
   endfunction
 
+  // the host answers every open snoop within the given cycles, and new ones as fast
+  function automatic void host_answer(int h, int cycles);
+    // verilator no_inline_task
+    host_mode(h, 80, 1, cycles, 0, 0);
+    foreach (outst[h][id]) if (outst[h][id].due > cycle + cycles) outst[h][id].due = cycle + cycles;
+  endfunction
+
   function automatic void default_modes();
     for (int h = 0; h < HOSTS; h++) host_mode(h, 60, 1, 12, 0, 0);
     for (int c = 0; c < LANES; c++) haz_rate[c] = 100;
@@ -1693,8 +1700,7 @@ module tb_pd_sf;
     int waited = 0;
     for (int h = 0; h < HOSTS; h++) begin
       rst_req[h] = 0;
-      host_mode(h, 80, 1, 8, 0, 0);
-      foreach (outst[h][id]) if (outst[h][id].due > cycle + 8) outst[h][id].due = cycle + 8;
+      host_answer(h, 8);
     end
     mem_stop_pct = 0;
     for (int c = 0; c < LANES; c++) haz_rate[c] = 100;

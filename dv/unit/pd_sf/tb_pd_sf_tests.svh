@@ -1009,53 +1009,59 @@
     // short of the last entry
     localparam int Writes = PD_TRK_ENTRIES >= 16 ? 4 : 2;
     localparam int Evictions = PD_TRK_ENTRIES >= 16 ? 4 : 1;
-    localparam int EvictionWait = 200;
+    localparam int SetupWait = 400;
+    localparam int WalkWait = 4 * PD_SF_SETS + 400;
+    localparam int Sets[LANES] = '{3, 6};
     line_t lines[LANES][8];
     line_t others[LANES][4];
-    int sets[LANES];
     int writes[LANES][4];
+    int blocked[LANES];
     bit evicting[LANES];
     bit reached;
-    bit parked;
     int waited;
+    int setup[3];
     phase = "sweep parked write";
 
-    // The case draws from a stream of its own, because its sets and answer
-    // times decide whether the evictions are open when the sweep starts.
+    // From a reset, with the random stream of the case's own, so the cases
+    // before it decide nothing here.
     process::self().srandom(bench_seed * 7919 + 61);
     reset_dut(3, 0, 0);
 
-    // low sets, so the walk reaches them while the writes wait
+    // one full set per lane: lines 0 to 3 held by hosts 0 to 2, lines 4 to 7 by host 1
     for (int c = 0; c < LANES; c++) begin
-      sets[c] = $urandom_range(8);
       for (int i = 0; i < 8; i++) begin
-        lines[c][i] = set_line(c, BLK_PLAIN, sets[c], 100 + i);
+        lines[c][i] = set_line(c, BLK_PLAIN, Sets[c], 100 + i);
         read_by(c, lines[c][i], i < 4 ? 4'b0111 : 4'b0010);
       end
-      for (int i = 0; i < 4; i++) others[c][i] = set_line(c, BLK_LOSSY, sets[c], 200 + i);
+      for (int i = 0; i < 4; i++) others[c][i] = set_line(c, BLK_LOSSY, Sets[c], 200 + i);
     end
     wait_all(2000);
 
-    // host 0 answers late, so the writes of host 2 park on their snoops and
-    // keep their ways pending
-    host_mode(0, 60, 300, 400, 0, 0);
+    // Host 0 never answers until released, so the writes of host 2 park on
+    // their snoops and keep their ways pending. Host 1 answers the writes.
+    host_mode(0, 100, 1, 12, 100, 0);
     for (int c = 0; c < LANES; c++) begin
       for (int i = 0; i < Writes; i++) writes[c][i] = send(c, 2, PD_LOP_WR, lines[c][i]);
     end
-    idle(40);
-    for (int c = 0; c < LANES; c++) begin
-      for (int i = 0; i < Writes; i++) begin
-        check(reqs[writes[c][i]].state == ST_SF && snoop_open(0, c, lines[c][i]), $sformatf(
-              "sweep parked write: write of lane %0d line %h not parked on its snoop to host 0",
-              c,
-              lines[c][i]
-              ));
+    waited = 0;
+    do begin
+      tick();
+      waited++;
+      reached = 1;
+      for (int c = 0; c < LANES; c++) begin
+        for (int i = 0; i < Writes; i++) begin
+          reached &= reqs[writes[c][i]].state == ST_SF && snoop_open(0, c, lines[c][i]) &&
+              !snoop_open(1, c, lines[c][i]);
+        end
       end
-    end
+    end while (!reached && waited < SetupWait);
+    check(reached, $sformatf(
+          "sweep parked write: writes not parked on host 0 alone after %0d cycles", waited));
+    setup[0] = waited;
 
-    // reads of another block evict lines of host 1, which answers slowly, so
-    // the walk passes the set with the evictions still open
-    host_mode(1, 60, 100, 150, 0, 0);
+    // reads of another block into the full sets evict lines of host 1, which
+    // now never answers until released
+    host_mode(1, 100, 1, 12, 100, 0);
     for (int c = 0; c < LANES; c++) begin
       for (int i = 0; i < Evictions; i++) void'(send(c, 3, PD_LOP_RD, others[c][i]));
     end
@@ -1069,11 +1075,7 @@
         for (int i = Writes; i < 8; i++) evicting[c] |= snoop_open(1, c, lines[c][i]);
         reached &= evicting[c];
       end
-    end while (!reached && waited < EvictionWait);
-    parked = 1;
-    for (int c = 0; c < LANES; c++) begin
-      for (int i = 0; i < Writes; i++) parked &= reqs[writes[c][i]].state == ST_SF;
-    end
+    end while (!reached && waited < SetupWait);
     for (int c = 0; c < LANES; c++) begin
       check(evicting[c], $sformatf(
             "sweep parked write: no eviction snoop to host 1 open in lane %0d after %0d cycles",
@@ -1081,10 +1083,43 @@
             waited
             ));
     end
-    check(parked, "sweep parked write: a write left the filter before the sweep started");
+    setup[1] = waited;
 
+    // The sweep must reach each set while its writes and evictions wait, and
+    // wait there itself until the hosts answer.
+    foreach (blocked[c]) blocked[c] = walk_blocked_lane[c];
     sweep_begin(BLK_PLAIN, 0, 0);
+    waited = 0;
+    do begin
+      tick();
+      waited++;
+      reached = 1;
+      foreach (blocked[c]) reached &= walk_blocked_lane[c] != blocked[c];
+    end while (!reached && waited < WalkWait);
+    setup[2] = waited;
+    for (int c = 0; c < LANES; c++) begin
+      check(walk_blocked_lane[c] != blocked[c], $sformatf(
+            "sweep parked write: the walk of lane %0d never met a pending way in %0d cycles",
+            c,
+            waited
+            ));
+      for (int i = 0; i < Writes; i++) begin
+        check(reqs[writes[c][i]].state == ST_SF, $sformatf(
+              "sweep parked write: write of lane %0d line %h left the filter before the answers",
+              c,
+              lines[c][i]
+              ));
+      end
+    end
+    check(sf_sw_busy && !sweep_done_seen,
+          "sweep parked write: the sweep ended with snoops of the block unanswered");
+
+    host_answer(0, 12);
+    host_answer(1, 12);
     sweep_wait(20000);
+    $display(
+        "sweep parked write: writes parked after %0d cycles, evictions after %0d, walk held after %0d, sweep done after %0d",
+        setup[0], setup[1], setup[2], sweep_done_cycle - sweep_start);
     idle(20);
     check_rows_clear("sweep parked write", BLK_PLAIN, 0, '1, '{default: 0});
     // each holder is snooped once, by the write, an eviction or the sweep
@@ -1105,8 +1140,6 @@
         end
       end
     end
-    host_mode(0, 60, 1, 12, 0, 0);
-    host_mode(1, 60, 1, 12, 0, 0);
     drain("sweep parked write");
   endtask
 
