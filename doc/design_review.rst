@@ -665,3 +665,30 @@ literal port widths, and documents that kept the record of earlier trees.
        with credit), the guarantee limit cases of ``unit-pd_qos``, which fail
        on an arbiter without the limit, and the top-level ``qos_oversub`` and
        ``qos_oversub_san``
+   * - V12
+     - The ``pd_bg_log`` bench bounded each loss by the routings it could see
+       and took the time-outs and dropped beats of a burst from one source, so
+       a wrong pick among the capture queues, or a wrong loss among events of
+       several sources in one cycle, could pass. With a fixed-priority pick
+       (one line of a copy of the RTL) the bench passed on seeds 1 to 5.
+     - medium
+     - The bench models capture and routing cycle by cycle from the
+       microarchitecture (capture queues, round-robin pick, the router's time
+       per event) and predicts every loss, every report and every register
+       read of the five logs. Bursts add time-outs and dropped beats of every
+       source in the same cycles, with the fabric manager's log full.
+     - ``unit-pd_bg_log`` (seeds 1 to 15, bursts ``dropped beats every
+       source``), which fails on the fixed-priority copy on seeds 1 to 5
+   * - V13
+     - The ``pd_sf`` case ``sweep_parked_write`` reached its eviction only on
+       some random streams, so a change in an earlier case could make it miss
+       its event and still pass.
+     - low
+     - The case starts from a reset with its own random stream and fixed
+       sets, and hosts 0 and 1 do not answer until the walk of each lane has
+       been held at a pending way. It fails when a write is not parked, no
+       eviction is open or a walk is never held.
+     - Case ``sweep_parked_write`` of ``unit-pd_sf``, alone, after the other
+       cases and in a scratch copy with the iteration counts of four earlier
+       cases changed, with the same setup on each seed. It fails on a copy
+       that lets the hosts answer before the sweep.

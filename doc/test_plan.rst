@@ -431,9 +431,13 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        write, owner-may-hold, port reset, bad responses and the walks (a block
        sweep over sets holding three blocks, host sweeps, a sweep meeting
        parked writes and evictions, a sweep on a full tracker). The sweep case
-       with parked writes draws its own random stream after its reset, and
-       fails when its writes are not parked or no eviction snoop is open when
-       the sweep starts. In the port reset case a write of another host meets
+       with parked writes starts from a reset, with a random stream of its own
+       and fixed sets. Host 0 and then host 1 do not answer until the case
+       releases them, so the writes of host 2 stay parked on their snoops and
+       the evictions stay open. The case fails unless every write is parked,
+       an eviction is open in each lane, and each lane's walk is held at a
+       pending way (read from the lane's walk stage) while the writes wait and
+       the sweep is busy. In the port reset case a write of another host meets
        a line recorded for the reset host alone before the presence clear
        reaches its set, and the model applies the clear set by set as the
        walk takes it, failing if a step clears a host with no clear due or
@@ -511,15 +515,22 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        saturation of ``SCRUB_STATUS.PASSES`` the walk starts on the last line
        of the pool 65,543 times, and ``PASSES`` must read 0xFFFF and stay.
    * - ``pd_bg_log``
-     - The error logs against a model: a flood of time-outs saturates
-       ``OVERFLOW`` of the fabric manager's log, and blocks that all four
-       hosts share saturate every host log with no pops. Every head read is
-       compared with the model, which stops at 0xFFFF. The time-outs and
-       dropped beats of a burst come from one source, and the loss of every
-       event, line or not, is checked against the reports of its source: an
-       event may be lost only behind four queued older events, and must be
-       kept when its queue was not certainly full. Dropped beats of several
-       sources at once are left to the top-level ``mem_proto`` test.
+     - The error logs against a cycle model of capture and routing: the
+       registered stage, five capture queues of 4 places, the round-robin pick
+       and the time the router spends on each event. The model gives the cycle
+       of every pick, report to the fabric manager and reverse read, and so
+       which events are lost. Every register read of the five logs, heads,
+       ``COUNT`` and ``OVERFLOW`` included, is compared with it, during
+       traffic and after. A pick frees its place for an event captured in the
+       same cycle, as a pop does in the logs. The pointer of the pick after
+       reset is not specified, so until the first pick after a reset the bench
+       presents events of one source a cycle at most. Bursts mix line events
+       with time-outs and dropped beats of one source, and of every source in
+       the same cycles with the fabric manager's log full, and the bench fails
+       unless such cycles are reached with two or more of those events lost. A
+       flood of time-outs saturates ``OVERFLOW`` of the fabric manager's log,
+       and blocks that all four hosts share saturate every host log with no
+       pops.
    * - ``pd_csr``
      - The register file and ``pd_rcfg`` against a reference model of the
        shadow decoders, map commands, commit refusals, jobs (add sharer,
