@@ -688,7 +688,9 @@ literal port widths, and documents that kept the record of earlier trees.
        sets, and hosts 0 and 1 do not answer until the walk of each lane has
        been held at a pending way. It fails when a write is not parked, no
        eviction is open or a walk is never held.
-     - Case ``sweep_parked_write`` of ``unit-pd_sf``, alone, after the other
-       cases and in a scratch copy with the iteration counts of four earlier
-       cases changed, with the same setup on each seed. It fails on a copy
-       that lets the hosts answer before the sweep.
+     - Case ``sweep_parked_write`` of ``unit-pd_sf`` (seeds 1 to 4) and
+       ``unit-pd_sf_reduced`` (seeds 1 to 3). At release size the case ran
+       alone, after the other cases and in a scratch copy with the iteration
+       counts of four earlier cases changed, with the same setup cycles in
+       the three runs of each seed. It fails on a copy that lets the hosts
+       answer before the sweep.
