@@ -1373,7 +1373,9 @@ Capture
    that wait for routing: the read returns of channel 0, those of channel 1,
    the write responses of channel 0, those of channel 1, and the time-outs. An
    event that finds its source's 4 places taken is lost and adds one to the
-   fabric manager's ``OVERFLOW``. A lost event makes no report, so it raises
+   fabric manager's ``OVERFLOW``. A place that routing takes from the source
+   in the same cycle counts as free, so an event arriving at a full source in
+   the cycle one of its events is picked is kept. A lost event makes no report, so it raises
    no ``ERRLOG`` interrupt source. Events of one source are routed in the order
    they occurred. The order among sources is free.
 
