@@ -101,23 +101,86 @@ task t_qos_oversub();
   end
 endtask
 
-// Guarantees of 0.75 grants a cycle on channel 0 (hosts 0 and 1 at one grant every 2.0 and 4.0
-// cycles, lateness of 8 cycles each). Host 2 must get its weight in every deficit round, and the
-// rounds take what the guarantees leave.
-task guar_below_window(int n, int weight[4], real weight_sum, real g, real excess);
-  longint d[5];
-  longint total, rounds, floor_host;
-  chan0_count(n, d);
-  total = d[0] + d[1] + d[2] + d[3];
+// QoS register of requester r, the background requester at 4
+function bit [15:0] req_reg(int r, bit [15:0] off);
+  return r < HOSTS ? hreg(r, off) : R_BG_BASE + off;
+endfunction
 
-  // grants are at least the lines less the park quotas of hosts 0 to 2, and the guarantee grants
-  // at most g * n + B
-  rounds = total - 3 * QOS_PARK_RESET - longint'($ceil(g * real'(n) + excess));
-  floor_host = round_share(rounds, weight_sum, weight[2]);
-  $display("channel 0 lines %0d %0d %0d over %0d cycles, at least %0d deficit round grants", d[0], d[1], d[2], n,
-           rounds);
-  pd_log::check(floor_host > 0, $sformatf("too few lines (%0d) on channel 0 to test host 2's share", total));
-  perf("guar_below_host2_lines", real'(d[2]), real'(floor_host), d[2] >= floor_host);
+function int req_weight(int r);
+  return int'(rb_reg(req_reg(r, O_QOS_WEIGHT), 1) & 32'hFF);
+endfunction
+
+// guaranteed grants a cycle of requester r as written, 0 without a guarantee
+function real guar_rate(int r);
+  real interval = real'(rb_reg(req_reg(r, O_QOS_GUAR_INT), 0) & 32'hFFFF);
+  return interval == 0.0 ? 0.0 : 256.0 / interval;
+endfunction
+
+// grants by which requester r can run ahead of its guarantee, the term of B
+function real guar_late(int r);
+  real interval = real'(rb_reg(req_reg(r, O_QOS_GUAR_INT), 0) & 32'hFFFF);
+  if (interval == 0.0) return 0.0;
+  return real'(rb_reg(req_reg(r, O_QOS_GUAR_LIM), 0) & 32'hFF_FFFF) / interval + 2.0;
+endfunction
+
+// Grants a cycle per unit of weight in the deficit rounds of a channel that the requesters in busy
+// keep granting every cycle. Every grant raises the guarantee meter, so a requester with a guarantee
+// takes the larger of its guarantee and its weight's part of the rounds, never both.
+function real round_rate(bit busy[PD_REQS]);
+  bit held[PD_REQS];
+  bit moved = 1;
+  real rate = 0.0;
+  for (int r = 0; r < PD_REQS; r++) held[r] = busy[r] && guar_rate(r) > 0.0;
+  while (moved) begin
+    real left = 1.0;
+    real weight = 0.0;
+    moved = 0;
+    for (int r = 0; r < PD_REQS; r++)
+      if (held[r]) left -= guar_rate(r);
+      else if (busy[r]) weight += real'(req_weight(r));
+    rate = left > 0.0 && weight > 0.0 ? left / weight : 0.0;
+    for (int r = 0; r < PD_REQS; r++)
+      if (held[r] && real'(req_weight(r)) * rate > guar_rate(r)) begin
+        held[r] = 0;
+        moved = 1;
+      end
+  end
+  return rate;
+endfunction
+
+// Hosts 0 to 2 flood channel 0 and host 0 and 1 have guarantees that leave room for deficit rounds.
+// Each host must get its part of the n grants from the registers as written: a guaranteed host the
+// larger of its guarantee and its weight's part of the rounds, less its own term of B, and host 2 its
+// weight's part less all of B. Each also loses two part-rounds of its weight per guaranteed host, and
+// the lines of up to its park quota of grants may not have reached AXI when the window closes.
+task guar_below_window(int n);
+  bit busy[PD_REQS] = '{1, 1, 1, 0, 0};
+  real rate = round_rate(busy);
+  real late = 0.0;
+  int guaranteed = 0;
+  longint d[5];
+  for (int h = 0; h < HOSTS; h++)
+    if (busy[h] && guar_rate(h) > 0.0) begin
+      late += guar_late(h);
+      guaranteed++;
+    end
+  pd_log::check(guaranteed > 0 && rate > 0.0, "no guarantee, or no room left by the guarantees, on channel 0");
+  chan0_count(n, d);
+  pd_log::check(d[3] == 0, $sformatf("%0d lines of host 3 in a channel 0 window", d[3]));
+  $display("channel 0 lines %0d %0d %0d over %0d cycles, %0.4f grants a cycle per unit of weight in the rounds",
+           d[0], d[1], d[2], n, rate);
+  for (int h = 0; h < HOSTS; h++) begin
+    real share = real'(req_weight(h)) * rate;
+    real loss = 2.0 * real'(req_weight(h) * guaranteed) + real'(QOS_PARK_RESET);
+    longint floor_host;
+    if (!busy[h]) continue;
+    if (guar_rate(h) > 0.0) begin
+      if (guar_rate(h) > share) share = guar_rate(h);
+      loss += guar_late(h);
+    end else loss += late;
+    floor_host = longint'($floor(share * real'(n) - loss));
+    perf($sformatf("guar_below_host%0d_lines", h), real'(d[h]), real'(floor_host), d[h] >= floor_host);
+  end
 endtask
 
 // The sanitize of pb is watched from the commit: the hosts keep their flood for flood_cycles cycles and then
@@ -225,14 +288,13 @@ task t_qos_oversub_san();
   end
 endtask
 
-// The same under guarantees of 0.75 grants a cycle, with a release of a block of host 3: the first
-// term of I is (8 + 10) / (0.25 * 4) = 18 cycles, below 16 * 8 / 4, and host 2 keeps its share.
+// The same under guarantees of 0.75 grants a cycle (one every 2.0 and 4.0 cycles), with a release of
+// a block of host 3: the first term of I is (8 + 10) / (0.25 * 4) = 18 cycles, below 16 * 8 / 4. Before
+// the release hosts 0 and 1 get their guarantees and host 2 the quarter they leave.
 task t_qos_guar_below();
   int weight[4] = '{1, 1, 1, 1};
   bit [31:0] guar_int[2] = '{32'h200, 32'h400};
   bit [31:0] guar_lim[2] = '{32'h800, 32'h800};
-  real g = 0.75;
-  real excess = (8.0 / 2.0 + 2.0) + (8.0 / 4.0 + 2.0);
   bit [10:0] pb;
   bit [51:0] a[$];
   bit [51:0] b[$];
@@ -248,7 +310,7 @@ task t_qos_guar_below();
     reads_only(h);
   end
   cycles(3000);
-  guar_below_window(4000, weight, sum_weights(weight, 4), g, excess);
+  guar_below_window(4000);
 
   release_block(pb, 0);
   san_bound_watch(pb, FM_RELEASE_DONE, "release", 200000, done_at);
