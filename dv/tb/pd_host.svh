@@ -275,6 +275,14 @@ class pd_host;
     if (late != 0)
       pd_log::err($sformatf("host%0d: port left reset with %0d accepted requests still at memory", h, late));
     else if (dropped.size() != 0) pd_log::ok();
+
+    // The port comes up only after its last request has retired, so a request cut off by a commit
+    // that has not reached AXI by now was refused at the map.
+    foreach (dropped[i])
+      if (dropped[i].either && !dropped[i].axi_seen && !dropped[i].refused) begin
+        dropped[i].refused = 1;
+        env.remove_exp(dropped[i]);
+      end
     dropped.delete();
     up = 1;
     up_cycle = now;

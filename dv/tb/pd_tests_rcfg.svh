@@ -281,11 +281,15 @@ task t_release_snoop();
   bit [10:0] pb;
   bit [34:0] keys[$];
   pd_txn ws[$];
+  int owner;
+  bit [10:0] owner_hblk;
   start();
   sf_setup(1, 1);
   bg_enable();
   wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE);
   pb = sh_pool[0];
+  owner = int'(env.ref_model.rev_owner[pb]);
+  owner_hblk = hblk_of(owner, pb);
   fresh_set(pb, 0, 6, keys);
   begin
     bit [34:0] more[$];
@@ -308,6 +312,7 @@ task t_release_snoop();
   for (int h = 0; h < HOSTS; h++) void'(req(h, OP_RD, env.ref_model.hpa_of(h, 0, {sh_hblk(h, 0), 27'h40})));
   drain();
   sf_quiet_check();
+  release_to_done(pb, owner, owner_hblk, "release with snoops open");
 endtask
 
 // a port resets while a shared block it uses is released under traffic
@@ -316,11 +321,15 @@ task t_release_port_reset();
   bit [34:0] keys[$];
   int victim;
   int offset;
+  int owner;
+  bit [10:0] owner_hblk;
   start();
   sf_setup(1, 2);
   bg_enable();
   wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE | 32'h1 << FM_PORT_READY);
   pb = sh_pool[0];
+  owner = int'(env.ref_model.rev_owner[pb]);
+  owner_hblk = hblk_of(owner, pb);
   fresh_set(pb, int'(rng.below(CHANS)), 8, keys);
   foreach (keys[i]) for (int h = 0; h < HOSTS; h++) void'(rd_line(h, keys[i]));
   drain();
@@ -359,6 +368,16 @@ task t_release_port_reset();
   foreach (keys[i]) if (i < 4) void'(req(victim, OP_RD, env.ref_model.hpa_of(victim, 0, {sh_hblk(victim, 0), 21'(i), 6'h0})));
   for (int h = 0; h < HOSTS; h++) traffic(h, 600, 250, 10, 500, 600);
   cycles(3000);
+
+  // The port-ready event raised irq_fm during the release, so it is cleared and left disabled to
+  // leave the next rise to RELEASE_DONE.
+  if ($test$plusargs("to_done")) begin
+    rd_check(R_FM_IRQ_STATUS, 32'h1 << FM_PORT_READY, 32'h1 << FM_PORT_READY | 32'h1 << FM_RELEASE_DONE);
+    wr(R_FM_IRQ_ENABLE, 32'h1 << FM_RELEASE_DONE);
+    rb_quiet();
+    rb_rises.delete();
+    release_to_done(pb, owner, owner_hblk, "release beside a port reset");
+  end
   drain();
   sf_quiet_check();
 endtask
@@ -588,14 +607,20 @@ task t_rcfg_random();
   begin
     bit [10:0] cands[$];
     bit [10:0] pb;
+    int owner;
+    bit [10:0] owner_hblk;
     for (int b = 0; b < 2048; b++) if (env.ref_model.rev_state[b] inside {BLK_OWNED, BLK_SHARED}) cands.push_back(11'(b));
     pb = cands[rng.below(cands.size())];
+    owner = int'(env.ref_model.rev_owner[pb]);
+    owner_hblk = hblk_of(owner, pb);
     $display("[%0d] release of pool block %0d (state %0d)", env.now, pb, env.ref_model.rev_state[pb]);
+    if ($test$plusargs("to_done")) rcfg_measure(FM_RELEASE_DONE);
     release_block(pb, 0);
     wait_san_start(pb, 20000);
     for (int h = 0; h < HOSTS; h++) std_traffic(h);
+    cycles(3000);
+    release_to_done(pb, owner, owner_hblk, "release under random traffic");
   end
-  cycles(3000);
   drain();
   $display("requests cut off by a commit %0d, of which refused %0d", env.n_either_done, env.n_either_refused);
   $display("completion bounds checked %0d, commands with no bound in the specification %0d", rb_checked, rb_no_figure);
@@ -1515,12 +1540,9 @@ function real rb_interval(ref string why, output real l);
   int cap_min = int'(cap[8:0]) < int'(cap[24:16]) ? int'(cap[8:0]) : int'(cap[24:16]);
   l = 0.0;
   for (int h = 0; h < HOSTS; h++) begin
-    real host_int = real'(rb_reg(hreg(h, O_QOS_GUAR_INT), 0) & 32'hFFFF);
-    w_sum += real'(rb_reg(hreg(h, O_QOS_WEIGHT), 1) & 32'hFF);
-    if (host_int != 0.0) begin
-      g += 256.0 / host_int;
-      b += real'(rb_reg(hreg(h, O_QOS_GUAR_LIM), 0) & 32'hFF_FFFF) / host_int + 2.0;
-    end
+    w_sum += real'(req_weight(h));
+    g += guar_rate(h);
+    b += guar_late(h);
   end
   if (cap_min == 0 || park[6:0] == 0 || park[22:16] == 0) begin
     why = "a background cap or park quota is zero";
@@ -1675,6 +1697,30 @@ function void rb_san_start(bit [10:0] pb, longint idle_at);
   pd_log::check(idle_at <= bound, $sformatf("release of pool block %0d: no sanitize %0d cycles after the commit, bound %0d",
                                             pb, idle_at - rb_p, bound - rb_p));
 endfunction
+
+// With +to_done a release that the test otherwise leaves in its sanitize runs on to RELEASE_DONE
+// under thinned traffic and is checked against its bound. Host h then takes the block back at host
+// block hb and reads zeros.
+task release_to_done(bit [10:0] pb, int h, bit [10:0] hb, string what);
+  bit [51:0] none[$];
+  string why = "";
+  longint bound;
+  if (!$test$plusargs("to_done")) return;
+  thin_traffic();
+  wait_rcfg_done();
+
+  // the bound as rb_done takes it, before the end of the sweep is noted
+  bound = rb_bound(FM_RELEASE_DONE, why);
+  rb_done(FM_RELEASE_DONE, what);
+  perf($sformatf("%s_release_cycles_over_bound", name), bound > rb_p ? real'(rb_seen() - rb_p) / real'(bound - rb_p) : 0.0,
+       1.0, bound > rb_p && rb_seen() > rb_p && rb_seen() <= bound);
+  check_irq(FM_RELEASE_DONE);
+  check_tables(pb);
+  map_cmd(map_word(h, hb, pb));
+  commit();
+  std_traffic(h);
+  read_zeros(h, pb, none);
+endtask
 
 // irq_fm low before a commit whose done source is measured
 task rb_quiet();

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_top.sh SIM LIST LOGDIR JOBS
+# TOP_PLUSARGS, when set, is added to every run
 sim=$1
 list=$2
 logdir=$3
@@ -9,7 +10,7 @@ mkdir -p "$logdir"
 run_one() {
   local name=$1 seed=$2
   local log=$logdir/$name-$seed.log
-  if "$sim" +test="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1; then
+  if "$sim" +test="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 $TOP_PLUSARGS > "$log" 2>&1; then
     echo "PASS $name seed $seed $(grep -o -E '^[0-9]+ passed, [0-9]+ failed' "$log")"
   else
     echo "FAIL $name seed $seed (log $log)"

@@ -33,6 +33,15 @@ test-sweep: $(TOP_SIM)
 	@for t in $(SWEEP_TESTS); do for s in $(SWEEP_SEEDS); do echo "$$t $$s"; done; done > $(SWEEP_DIR)/list.txt
 	$(TOP_RUN) $(TOP_SIM) $(SWEEP_DIR)/list.txt $(SWEEP_DIR) $(TOP_JOBS)
 
+# the release tests that stop in the sanitize, run on to RELEASE_DONE with +to_done, outside CI
+RELEASE_DONE_LIST := dv/tests/release_done_tests.txt
+RELEASE_DONE_DIR := $(TOP_DIR)/release-done
+
+.PHONY: test-release-done
+
+test-release-done: $(TOP_SIM)
+	TOP_PLUSARGS=+to_done $(TOP_RUN) $(TOP_SIM) $(RELEASE_DONE_LIST) $(RELEASE_DONE_DIR) $(TOP_JOBS)
+
 # the share and guarantee targets in every 20,000-cycle window of a long run, outside CI
 SHARE_LONG_CYCLES ?= 1000000
 SHARE_LONG_DIR := $(TOP_DIR)/share-long
