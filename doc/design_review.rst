@@ -665,3 +665,46 @@ literal port widths, and documents that kept the record of earlier trees.
        with credit), the guarantee limit cases of ``unit-pd_qos``, which fail
        on an arbiter without the limit, and the top-level ``qos_oversub`` and
        ``qos_oversub_san``
+   * - V12
+     - The share check of ``qos_guar_below`` held host 2 to about a tenth
+       of the lines it gets. It counted the idle background requester's
+       weight in every deficit round and took the number of rounds from the
+       lines measured, so an arbiter that gave the guaranteed hosts their
+       deficit grants on top of their guarantees, leaving host 2 about a
+       third of its share, would have passed.
+     - low
+     - Hosts 0 to 2 are each held to their share from the QoS registers as
+       written. A guaranteed host gets the larger of its guarantee and its
+       weight's part of the deficit rounds, because every grant raises its
+       meter, and host 2 the rounds' part. The floors take off the
+       guarantee term ``B``, part-rounds and the park quota (see Paide-PMC
+       test plan, Guarantee shares).
+     - Top-level ``qos_guar_below`` (seed 112): 2,000, 1,001 and 998 lines
+       against floors of 1,976, 978 and 972. In scratch runs the check of
+       every host fails with the floors raised by 3%, and host 2's fails
+       with 666 lines when host 1's ``QOS_GUAR_INT`` is written as 0x300
+       without the test's knowledge, where the earlier floor was 102.
+   * - V13
+     - ``release_snoop``, ``release_port_reset`` and ``rcfg_random`` ended
+       20,000 to 30,000 cycles into the sanitize, so ``RELEASE_DONE`` of a
+       release with snoops open, beside a port reset or after random
+       reconfiguration under traffic was never checked against its bound.
+       Run to the end, ``release_port_reset`` also showed that the testbench
+       kept expecting at AXI the requests cut off by the commit whose
+       completions the port reset had dropped, and took the zero writes of
+       their lines as errors.
+     - low
+     - With ``+to_done`` each of the three runs its release on to
+       ``RELEASE_DONE`` under thinned traffic and checks it against the
+       bound of Completion bounds (Reconfiguration). ``make
+       test-release-done`` runs them so outside CI, and the test list keeps
+       the short form. When a port leaves reset, the testbench takes a
+       request of it that was cut off by a commit and has not reached AXI
+       as refused, because the port leaves reset only after its last
+       request has retired.
+     - ``make test-release-done``. Run by hand with ``+to_done`` before the
+       port-up rule, ``release_snoop`` (seed 53) and ``rcfg_random`` (57)
+       reach ``RELEASE_DONE`` at 0.1990 and 0.1970 of their bounds, and
+       ``release_port_reset`` (54) at 0.2063 with five errors of that kind.
+       The runs of the present tree have not completed (see Paide-PMC test
+       plan, Release runs to the end).

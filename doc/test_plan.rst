@@ -145,7 +145,10 @@ figures.
        of a release or remove sharer is open, or still short of AXI when it
        starts, may end either way: mapped as before, or refused with an access
        error and never at AXI. Either outcome must still be exactly one
-       completion.
+       completion. When a port reset drops that completion, such a request
+       that has not reached AXI by the time the port leaves reset was
+       refused, because the port leaves reset only after its last request
+       has retired.
    * - Watchdog (``pd_env``)
      - Fails a test when work is outstanding and nothing moves for 20,000
        cycles.
@@ -189,7 +192,9 @@ tests that end before ``RELEASE_DONE`` (``release_snoop``,
 ``release_port_reset``, the last release of ``rcfg_random`` and
 ``rcfg_random_err``, and ``err_release``) check that the sanitize starts,
 as ``SAN_STATUS`` shows, within ``S + 128`` cycles of the start of the
-release's work, reading ``SAN_STATUS`` about every 40 cycles.
+release's work, reading ``SAN_STATUS`` about every 40 cycles. With
+``+to_done``, ``release_snoop``, ``release_port_reset`` and ``rcfg_random``
+go on to ``RELEASE_DONE`` instead (see Release runs to the end).
 
 Lines of private blocks are reached by one host only, whose requests to one
 line take effect in the order sent, so the expected data of such a read is
@@ -597,6 +602,9 @@ of each run is ``$(BUILD)/top/NAME-SEED.log`` and the verdicts are in
    * - ``+no_zero_mask``
      - keeps the generated partial-write masks nonzero, which only serves to
        tell failures apart
+   * - ``+to_done``
+     - runs the release of ``release_snoop``, ``release_port_reset`` and
+       ``rcfg_random`` on to ``RELEASE_DONE`` (``make test-release-done``)
 
 Most tests run a few thousand to a few tens of thousands of cycles. The long
 ones are ``bg_reset_release`` and ``bg_reset_dirty_add`` (about 2.3 million
@@ -605,7 +613,7 @@ cycles each), ``dirty_reuse`` and ``release_inflight`` (a whole sanitize of
 first, and ``rcfg_random_err``, ``share_scrub``, ``scrub_hammer``,
 ``latency_scrub`` and ``p99_scrub`` (47,000 to 89,000 cycles). The other
 release tests stop some 20,000 cycles into the sanitize, after every check
-that precedes it. Scrub runs are pointed at the lines of interest through
+that precedes it, unless ``+to_done`` is given. Scrub runs are pointed at the lines of interest through
 ``SCRUB_POS`` and stopped after the few dozen to few hundred lines each test
 needs.
 
@@ -933,7 +941,7 @@ measurements.
        the block is released while those snoops are open. The writes complete
        and no host keeps a line of the block once the sanitize has started.
        The test then watches 30,000 cycles of the sanitize and ends before
-       it does.
+       it does, or with ``+to_done`` runs on to ``RELEASE_DONE``.
    * - ``release_port_reset``
      - 54
      - A shared block is released under traffic that hammers eight of its
@@ -941,7 +949,7 @@ measurements.
        into the release. The sweep ends and the sanitize starts, with no host
        holding a line of the block, the port leaves reset, and its requests
        to the block end in access errors. The test ends 20,000 cycles into
-       the sanitize.
+       the sanitize, or with ``+to_done`` runs on to ``RELEASE_DONE``.
    * - ``unshare_regulated``
      - 55
      - Host 1's sustained regulator allows one grant every 128 cycles, and
@@ -963,7 +971,8 @@ measurements.
      - Twelve phases under random traffic on private and shared blocks with
        backpressure and errors, each an add owned, add sharer, remove sharer
        or clear owner-may-hold, then the release of a random block under
-       traffic, watched until 20,000 cycles into its sanitize.
+       traffic, watched until 20,000 cycles into its sanitize, or with
+       ``+to_done`` until ``RELEASE_DONE``.
    * - ``rcfg_random_err``
      - 63
      - ``rcfg_random`` with errors, where a drawn command with no block to
@@ -1045,10 +1054,10 @@ measurements.
      - 112
      - The same with guarantees of 0.75 grants a cycle (one grant every 2.0
        and 4.0 cycles, lateness limits of 8 cycles) and reads only, where the
-       guarantee term is ``(8 + 10) / (0.25 * 4) = 18`` cycles. Host 2's
-       share of channel 0 is measured first (see Performance measurements),
-       then a block of host 3 holding 16 written lines is released under the
-       flood. ``RELEASE_DONE`` must rise within the bound and host 3, adding
+       guarantee term is ``(8 + 10) / (0.25 * 4) = 18`` cycles. The lines of
+       hosts 0 to 2 on channel 0 are measured first (see Performance
+       measurements), then a block of host 3 holding 16 written lines is
+       released under the flood. ``RELEASE_DONE`` must rise within the bound and host 3, adding
        the block again, reads zeros at its lines.
    * - ``err_route_selfcheck``
      - 67
@@ -1558,13 +1567,37 @@ are in the README, Measured results, with the run they come from.
      - at least the figure of the window
    * - ``qos_guar_below``
      - 112
-     - Lines on channel 0 of host 2 (no guarantee) over 4,000 cycles while
-       hosts 0 and 1 take 0.75 grants a cycle by guarantee, with a 24-cycle
-       memory. The deficit rounds get at least the lines of the window less
-       the park quotas of hosts 0 to 2 and less ``0.75 * 4000 + B``
-       (``B = 10``), and host 2 must reach one line for every whole round of
-       at most 8 grants in them, less its park quota.
-     - at least the figure of the window
+     - Lines on channel 0 of hosts 0, 1 and 2 over 4,000 cycles, with a
+       24-cycle memory, while hosts 0 and 1 are guaranteed 0.5 and 0.25
+       grants a cycle and host 2 has no guarantee, all three of weight 1
+       (see Guarantee shares)
+     - at least 1,976, 978 and 972
+
+Guarantee shares
+~~~~~~~~~~~~~~~~
+
+Every grant raises the guarantee meter of its requester, so a requester with a
+guarantee takes the larger of its guarantee and its weight's part of the
+deficit rounds, not the sum. On a channel that the flooding requesters keep
+granting every cycle, the rounds therefore give ``r`` grants a cycle per unit
+of weight, where ``r`` solves ``sum(max(g_h, w_h * r)) + sum(w_j * r) = 1``
+over the requesters with a guarantee (``g_h``) and those without. The test
+computes ``r`` from the QoS registers as written. ``qos_guar_below`` gets
+``r = 0.25``, so hosts 0 and 1 are due their guarantees of 2,000 and 1,000
+lines in 4,000 cycles and host 2 the 1,000 they leave.
+
+Each floor is that share less three terms. The first is two part-rounds of
+the host's weight for each guaranteed host. The second is, for a guaranteed
+host, its own term of ``B`` (``QOS_GUAR_LIM / QOS_GUAR_INT + 2``), because
+deficit grants just before the window can put it ahead of its meter and it can
+end the window behind. For host 2 it is all of ``B``, because the guaranteed
+hosts can enter the window behind and catch up inside it. The third is the
+host's park quota, because that many of its grants may not have reached AXI
+when the window closes. On seed 112 the hosts get
+2,000, 1,001 and 998 lines. In scratch runs that were not kept, every
+host's check failed with the floors raised by 3%, and host 2's failed with
+666 lines when host 1's ``QOS_GUAR_INT`` was written as 0x300 without the
+test's knowledge.
 
 ``san_share`` gives the background requester a sustained regulator and a
 guarantee of one grant every 4.0 cycles (tolerance and lateness limit of 128
@@ -1587,6 +1620,60 @@ buffers hold. The test prints that bound from the channel rates it measured.
 The regulator tests hold the limit exactly, but only ask for half the
 regulated rate as a floor, because deficit round robin need not grant a
 requester in the first cycle it conforms.
+
+Release runs to the end
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A sanitize of a whole block takes about 2.1 million cycles, about ten
+minutes of simulation, so ``release_snoop``, ``release_port_reset`` and
+``rcfg_random`` end 20,000 to 30,000 cycles into it in the test list.
+``make test-release-done`` runs them on their seeds from
+``dv/tests/release_done_tests.txt`` with ``+to_done``, outside CI, with the
+logs in ``$(BUILD)/top/release-done``. Each then cuts its traffic to 2% of
+cycles, waits for ``RELEASE_DONE``, checks it against the bound of the
+Reconfiguration section from the commit and prints the cycles taken over that
+bound. The owner then takes the block back and reads zeros.
+``release_port_reset`` first checks that its port-ready event was raised
+and clears and disables it, so that the next rise of ``irq_fm`` is the
+release's. A run takes 600 to 740 seconds of processor time.
+
+.. list-table:: Releases run to the end
+   :header-rows: 1
+   :widths: 24 22 18 12 24
+
+   * - Test and seed
+     - Commit to ``RELEASE_DONE``
+     - Bound
+     - Over the bound
+     - Result
+   * - ``release_snoop`` 53
+     - 2,101,551 cycles
+     - 10,558,546 cycles
+     - 0.1990
+     - pass
+   * - ``rcfg_random`` 57
+     - 2,202,811 cycles
+     - 11,184,157 cycles
+     - 0.1970
+     - pass
+   * - ``release_port_reset`` 54
+     - 2,201,638 cycles
+     - 10,673,473 cycles
+     - 0.2063
+     - five errors of the testbench (below)
+   * - ``rcfg_random`` 58 and 59
+     - not run to the end
+     -
+     -
+     -
+
+These runs were made by hand with ``+to_done``, on this tree before the
+testbench took the cut-off requests of a reset port as refused when the port
+leaves reset. Without that rule ``release_port_reset`` took the zero writes
+of five lines as errors, because requests of host 2 to those lines, cut off
+by the commit and with their completions dropped by the reset, were still
+expected at AXI. ``make test-release-done`` has not completed on the present
+tree.
 
 Long share runs
 ~~~~~~~~~~~~~~~
@@ -1779,8 +1866,7 @@ What is not tested
        level
      - The top-level memory model never sends one. The ``pd_mem`` unit bench
        covers it.
-   * - ``RELEASE_DONE`` of ``release_snoop``, ``release_port_reset`` and the
-       last release of ``rcfg_random``
+   * - ``RELEASE_DONE`` of ``rcfg_random_err`` and ``err_release``
      - These tests end some 20,000 cycles into the sanitize. The sweep is
        checked through the start of the sanitize.
    * - The release-size netlist, and a netlist with the guarantee limit of
