@@ -1,4 +1,4 @@
-module pd_qos_sva #(
+module pd_qos_grant_sva #(
     parameter REQS  = 5,
     parameter HOSTS = 4
 ) (
@@ -17,9 +17,7 @@ module pd_qos_sva #(
     input logic [        1:0] haz_stop,
     input logic [        1:0] qos_gnt_vld,
     input logic [HOSTS*2-1:0] qos_buf_pop,
-    input logic               qos_bg_pop,
-    input logic [  HOSTS-1:0] map_req_vld,
-    input logic               bg_req_vld
+    input logic               qos_bg_pop
 );
 
   function automatic int pop_sum(logic [HOSTS*2-1:0] pops);
@@ -97,6 +95,17 @@ module pd_qos_sva #(
   ) == pop_sum(
       qos_buf_pop
   ) + int'(qos_bg_pop));
+
+endmodule
+
+module pd_qos_sva #(
+    parameter HOSTS = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [HOSTS-1:0] map_req_vld,
+    input logic             bg_req_vld
+);
 
   a_arrivals_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({map_req_vld, bg_req_vld}));
@@ -349,9 +358,18 @@ module pd_qos_arb_sva #(
 endmodule
 
 bind pd_qos pd_qos_sva #(
-    .REQS (PD_REQS),
     .HOSTS(PD_HOSTS)
 ) u_qos_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .map_req_vld(map_req_vld),
+    .bg_req_vld (bg_req_vld)
+);
+
+bind pd_qos_grant pd_qos_grant_sva #(
+    .REQS (PD_REQS),
+    .HOSTS(PD_HOSTS)
+) u_grant_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .gnt         (gnt),
@@ -367,9 +385,7 @@ bind pd_qos pd_qos_sva #(
     .haz_stop    (haz_stop),
     .qos_gnt_vld (qos_gnt_vld),
     .qos_buf_pop (qos_buf_pop),
-    .qos_bg_pop  (qos_bg_pop),
-    .map_req_vld (map_req_vld),
-    .bg_req_vld  (bg_req_vld)
+    .qos_bg_pop  (qos_bg_pop)
 );
 
 bind pd_qos_buf pd_qos_buf_sva #(

@@ -683,8 +683,8 @@ module tb_pd_qos;
                u_dut.g_req[0].u_buf.occ_q[0], u_dut.g_req[0].u_buf.occ_q[1],
                u_dut.g_req[0].u_buf.fill_q[0], u_dut.g_req[0].u_buf.fill_q[1],
                u_dut.g_req[0].u_buf.rd_q[0], u_dut.g_req[0].u_buf.rd_q[1]);
-      $display("  elig %b head %b cap %b park %b", u_dut.elig, u_dut.head_rdy, u_dut.cap_below,
-               u_dut.park_below);
+      $display("  elig %b head %b cap %b park %b", u_dut.u_grant.elig, u_dut.head_rdy,
+               u_dut.u_grant.cap_below, u_dut.u_grant.park_below);
     end
     if (lanes.pending() > 0) error("returns still pending after drain");
     for (int r = 0; r < REQS; r++) begin
