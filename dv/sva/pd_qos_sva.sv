@@ -170,6 +170,51 @@ module pd_qos_buf_sva #(
 
 endmodule
 
+module pd_qos_bg_buf_sva #(
+    parameter DEPTH = 32
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [        DEPTH-1:0] free_q,
+    input logic [  $clog2(DEPTH):0] count0,
+    input logic [  $clog2(DEPTH):0] count1,
+    input logic [$clog2(DEPTH)-1:0] head0,
+    input logic [$clog2(DEPTH)-1:0] head1,
+    input logic [$clog2(DEPTH)-1:0] tail0,
+    input logic [$clog2(DEPTH)-1:0] tail1,
+    input logic                     arr_vld,
+    input logic [              1:0] pop,
+    input logic [              1:0] head_rdy
+);
+
+  a_entries_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      free_q
+  ) + int'(count0) + int'(count1) == DEPTH);
+
+  a_arrival_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_vld |-> free_q != '0);
+
+  a_pop_head_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_rdy) == 2'b00);
+
+  a_single_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop != 2'b11);
+
+  a_single_entry_ch0 :
+  assert property (@(posedge clk) disable iff (!rst_n) count0 == 1 |-> head0 == tail0);
+
+  a_single_entry_ch1 :
+  assert property (@(posedge clk) disable iff (!rst_n) count1 == 1 |-> head1 == tail1);
+
+  a_head_in_use_ch0 :
+  assert property (@(posedge clk) disable iff (!rst_n) count0 != 0 |-> !free_q[head0]);
+
+  a_head_in_use_ch1 :
+  assert property (@(posedge clk) disable iff (!rst_n) count1 != 0 |-> !free_q[head1]);
+
+endmodule
+
 module pd_qos_cnt_sva #(
     parameter WIDTH = 9
 ) (
@@ -409,6 +454,23 @@ bind pd_qos_buf pd_qos_buf_sva #(
     .append    (append),
     .pop       (pop),
     .head_rdy  (head_rdy)
+);
+
+bind pd_qos_bg_buf pd_qos_bg_buf_sva #(
+    .DEPTH(DEPTH)
+) u_bg_buf_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .free_q  (free_q),
+    .count0  (count_q[0]),
+    .count1  (count_q[1]),
+    .head0   (head_q[0]),
+    .head1   (head_q[1]),
+    .tail0   (tail_q[0]),
+    .tail1   (tail_q[1]),
+    .arr_vld (arr_vld),
+    .pop     (pop),
+    .head_rdy(head_rdy)
 );
 
 bind pd_qos_cnt pd_qos_cnt_sva #(

@@ -80,10 +80,6 @@ module pd_qos (
   input wire [REQS*CHANS*PD_QOS_PARK_CNT_W-1:0] csr_qos_park;
   input wire [HOSTS*PD_LOAD_THRS*PD_CAP_W-1:0] csr_qos_load_thr;
 
-  wire [          REQS-1:0] arr_vld = {bg_req_vld, map_req_vld};
-  wire [          REQS-1:0] arr_chan = {bg_req_chan, map_req_chan};
-  wire [      REQS*LDW-1:0] arr_desc = {bg_req_desc, map_req_desc};
-
   wire [    REQS*CHANS-1:0] head_rdy;
   wire [REQS*CHANS*LDW-1:0] head_desc;
   wire [          REQS-1:0] backlog;
@@ -111,16 +107,16 @@ module pd_qos (
   // request buffers
   genvar r;
   generate
-    for (r = 0; r < REQS; r = r + 1) begin : g_req
+    for (r = 0; r < HOSTS; r = r + 1) begin : g_req
 
       pd_qos_buf #(
-          .DEPTH((r == REQS - 1) ? PD_QBUF_BG_DEPTH : PD_QBUF_DEPTH)
+          .DEPTH(PD_QBUF_DEPTH)
       ) u_buf (
           .clk      (clk),
           .rst_n    (rst_n),
-          .arr_vld  (arr_vld[r]),
-          .arr_chan (arr_chan[r]),
-          .arr_desc (arr_desc[r*LDW+:LDW]),
+          .arr_vld  (map_req_vld[r]),
+          .arr_chan (map_req_chan[r]),
+          .arr_desc (map_req_desc[r*LDW+:LDW]),
           .pop      ({gnt[REQS+r], gnt[r]}),
           .head_rdy (head_rdy[r*CHANS+:CHANS]),
           .head_desc(head_desc[r*CHANS*LDW+:CHANS*LDW]),
@@ -128,6 +124,20 @@ module pd_qos (
       );
     end
   endgenerate
+
+  // The background requester takes at most one grant a cycle, and its buffer
+  // is small enough for flops, so its list heads are read directly.
+  pd_qos_bg_buf u_bg_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .arr_vld  (bg_req_vld),
+      .arr_chan (bg_req_chan),
+      .arr_desc (bg_req_desc),
+      .pop      ({gnt[REQS+HOSTS], gnt[HOSTS]}),
+      .head_rdy (head_rdy[HOSTS*CHANS+:CHANS]),
+      .head_desc(head_desc[HOSTS*CHANS*LDW+:CHANS*LDW]),
+      .backlog  (backlog[HOSTS])
+  );
 
   pd_qos_regulators u_regulators (
       .clk             (clk),

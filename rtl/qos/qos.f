@@ -1,4 +1,5 @@
 rtl/qos/pd_qos_buf.v
+rtl/qos/pd_qos_bg_buf.v
 rtl/qos/pd_qos_gcra.v
 rtl/qos/pd_qos_guar.v
 rtl/qos/pd_qos_cnt.v
