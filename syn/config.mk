@@ -8,7 +8,9 @@ PD_ROOT ?= $(abspath $(PD_SYN_DIR)/..)
 
 # Units past about 50,000 cells are laid out with the smaller tables of
 # pd_params.vh (PD_REDUCED). Synthesis of pd_top keeps the release sizes.
-PD_REDUCED_UNITS ?= pd_hin pd_rsp pd_qos pd_bg pd_sf pd_tel pd_rcfg
+# The parts of pd_qos take its sizes, so that they can be laid out one by one.
+PD_QOS_PARTS = pd_qos_buf pd_qos_bg_buf pd_qos_regulators pd_qos_grant
+PD_REDUCED_UNITS ?= pd_hin pd_rsp pd_qos pd_bg pd_sf pd_tel pd_rcfg $(PD_QOS_PARTS)
 
 # sources from the macro and release file lists, one level of nesting
 PD_F_LINES := $(shell cd $(PD_ROOT) && cat rtl/common/asap7/asap7.f rtl/pd_top.f $$(sed -n 's/^-f //p' rtl/pd_top.f))

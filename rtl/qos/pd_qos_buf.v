@@ -10,13 +10,13 @@ module pd_qos_buf (
     backlog
 );
 
-  parameter DEPTH = 128;
-
   /* verilator lint_off UNUSEDPARAM */
-  // shared tables, of which only the descriptor width is used
+  // shared tables, of which only the buffer size and descriptor width are used
   `include "pd_params.vh"
   `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter DEPTH = PD_QBUF_DEPTH;
 
   input wire clk;
   input wire rst_n;
