@@ -51,6 +51,10 @@ export CTS_BUF_DISTANCE ?= 30
 # The router's time and memory follow the die area more than the cell count,
 # so a macro-heavy unit gains most from a denser core.
 PD_UTIL_DEFAULT = 40
+
+# Detailed routing of pd_qos at 40% outgrew the machine's memory. At 60% global
+# placement raises its target density above PLACE_DENSITY by itself (0.68).
+PD_CORE_UTILIZATION_pd_qos ?= 60
 ifneq ($(PD_DIE_AREA_$(DESIGN_NAME)),)
 export DIE_AREA = $(PD_DIE_AREA_$(DESIGN_NAME))
 export CORE_AREA = $(PD_CORE_AREA_$(DESIGN_NAME))
