@@ -1292,12 +1292,26 @@ pd_dec
    gives the arithmetic.
 
 pd_qos
+   The unit is built from three parts, each a module of its own: the four host
+   buffers (``pd_qos_buf``), the regulator bank (``pd_qos_regulators``, the
+   peak and sustained regulators and the guarantee meter of every requester)
+   and the grant logic (``pd_qos_grant``, caps, park counts, eligibility, the
+   two lane arbiters, the deficit counters, the grant outputs and the load
+   indicator). The background buffer (``pd_qos_bg_buf``) and the port-reset
+   register sit beside them.
+
    Each host buffer frees an entry bitmap by lowest index and keeps the links
    in flops; the descriptors sit in two one-read-one-write RAM copies, one per
    lane. Each lane list keeps four prefetched entries in flops, and an arrival
    to an empty list goes straight into a prefetch slot, so it can be granted two
    cycles after it arrives. The background requester has its own 32-entry
-   buffer (``PD_QBUF_BG_DEPTH``) and at most one grant a cycle.
+   buffer (``PD_QBUF_BG_DEPTH``) and at most one grant a cycle. Its
+   descriptors and links are flops, below the RAM limit at every size, and
+   each lane list reads its head descriptor directly, so it needs neither a
+   second copy nor prefetch slots. An entry is freed at its grant, so the
+   buffer holds exactly ``PD_QBUF_BG_DEPTH`` requests, the number that
+   ``pd_bg`` counts. Its head and backlog outputs follow the same cycles as
+   those of a host buffer.
    Each regulator is kept as slack, with conformance after zero, one and two
    grants computed one cycle ahead. The per-lane arbiter serves requesters
    behind their guarantee first, then requesters holding deficit credit, then

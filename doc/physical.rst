@@ -83,7 +83,7 @@ Configuration
      - ``asap7.f`` defines ``PD_ASAP7_MACROS``
    * - ``PD_REDUCED_UNITS``
      - ``pd_hin``, ``pd_rsp``, ``pd_qos``, ``pd_bg``, ``pd_sf``, ``pd_tel``,
-       ``pd_rcfg``
+       ``pd_rcfg`` and the parts of ``pd_qos`` (``PD_QOS_PARTS``)
      - these designs get ``-D PD_REDUCED``
    * - ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``, ``SYNTH_HIERARCHICAL``
      - ``slang``, ``-noabc``, 1
@@ -112,7 +112,7 @@ Configuration
      - a unit may set its own utilization as
        ``PD_CORE_UTILIZATION_<unit>``, or its die and core as
        ``PD_DIE_AREA_<unit>`` and ``PD_CORE_AREA_<unit>``, keyed by its
-       design name. No unit sets either at present.
+       design name. ``pd_qos`` is placed at 60%.
    * - ``MACRO_PLACE_HALO``
      - 2 um by 2 um
      -
@@ -475,9 +475,9 @@ most 4.
      - RAM macros
      - Cells at release (``make synth``)
    * - ``pd_qos``
-     - 75,679
+     - 69,978
      - 16 (``fakeregfile_64x64``)
-     - 111,386
+     - 111,386, before the background buffer was reduced
    * - ``pd_bg``
      - 35,345
      - 0
@@ -503,15 +503,14 @@ each reduction keeps.
   request credits, because it grants the smaller of its free queue entries and
   its free trackers.
 * ``pd_qos``. It stays above 50,000 cells, and no setting of the include
-  takes it lower, even with empty buffers. The fifteen regulators take 26,016
-  of its cells (1,625 for each peak or sustained regulator and about 1,950 for
-  each guarantee meter), each host buffer 8,266 and the background buffer
-  11,233. About 3,900 cells of a host buffer do not depend on its depth: the
-  four prefetched descriptors of each lane, which a lane needs to grant one
-  list in every cycle, their muxes and the output registers of the two RAM
-  copies. A host buffer of 64 entries still holds its descriptors in
-  ``fakeregfile_64x64`` macros. A smaller one would fall to flops and grow.
-  The background buffer is in flops at both sizes.
+  takes it lower, even with empty buffers. The fifteen regulators take 26,985
+  of its cells (1,785 for each peak or sustained regulator and 1,827 for each
+  guarantee meter) and each host buffer 8,316. About 3,900 cells of a host
+  buffer do not depend on its depth: the four prefetched descriptors of each
+  lane, which a lane needs to grant one list in every cycle, their muxes and
+  the output registers of the two RAM copies. A host buffer of 64 entries
+  still holds its descriptors in ``fakeregfile_64x64`` macros. A smaller one
+  would fall to flops and grow. The parts of the unit are listed below.
 * ``pd_bg``. The two scrub data buffers take 10,875 cells each and the error
   logs 9,024.
 * ``pd_sf``. The snoop ID keeps its six bits, and with 8 entries only the low
@@ -570,6 +569,95 @@ each 8-bit ID, and neither tool reports anything on ``pd_top``.
        unused-bits warnings on their upper two bits
    * - every other unit
      - none
+
+The parts of ``pd_qos`` (below) report nothing at either size with the same
+command.
+
+Parts of pd_qos
+~~~~~~~~~~~~~~~
+
+``pd_qos`` is built from parts that can each be laid out as a design of its
+own (``make pnr-<part>``) from the same configuration and SDC, for use where
+detailed routing of the whole unit does not fit the machine's memory. The
+parts take the reduced sizes of ``pd_qos`` (``PD_QOS_PARTS`` in
+``PD_REDUCED_UNITS``), and one host buffer stands for the four. Outside the
+parts, ``pd_qos`` holds only the port-reset register (four flops) and the
+wiring between them.
+
+.. list-table:: Parts of ``pd_qos`` at the reduced size (``make pnr-<part> PNR_TARGET=synth``)
+   :header-rows: 1
+
+   * - Part
+     - Contents
+     - Instances in ``pd_qos``
+     - Cells, including RAM macros
+     - RAM macros
+   * - ``pd_qos_buf``
+     - one host request buffer
+     - 4
+     - 8,333
+     - 4 (``fakeregfile_64x64``)
+   * - ``pd_qos_regulators``
+     - the peak and sustained regulators and the guarantee meter of every
+       requester
+     - 1
+     - 25,595
+     - 0
+   * - ``pd_qos_grant``
+     - caps, park counts, eligibility, the lane arbiters, the deficit
+       counters, the grant outputs and the load indicator
+     - 1
+     - 5,208
+     - 0
+   * - ``pd_qos_bg_buf``
+     - the background request buffer
+     - 1
+     - 4,365
+     - 0
+
+Synthesis does not map a module to the same number of cells in every
+design. Inside ``pd_qos`` the grant logic came to 4,210 cells and a peak or
+sustained regulator to 1,785, against 1,625 alone.
+
+A part laid out alone is timed at its ports against the input and output
+delays of the SDC, not against the logic of the part on the other side. Two
+kinds of path cross parts within one cycle: the list heads of a buffer
+(``head_rdy`` and ``head_desc``) through eligibility and the lane arbiters of
+``pd_qos_grant``, and the grants (``gnt`` and ``gnt_cnt``) of
+``pd_qos_grant`` into the buffer pops and the regulator updates. The worst
+path of ``pd_qos`` in ``make synth`` runs from the read pointer of a buffer
+through the arbiters to a guarantee meter and crosses three parts. Such
+paths are timed whole only by ``make synth`` and by a layout of the whole
+unit.
+
+Background buffer
+~~~~~~~~~~~~~~~~~
+
+In a synthesis of the previous tree (``make pnr-pd_qos PNR_TARGET=synth``,
+75,521 cells) the background buffer took 11,233 cells at 8 entries, more
+than a host buffer of 64 entries (8,266). It was then an instance of
+``pd_qos_buf``. Its two descriptor copies (8 x 70 bits each) are below the
+4,096-bit macro limit, so they fell to flops, each with the read register of
+the flop array and the output register of the wrapper, 1,400 flops in all.
+The four prefetch slots of each lane added 560 flops, and the write enables
+and read muxes of both kept most of the remaining cells. A host buffer holds
+its copies in macros and pays only for the prefetch slots.
+
+The background requester needs none of that. It takes at most one grant a
+cycle over both channels (Arbitration and quality of service, and Sanitize,
+in the specification), and ``pd_bg`` sends at most one request a cycle, so
+each lane list must give up at most one head a cycle, and a flop array has
+no read latency to hide. ``pd_qos_bg_buf`` keeps one array of descriptors
+and links in flops and a head pointer per lane list, and reads each head
+descriptor directly. It keeps the depth (8 reduced, 32 at release), and its
+head and backlog outputs are the same as before in every cycle, because the
+prefetch of the old buffer never left a lane without its head. It takes
+4,365 cells at 8 entries (584 data flops), and ``pd_qos`` fell from 75,521
+to 69,978 cells. ``make unit-pd_qos`` on seeds 1 to 4 and the nine QoS,
+share, sanitize and scrub tests of the top-level list (``perf_throughput``,
+``perf_share``, ``perf_guarantee``, ``qos_reg``, ``qos_oversub``,
+``qos_oversub_san``, ``qos_guar_below``, ``san_share`` and ``scrub_share``)
+print the same results as before the change.
 
 Timing repair
 ~~~~~~~~~~~~~
@@ -702,15 +790,16 @@ routing.
      - passes (``make pnr-pd_sf``)
    * - ``pd_qos``
      - reduced (``PD_QBUF_DEPTH`` 64, ``PD_QBUF_BG_DEPTH`` 8)
-     - 81,370
+     - 75,064 (after placement)
      - 16
      - not routed
-     - 29.1 (estimate)
+     - 104.1 (after placement)
      -
      -
-     - 30.2 (estimate)
-     - through global routing only, detailed routing stopped by the
-       machine's memory in two runs (``make pnr-pd_qos``), a listed miss
+     -
+     - placed at 60% (``make pnr-pd_qos PNR_TARGET=place``), not routed. The
+       previous RTL at 40% was stopped by the machine's memory in detailed
+       routing in two runs, a listed miss
    * - ``pd_hin``
      - reduced (``PD_TRK_DEPTH`` 64, ``PD_QBUF_DEPTH`` 64)
      - 36,127
@@ -776,17 +865,23 @@ two other layout runs, in 82 minutes. Detailed routing took 64 minutes at a
 peak of 11.5 GB, with 9,560 violations after the first pass, 1,202 after the
 second and none after the seventh.
 
-``pd_qos`` has no finished layout. It is 75,521 cells after synthesis at its
-reduced size and 81,370 after placement, above the 50,000 past which a unit
-is reduced, and no setting of the include takes it lower. Detailed placement
-left one flop beside a macro unplaced in the default search window, so the
-configuration doubles that window for this unit. The steps up to global
-routing then took 33 minutes on two cores, and global routing estimated
-29.1 ps of setup and 30.2 ps of hold slack. Detailed routing was stopped by
-the machine's out-of-memory killer twice in its first pass: with four
-threads at 19.3 GB after 18 minutes, and with three threads at 23.2 GB after
-28 minutes, 70% through the pass with 6,721 violations. The machine has
-23 GB.
+``pd_qos`` has no finished layout. Two runs of the previous RTL at 40% core
+utilization (81,370 cells after placement) were stopped by the machine's
+out-of-memory killer in the first pass of detailed routing, with four
+threads at 19.3 GB and with three at 23.2 GB, 70% through the pass. The
+machine has 23 GB. The router's memory follows the die area, so the unit is
+now placed at 60% (``PD_CORE_UTILIZATION_pd_qos``), which gives it two thirds
+of the core area that 40% would. ``make pnr-pd_qos PNR_TARGET=place
+FLOW_CORES=2`` on the present RTL took 67 minutes on two shared cores,
+synthesis included, and peaked at 1.4 GB. It gives a die of 149.8 um by
+149.8 um and 75,064 instances with the 16 macros. Global placement raised its
+target density from 0.55 to 0.68 by itself and ended with a weighted routing
+congestion of 0.97 against its target of 1.01. Detailed placement placed
+every cell, and the setup slack estimated after placement is 104.1 ps.
+Detailed placement once left a flop beside a macro unplaced in the default
+search window, so the configuration doubles that window for this unit.
+Detailed routing at 60% has not been run. If it still does not fit, the
+parts of ``pd_qos`` are laid out one by one instead (see Parts of pd_qos).
 
 ``pd_rsp`` has no finished layout. It is 67,890 cells with 36 RAM macros at
 its reduced size, above the 50,000 past which a unit is reduced. The two
