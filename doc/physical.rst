@@ -968,10 +968,14 @@ or independent hash bits, or aim an eviction at a request in a way that the
      - ``PD_REDUCED_IDS``
      - present
      - passes, seeds 1 to 3, with exactly 64 reads and 64 writes in flight
-   * - the ``pd_qos``, ``pd_bg`` and ``pd_bg_log`` benches built with
+   * - the ``pd_qos`` bench built with ``+define+PD_REDUCED`` by hand
+     - ``PD_REDUCED``
+     - present
+     - passes, seed 1
+   * - the ``pd_bg`` and ``pd_bg_log`` benches built with
        ``+define+PD_REDUCED`` by hand
      - ``PD_REDUCED``
-     - earlier, with the present RTL of the three units
+     - earlier, with the present RTL of the two units
      - pass, seed 1
    * - top-level ``smoke`` 1, ``all_hosts`` 2, ``random_bp`` 3,
        ``port_reset`` 9 and ``write_flood`` 11
