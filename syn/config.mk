@@ -8,7 +8,9 @@ PD_ROOT ?= $(abspath $(PD_SYN_DIR)/..)
 
 # Units past about 50,000 cells are laid out with the smaller tables of
 # pd_params.vh (PD_REDUCED). Synthesis of pd_top keeps the release sizes.
-PD_REDUCED_UNITS ?= pd_hin pd_rsp pd_qos pd_bg pd_sf pd_tel pd_rcfg
+# The parts of pd_qos take its sizes, so that they can be laid out one by one.
+PD_QOS_PARTS = pd_qos_buf pd_qos_bg_buf pd_qos_regulators pd_qos_grant
+PD_REDUCED_UNITS ?= pd_hin pd_rsp pd_qos pd_bg pd_sf pd_tel pd_rcfg $(PD_QOS_PARTS)
 
 # sources from the macro and release file lists, one level of nesting
 PD_F_LINES := $(shell cd $(PD_ROOT) && cat rtl/common/asap7/asap7.f rtl/pd_top.f $$(sed -n 's/^-f //p' rtl/pd_top.f))
@@ -49,6 +51,10 @@ export CTS_BUF_DISTANCE ?= 30
 # The router's time and memory follow the die area more than the cell count,
 # so a macro-heavy unit gains most from a denser core.
 PD_UTIL_DEFAULT = 40
+
+# Detailed routing of pd_qos at 40% outgrew the machine's memory. At 60% global
+# placement raises its target density above PLACE_DENSITY by itself (0.68).
+PD_CORE_UTILIZATION_pd_qos ?= 60
 ifneq ($(PD_DIE_AREA_$(DESIGN_NAME)),)
 export DIE_AREA = $(PD_DIE_AREA_$(DESIGN_NAME))
 export CORE_AREA = $(PD_CORE_AREA_$(DESIGN_NAME))
