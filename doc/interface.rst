@@ -842,15 +842,53 @@ goes on.
 The port leaves reset when ``host_rst_n[h]`` is high and its last request has
 retired. ``host_ready[h]`` then rises, ``STATUS.PORT_READY[h]`` reads 1 and the
 ``PORT_READY`` fabric-manager interrupt source is raised. Both sides start the
-credit exchange from zero. Other ports are not affected at any time. Because
-the deassertion passes the synchronizer, ``host_ready[h]`` rises with the
-third rising edge of ``clk`` after ``host_rst_n[h]`` rises when every request
-of the port has retired by then, and with a later edge otherwise.
+credit exchange from zero.
 
 ``STATUS.PORT_READY[h]`` follows ``host_ready[h]``. ``STATUS.PORT_IN_RESET[h]``
 reads 1 from the cycle after ``host_rst_n[h]`` falls, and during and after
 ``rst_n``, until the port leaves reset. In the first cycle of a port reset
 both bits read 0.
+
+The table gives the timing of a port reset, with cycle T the first cycle in
+which ``host_rst_n[h]`` is low. The other ports see no change, except that the
+drain of port ``h`` shares the read-return buffers with their data completions
+as described below.
+
+.. list-table:: Port reset timing of port ``h``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Port ``h``
+   * - T
+     - ``host_ready[h]`` and every output of the port read 0, and what the host
+       presents is ignored. ``STATUS.PORT_READY[h]`` and
+       ``STATUS.PORT_IN_RESET[h]`` read 0.
+   * - T + 1
+     - ``STATUS.PORT_IN_RESET[h]`` reads 1. The block holds no outbound credit
+       of the port, and no completion of the port leaves its queue.
+   * - T + 2 and later
+     - Completions of the port that wait for a credit are dropped without one,
+       in the order and at the rate at which credited completions would be
+       sent. Completions that become ready during the reset are dropped the
+       same way.
+   * - D + 1 or D + 2
+     - A data completion dropped in cycle D retires its request in D + 2, and
+       a no-data completion in D + 1. The request leaves the host's
+       outstanding counts, and a read frees its AXI read ID, in that cycle.
+   * - exit
+     - ``host_ready[h]`` rises with the later of two rising edges of ``clk``:
+       the third after ``host_rst_n[h]`` rises, and the second after the cycle
+       in which the last request of the port retires. A write retires when its
+       no-data completion does and its write-data slot has been freed.
+
+A dropped data completion uses a cycle of its read-return buffer as a sent one
+would, and the buffers serve the hosts in turn, so the drain is shared with the
+other ports as their own completions are. For example, a data completion that
+waits only for its credit on an idle block, with ``host_rst_n[h]`` low in cycle
+T alone, is dropped in T + 2 and retires in T + 4, and ``host_ready[h]`` is 1
+from cycle T + 6. A no-data completion in the same case is dropped in T + 2 and
+retires in T + 3, and ``host_ready[h]`` is 1 from cycle T + 5.
 
 A global reset (``rst_n``) resets every port; each port leaves reset once the
 initialization sweep has finished and its ``host_rst_n`` is high.

@@ -11,6 +11,7 @@ module pd_rsp_sva (
     input logic [ 3:0] hin_dc_cdt_ok,
     input logic [ 3:0] hin_ndc_cdt_ok,
     input logic [ 3:0] hin_port_rst,
+    input logic [ 3:0] port_rst_q,
     input logic [ 3:0] host_ready,
     input logic [ 3:0] rsp_dc_take,
     input logic [ 3:0] rsp_ndc_take,
@@ -82,6 +83,18 @@ module pd_rsp_sva (
     assert property (@(posedge clk) disable iff (!rst_n) rsp_dc_take[h] |-> !hin_port_rst[h]);
     a_ndc_no_take_in_reset :
     assert property (@(posedge clk) disable iff (!rst_n) rsp_ndc_take[h] |-> !hin_port_rst[h]);
+    a_no_take_in_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_rst_q[h] |-> !rsp_dc_take[h] && !rsp_ndc_take[h]);
+
+    // the unit's copy of the port reset follows pd_hin one cycle late, and the credit
+    // count of the port is zero in the cycle between
+    a_port_rst_reg :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> port_rst_q[h] == $past(hin_port_rst[h]));
+    a_port_rst_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hin_port_rst[h] && !port_rst_q[h] |-> !hin_dc_cdt_ok[h] && !hin_ndc_cdt_ok[h]);
     a_one_buffer :
     assert property (@(posedge clk) disable iff (!rst_n) !(serve0[h] && serve1[h]));
     a_take_then_free :
@@ -109,7 +122,7 @@ module pd_rsp_sva (
     assert property (@(posedge clk) disable iff (!rst_n) host_ndc_vld[h] |-> host_ready[h]);
     a_dc_gate :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (serve0[h] && !out_drop[0] || serve1[h] && !out_drop[1]) && !hin_port_rst[h] |=>
+        (serve0[h] && !out_drop[0] || serve1[h] && !out_drop[1]) && !port_rst_q[h] |=>
         host_dc_vld[h] == host_ready[h]);
   end
 
@@ -237,6 +250,7 @@ bind pd_rsp pd_rsp_sva u_pd_rsp_sva (
     .hin_dc_cdt_ok    (hin_dc_cdt_ok),
     .hin_ndc_cdt_ok   (hin_ndc_cdt_ok),
     .hin_port_rst     (hin_port_rst),
+    .port_rst_q       (port_rst_q),
     .host_ready       (host_ready),
     .rsp_dc_take      (rsp_dc_take),
     .rsp_ndc_take     (rsp_ndc_take),

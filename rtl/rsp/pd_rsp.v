@@ -111,6 +111,20 @@ module pd_rsp (
   genvar c;
   genvar h;
 
+  // port reset input register
+  // hin_port_rst is registered here to keep the input delay off the select and list
+  // logic. A port's completions start to drain without credit a cycle after pd_hin
+  // enters the reset, and its credit count is already zero in that cycle.
+  reg [H-1:0] port_rst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_rst_q <= {H{1'b1}};
+    end else begin
+      port_rst_q <= hin_port_rst;
+    end
+  end
+
   // return buffers
   wire [        C*H-1:0] ready;
   reg  [          C-1:0] sel_vld;
@@ -136,7 +150,7 @@ module pd_rsp (
 
   generate
     for (c = 0; c < C; c = c + 1) begin : g_buf
-      assign sel_drop[c] = hin_port_rst[sel_host[c*PD_HOST_W+:PD_HOST_W]];
+      assign sel_drop[c] = port_rst_q[sel_host[c*PD_HOST_W+:PD_HOST_W]];
 
       // background reads have no host port, so they never enter a ready list
       wire scrub_read = mem_r_vld[c] && (mem_r_rid[c*PD_RID_W+SRC_LSB+:PD_SRC_W] == PD_SRC_BG);
@@ -193,7 +207,7 @@ module pd_rsp (
 
   // host select per buffer
   // the buffers take turns choosing first, and the second never picks the first one's host
-  wire [        H-1:0] dc_ok = hin_dc_cdt_ok | hin_port_rst;
+  wire [        H-1:0] dc_ok = hin_dc_cdt_ok | port_rst_q;
   wire [        H-1:0] elig0 = ready[0*H+:H] & dc_ok & {H{!scrub_vld_s1[0]}};
   wire [        H-1:0] elig1 = ready[1*H+:H] & dc_ok & {H{!scrub_vld_s1[1]}};
   reg                  turn_q;
@@ -256,7 +270,7 @@ module pd_rsp (
   // credit taken at the select
   generate
     for (h = 0; h < H; h = h + 1) begin : g_take
-      assign rsp_dc_take[h] = !hin_port_rst[h] &&
+      assign rsp_dc_take[h] = !port_rst_q[h] &&
           ((sel_vld[0] && (sel_host[0+:PD_HOST_W] == h)) ||
            (sel_vld[1] && (sel_host[PD_HOST_W+:PD_HOST_W] == h)));
     end
@@ -268,7 +282,7 @@ module pd_rsp (
   reg  [H-1:0] dc_vld_q;
   wire [H-1:0] ndc_vld;
 
-  // a completion loaded before hin_port_rst rises must not reach a port whose reset has begun
+  // a completion loaded before port_rst_q rises must not reach a port whose reset has begun
   assign host_dc_vld  = dc_vld_q & host_ready;
   assign host_ndc_vld = ndc_vld & host_ready;
 
@@ -288,7 +302,7 @@ module pd_rsp (
           dc_vld_q[h] <= 1'b0;
         end else begin
           dc_vld_q[h] <= ((serve0[h] && !out_drop[0]) || (serve1[h] && !out_drop[1])) &&
-              !hin_port_rst[h];
+              !port_rst_q[h];
         end
       end
 
@@ -323,7 +337,7 @@ module pd_rsp (
           .err_idx        (map_err_idx[h*PD_TRK_W+:PD_TRK_W]),
           .err_status     (map_err_status[h*PD_STATUS_W+:PD_STATUS_W]),
           .cdt_ok         (hin_ndc_cdt_ok[h]),
-          .port_rst       (hin_port_rst[h]),
+          .port_rst       (port_rst_q[h]),
           .take           (rsp_ndc_take[h]),
           .free           (rsp_ndc_free[h]),
           .free_idx       (rsp_ndc_idx[h*PD_TRK_W+:PD_TRK_W]),

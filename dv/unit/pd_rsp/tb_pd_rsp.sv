@@ -533,6 +533,50 @@ module tb_pd_rsp;
     end
   endtask
 
+  // A completion that waits only for its credit when the port reset starts in cycle T
+  // retires in T + 4 (data) or T + 3 (no-data): dropped in T + 2, one cycle after
+  // hin_port_rst rises.
+  task automatic reset_drain_timing(bit is_dc);
+    int h;
+    int t_rst;
+    int t_free;
+    int n;
+    set_rates(0, 0, 0, 100);
+    scrub_rate = 0;
+    h = $urandom_range(H - 1);
+    quiet[h] = 1;
+    while (outstanding[h] != 0) @(posedge clk);
+    run(4);
+    withhold_dc[h] = 1;
+    dc_cdt[h] = 0;
+    ndc_cdt[h] = 0;
+    cdt_rate = 0;
+    if (is_dc) probe_rd[h] = 1;
+    else probe_wr[h] = 1;
+    run(12);
+    check(outstanding[h] == 1, $sformatf("host %0d: no completion waits for its credit", h));
+    rst_cmd[h] <= 1'b1;
+    @(posedge clk);
+    t_rst = cycle;
+    rst_cmd[h] <= 1'b0;
+    t_free = -1;
+    n = 0;
+    while (t_free < 0 && n < 20) begin
+      @(posedge clk);
+      if (is_dc ? rsp_dc_free[h] : rsp_ndc_free[h]) t_free = cycle;
+      n++;
+    end
+    check(t_free - t_rst == (is_dc ? 4 : 3), $sformatf(
+          "host %0d: %s completion retired %0d cycles after the port reset began",
+          h,
+          is_dc ? "data" : "no-data",
+          t_free - t_rst
+          ));
+    while (!host_ready[h]) @(posedge clk);
+    withhold_dc[h] = 0;
+    quiet[h] = 0;
+  endtask
+
   int seed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -631,6 +675,10 @@ module tb_pd_rsp;
       quiet[h] = 0;
     end
     drain("port reset", 5000);
+
+    // drain timing of a completion held by its credit
+    reset_drain_timing(1);
+    reset_drain_timing(0);
 
     // port reset from 2 cycles before to 2 cycles after a completion, the other hosts busy
     reset_offsets(0);
