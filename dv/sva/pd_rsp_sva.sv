@@ -128,19 +128,35 @@ module pd_rsp_sva (
 
 endmodule
 
-module pd_rsp_rbuf_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       wr_vld,
-    input logic [7:0] wr_rdid,
-    input logic [1:0] wr_host,
-    input logic [3:0] ready,
-    input logic       sel_vld,
-    input logic [1:0] sel_host,
-    input logic [7:0] sel_id,
-    input logic       out_vld,
-    input logic [7:0] out_rdid,
-    input logic [1:0] out_host
+module pd_rsp_rbuf_sva #(
+    parameter int CNT_W = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             wr_vld,
+    input logic [      7:0] wr_rdid,
+    input logic [      1:0] wr_host,
+    input logic [      3:0] ready,
+    input logic             sel_vld,
+    input logic [      1:0] sel_host,
+    input logic [      7:0] sel_id,
+    input logic             out_vld,
+    input logic [      7:0] out_rdid,
+    input logic [      1:0] out_host,
+    input logic [      1:0] front_cnt_q[4],
+    input logic [CNT_W-1:0] sub_cnt_q  [8],
+    input logic [      3:0] mv_sub_q,
+    input logic             wr_front,
+    input logic             link_we,
+    input logic [      2:0] wr_slot,
+    input logic [      3:0] mv_need,
+    input logic             mv_vld,
+    input logic [      1:0] mv_host,
+    input logic             mv_sub,
+    input logic [      7:0] mv_id,
+    input logic             link_s1_vld,
+    input logic [      1:0] link_s1_host,
+    input logic             link_s1_sub
 );
 
   localparam logic [1:0] ENTRY_EMPTY = 2'd0;
@@ -192,9 +208,41 @@ module pd_rsp_rbuf_sva (
   a_out_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_vld |-> state[out_rdid] == ENTRY_READ && owner[out_rdid] == out_host);
+
+  // list logic: a move takes the next waiting entry in arrival order, never one whose
+  // link read is still in flight, and the front plus both sublists hold every waiting entry
+  a_move_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mv_vld |-> mv_id == order[mv_host][order_rd[mv_host]+8'(front_cnt_q[mv_host])]);
+  a_move_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mv_vld |-> !(link_s1_vld && link_s1_host == mv_host && link_s1_sub == mv_sub));
+  a_move_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mv_need));
+  a_front_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_front |-> queued[wr_host] == int'(front_cnt_q[wr_host]));
+  a_link_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_we |-> sub_cnt_q[wr_slot] != '0 && wr_slot[2:1] == wr_host);
+
   for (genvar h = 0; h < 4; h++) begin : g_list
+    // every waiting entry can be sent at once, so a buffer pops once a cycle
     a_ready_count :
     assert property (@(posedge clk) disable iff (!rst_n) ready[h] == (queued[h] != 0));
+    a_list_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queued[h] == int'(front_cnt_q[h]) + int'(sub_cnt_q[2*h]) + int'(sub_cnt_q[2*h+1]));
+    a_front_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) front_cnt_q[h] <= 2'd2);
+    a_sub_turns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sub_cnt_q[2*h+mv_sub_q[h]] - sub_cnt_q[2*h+(1-mv_sub_q[h])] inside {CNT_W'(0), CNT_W'(1)});
+    c_back_to_back :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        sel_vld && sel_host == h && mv_vld && mv_host == h ##1
+        sel_vld && sel_host == h && mv_vld && mv_host == h ##1
+        sel_vld && sel_host == h);
   end
 
 endmodule
@@ -268,19 +316,35 @@ bind pd_rsp pd_rsp_sva u_pd_rsp_sva (
     .rsp_rd_retire_src(rsp_rd_retire_src)
 );
 
-bind pd_rsp_rbuf pd_rsp_rbuf_sva u_pd_rsp_rbuf_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .wr_vld  (wr_vld),
-    .wr_rdid (wr_rdid),
-    .wr_host (wr_host),
-    .ready   (ready),
-    .sel_vld (sel_vld),
-    .sel_host(sel_host),
-    .sel_id  (sel_id),
-    .out_vld (out_vld),
-    .out_rdid(out_rdid),
-    .out_host(out_host)
+bind pd_rsp_rbuf pd_rsp_rbuf_sva #(
+    .CNT_W(SUB_CNT_W)
+) u_pd_rsp_rbuf_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .wr_vld      (wr_vld),
+    .wr_rdid     (wr_rdid),
+    .wr_host     (wr_host),
+    .ready       (ready),
+    .sel_vld     (sel_vld),
+    .sel_host    (sel_host),
+    .sel_id      (sel_entry[PD_AXI_ID_W-1:0]),
+    .out_vld     (out_vld),
+    .out_rdid    (out_rdid),
+    .out_host    (out_host),
+    .front_cnt_q (front_cnt_q),
+    .sub_cnt_q   (sub_cnt_q),
+    .mv_sub_q    (mv_sub_q),
+    .wr_front    (wr_front),
+    .link_we     (link_we),
+    .wr_slot     (wr_slot),
+    .mv_need     (mv_need),
+    .mv_vld      (mv_vld),
+    .mv_host     (mv_host),
+    .mv_sub      (mv_sub),
+    .mv_id       (mv_entry[PD_AXI_ID_W-1:0]),
+    .link_s1_vld (link_s1_vld),
+    .link_s1_host(link_s1_host),
+    .link_s1_sub (link_s1_sub)
 );
 
 bind pd_rsp_ndc pd_rsp_ndc_sva #(

@@ -201,7 +201,7 @@ module pd_rsp (
           out_rdid[c*ID_W+:ID_W];
       assign rsp_rd_retire_vld[c] = out_vld[c] || scrub_vld_s3[c];
       assign rsp_rd_retire_src[c*PD_SRC_W+:PD_SRC_W] = scrub_vld_s3[c] ? PD_SRC_BG :
-          {1'b0, out_host[c*PD_HOST_W+:PD_HOST_W]};
+          {{(PD_SRC_W - PD_HOST_W) {1'b0}}, out_host[c*PD_HOST_W+:PD_HOST_W]};
     end
   endgenerate
 

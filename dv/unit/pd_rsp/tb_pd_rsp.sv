@@ -128,6 +128,7 @@ module tb_pd_rsp;
   int             b_rate;
   int             e_rate;
   int             cdt_rate;
+  int             read_chan;
   bit             withhold_dc     [H];
   bit             quiet           [H];
   int             host_limit      [H];
@@ -370,7 +371,9 @@ module tb_pd_rsp;
           mem_r_rid[c*11+:11] <= {SRC_BG, 5'b10000, 3'(index)};
           mem_r_data[c*512+:512] <= rand_line();
           mem_r_poison[c] <= 1'($urandom);
-        end else if ($urandom_range(99) < r_rate && host >= 0 && rdid_pool[c].size() != 0) begin
+        end else if ($urandom_range(
+                99
+            ) < r_rate && host >= 0 && rdid_pool[c].size() != 0 && (read_chan < 0 || read_chan == c)) begin
           id = rdid_pool[c].pop_front();
           line_data = rand_line();
           p = ($urandom_range(7) == 0);
@@ -577,6 +580,43 @@ module tb_pd_rsp;
     quiet[h] = 0;
   endtask
 
+  // One host alone builds a long list on one channel while it withholds its credits, then
+  // gets them all: that buffer must send to it in every cycle until the list is empty.
+  task automatic one_host_burst(int h, int c, int n);
+    int run_len;
+    int sent;
+    set_rates(0, 0, 0, 100);
+    scrub_rate = 0;
+    for (int k = 0; k < H; k++) quiet[k] = (k != h);
+    while (outstanding[h] != 0) @(posedge clk);
+    withhold_dc[h] = 1;
+    dc_cdt[h] = 0;
+    read_chan = c;
+    r_rate = 100;
+    while (outstanding[h] < n) @(posedge clk);
+    r_rate = 0;
+    run(8);
+    sent = dc_seen[h];
+    dc_cdt[h] = 255;
+    while (!host_dc_vld[h]) @(posedge clk);
+    run_len = 0;
+    while (host_dc_vld[h]) begin
+      run_len++;
+      @(posedge clk);
+    end
+    check(run_len == dc_seen[h] - sent && dc_seen[h] - sent >= n, $sformatf(
+          "host %0d on channel %0d: %0d completions, %0d of them back to back",
+          h,
+          c,
+          dc_seen[h] - sent,
+          run_len
+          ));
+    $display("host %0d on channel %0d: %0d data completions back to back", h, c, run_len);
+    read_chan = -1;
+    withhold_dc[h] = 0;
+    for (int k = 0; k < H; k++) quiet[k] = 0;
+  endtask
+
   int seed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -627,6 +667,7 @@ module tb_pd_rsp;
       scrub_out[c] = 0;
     end
     scrub_rate = 0;
+    read_chan = -1;
     set_rates(0, 0, 0, 0);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -675,6 +716,11 @@ module tb_pd_rsp;
       quiet[h] = 0;
     end
     drain("port reset", 5000);
+
+    // one host back to back from one buffer
+    one_host_burst($urandom_range(H - 1), 0, 150);
+    one_host_burst($urandom_range(H - 1), 1, 40);
+    drain("back to back", 2000);
 
     // drain timing of a completion held by its credit
     reset_drain_timing(1);
