@@ -128,6 +128,7 @@ module tb_pd_rsp;
   int             b_rate;
   int             e_rate;
   int             cdt_rate;
+  int             read_chan;
   bit             withhold_dc     [H];
   bit             quiet           [H];
   int             host_limit      [H];
@@ -370,7 +371,9 @@ module tb_pd_rsp;
           mem_r_rid[c*11+:11] <= {SRC_BG, 5'b10000, 3'(index)};
           mem_r_data[c*512+:512] <= rand_line();
           mem_r_poison[c] <= 1'($urandom);
-        end else if ($urandom_range(99) < r_rate && host >= 0 && rdid_pool[c].size() != 0) begin
+        end else if ($urandom_range(
+                99
+            ) < r_rate && host >= 0 && rdid_pool[c].size() != 0 && (read_chan < 0 || read_chan == c)) begin
           id = rdid_pool[c].pop_front();
           line_data = rand_line();
           p = ($urandom_range(7) == 0);
@@ -533,6 +536,87 @@ module tb_pd_rsp;
     end
   endtask
 
+  // A completion that waits only for its credit when the port reset starts in cycle T
+  // retires in T + 4 (data) or T + 3 (no-data): dropped in T + 2, one cycle after
+  // hin_port_rst rises.
+  task automatic reset_drain_timing(bit is_dc);
+    int h;
+    int t_rst;
+    int t_free;
+    int n;
+    set_rates(0, 0, 0, 100);
+    scrub_rate = 0;
+    h = $urandom_range(H - 1);
+    quiet[h] = 1;
+    while (outstanding[h] != 0) @(posedge clk);
+    run(4);
+    withhold_dc[h] = 1;
+    dc_cdt[h] = 0;
+    ndc_cdt[h] = 0;
+    cdt_rate = 0;
+    if (is_dc) probe_rd[h] = 1;
+    else probe_wr[h] = 1;
+    run(12);
+    check(outstanding[h] == 1, $sformatf("host %0d: no completion waits for its credit", h));
+    rst_cmd[h] <= 1'b1;
+    @(posedge clk);
+    t_rst = cycle;
+    rst_cmd[h] <= 1'b0;
+    t_free = -1;
+    n = 0;
+    while (t_free < 0 && n < 20) begin
+      @(posedge clk);
+      if (is_dc ? rsp_dc_free[h] : rsp_ndc_free[h]) t_free = cycle;
+      n++;
+    end
+    check(t_free - t_rst == (is_dc ? 4 : 3), $sformatf(
+          "host %0d: %s completion retired %0d cycles after the port reset began",
+          h,
+          is_dc ? "data" : "no-data",
+          t_free - t_rst
+          ));
+    while (!host_ready[h]) @(posedge clk);
+    withhold_dc[h] = 0;
+    quiet[h] = 0;
+  endtask
+
+  // One host alone builds a long list on one channel while it withholds its credits, then
+  // gets them all: that buffer must send to it in every cycle until the list is empty.
+  task automatic one_host_burst(int h, int c, int n);
+    int run_len;
+    int sent;
+    set_rates(0, 0, 0, 100);
+    scrub_rate = 0;
+    for (int k = 0; k < H; k++) quiet[k] = (k != h);
+    while (outstanding[h] != 0) @(posedge clk);
+    withhold_dc[h] = 1;
+    dc_cdt[h] = 0;
+    read_chan = c;
+    r_rate = 100;
+    while (outstanding[h] < n) @(posedge clk);
+    r_rate = 0;
+    run(8);
+    sent = dc_seen[h];
+    dc_cdt[h] = 255;
+    while (!host_dc_vld[h]) @(posedge clk);
+    run_len = 0;
+    while (host_dc_vld[h]) begin
+      run_len++;
+      @(posedge clk);
+    end
+    check(run_len == dc_seen[h] - sent && dc_seen[h] - sent >= n, $sformatf(
+          "host %0d on channel %0d: %0d completions, %0d of them back to back",
+          h,
+          c,
+          dc_seen[h] - sent,
+          run_len
+          ));
+    $display("host %0d on channel %0d: %0d data completions back to back", h, c, run_len);
+    read_chan = -1;
+    withhold_dc[h] = 0;
+    for (int k = 0; k < H; k++) quiet[k] = 0;
+  endtask
+
   int seed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -583,6 +667,7 @@ module tb_pd_rsp;
       scrub_out[c] = 0;
     end
     scrub_rate = 0;
+    read_chan = -1;
     set_rates(0, 0, 0, 0);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -631,6 +716,15 @@ module tb_pd_rsp;
       quiet[h] = 0;
     end
     drain("port reset", 5000);
+
+    // one host back to back from one buffer
+    one_host_burst($urandom_range(H - 1), 0, 150);
+    one_host_burst($urandom_range(H - 1), 1, 40);
+    drain("back to back", 2000);
+
+    // drain timing of a completion held by its credit
+    reset_drain_timing(1);
+    reset_drain_timing(0);
 
     // port reset from 2 cycles before to 2 cycles after a completion, the other hosts busy
     reset_offsets(0);
