@@ -21,6 +21,7 @@ module pd_sf_coh_fv (
     far_alloc_mask,
     far_alloc_sweep,
     far_walk_done,
+    far_walk_held,
     hin_port_rst,
     hin_srsp_vld,
     hin_srsp_id,
@@ -84,6 +85,7 @@ module pd_sf_coh_fv (
   input logic [H-1:0] far_alloc_mask;
   input logic far_alloc_sweep;
   input logic far_walk_done;
+  input logic far_walk_held;
 
   // hosts and the snoop path
   input logic [H-1:0] hin_port_rst;
@@ -163,6 +165,9 @@ module pd_sf_coh_fv (
   logic [PD_BLK_W-1:0] walk_block;
   logic [H-1:0] walk_hosts;
   logic walk_done;
+  logic walk_held;
+  logic sweep_hold;
+  logic sweep_hold_end;
   logic sf_sw_busy;
   logic [PAIRS-1:0] trk_need;
   logic [PAIRS-1:0] trk_queued;
@@ -206,7 +211,10 @@ module pd_sf_coh_fv (
       .walk_kind       (walk_kind),
       .walk_block      (walk_block),
       .walk_hosts      (walk_hosts),
-      .walk_done       (walk_done)
+      .walk_done       (walk_done),
+      .walk_held       (walk_held),
+      .sweep_hold      (sweep_hold),
+      .sweep_hold_end  (sweep_hold_end)
   );
 
   pd_sf_trk u_trk (
@@ -265,13 +273,16 @@ module pd_sf_coh_fv (
       .rcfg_sw_host     (rcfg_sw_host),
       .hin_port_rst     (hin_port_rst),
       .walk_done        ({far_walk_done, walk_done}),
+      .walk_held        ({far_walk_held, walk_held}),
       .trk_sweep_live   (trk_sweep_live),
       .walk_go          (walk_go),
       .walk_kind        (walk_kind),
       .walk_block       (walk_block),
       .walk_hosts       (walk_hosts),
       .sf_sw_busy       (sf_sw_busy),
-      .sf_sw_done       ()
+      .sf_sw_done       (),
+      .sweep_hold       (sweep_hold),
+      .sweep_hold_end   (sweep_hold_end)
   );
 
   // requests of one line in the lane, and of each host
