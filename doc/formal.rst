@@ -23,9 +23,11 @@ Running
 -------
 
 ``make formal`` runs every task of every ``dv/formal/*.sby`` into
-``$(BUILD)/formal``, prints one line per proof and task (proof, task, mode,
-engine, bound, result, time) and writes the same lines to ``summary.txt``
-there. The target fails if a task fails, ends in an error or cannot decide,
+``$(BUILD)/formal``, prints one line per proof and task as the task ends
+(proof, task, mode, engine, bound, result, wall-clock and processor time) and
+writes the same lines in file order to ``summary.txt`` there. Up to
+``FORMAL_JOBS`` tasks run at once (1 by default, which CI uses). The processor
+time is that of the task's processes, solvers included. The target fails if a task fails, ends in an error or cannot decide,
 if one of its processes uses more than ``FORMAL_TIMEOUT`` seconds of processor
 time (300 s, which ends the task in an error), or if it runs past four times
 that in wall-clock time (a time-out). The limit is processor time because the
@@ -545,7 +547,13 @@ Coherence at the filter
    translation only for a host and entry that need one, answer only one in
    translation, and send only a queued snoop of a port not in reset. Host
    responses, ``mem_stop``, the tick, sweeps (one at a time) and the other
-   lane's use of the tracker are free. A port leaves reset only with none of
+   lane's use of the tracker and the walk control are free. The sweep
+   priority is connected as in ``pd_sf``: the lane's ``walk_held`` goes to
+   ``pd_sf_walk``, whose ``sweep_hold`` and ``sweep_hold_end`` go back to the
+   lane, and the other lane's held step is a free input. The ports are
+   connected rather than constrained because the walk control is already part
+   of the harness, so the proof runs with the hold that the design makes and
+   adds no assumption that simulation would have to check. A port leaves reset only with none of
    its requests in the lane. A host may keep the watched line from the cycle a
    shared read of it passes the filter until a snoop of the line to that host
    is answered by the host or the block, completed by the time-out or dropped
@@ -966,12 +974,10 @@ set). Bounded checks of 11 cycles and more did not finish within 300 s, because
 each further cycle took about four times as long as the one before. The
 coherence proof is therefore also run without a bound in ``make formal-deep``,
 described below. The coherence proof leaves out the snoop path
-(``pd_sf_snp``) and the second lane. Its harness leaves the sweep priority
-unconnected (``sweep_hold`` and ``sweep_hold_end`` of the lane, ``walk_held``
-of the walk control), so the script makes the two inputs of the lane free in
-every cycle. That includes every behaviour of the real hold, but the proof
-says nothing about the hold itself, which rests on the checkers of
-``pd_sf_walk_sva``. The ownership proof leaves out the decoder checks, the
+(``pd_sf_snp``) and the second lane. It includes the sweep priority but
+states nothing about progress, so that the hold lets a sweep finish rests on
+the checkers of ``pd_sf_walk_sva`` and the ``sweep_starved`` case of
+``unit-pd_sf``. The ownership proof leaves out the decoder checks, the
 move check and the epoch counts, each replaced as described under Properties.
 
 ``make formal-deep`` runs ``dv/formal/deep/pd_sf_coh.sby`` on the same

@@ -793,6 +793,9 @@ module pd_sf_coh_fv (
 `ifndef PD_FV_END_COVERS
       cover (keep != '0);
       cover ((owed_entry & u_trk.wr_q) != '0 && keep != '0);
+`ifndef PD_FV_COVER_QUIET
+      cover (sweep_hold && trk_free_ok[0] && u_lane.park_vld && u_lane.park_full);
+`endif
 `ifdef PD_FV_DEEP_COVERS
       cover ((owed_entry & ~u_trk.wr_q & ~u_trk.sweep_q) != '0 && keep != '0);
       cover (wr_cleared);
