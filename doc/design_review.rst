@@ -665,3 +665,17 @@ literal port widths, and documents that kept the record of earlier trees.
        with credit), the guarantee limit cases of ``unit-pd_qos``, which fail
        on an arbiter without the limit, and the top-level ``qos_oversub`` and
        ``qos_oversub_san``
+   * - V12
+     - The coherence proof left the sweep-hold inputs of the lane
+       (``sweep_hold``, ``sweep_hold_end``) free, so it said nothing of the
+       hold, and ``make formal-deep`` had not run since the sweep priority of
+       ``pd_sf`` was added. The deep proof figures were of an earlier tree.
+     - low
+     - The coherence harness connects the lane's ``walk_held`` to
+       ``pd_sf_walk`` and the hold back to the lane, as ``pd_sf`` does, and
+       covers a request parked on the hold while an entry is offered. The
+       deep and CI proofs ran again on the tree with the sweep priority and
+       the guarantee limit.
+     - ``make formal-deep`` (coherence by k-induction with its covers, order
+       to depth 16, ownership to depth 61) and ``make formal`` on that tree,
+       with the figures in Paide-PMC formal proofs
