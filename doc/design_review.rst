@@ -678,4 +678,6 @@ literal port widths, and documents that kept the record of earlier trees.
        the guarantee limit.
      - ``make formal-deep`` (coherence by k-induction with its covers, order
        to depth 16, ownership to depth 61) and ``make formal`` on that tree,
-       with the figures in Paide-PMC formal proofs
+       with the figures in Paide-PMC formal proofs. In the last deep run the
+       cover of an evicted line installed again was stopped by the time
+       limit, so that run failed.

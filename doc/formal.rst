@@ -27,12 +27,13 @@ Running
 (proof, task, mode, engine, bound, result, wall-clock and processor time) and
 writes the same lines in file order to ``summary.txt`` there. Up to
 ``FORMAL_JOBS`` tasks run at once (1 by default, which CI uses). The processor
-time is that of the task's processes, solvers included. The target fails if a task fails, ends in an error or cannot decide,
-if one of its processes uses more than ``FORMAL_TIMEOUT`` seconds of processor
-time (300 s, which ends the task in an error), or if it runs past four times
-that in wall-clock time (a time-out). The limit is processor time because the
-ownership cover task took 81 s on two idle cores and passed 300 s of wall-clock
-time on a machine shared with a layout run and a top-level test run. A file
+time is that of the task's processes, solvers included. The target fails if a
+task fails, ends in an error or cannot decide, if one of its processes uses
+more than ``FORMAL_TIMEOUT`` seconds of processor time (300 s, which ends the
+task in an error), or if it runs past four times that in wall-clock time (a
+time-out). The limit is processor time because a
+machine shared with layout and test runs can stretch the wall-clock time of a
+task several times over, as in the ``make formal-deep`` run below. A file
 without tasks runs once and shows ``-`` as its task.
 
 Each harness also carries cover statements for the events its assertions are
@@ -63,28 +64,28 @@ given under What the proofs leave out.
      - Unit and size
      - Property
      - Engine
-     - Time (s)
+     - Processor (s)
    * - ``pd_fifo``
      - ``pd_fifo``, 3 entries of 4 bits
      - order and contents of every accepted entry, count, empty and full
      - abc pdr
-     - 0.8
+     - 1.4
    * - ``pd_hin_free_list``
      - ``pd_hin_free_list``, 4 indexes, 3 frees a cycle
      - no index handed out twice, count exact
      - abc pdr
-     - 10.1
+     - 18.0
    * - ``pd_mem_idlist``
      - ``pd_mem_idlist``, 4 IDs
      - no ID issued twice, an ID offered whenever one is free, count of IDs
        in flight exact
      - abc pdr
-     - 2.3
+     - 3.1
    * - ``pd_wds``
      - ``pd_wds``, full size, bank contents left out
      - one read per bank and cycle, a refused channel wins the next cycle
      - smtbmc yices, k-induction depth 4
-     - 0.5
+     - 1.2
    * - ``pd_qos_arb``
      - ``pd_qos_arb``, full size (5 requesters)
      - one grant to an eligible requester, guarantees first with no 16th
@@ -92,25 +93,25 @@ given under What the proofs leave out.
        waits within 6 cycles behind a guarantee and within 5 share grants
        and 80 cycles with credit
      - abc pdr
-     - 15.4
+     - 38.5
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
      - abc pdr
-     - 2.6
+     - 3.6
    * - ``pd_haz``
      - ``pd_haz`` with its table and park buffer, 2 sets of 4 ways, 3-bit
        tags, 2 park slots
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
      - smtbmc bitwuzla, depth 11 (16 in ``make formal-deep``)
-     - 5.2
+     - 9.0
    * - ``pd_sf_trk``
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
        4 ticks and 5 cycles, and no line held twice in a lane
      - abc pdr, covers smtbmc yices to depth 12
-     - 15.4, covers 4.4
+     - 31.1, covers 7.3
    * - ``pd_sf_coh``
      - ``pd_sf_lane`` with ``pd_sf_trk`` and ``pd_sf_walk``, 2 hosts, 2 sets
        of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots
@@ -118,13 +119,13 @@ given under What the proofs leave out.
        recorded until it answers, no request passes and no evicted line
        returns while its snoops are owed (unbounded in ``make formal-deep``)
      - abc bmc3, depth 10, covers smtbmc yices to depth 10
-     - 23.8, covers 11.1
+     - 46.2, covers 18.8
    * - ``pd_map_own``
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
        check only to a listing block, no entry of a released or removed host
      - abc bmc3, depth 40 (61 in ``make formal-deep``)
-     - 32.0
+     - 49.3
 
 The cover tasks check the events below. Each is a cover statement of the
 harness, and the step in parentheses is the cycle, counted from 0 at reset, in
@@ -184,204 +185,229 @@ is reached within the bound of its proof.
        request of host 0 refused on a host block that passed before, after a
        release has finished (60)
 
-All ten proofs and their cover tasks passed in the run of ``make formal``
-below, made on the present tree. The times are its wall-clock seconds. The
-whole run took about four minutes on the build machine while a layout run and
-other builds held it at a load average of 8 to 10 on its 8 cores. In the
-two-core CI run of the README, on an earlier tree before the coherence
-invariants were added, the tasks took 0.4 to 81 s each (the ``pd_map_own``
-cover task 81 s). The run of ``make formal-deep`` below, of the ``pd_haz``
-and ``pd_map_own`` files, was made on the present RTL and harnesses of those
-proofs at a load average of about 15 and took 32 minutes.
+The runs below were made on the tree with the sweep priority of ``pd_sf``
+and the guarantee limit of ``pd_qos``, with the coherence harness driving the
+sweep hold from the walk control. All ten proofs of ``make formal`` and their
+cover tasks passed, with one task at a time, in 361 s of processor time
+in all. ``make formal-deep`` ran three tasks at a time and took 184 minutes of
+processor time and 150 minutes of wall-clock time. Six of its seven tasks
+passed. The ``cover_end`` task of ``pd_sf_coh`` reached the shared write that
+goes to memory after its snoops (cycle 24) and was then stopped by the
+processor-time limit, with the watched line back in the filter after its
+eviction not reached, so the run failed. Layout and test runs held the 8 cores of the build machine at
+a load average of 20 to 30 during that run, so its wall-clock times are two to
+three times its processor times.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
 
    * - Proof
-     - Mode
+     - Task
      - Engine
      - Bound
      - Result
-     - Time (s)
+     - Wall-clock (s)
+     - Processor (s)
    * - ``pd_fifo``
-     - prove
+     - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 0.8
+     - 3.3
+     - 1.4
    * - ``pd_fifo``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 0.5
+     - 1.5
+     - 0.7
    * - ``pd_haz``
-     - bmc
+     - ``bmc``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 5.2
+     - 17.9
+     - 9.0
    * - ``pd_haz``
-     - cover
+     - ``cover``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 4.5
+     - 12.5
+     - 7.6
    * - ``pd_haz_tbl``
-     - prove
+     - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 2.6
+     - 8.3
+     - 3.6
    * - ``pd_haz_tbl``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
+     - 2.8
      - 1.3
    * - ``pd_hin_free_list``
-     - prove
+     - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 10.1
+     - 38.2
+     - 18.0
    * - ``pd_hin_free_list``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 0.8
+     - 1.3
+     - 0.9
    * - ``pd_map_own``
-     - bmc
+     - ``bmc``
      - abc bmc3
      - depth 40
      - PASS
-     - 32.0
+     - 106.2
+     - 49.3
    * - ``pd_map_own``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 40
      - PASS
-     - 68.5
+     - 229.8
+     - 115.6
    * - ``pd_mem_idlist``
-     - prove
+     - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 2.3
+     - 6.5
+     - 3.1
    * - ``pd_mem_idlist``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 0.5
+     - 1.5
+     - 0.8
    * - ``pd_qos_arb``
-     - prove
+     - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 15.4
+     - 76.7
+     - 38.5
    * - ``pd_qos_arb``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 85
      - PASS
-     - 3.5
+     - 8.0
+     - 5.3
    * - ``pd_sf_coh``
-     - bmc
+     - ``bmc``
      - abc bmc3
      - depth 10
      - PASS
-     - 23.8
+     - 91.6
+     - 46.2
    * - ``pd_sf_coh``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 11.1
+     - 37.9
+     - 18.8
    * - ``pd_sf_trk``
-     - prove
+     - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 15.4
+     - 55.0
+     - 31.1
    * - ``pd_sf_trk``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 12
      - PASS
-     - 4.4
+     - 11.4
+     - 7.3
    * - ``pd_wds``
-     - prove
+     - ``prove``
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 0.5
+     - 2.3
+     - 1.2
    * - ``pd_wds``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 6
      - PASS
-     - 0.5
+     - 1.5
+     - 1.0
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
    :header-rows: 1
 
    * - Proof
-     - Mode
+     - Task
      - Engine
      - Bound
      - Result
-     - Time (s)
+     - Wall-clock (s)
+     - Processor (s)
    * - ``pd_haz``
-     - bmc
+     - ``bmc``
      - smtbmc bitwuzla
      - depth 16
      - PASS
-     - 122.3
+     - 402.7
+     - 255.1
    * - ``pd_haz``
-     - cover
+     - ``cover``
      - smtbmc bitwuzla
      - depth 16
      - PASS
-     - 16.7
+     - 54.3
+     - 37.6
    * - ``pd_map_own``
-     - bmc
+     - ``bmc``
      - abc bmc3
      - depth 61
      - PASS
-     - 495.0
+     - 3,136
+     - 1,256
    * - ``pd_map_own``
-     - cover
+     - ``cover``
      - smtbmc yices
      - depth 61
      - PASS
-     - 1291.6
+     - 5,841
+     - 2,506
    * - ``pd_sf_coh``
-     - prove
+     - ``prove``
      - smtbmc boolector
      - k-induction 2
      - PASS
-     - 765
+     - 3,194
+     - 1,235
    * - ``pd_sf_coh``
-     - cover
+     - ``cover``
      - smtbmc yices
-     - cycles 24 to 27
+     - depth 28
      - PASS
-     - 1,432
+     - 4,162
+     - 2,154
    * - ``pd_sf_coh``
-     - cover_end
+     - ``cover_end``
      - smtbmc yices
-     - cycles 24 to 27
-     - PASS
-     - 1,511
-
-The three ``pd_sf_coh`` rows come from single ``sby`` runs of the deep file's
-tasks, not from ``make formal-deep``, and the ``cover_end`` time from a copy of
-the harness holding only that task's two covers. They were made on the tree
-before the sweep priority of ``pd_sf``, which changed ``pd_sf_lane``,
-``pd_sf_lane_park``, ``pd_sf_lane_walk`` and ``pd_sf_walk``, and have not been
-repeated on the present RTL.
+     - depth 28
+     - ERROR
+     - 5,388
+     - 3,587
 
 Properties
 ----------
@@ -638,6 +664,9 @@ Coherence at the filter
         - ``cover`` and deep ``cover``
       * - a write entry of the line owes a snoop to a host that may keep it
         - ``cover`` and deep ``cover``
+      * - a host request parks as on a full tracker while the sweep hold is
+          set and the tracker offers an entry
+        - ``cover``
       * - an eviction entry of the line owes a snoop to a host that may keep
           it
         - deep ``cover``
@@ -659,7 +688,8 @@ Coherence at the filter
    ``mem_stop`` or use of the tracker by the other lane
    (``PD_FV_COVER_QUIET``). A trace found under these assumptions is a trace
    of the full harness, so the covers are reached there too. Without them
-   the search did not pass cycle 11 within 20 minutes.
+   the search did not pass cycle 11 within 20 minutes. The cover of the sweep
+   hold is left out of these two tasks because they run no sweep.
 
 Exclusive ownership
    The harness holds ``pd_map`` and ``pd_rcfg`` at 2 hosts, 4 blocks and a
@@ -920,8 +950,8 @@ is first checked again after a way frees in cycle 15, because four requests
 must hold the ways of one set in memory while the lane admits only two between
 grant and issue. CI therefore checks 11 cycles, which reach the four events
 listed in the cover table, and ``make formal-deep`` checks 16 cycles with
-bitwuzla, which reach the recheck as well and took 122 s on the loaded build
-machine. ``abc bmc3`` was slower on this harness, with 433 s for 13 cycles.
+bitwuzla, which reach the recheck as well and took 255 s of processor time in
+the run above. ``abc bmc3`` was slower on this harness.
 Longer sequences and the full size rest on ``pd_haz_fv_sva`` in simulation.
 
 The tracker proof holds at 4 entries. At 64 entries no release bound is
@@ -942,8 +972,9 @@ Allocating a hazard entry on a hit (``alloc_s2`` without ``!hit_s2`` in
 ``pd_haz``) makes the order proof fail at step 5, with a request issued on an
 entry in memory. Comparing the ``f1`` line with allocated instead of live
 entries (``alloc_q`` for ``live`` in the compare of ``pd_sf_trk``) makes the
-tracker proof fail at step 5 with a stale hit. The same two faults were run
-in the unit testbenches with seed 1. In ``unit-pd_haz`` the table checker
+tracker proof fail at step 5 with a stale hit. Both proof runs were repeated
+on the tree of the runs above with the same results. The same two faults
+were run in the unit testbenches with seed 1, on an earlier tree. In ``unit-pd_haz`` the table checker
 stops the run first, and with ``+verilator+error+limit+200``
 ``a_fv_order``, ``a_fv_line_single`` and ``a_fv_entry_idle`` fail as well. In
 ``unit-pd_sf`` the first assertion to fail is ``a_fv_hit``.
@@ -962,7 +993,8 @@ assertion is exercised in CI on that request. A second host, a release and a
 remove sharer need more cycles. ``make formal-deep`` runs the same harness to
 depth 61, which reaches a request of each host passing the map check and, in
 cycle 60, a request refused after a release of its block. Its bounded check
-took 495 s and its cover task 1,292 s on the loaded build machine. A refusal
+took 1,256 s of processor time in the run above and its cover task 2,506 s.
+A refusal
 after a remove sharer needs an add owned with its sanitize, an add sharer with
 its drain and a remove sharer with its sweep, and is not reached by either
 proof. A search for it with ``abc bmc3``, in a copy of the harness with the
@@ -983,45 +1015,24 @@ move check and the epoch counts, each replaced as described under Properties.
 ``make formal-deep`` runs ``dv/formal/deep/pd_sf_coh.sby`` on the same
 harness. Its proof task closes every assertion of the harness, the four
 coherence assertions and the invariants, by k-induction of depth 2 with
-smtbmc and boolector, so the coherence proof holds at every depth on the RTL
-it was run on, the tree before the sweep priority of ``pd_sf``. Its two
-cover tasks share the seven covers of the harness. The ``cover_end`` task
-holds the two at the end of the paths, the shared write that goes to memory
-after its snoops were answered and the watched line back in the filter after
-its eviction entry was answered, and reaches both at cycle 24. The
-``cover`` task reaches the other five at cycle 24 as well. One search
+smtbmc and boolector, so the coherence proof holds at every depth on the tree
+of the runs above, with the sweep hold driven by the walk control. Its two
+cover tasks share the seven covers of the harness that need no sweep. The
+``cover_end`` task holds the two at the end of the paths, the shared write
+that goes to memory after its snoops were answered and the watched line back
+in the filter after its eviction entry was answered. In the run above it
+reached the write at cycle 24 and was stopped by the time limit before it
+reached the line back in the filter. The ``cover`` task reaches the other five at cycle
+24. One search
 for all seven together reached six of them within 38 minutes and was stopped
 at 40 minutes, which is why they are split. By the timing of the lane and
 tracker, the shortest trace to the line back in the filter takes about 22
 cycles: nine reads of one set evict the line at cycle 13, the snoop is
 acknowledged at cycle 17, the entry is released at cycle 20, and a read of
-the line installs it again in cycle 21. The figures below come from single ``sby`` runs on the build machine under a
-load average of 9 to 18 on its 8 cores, on that earlier tree. An earlier run
-of the proof task under the higher load took 860 s.
-
-.. list-table:: ``pd_sf_coh`` in ``make formal-deep``
-   :header-rows: 1
-
-   * - Task
-     - Engine
-     - Bound
-     - Result
-     - Time (s)
-   * - ``prove``
-     - smtbmc boolector
-     - k-induction 2
-     - PASS
-     - 765
-   * - ``cover``
-     - smtbmc yices
-     - cycles 24 to 27
-     - PASS
-     - 1432
-   * - ``cover_end``
-     - smtbmc yices
-     - cycles 24 to 27
-     - PASS
-     - 1511
+the line installs it again in cycle 21. The cover tasks search cycles 24 to
+27 (``skip 24``, depth 28). In the run above the proof task took 1,235 s of
+processor time, the ``cover`` task 2,154 s and the ``cover_end`` task 3,587 s
+when it was stopped.
 
 With invariants close to the final ones, depth 1 of the induction ran 13
 minutes with boolector and 8 minutes with yices without a result, and depth 2
@@ -1029,10 +1040,13 @@ with yices ran 7 minutes without one. The invariants are proved together with
 the assertions, not one by one.
 
 Each bounded proof was shown to fail on a planted fault applied to a copy of
-the RTL. In the ownership proof, an add owned of a dirty block that writes the
-forward entry at commit (``&& !res_dirty[cmd]`` removed in ``pd_rcfg_cmd``)
-fails at cycle 21. In the coherence proof, a read miss that installs without
-the reader's presence bit (``f1_host |`` removed from ``install_s2`` in
-``pd_sf_lane``) fails at cycle 6, and a write hit that snoops only hosts in
-port reset (``~req_skip`` made ``req_skip`` in ``pd_sf_lane_row``) fails at
-cycle 9.
+the RTL, with the CI task of the proof on the tree of the runs above. In the
+ownership proof, an add owned of a dirty block that writes the forward entry
+at commit (``&& !res_dirty[cmd]`` removed in ``pd_rcfg_cmd``) fails at cycle
+21. In the coherence proof, a read miss that installs without the reader's
+presence bit (``f1_host |`` removed from ``install_s2`` in ``pd_sf_lane``)
+fails at cycle 5 on the invariant that the ``f2`` fields match the
+descriptor, and a write hit that snoops only hosts in port reset
+(``~req_skip`` made ``req_skip`` in ``pd_sf_lane_row``) fails at cycle 9 on
+the assertions that a write waits for the snoops of every other holder and
+that a holder stays recorded or owed a snoop.

@@ -63,8 +63,8 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | dirty add beside guarantees of one grant a cycle, and release beside guarantees of 0.75 grants a cycle, over their bounds | `qos_oversub_san`, `qos_guar_below` | 0.0350 and 0.0607 | at most 1 |
 | worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (earlier tree, not run on the present one) | `make share-long` | 0.0193 and 0.0159, 0.2503 and 0.2503 | 0.03, 0.25 |
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 858 of 859 lines, 1,234 of 1,237 branches, every point hit | 90%, every point |
-| proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
-| deeper proofs (outside CI, on the tree before the sweep priority of `pd_sf`, not run on the present one) | `make formal-deep` | the coherence proof closes by k-induction (depth 2) and its covers reach a shared write leaving for memory after its snoops and an evicted line installed again only after its snoops (cycle 24), the order proof to depth 16 reaches a queued request rechecked after a way frees, and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release | all pass, every cover reached |
+| proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers, in 361 s of processor time (a run on this tree with the sweep hold of the coherence harness driven by the walk control) | all pass, every cover reached |
+| deeper proofs (outside CI, on the tree with the sweep priority of `pd_sf` and the guarantee limit of `pd_qos`) | `make formal-deep` | six of seven tasks pass in 184 minutes of processor time. The coherence proof, with the sweep hold driven by the walk control, closes by k-induction (depth 2), and its covers reach a shared write leaving for memory after its snoops (cycle 24). The order proof to depth 16 reaches a queued request rechecked after a way frees (cycle 15), and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release (cycle 60). The `cover_end` task of the coherence proof was stopped at the processor-time limit before reaching an evicted line installed again after its snoops, so the run fails. | all pass, every cover reached |
 | planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent (M27 and M92 by eqy in 32 s and 123 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
@@ -80,7 +80,7 @@ The `make synth` figures are from an earlier tree, before the outstanding-ID che
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
 | Three of the twelve units have no finished layout, each after two runs: `pd_haz` (release size, 15.2 ps of setup slack estimated at global routing, detailed routing unfinished), `pd_qos` (reduced, 81,370 cells, 29.1 ps of setup slack estimated at global routing, detailed routing stopped by the machine's memory at 19.3 and 23.2 GB) and `pd_rsp` (reduced, 67,890 cells, global routing left 6,628 cells overflowing, -117.7 ps of setup slack after clock tree synthesis on the path from `hin_port_rst` to a read-return buffer head pointer). `pd_qos` and `pd_rsp` are above the 50,000 cells past which a unit is reduced, at their reduced sizes. | The machine has 23 GB, and detailed routing of the larger units needs more. No setting of the include takes `pd_qos` or `pd_rsp` lower, and `pd_rsp` needs its port-reset input registered to meet timing when placed. |
 | The gate-level checks ran on the netlist of this tree with 64 tag trackers per port (`PD_REDUCED_TRK`), not on the release-size netlist, and `make gate-sim` ran one test (`smoke`, seed 1). | The release-size netlist is about 1,060,000 cells, and the checks need up to 7 GB each on the reduced one. |
-| In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (about 90 minutes of processor time in all, outside CI). No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. |
+| In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (184 minutes of processor time in all, outside CI), and its last run failed: the coherence cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. The eviction cover is the longest search of the deep proofs, and the run was made at a load average of 20 to 30 on 8 cores. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
 | At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. The other 90 tests passed there on an earlier tree, and `make test-reduced` has not run whole on this one. | A reduced port keeps at most 64 requests in flight. The reduced sizes serve layout only. |
