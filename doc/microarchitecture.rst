@@ -1417,17 +1417,46 @@ pd_mem
    store data and ``pd_bg`` data, a 512-bit mux of three inputs.
 
 pd_rsp
-   The return buffer holds 512 data bits and the poison flag. A credit is taken
-   in the select cycle; the tracker free and the tag lookup follow two cycles
-   later for a data completion and one cycle later for a no-data completion.
-   A completion is dropped when its port is in reset at the select or at the
+   The return buffer holds the 512 data bits of each read ID. Each buffer keeps
+   one ready list per host in arrival order, whose entries hold the read ID, the
+   poison flag and the tracker index (17 bits). The first two entries of a list
+   are held in flops (the front), and the select reads only the head of the
+   front, a four-to-one mux in front of the buffer's read address. The entry
+   travels with the buffer read to the output stage. The rest of the list is
+   linked through a link RAM (``pd_ram_1r1w``, 256 x 17), whose word at an
+   entry's read ID holds the next entry of its sublist and is written when that
+   entry arrives.
+
+   A link read takes two cycles, so a single linked list could refill the front
+   only every other cycle. The entries behind the front are therefore split
+   into two sublists that take arrivals in turn, and moves into the front take
+   them in the same turn, which keeps arrival order. Each sublist keeps its
+   first entry, the read ID of its last entry and its length in flops. A move pushes the first
+   entry of the next sublist into the front and, when that sublist holds
+   another entry, reads its link to learn the new first entry, which is used
+   straight from the RAM output two cycles later. A buffer moves at most one
+   entry a cycle, into a front with fewer than two entries. Only the host
+   popped in the cycle before can need a move, so one move a cycle keeps every
+   front non-empty while its list is not, and a buffer can send to one host in
+   every cycle. An entry that arrives for a list with nothing behind the front
+   and room in it goes straight into the front, so it can be selected in the
+   next cycle. A link is read only for an entry whose successor
+   was counted in an earlier cycle, so a read never meets the write of the
+   same link.
+
+   ``hin_port_rst`` is registered at the input. A credit is taken in the select
+   cycle; the tracker free and the tag lookup follow two cycles later for a
+   data completion and one cycle later for a no-data completion. A completion
+   is dropped when the registered port reset is set at the select or at the
    output register, and the output registers are ANDed with ``host_ready``, so
-   a completion loaded in the first cycle of a port reset, or in the cycle
-   before, is not presented either. Such a completion was released on the way
-   to the output register exactly like a dropped one (tracker index, read ID,
-   buffer entry and cap count), and the credit it took is cleared with the
-   port's other credits. A data completion leaves four cycles after ``mem_r_vld``
-   and a no-data completion three cycles after ``mem_b_vld``.
+   a completion loaded in the first cycles of a port reset is not presented
+   either. Such a completion was released on the way to the output register
+   exactly like a dropped one (tracker index, read ID, buffer entry and cap
+   count), and the credit it took is cleared with the port's other credits. In
+   the cycle after ``hin_port_rst`` rises the port has no credit and its
+   completions wait, and from the next cycle they are dropped. A data
+   completion leaves four cycles after ``mem_r_vld`` and a no-data completion
+   three cycles after ``mem_b_vld``.
 
    A scrub read passes beside the buffer through three registers per channel.
    In the cycle it occupies the first of them, that channel's buffer selects

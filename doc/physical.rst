@@ -185,10 +185,16 @@ they reach a defined value at the first clock edge.
      - 1 x 9
    * - read-return buffer (``pd_rsp_rbuf``)
      - ``pd_ram_1r1w``
-     - 256 x 513
+     - 256 x 512
      - 2
      - fakeregfile_128x64
-     - 2 x 9
+     - 2 x 8
+   * - ready-list links (``pd_rsp_rbuf``)
+     - ``pd_ram_1r1w``
+     - 256 x 17
+     - 2
+     - fakeregfile_128x64
+     - 2 x 1
    * - request buffer channel copy (``pd_qos_buf``)
      - ``pd_ram_1r1w``
      - 128 x 68
@@ -482,6 +488,10 @@ most 4.
      - 35,345
      - 0
      - 67,348
+   * - ``pd_rsp``
+     - 27,688
+     - 36 (``fakeregfile_128x64``)
+     - not rerun since the ready lists moved into RAM
    * - ``pd_sf``
      - 45,098
      - 20 (16 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``)
@@ -496,12 +506,15 @@ most 4.
      - 73,654
 
 ``pd_hin`` came to 34,029 cells with 64 trackers in a synthesis of an
-earlier tree. ``pd_rsp`` has no reduced synthesis. The notes below give what
-each reduction keeps.
+earlier tree. The notes below give what each reduction keeps.
 
 * ``pd_hin`` and ``pd_rsp``. A port with 64 trackers still grants all 32
   request credits, because it grants the smaller of its free queue entries and
-  its free trackers.
+  its free trackers. ``pd_rsp`` keeps its 256 read IDs per channel. Each
+  read-return buffer is about 6,200 cells besides its 18 macros, of which
+  3,309 are the output register and row select of the data RAM, each
+  no-data completion set about 2,050, and the host select and output
+  registers the remaining 7,000.
 * ``pd_qos``. It stays above 50,000 cells, and no setting of the include
   takes it lower, even with empty buffers. The fifteen regulators take 26,016
   of its cells (1,625 for each peak or sustained regulator and about 1,950 for
@@ -723,15 +736,16 @@ routing.
      - passes (``make pnr-pd_hin``)
    * - ``pd_rsp``
      - reduced (``PD_TRK_DEPTH`` 64)
-     - 67,890 (after synthesis)
+     - 27,688 (after synthesis)
      - 36
      - not routed
-     - -117.7 (after clock tree synthesis)
+     - 89.4 (after clock tree synthesis, hold not repaired)
      -
      -
      -
-     - global routing did not converge in two runs (``make pnr-pd_rsp
-       PNR_TARGET=grt``), a listed miss
+     - hold repair after clock tree synthesis cannot place its buffers
+       (``make pnr-pd_rsp PNR_TARGET=grt``), global routing unfinished, a
+       listed miss
    * - ``pd_mem``
      - release
      - 59,028
@@ -788,21 +802,46 @@ threads at 19.3 GB after 18 minutes, and with three threads at 23.2 GB after
 28 minutes, 70% through the pass with 6,721 violations. The machine has
 23 GB.
 
-``pd_rsp`` has no finished layout. It is 67,890 cells with 36 RAM macros at
-its reduced size, above the 50,000 past which a unit is reduced. The two
-read-return buffers (``pd_rsp_rbuf``) hold 22,900 cells each outside their
-RAM macros, mostly the link and tracker index of each of the 256 read IDs of
-a channel (``PD_RD_IDS``), kept in flops, and ``PD_REDUCED`` keeps the 256
-IDs. In two runs global routing did not remove its overflow: at 40% core utilization 7,005
-global-routing cells still overflowed after 20 of the 30 extra iterations,
-and at 30% (``PD_CORE_UTILIZATION_pd_rsp=30`` on the command line) 6,628
-after 10. Both runs were stopped there, because the detailed routing of
-``pd_qos`` needed the memory. After clock tree synthesis the worst setup
-slack was -117.7 ps at 40% and -173.1 ps at 30%, on the path from the input
-``hin_port_rst[3]`` (375 ps input delay) through the port-reset logic to
-the head pointer of a read-return buffer (``g_buf[0].u_rbuf/head_q[7]``).
-Registering ``hin_port_rst`` at the unit's input would remove that path at
-the cost of one cycle of port-reset latency, and has not been tried.
+``pd_rsp`` is 27,688 cells with 36 RAM macros after synthesis at its reduced
+size (``make pnr-pd_rsp PNR_TARGET=synth``), below the 50,000 cells past which
+a unit is split, so it is laid out as one design. The two read-return buffers
+(``pd_rsp_rbuf``) are about 6,200 cells each besides their macros.
+
+Two runs of the earlier RTL, at 67,890 cells, did not finish global routing.
+At 40% core utilization 7,005 global-routing cells still overflowed after 20
+of the 30 extra iterations, and at 30% (``PD_CORE_UTILIZATION_pd_rsp=30`` on
+the command line) 6,628 after 10. The congestion report of those runs was not
+kept, and the source is taken from the synthesis instead. Each read-return
+buffer was 22,900 cells outside its macros, mostly the link and the tracker
+index of each of the 256 read IDs of a channel in flops (4,096 flops a
+buffer), each read through a 256-to-1 mux, with a list head updated through
+the link mux in the select cycle. After clock tree synthesis the worst setup
+slack was -117.7 ps at 40% and -173.1 ps at 30%, from ``hin_port_rst[3]``
+(375 ps input delay) through the port-reset logic to a list head
+(``g_buf[0].u_rbuf/head_q[7]``).
+
+The ready lists now keep two entries per host in flops and link the rest
+through a 256 x 17 link RAM on two ``fakeregfile_128x64`` macros per buffer.
+The tracker index and poison flag travel in the list entry, so the data RAM
+holds 512 bits on eight macro columns instead of nine and the macro count
+stays at 36. ``hin_port_rst`` is registered at the unit's input. The RTL
+change took 2 x 16,700 cells out of the buffers.
+
+The new RTL has no finished layout either, and the runs below went only as
+far as global routing (``make pnr-pd_rsp PNR_TARGET=grt FLOW_CORES=2``). At
+40% the hold repair after clock tree synthesis inserted 1,928 buffers for
+3,024 failing endpoints, almost all on the write-data pins of the data RAM
+macros, which the unit's inputs (``mem_r_data``, 40 ps minimum input delay)
+reach with no register between against the macros' 50 ps hold time. Detailed
+placement then found no site for 16 of them and the step stopped. At 30% it
+inserted 3,519 buffers and failed on 45. The earlier RTL got past this step
+in a core that its flop arrays made larger. With the hold repair of that step
+skipped (``SKIP_CTS_REPAIR_TIMING=1`` on the command line) the 30% run timed clean for setup after clock tree synthesis, with a worst
+slack of 89.4 ps on the path from ``hin_dc_cdt_ok[0]`` through the host
+select to the read address of a data RAM macro, and 868 endpoints failing
+hold before repair. Its global routing needed the extra iterations to remove
+overflow and had not finished after 21 of the 30 in 95 minutes on a loaded
+machine, so whether it converges and where its congestion lies is not known.
 
 ``pd_bg`` was laid out from the RTL of this tree on five shared cores in 63
 minutes. Detailed routing took 42 minutes at a peak of 14.2 GB, with 8,092
@@ -822,7 +861,7 @@ more than its cells. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
 figures, and in both the first detailed-routing pass had reached 9.6 GB and
 had not finished when the run was stopped.
 
-``pd_haz``, ``pd_qos`` and ``pd_rsp`` are listed misses after two runs each. A
+``pd_haz``, ``pd_qos`` and ``pd_rsp`` are listed misses. A
 unit run takes two to six hours on two shared cores here, and detailed
 routing of a unit of 35,000 cells or more needs 10 to 18 GB, so only one such
 unit routes at a time on this machine, with four router threads where the
