@@ -235,7 +235,7 @@ jobs, with the build beside it for the first two of its three minutes.
 Results
 -------
 
-The table holds 101 rows, 48 control and 53 data. Thirty came from the first
+The table holds 100 rows, 48 control and 52 data. Thirty came from the first
 draw (M01 to M30), of which M05, M11 and M14 have since left the table for
 ``dropped.tsv``, because their units were rewritten and their lines are gone.
 Three draws of five control and five data rows each added the units that
@@ -262,14 +262,13 @@ gave M109 to M112 after the change to ``pd_csr_qos``. A draw takes lines from th
 and only M89 fell on a line that these changes wrote. They removed no drawn
 line. Every row's line was followed through the history of its file
 from the commit that drew it, and each landed on an unchanged line with the
-row's old text. Later changes moved 51 of those lines, and the line column
+row's old text. Later changes moved many of those lines, and the line column
 was then set again to where each text now stands, taking the nearest line
-where a text occurs more than once (only that of M90, which ``pd_rsp_rbuf.v``
-holds at lines 82 and 91, and the drawn line is 82). An exact search does not find the
+where a text occurs more than once. An exact search does not find the
 text of M09, M12 and M17, because Verible aligns their columns with runs of
 blanks, which the runner compares as one. By unit the rows are
 ``pd_csr`` (20, including ``pd_rcfg``), ``pd_sf`` (20), ``pd_bg`` (17),
-``pd_tel`` (16), ``pd_hin`` (12), ``pd_rsp`` (7), ``pd_dec`` (4), ``pd_qos``
+``pd_tel`` (16), ``pd_hin`` (12), ``pd_rsp`` (6), ``pd_dec`` (4), ``pd_qos``
 (3) and ``pd_haz`` (2). No line of ``pd_mem`` or ``pd_map`` was drawn. Every
 row names a unit test.
 
@@ -304,6 +303,9 @@ faulted file fails lint. The rows that left are these.
    * - M100
      - ``rtl/csr/pd_rcfg.v``
      - line gone after a redundant clear of the table read data was removed
+   * - M90
+     - ``rtl/rsp/pd_rsp_rbuf.v``
+     - line gone after the ready lists moved into RAM
 
 The figures below are from one run of ``make mutants-ci BUILD=build
 MUTANT_JOBS=4`` on the table as it then stood. It took 1,648 s of wall time on four
