@@ -753,3 +753,53 @@ literal port widths, and documents that kept the record of earlier trees.
        with the figures in Paide-PMC formal proofs. In the last deep run the
        cover of an evicted line installed again was stopped by the time
        limit, so that run failed.
+   * - V17
+     - Once placed, ``pd_rsp`` failed setup by 117.7 ps on the path from
+       ``hin_port_rst`` through the port-reset logic to a read-return list
+       head, and global routing left about 7,000 cells overflowing at 40%
+       and at 30% utilization. Each read-return buffer held the link and
+       tracker index of all 256 read IDs in flops behind 256-to-1 muxes.
+     - high
+     - ``hin_port_rst`` is registered at the unit's input, so completions of
+       a port in reset are dropped from the second cycle of the reset (Port
+       reset). Each ready list keeps two entries in flops and links the rest
+       through a 256 x 17 RAM in two sublists taken in turn, so a buffer
+       still sends a line every cycle to any host. The unit fell from
+       67,890 to 27,688 cells at its reduced size.
+     - The port-reset tests and ``unit-pd_rsp`` (drain timing, one host back
+       to back from each buffer, list assertions). ``make pnr-pd_rsp
+       PNR_TARGET=grt`` meets setup after clock tree synthesis (89.4 ps)
+       with the hold repair skipped, but the hold repair of the data RAM
+       write inputs cannot place its buffers, so ``pd_rsp`` has no layout
+       (see Physical implementation)
+   * - V18
+     - Detailed routing of ``pd_qos`` at 40% utilization outgrew the
+       machine's 23 GB in two runs. The background buffer took 11,233 cells
+       for 8 entries, because its two descriptor copies fell to flops
+       together with the prefetch slots of each lane.
+     - medium
+     - The background buffer is held in flops and each lane reads its head
+       directly (4,365 cells), because the background requester takes at
+       most one grant a cycle. The regulators and the grant logic are
+       modules of their own, so that every part can be laid out as a design
+       of its own, and ``pd_qos`` is placed at 60%.
+     - ``unit-pd_qos`` and the QoS top-level tests with unchanged logs, a
+       Yosys equivalence proof of the split at both sizes, ``make pnr-pd_qos
+       PNR_TARGET=place`` and ``make pnr-<part>`` of the parts (see Physical
+       implementation)
+   * - V19
+     - The detailed routing of ``pd_haz`` stopped unfinished in two runs.
+     - low
+     - A run to the end with four router threads, alone on the machine's
+       memory.
+     - ``make pnr-pd_haz`` (see Physical implementation)
+   * - V20
+     - Figures of the README and the documents came from earlier trees:
+       synthesis at release size, the deep proofs, the long share runs, the
+       reduced-size tests and the gate-level checks.
+     - low
+     - Each was run again on the release tree, or its figure was removed and
+       the known issues say so. The known issues keep only what is true of
+       that tree.
+     - ``make formal-deep``, ``make share-long``, ``make test-reduced`` and
+       ``make test-release-done`` on the release tree (figures in the README)

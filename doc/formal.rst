@@ -196,7 +196,12 @@ goes to memory after its snoops (cycle 24) and was then stopped by the
 processor-time limit, with the watched line back in the filter after its
 eviction not reached, so the run failed. Layout and test runs held the 8 cores of the build machine at
 a load average of 20 to 30 during that run, so its wall-clock times are two to
-three times its processor times.
+three times its processor times. The ``cover_end`` task was then run alone on
+the same tree with the same limits (3,600 s of processor time per process),
+at a load average of about 13 to 19. It again reached the shared write at
+cycle 24 and was stopped at 3,602 s of processor time (77 minutes of
+wall-clock time) without the line back in the filter, so that cover is not
+reached on this tree after two runs.
 
 .. list-table:: Last run of ``make formal`` (``summary.txt``)
    :header-rows: 1
@@ -1032,7 +1037,7 @@ acknowledged at cycle 17, the entry is released at cycle 20, and a read of
 the line installs it again in cycle 21. The cover tasks search cycles 24 to
 27 (``skip 24``, depth 28). In the run above the proof task took 1,235 s of
 processor time, the ``cover`` task 2,154 s and the ``cover_end`` task 3,587 s
-when it was stopped.
+when it was stopped, and 3,602 s in the second run alone.
 
 With invariants close to the final ones, depth 1 of the induction ran 13
 minutes with boolector and 8 minutes with yices without a result, and depth 2
