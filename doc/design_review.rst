@@ -790,9 +790,10 @@ literal port widths, and documents that kept the record of earlier trees.
    * - V19
      - The detailed routing of ``pd_haz`` stopped unfinished in two runs.
      - low
-     - A run to the end with four router threads, alone on the machine's
-       memory.
-     - ``make pnr-pd_haz`` (see Physical implementation)
+     - A run to the end with four router threads.
+     - ``make pnr-pd_haz`` passes at release size: 35,398 cells, no router
+       DRC violation, 30.5 ps of setup slack at WC and 29.1 ps of hold at BC
+       (see Physical implementation)
    * - V20
      - Figures of the README and the documents came from earlier trees:
        synthesis at release size, the deep proofs, the long share runs, the
@@ -801,5 +802,8 @@ literal port widths, and documents that kept the record of earlier trees.
      - Each was run again on the release tree, or its figure was removed and
        the known issues say so. The known issues keep only what is true of
        that tree.
-     - ``make formal-deep``, ``make share-long``, ``make test-reduced`` and
-       ``make test-release-done`` on the release tree (figures in the README)
+     - ``make formal-deep``, ``make share-long``, ``make test-reduced``,
+       ``make test-release-done`` and ``make model`` on the release tree
+       (figures in the README). The eviction cover of ``make formal-deep``
+       was not reached within its limit in two runs, and ``make synth`` has
+       not run on that tree, both listed in the README known issues
