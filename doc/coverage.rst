@@ -46,12 +46,10 @@ The target fails when any of the following holds:
 Results
 ~~~~~~~
 
-The figures below come from one ``.ci/run`` on a clean clone of the RTL,
-tests and proofs of this tree, before the cleanup of the testbenches under
-slang's ``-Wextra``, which changed no stimulus or check. Its test command
-ran ``make coverage`` whole over the 17 unit testbenches and the 115 entries
-of ``dv/tests/top_tests.txt``, and every run passed. It ran on eight cores
-shared with a layout run and other builds.
+The figures below come from one ``.ci/run`` on a clean clone of this tree.
+Its test command ran ``make coverage`` whole over the 17 unit testbenches and
+the 115 entries of ``dv/tests/top_tests.txt``, and every run passed. It ran on
+four cores shared with a layout run and other builds.
 
 .. list-table::
    :header-rows: 1
@@ -85,11 +83,11 @@ shared with a layout run and other builds.
      - 27 of 27 (100%)
      - 58 of 58 (100%)
    * - ``pd_qos``
-     - 40 of 40 (100%)
-     - 100 of 100 (100%)
+     - 48 of 48 (100%)
+     - 118 of 118 (100%)
    * - ``pd_rsp``
-     - 28 of 28 (100%)
-     - 78 of 78 (100%)
+     - 36 of 36 (100%)
+     - 92 of 92 (100%)
    * - ``pd_sf``
      - 138 of 138 (100%)
      - 218 of 218 (100%)
@@ -97,32 +95,17 @@ shared with a layout run and other builds.
      - 66 of 66 (100%)
      - 137 of 138 (99.3%)
    * - Total
-     - 858 of 859 (99.9%)
-     - 1,234 of 1,237 (99.8%)
+     - 874 of 875 (99.9%)
+     - 1,266 of 1,269 (99.8%)
 
 ``pd_top`` holds no point of its own, because it only connects the units.
 Toggle and expression coverage are not collected. Every listed cover point was
 hit, the port reset as a completion leaves 16 times and as a snoop leaves
 twice.
 
-An earlier two-core run of ``.ci/run`` on a clean clone (``taskset``, the
-other six cores held by a layout run), of a tree before the coherence
-invariants of the proofs, four register-timing tests, the sweep priority of
-``pd_sf`` and the guarantee limit of ``pd_qos_arb``, took 2,407 s for the
-test command and 2,973 s in all. The hit counts
-of the cover points are from an earlier run on four shared cores. The timing
-figures below are from an earlier run on two cores, of the tree before the AXI
-ID stop of ``pd_mem``, the full-tracker wake-up of ``pd_sf``, the reduced
-``pd_sf`` and 64-ID ``pd_mem`` testbenches and eight register-timing tests were
-added.
-
-On its two cores the test command, with the unit benches, lint, elaboration
-and the proofs and with the planted faults running beside it at a lower
-priority, took 3,483 s. The instrumented top-level build took 483 s of that
-(Verilator 46 s of processing, the rest its C++ on two build jobs) while the
-unit benches were built beside it. The four sanitize tests start first
-(``COV_FIRST``) and took 2,782 s of processor time of the 3,779 s that the
-top-level tests took.
+The hit counts of the cover points below are from the same run. It took
+4,229 s on its four shared cores, with the planted faults running beside the
+test command at a lower priority.
 
 Cover points
 ~~~~~~~~~~~~
@@ -145,35 +128,35 @@ filter walk checker, a filter walk step that waits for the read port.
      - Reads of different lines of one filter set in consecutive grants,
        with and without a full set
      - ``sf_same_set_reads``, ``sf_random``
-     - 566, 574
+     - 594, 950
    * - ``c_write_meets_evict`` (``pd_sf_lane``)
      - A write waiting in the lane while an eviction of its line starts
      - ``sf_evict_parked_write``, ``sf_random``
-     - 495
+     - 570
    * - ``c_evict_own_write`` (``pd_sf_lane``)
      - A filter eviction crossing the same host's write to the line: the
        write meets the eviction of its line, and the eviction snoops the
        writer
      - ``sf_random``
-     - 209
+     - 254
    * - ``c_owner_snooped``, ``c_owner_installed`` (``pd_sf_lane``)
      - Owner snooped by a sharer's write miss, owner recorded by an
        allocation
      - ``sf_omh``, ``rcfg_random``
-     - 3,700, 5,568
+     - 4,072, 6,419
    * - ``c_reset_holds_write`` (``pd_sf_trk``)
      - A write held by a snoop to a port that is then reset
      - ``sf_port_reset_write``, ``sf_random``
-     - 18
+     - 30
    * - ``c_snoop_timeout``, ``c_late_answer`` (``pd_sf_trk``)
      - A snoop completed by the time-out, and a late answer
      - ``sf_timeout``
-     - 17, 3
+     - 45, 3
    * - ``c_answer_twice``, ``c_answer_not_snooped`` (``pd_sf_trk``)
      - A snoop answered twice, and an answer from a port that was not
        snooped
      - ``sf_bad_srsp``, ``proto_err``
-     - 7, 5
+     - 7, 10
    * - ``c_snoop_no_credit`` (``pd_sf_snp``)
      - A snoop held for lack of a snoop credit
      - ``sf_withhold_snp``, ``sf_random``
@@ -181,16 +164,16 @@ filter walk checker, a filter walk step that waits for the read port.
    * - ``c_sf_status_busy`` (``pd_csr``)
      - Invalidations in progress seen in ``SF_STATUS``
      - ``sf_park_quota``
-     - 59
+     - 99
    * - ``c_share_drain`` (``pd_rcfg``)
      - A sharing change held by its drain
      - ``sf_omh``, ``rcfg_random``
-     - 9,190
+     - 8,700
    * - ``c_release_inflight`` (``pd_rcfg``)
      - A release committed while host writes of the block wait for their
        write responses
      - ``release_inflight``, ``release_port_reset``, ``rcfg_random``
-     - 8
+     - 9
    * - ``c_release_snoop`` (``pd_top``)
      - A release committed while snoops of the block are unanswered
      - ``release_snoop``, ``release_port_reset``, ``rcfg_random``

@@ -328,13 +328,13 @@ waived, and M100 survived. The other rows were not run again. No row lies in
 ``pd_csr_qos``. M98 was then killed by a new unit test and M100 was dropped
 (see below).
 
-The table below gives the result of every row of the present table, 101 rows,
-from the ``.ci/run`` of the RTL, tests and proofs of this tree that the README
-reports. It ran ``make mutants-ci`` beside the test command on all of them
-and ended with 99 passed and 2 failed, M01 and M33, both surviving under
-their waivers. M06 and M28, which lie in ``pd_qos_arb.v``, were killed on the
-text of the guarantee limit, M06 by the ``unit-pd_qos`` share check and M28
-by ``a_fv_no_idle``. The run took 2,553 s on eight shared cores.
+The table below gives the result of every row of the present table, 100 rows,
+from a ``.ci/run`` of this tree on a clean clone with an empty ``HOME``, on four
+cores shared with layout and test runs. It ran ``make mutants-ci`` beside the
+test command on all of them and ended with 98 passed and 2 failed, M01 and
+M33, both surviving under their waivers. M27 and M92 were proved equivalent by
+eqy in 46 s and 185 s of processor time. The run took 3,997 s on four jobs,
+and the last baseline passed after 2,002 s.
 
 .. list-table:: Results of the whole table
    :header-rows: 1
@@ -345,7 +345,7 @@ by ``a_fv_no_idle``. The run took 2,553 s on eight shared cores.
      - Rows
    * - killed
      - 46
-     - 51
+     - 50
      - every row but M01, M27, M33 and M92
    * - equivalent
      - 0

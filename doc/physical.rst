@@ -643,6 +643,47 @@ through the arbiters to a guarantee meter and crosses three parts. Such
 paths are timed whole only by ``make synth`` and by a layout of the whole
 unit.
 
+.. list-table:: Layouts of the parts of ``pd_qos`` (``make pnr-<part> FLOW_CORES=2``)
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Router DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Minutes
+   * - ``pd_qos_grant``
+     - 7,140
+     - 0
+     - 366.6
+     - 42.4
+     - 783.7
+     - 28.0
+     - 33
+   * - ``pd_qos_bg_buf``
+     - 4,725
+     - 0
+     - 742.2
+     - 37.2
+     - 1,145.2
+     - 37.9
+     - 30
+   * - ``pd_qos_buf``
+     - 9,707
+     - 0
+     - 616.1
+     - 46.2
+     - 1,199.0
+     - 30.6
+     - 47
+
+The parts were laid out on two cores shared with other runs, and detailed
+routing peaked at 2.1, 2.4 and 3.9 GB for ``pd_qos_bg_buf``, ``pd_qos_grant``
+and ``pd_qos_buf``. The buffer part holds its 4 RAM macros.
+``pd_qos_regulators`` (25,595 cells after synthesis) has not been laid out.
+
 Background buffer
 ~~~~~~~~~~~~~~~~~
 
@@ -762,14 +803,13 @@ routing.
    * - ``pd_haz``
      - release
      - 35,398
-     - 8
-     - not routed
-     - 15.2 (estimate)
-     -
-     -
-     - 30.8 (estimate)
-     - through global routing only, detailed routing stopped unfinished
-       (``make pnr-pd_haz``)
+     - 10
+     - 0
+     - 30.5
+     - 57.0
+     - 805.5
+     - 29.1
+     - passes (``make pnr-pd_haz``)
    * - ``pd_bg``
      - reduced (``PD_QBUF_BG_DEPTH`` 8, ``PD_SCRUB_SLOTS`` 4,
        ``PD_ERRLOG_DEPTH`` 4, ``PD_ERRLOG_CAPQ_DEPTH`` 2)
@@ -852,7 +892,7 @@ a peak of 17.8 GB, with 12,290 violations after the first pass and none after
 the fifth. The steps before detailed routing took about 16 minutes and less
 than 2 GB for either unit.
 
-The nine passing units have no router DRC violation and no negative slack at
+The ten passing units have no router DRC violation and no negative slack at
 either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
 (``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
@@ -894,8 +934,9 @@ congestion of 0.97 against its target of 1.01. Detailed placement placed
 every cell, and the setup slack estimated after placement is 104.1 ps.
 Detailed placement once left a flop beside a macro unplaced in the default
 search window, so the configuration doubles that window for this unit.
-Detailed routing at 60% has not been run. If it still does not fit, the
-parts of ``pd_qos`` are laid out one by one instead (see Parts of pd_qos).
+Detailed routing at 60% has not been run, because the layout of ``pd_haz``
+held the memory it would need. Three of the four parts of ``pd_qos`` were
+laid out instead, and ``pd_qos_regulators`` was not (see Parts of pd_qos).
 
 ``pd_rsp`` is 27,688 cells with 36 RAM macros after synthesis at its reduced
 size (``make pnr-pd_rsp PNR_TARGET=synth``), below the 50,000 cells past which
@@ -952,11 +993,14 @@ core is sized from the area of its six ``fakeram7_2048x39`` macros at 40%
 utilization, and the router's time and memory follow the area of the die
 more than its cells. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
 
-``pd_haz`` has no finished layout. Two runs reached the same global-route
-figures, and in both the first detailed-routing pass had reached 9.6 GB and
-had not finished when the run was stopped.
+``pd_haz`` was laid out at release size from the RTL of this tree on four
+cores shared with other builds, in 229 minutes. Two earlier runs had been
+stopped in the first detailed-routing pass. Detailed routing took 199 minutes
+at a peak of 14.0 GB, with 14,754 violations after the first pass, 4,029
+after the second, 3,382 after the third, 255 after the fourth and none after
+the eighth. The steps before it took about 30 minutes and less than 1.4 GB.
 
-``pd_haz``, ``pd_qos`` and ``pd_rsp`` are listed misses. A
+``pd_qos`` and ``pd_rsp`` are listed misses. A
 unit run takes two to six hours on two shared cores here, and detailed
 routing of a unit of 35,000 cells or more needs 10 to 18 GB, so only one such
 unit routes at a time on this machine, with four router threads where the
@@ -1094,8 +1138,14 @@ by the end, which takes about 2,050 cycles for the initialization sweep.
 Results
 ~~~~~~~
 
+No netlist of this tree has been checked. The gate-level results below are
+of earlier trees, before the registered port-reset input and the ready lists
+of ``pd_rsp`` and the background buffer and parts of ``pd_qos``. A ``make
+gate-netlist`` of this tree was stopped in Yosys after 38 minutes, unfinished,
+because its checks could not have finished in the time left for them.
+
 Three netlists have been checked. The latest was synthesized by ``make
-gate-netlist`` from the RTL of this tree, with the limit of 15 guarantee grants
+gate-netlist`` from the RTL of the tree with the limit of 15 guarantee grants
 in a row in ``pd_qos_arb``. Yosys took 21 minutes on one core of a machine
 shared with two layout runs. The step after it, which reads the netlist into
 the flow's database, was stopped by the machine's out-of-memory limit at

@@ -41,7 +41,7 @@ The scoreboard and host models check the four invariants of the block in every t
 
 ## Measured results
 
-The test, coverage, proof and planted-fault figures are from one `.ci/run` on a clean clone of this tree's RTL, tests and proofs, before the testbench's `-Wextra` cleanup (see Running). Its `make coverage` step runs the list of `make test-top` on the same seeds. The memory model serves one line a cycle per channel with 120 cycles of base latency.
+The test, coverage, proof and planted-fault figures are from one `.ci/run` on a clean clone of this tree with an empty `HOME`. Its `make coverage` step runs the list of `make test-top` on the same seeds. The memory model serves one line a cycle per channel with 120 cycles of base latency.
 
 | figure | measured by | measured | target |
 |---|---|---|---|
@@ -61,35 +61,40 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | release and dirty add with every QoS register at reset, over the 11,000,000-cycle bound | `bg_reset_release`, `bg_reset_dirty_add` | 0.2109 and 0.2112 | at most 1 |
 | lines on channel 0 of the two hosts without a guarantee while two hosts guaranteed a grant a cycle flood it, worst 4,000-cycle window | `qos_oversub` | 249 | at least 220 |
 | dirty add beside guarantees of one grant a cycle, and release beside guarantees of 0.75 grants a cycle, over their bounds | `qos_oversub_san`, `qos_guar_below` | 0.0350 and 0.0607 | at most 1 |
-| worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (earlier tree, not run on the present one) | `make share-long` | 0.0193 and 0.0159, 0.2503 and 0.2503 | 0.03, 0.25 |
-| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 858 of 859 lines, 1,234 of 1,237 branches, every point hit | 90%, every point |
-| proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers, in 361 s of processor time (a run on this tree with the sweep hold of the coherence harness driven by the walk control) | all pass, every cover reached |
-| deeper proofs (outside CI, on the tree with the sweep priority of `pd_sf` and the guarantee limit of `pd_qos`) | `make formal-deep` | six of seven tasks pass in 184 minutes of processor time. The coherence proof, with the sweep hold driven by the walk control, closes by k-induction (depth 2), and its covers reach a shared write leaving for memory after its snoops (cycle 24). The order proof to depth 16 reaches a queued request rechecked after a way frees (cycle 15), and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release (cycle 60). The `cover_end` task of the coherence proof was stopped at the processor-time limit before reaching an evicted line installed again after its snoops, so the run fails. | all pass, every cover reached |
-| planted faults | `make mutants-ci` | 99 of 101 rows killed or proved equivalent (M27 and M92 by eqy in 32 s and 123 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
-| protocol models | `make model`, `make model-negative` (outside CI) | three runs with no error, every negative variant fails | as stated |
-| synthesis of the whole design at release size, WC, unplaced | `make synth` | 1,061,754 cells with 294 RAM macros, 177.5 ps of setup slack | no negative slack |
-| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | nine of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 44.4 ps of setup and 10.0 ps of hold), five of them at the reduced sizes of `PD_REDUCED` | every unit passes |
-| gate level, netlist of this tree with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | 56 control outputs known in each of 3,000 cycles after reset from X, and `smoke` seed 1 passes (3,107 checks) | every output known, the test passes |
+| lines of hosts 0, 1 and 2 in 4,000 cycles beside guarantees of 0.75 grants a cycle, against floors computed from the QoS registers | `qos_guar_below` | 2,000, 1,001 and 998 against 1,976, 978 and 972 | at least the floors |
+| releases with snoops open, beside a port reset and after random reconfiguration, run on to `RELEASE_DONE`, over their bounds (outside CI) | `make test-release-done` | 0.1990, 0.2063, and 0.1970, 0.2088 and 0.1859 (`rcfg_random` seeds 57 to 59) | at most 1 |
+| worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (outside CI) | `make share-long` | 0.0193 and 0.0148, 0.2503 and 0.2503 | 0.03, 0.25 |
+| top-level tests at the reduced layout sizes (outside CI) | `make test-reduced` | 88 tests pass, and the two known entries (`rcfg_random` seeds 57 and 58) fail | every listed test passes |
+| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 874 of 875 lines, 1,266 of 1,269 branches, every point hit | 90%, every point |
+| proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
+| deeper proofs (outside CI) | `make formal-deep` | six of seven tasks pass. The coherence proof, with the sweep hold driven by the walk control, closes by k-induction (depth 2), and its covers reach a shared write leaving for memory after its snoops (cycle 24). The order proof to depth 16 reaches a queued request rechecked after a way frees, and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release. The cover of an evicted line installed again after its snoops was not reached within 3,600 s of processor time in two runs, so the run fails. | all pass, every cover reached |
+| planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 46 s and 185 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
+| protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
+| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | ten of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 10.0 ps of hold), five of them at the reduced sizes of `PD_REDUCED`. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` and the whole of `pd_qos` have no layout. `pd_rsp` has none either | every unit passes |
+| gate level, netlist with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | not run on this tree | every output known, the test passes |
 
-The `make synth` figures are from an earlier tree, before the outstanding-ID check of `pd_mem`, the `PERR_LOG` and reset-threshold changes of `pd_csr`, the time-out mask and sweep priority of `pd_sf` and the guarantee limit of `pd_qos`, which have not been synthesized at release size. The layout and gate-level rows are detailed in Physical implementation.
+`make synth` has not been run on this tree, so the block has no release-size synthesis figure. The layout and gate-level rows are detailed in Physical implementation.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
-| Three of the twelve units have no finished layout, each after two runs: `pd_haz` (release size, 15.2 ps of setup slack estimated at global routing, detailed routing unfinished), `pd_qos` (reduced, 81,370 cells, 29.1 ps of setup slack estimated at global routing, detailed routing stopped by the machine's memory at 19.3 and 23.2 GB) and `pd_rsp` (reduced, 67,890 cells, global routing left 6,628 cells overflowing, -117.7 ps of setup slack after clock tree synthesis on the path from `hin_port_rst` to a read-return buffer head pointer). `pd_qos` and `pd_rsp` are above the 50,000 cells past which a unit is reduced, at their reduced sizes. | The machine has 23 GB, and detailed routing of the larger units needs more. No setting of the include takes `pd_qos` or `pd_rsp` lower, and `pd_rsp` needs its port-reset input registered to meet timing when placed. |
-| The gate-level checks ran on the netlist of this tree with 64 tag trackers per port (`PD_REDUCED_TRK`), not on the release-size netlist, and `make gate-sim` ran one test (`smoke`, seed 1). | The release-size netlist is about 1,060,000 cells, and the checks need up to 7 GB each on the reduced one. |
-| In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (184 minutes of processor time in all, outside CI), and its last run failed: the coherence cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers. The eviction cover is the longest search of the deep proofs, and the run was made at a load average of 20 to 30 on 8 cores. |
+| `pd_rsp` has no layout. At its reduced size (27,688 cells, 36 RAM macros) the hold repair after clock tree synthesis cannot place its buffers, which are almost all on the write-data pins of the read-return RAM macros. With that repair skipped it meets setup after clock tree synthesis by 89.4 ps, and its global routing did not finish. | The unit's read-data inputs reach the macros with no register between, against a 40 ps minimum input delay and a 50 ps macro hold time. The write data needs a register inside each buffer, with a bypass for an entry selected in the cycle after it arrives. |
+| `pd_qos` has no layout of the whole unit. It is placed at 60% utilization (75,064 instances, 104.1 ps of setup slack estimated after placement), and its detailed routing has not been run. Of its parts, `pd_qos_grant` (7,140 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Detailed routing of the whole unit at 40% outgrew the machine's 23 GB twice. A part laid out alone is timed only against the port delays of the SDC, so the paths that cross parts in one cycle are timed only by a synthesis of the whole design. |
+| `make synth` has not been run on this tree. | A release-size synthesis needs more memory than the machine had free beside the layout runs, and about 70 minutes. |
+| The gate-level checks (`make gate-reset`, `make gate-sim`) have not been run on a netlist of this tree. | The netlist takes over 20 minutes to synthesize and the checks up to 7 GB each, which did not fit beside the layout runs. They passed on the netlist of an earlier tree, before the changes to `pd_rsp` and `pd_qos` (Physical implementation). |
+| In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
-| At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. The other 90 tests passed there on an earlier tree, and `make test-reduced` has not run whole on this one. | A reduced port keeps at most 64 requests in flight. The reduced sizes serve layout only. |
+| At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. `rcfg_random` seeds 57 and 58 fail there and are listed as known. | A reduced port keeps at most 64 requests in flight, and the reduced sizes serve layout only. At the reduced size those two seeds draw an add sharer that the specification gives no completion bound for, and the test fails on any command it cannot check. |
 | With 64 AXI IDs (`PD_REDUCED_IDS`), a host that holds its data-completion credits can delay the other hosts of its channel. | The cap-sum limit stays at 256 per channel. The define is not used for any shipped build. |
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| CI on two cores has not been timed on this tree. A clean clone of this tree's RTL, tests and proofs passed `.ci/run` with an empty `HOME` ("132 passed, 0 failed") in 2,558 s on eight cores shared with a layout run and two other test runs, a clean clone of the tree with the `-Wextra` cleanup of the testbenches passed it in 1,865 s on six of the cores (`taskset`), shared with a layout run, and a clean clone of this tree, whose later changes are documents only, passed it in 1,165 s on eight idle cores. | The two-core figure under Running (2,973 s) is from an earlier tree. |
-| Some checks are weaker than the rule they serve. The `qos_guar_below` share floor is about a tenth of the measured share, and `qos_oversub` assumes that the hosts without a guarantee always have a request ready. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively, so a violation in the first cycles after an arrival is not seen. `sweep_starved` runs with the snoop time-out on only. The coherence proof leaves the sweep-priority inputs of `pd_sf` free, and `make formal-deep` has not run since the sweep priority. The `pd_sf` bench takes its reset-clear timing from the design's walk. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
+| `.ci/run` has not been timed on two cores on this tree. | A clean clone of this tree passed it on four cores shared with layout and test runs (see Running), and the eight-core time is that of the CI run of this tree. |
+| Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
+| No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
 ## Running
@@ -112,11 +117,11 @@ make lint coverage elab formal
 | `unit-<name>` | one unit bench on seed `SEED` (1 unless given) |
 | `test-top`, `test-top-known` | the top-level list, or the known-issue list without failing |
 | `test-reduced` | the top-level testbench built with `+define+PD_REDUCED` in its own folder, on `dv/tests/reduced_tests.txt` (outside CI) |
-| `test-sweep`, `share-long` | the random tests on seeds 101 to 124, and the long share runs (outside CI) |
+| `test-sweep`, `share-long`, `test-release-done` | the random tests on seeds 101 to 124, the long share runs, and the release tests run on to `RELEASE_DONE` (outside CI) |
 | `mutants`, `mutants-ci` | the planted faults, or those of units whose bench passes |
 | `model`, `model-negative` | the rumur protocol models, and the variants that must fail (outside CI) |
 | `synth` | the whole design through the flow's synthesis and timing on ASAP7 (outside CI, about 70 minutes) |
-| `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED` (outside CI) |
+| `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`, and the parts of `pd_qos` as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
-The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of the tree with this round's RTL, tests and covers, before the coherence invariants and the processor-time limit of the proofs were added, ran `.ci/run` with an empty `HOME` restricted to two cores (`taskset`) while a layout run held the other six: it passed ("125 passed, 0 failed") in 2,973 s, the test command 2,407 s of it. The same run on the tree before this round took 2,474 s.
+The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("132 passed, 0 failed") in 4,229 s on four cores (`taskset`) shared with a layout run, a long proof and test runs.
