@@ -35,9 +35,9 @@ Units and data flow
      - 4
      - forward decode, fixed latency of five cycles
    * - ``pd_dec_rev``
-     - 2
-     - reverse path from DPA to host line address, one for snoops and one for
-       the error logs
+     - 3
+     - reverse path from DPA to host line address, one for each snoop
+       translation pipe and one for the error logs
    * - ``pd_map``
      - 1
      - forward maps, reverse ownership table, access check, channel select
@@ -251,9 +251,10 @@ pd_dec (one per host)
 pd_dec_rev
    ``sf_xlt_vld``, ``sf_xlt_host``, ``sf_xlt_dpa_line`` in; three cycles later
    ``dec_xlt_vld``, ``dec_xlt_hit`` and ``dec_xlt_line`` (46-bit host line).
-   It reads ``rcfg_dcfg`` of all hosts. A second instance,
-   ``u_dec_rev_bg``, takes the error log's ``bg_xlt_*`` and answers on
-   ``dec_bg_xlt_*``, so snoops never wait for the log.
+   It reads ``rcfg_dcfg`` of all hosts. Each snoop translation pipe has an
+   instance of its own (``g_dec_rev[p].u_dec_rev``), and ``u_dec_rev_bg``
+   takes the error log's ``bg_xlt_*`` and answers on ``dec_bg_xlt_*``, so
+   snoops never wait for the log.
 
 pd_map
    Per host, the ``dec_*`` group in. Two cycles later, per host, either a
@@ -269,13 +270,18 @@ pd_map
    into the descriptor.
 
    The reverse table has one port with three users. ``pd_rcfg`` always has
-   it. The snoop filter and ``pd_bg`` share the cycles that ``pd_rcfg`` leaves
+   it. Snoop pipe 0 and ``pd_bg`` share the cycles that ``pd_rcfg`` leaves
    free, one grant a cycle. ``pd_bg`` is granted in a cycle that follows one
    in which it asked and was not granted, and the filter is granted
    otherwise, so neither waits more than one free cycle behind the other. A
    grant is given in the cycle of the request, and the entry appears on
    ``map_rev_rdata`` two cycles later. The read data bus is shared, so a
    requester takes it only two cycles after its own grant.
+
+   A copy of the table (``u_rev_copy``) is written with every write of
+   ``pd_rcfg``, so the two copies always hold the same entries. Its port
+   serves snoop pipe 1 in every cycle in which ``pd_rcfg`` does not write,
+   and its data leaves on ``map_rev_copy_rdata``.
 
    .. list-table::
       :header-rows: 1
@@ -291,12 +297,12 @@ pd_map
         - access by ``pd_rcfg``, never refused
       * - ``sf_rev_req``, ``sf_rev_addr``
         - in
-        - 1, 11
-        - read request of the snoop path, held until granted
+        - 2, 2 x 11
+        - read requests of the two snoop pipes, each held until granted
       * - ``map_rev_gnt``
         - out
-        - 1
-        - combinational grant of ``sf_rev_req``
+        - 2
+        - combinational grant of each ``sf_rev_req``
       * - ``bg_rev_req``, ``bg_rev_addr``
         - in
         - 1, 11
@@ -309,6 +315,10 @@ pd_map
         - out
         - 53
         - entry read in the granted cycle, two cycles later
+      * - ``map_rev_copy_rdata``
+        - out
+        - 53
+        - entry of the copy read for pipe 1, two cycles after its grant
 
 pd_qos
    Per host ``map_req_*`` in with no stall. Per channel, ``qos_gnt_vld[c]`` and
@@ -887,10 +897,19 @@ Snoop path
    ``sf_srsp_bad``. While ``hin_port_rst[h]`` is high every non-idle state of
    host ``h`` becomes idle (acknowledged by the block) and nothing is sent to
    it. The pool line of an entry is its channel line with the channel bit
-   inserted at position ``2 + csr_chan_gran``. The translation pick takes one
-   host of one entry a cycle and reads the reverse table for that pair. The
-   pair's in-progress flag is set in the pick cycle and cleared when the answer
-   returns. Each host stages two snoops (picked, then with its line read) and
+   inserted at position ``2 + csr_chan_gran``. Two translation pipes
+   (``PD_SF_XLT_PIPES``) each take one host of one entry a cycle, so up to two
+   snoops are translated a cycle for both lanes together. Pipe 0 picks entries
+   by rotating priority upward and takes the lowest host of its entry that
+   needs translation. Pipe 1 picks downward from the highest entry, with its
+   own rotation, and takes the highest host, and it stands back in a cycle in
+   which pipe 0 takes the same pair. Each pipe reads the tracker line on its
+   own port, the reverse table on its own copy and the host address through
+   its own ``pd_dec_rev``, so the two pipes never wait for each other. Pipe 0
+   uses the reverse table port that ``pd_rcfg`` and ``pd_bg`` share, and
+   pipe 1 the copy in ``pd_map`` that ``pd_rcfg`` writes with every write of
+   the table. A pair's in-progress flag is set in the pick cycle and cleared
+   when the answer returns, so the two pipes never hold one pair. Each host stages two snoops (picked, then with its line read) and
    sends the second when ``hin_snp_cdt_ok`` is 1. A staged snoop that is no
    longer queued is dropped.
 
@@ -1094,23 +1113,23 @@ Unit boundaries of pd_sf
       * - ``sf_rev_req``, ``sf_rev_addr``
         - out
         - 1, 11
-        - reverse table read at a pool block
+        - per translation pipe, reverse table read at a pool block
       * - ``map_rev_gnt``
         - in
         - 1
-        - same cycle: the read was taken (``pd_rcfg`` has priority)
+        - per pipe, same cycle: the read was taken (``pd_rcfg`` has priority)
       * - ``map_rev_rdata``
         - in
         - 53
-        - reverse entry, two cycles after a granted read
+        - per pipe, reverse entry of its copy, two cycles after a granted read
       * - ``sf_xlt_vld``, ``sf_xlt_host``, ``sf_xlt_dpa_line``
         - out
         - 1, 2, 32
-        - translation request to ``pd_dec_rev``
+        - per pipe, translation request to its ``pd_dec_rev``
       * - ``dec_xlt_vld``, ``dec_xlt_hit``, ``dec_xlt_line``
         - in
         - 1, 1, 46
-        - its answer, three cycles later
+        - per pipe, the answer, three cycles later
       * - ``csr_chan_gran``, ``csr_sf_tick``
         - in
         - 3, 16

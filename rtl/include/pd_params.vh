@@ -190,6 +190,8 @@ localparam PD_TRK_ENTRIES = 64;
 localparam PD_TRK_ENTRY_W = 6;
 `endif
 localparam PD_TRK_ID_W = 6;
+// snoop translation pipes, each with its own reverse-table copy and pd_dec_rev
+localparam PD_SF_XLT_PIPES = 2;
 localparam PD_SF_TICK_W = 16;
 localparam PD_SF_TO_TICKS = 3;
 // cycles a filter walk step waits for the read port before it takes it

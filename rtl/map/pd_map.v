@@ -29,6 +29,7 @@ module pd_map (
     rcfg_rev_addr,
     rcfg_rev_wdata,
     map_rev_rdata,
+    map_rev_copy_rdata,
     sf_rev_req,
     sf_rev_addr,
     map_rev_gnt,
@@ -41,6 +42,7 @@ module pd_map (
   `include "pd_defs.vh"
 
   localparam H = PD_HOSTS;
+  localparam P = PD_SF_XLT_PIPES;
 
   input wire clk;
   input wire rst_n;
@@ -78,15 +80,17 @@ module pd_map (
   input wire [H*PD_FWD_W-1:0] rcfg_fwd_wdata;
   output wire [H*PD_FWD_W-1:0] map_fwd_rdata;
 
-  // reverse table: pd_rcfg first, then the snoop filter and pd_bg
+  // reverse table: pd_rcfg first, then snoop pipe 0 and pd_bg; the copy
+  // serves snoop pipe 1 between the writes of pd_rcfg
   input wire rcfg_rev_en;
   input wire rcfg_rev_we;
   input wire [PD_BLK_W-1:0] rcfg_rev_addr;
   input wire [PD_REV_W-1:0] rcfg_rev_wdata;
   output wire [PD_REV_W-1:0] map_rev_rdata;
-  input wire sf_rev_req;
-  input wire [PD_BLK_W-1:0] sf_rev_addr;
-  output wire map_rev_gnt;
+  output wire [PD_REV_W-1:0] map_rev_copy_rdata;
+  input wire [P-1:0] sf_rev_req;
+  input wire [P*PD_BLK_W-1:0] sf_rev_addr;
+  output wire [P-1:0] map_rev_gnt;
   input wire bg_rev_req;
   input wire [PD_BLK_W-1:0] bg_rev_addr;
   output wire map_rev_bg_gnt;
@@ -132,13 +136,13 @@ module pd_map (
   // before, so neither waits more than one free cycle behind the other.
   reg bg_lost_q;
 
-  wire rev_en = rcfg_rev_en | sf_rev_req | bg_rev_req;
+  wire rev_en = rcfg_rev_en | sf_rev_req[0] | bg_rev_req;
   wire rev_we = rcfg_rev_en & rcfg_rev_we;
   wire [PD_BLK_W-1:0] rev_addr = rcfg_rev_en ? rcfg_rev_addr :
-      map_rev_bg_gnt ? bg_rev_addr : sf_rev_addr;
+      map_rev_bg_gnt ? bg_rev_addr : sf_rev_addr[0+:PD_BLK_W];
 
-  assign map_rev_bg_gnt = bg_rev_req & ~rcfg_rev_en & (~sf_rev_req | bg_lost_q);
-  assign map_rev_gnt = sf_rev_req & ~rcfg_rev_en & ~map_rev_bg_gnt;
+  assign map_rev_bg_gnt = bg_rev_req & ~rcfg_rev_en & (~sf_rev_req[0] | bg_lost_q);
+  assign map_rev_gnt[0] = sf_rev_req[0] & ~rcfg_rev_en & ~map_rev_bg_gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,6 +162,24 @@ module pd_map (
       .addr (rev_addr),
       .wdata(rcfg_rev_wdata),
       .rdata(map_rev_rdata)
+  );
+
+  // reverse table copy
+  wire copy_en = rev_we | sf_rev_req[1];
+  wire [PD_BLK_W-1:0] copy_addr = rev_we ? rcfg_rev_addr : sf_rev_addr[PD_BLK_W+:PD_BLK_W];
+
+  assign map_rev_gnt[1] = sf_rev_req[1] & ~rev_we;
+
+  pd_ram_1p #(
+      .DEPTH(PD_BLOCKS),
+      .WIDTH(PD_REV_W)
+  ) u_rev_copy (
+      .clk  (clk),
+      .en   (copy_en),
+      .we   (rev_we),
+      .addr (copy_addr),
+      .wdata(rcfg_rev_wdata),
+      .rdata(map_rev_copy_rdata)
   );
 
 endmodule

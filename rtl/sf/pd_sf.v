@@ -57,6 +57,7 @@ module pd_sf (
   localparam H = PD_HOSTS;
   localparam ID_W = PD_TRK_ID_W;
   localparam PAIRS = H * PD_TRK_ENTRIES;
+  localparam P = PD_SF_XLT_PIPES;
   localparam CHAN_GRAN_W = PD_CHAN_GRAN_W;
   localparam COUNT_W = ID_W + 1;
   localparam KIND_W = PD_SF_WALK_W;
@@ -90,16 +91,16 @@ module pd_sf (
   output wire [H-1:0] sf_srsp_bad;
   output wire [H*ID_W-1:0] sf_srsp_bad_id;
 
-  output wire sf_rev_req;
-  output wire [PD_BLK_W-1:0] sf_rev_addr;
-  input wire map_rev_gnt;
-  input wire [PD_REV_W-1:0] map_rev_rdata;
-  output wire sf_xlt_vld;
-  output wire [PD_HOST_W-1:0] sf_xlt_host;
-  output wire [PD_PLINE_W-1:0] sf_xlt_dpa_line;
-  input wire dec_xlt_vld;
-  input wire dec_xlt_hit;
-  input wire [PD_HLINE_W-1:0] dec_xlt_line;
+  output wire [P-1:0] sf_rev_req;
+  output wire [P*PD_BLK_W-1:0] sf_rev_addr;
+  input wire [P-1:0] map_rev_gnt;
+  input wire [P*PD_REV_W-1:0] map_rev_rdata;
+  output wire [P-1:0] sf_xlt_vld;
+  output wire [P*PD_HOST_W-1:0] sf_xlt_host;
+  output wire [P*PD_PLINE_W-1:0] sf_xlt_dpa_line;
+  input wire [P-1:0] dec_xlt_vld;
+  input wire [P-1:0] dec_xlt_hit;
+  input wire [P*PD_HLINE_W-1:0] dec_xlt_line;
 
   input wire [CHAN_GRAN_W-1:0] csr_chan_gran;
   input wire [PD_SF_TICK_W-1:0] csr_sf_tick;
@@ -153,18 +154,18 @@ module pd_sf (
   wire [PAIRS-1:0] trk_need;
   wire [PAIRS-1:0] trk_queued;
   wire [PAIRS-1:0] trk_clear;
-  wire snp_xlt_start;
-  wire [ID_W-1:0] snp_xlt_start_id;
-  wire [PD_HOST_W-1:0] snp_xlt_start_host;
-  wire snp_xlt_done;
-  wire [ID_W-1:0] snp_xlt_done_id;
-  wire [PD_HOST_W-1:0] snp_xlt_done_host;
-  wire snp_xlt_done_hit;
+  wire [P-1:0] snp_xlt_start;
+  wire [P*ID_W-1:0] snp_xlt_start_id;
+  wire [P*PD_HOST_W-1:0] snp_xlt_start_host;
+  wire [P-1:0] snp_xlt_done;
+  wire [P*ID_W-1:0] snp_xlt_done_id;
+  wire [P*PD_HOST_W-1:0] snp_xlt_done_host;
+  wire [P-1:0] snp_xlt_done_hit;
   wire [H-1:0] snp_send;
   wire [H*ID_W-1:0] snp_send_id;
-  wire [ID_W-1:0] snp_rd_id;
-  wire [PD_CLINE_W-1:0] trk_rd_line;
-  wire trk_rd_lane;
+  wire [P*ID_W-1:0] snp_rd_id;
+  wire [P*PD_CLINE_W-1:0] trk_rd_line;
+  wire [P-1:0] trk_rd_lane;
 
   // A lane can wait on a full tracker while the other lane holds every entry,
   // so each lane also takes the other lane's release when it has none of its
@@ -333,6 +334,6 @@ module pd_sf (
   // The tracker reports a tick one cycle late, in the cycle the registers count it, and
   // a port reset that starts in that cycle must still take its host out of the report.
   assign sf_to_hosts = trk_to_hosts & host_ready;
-  assign sf_to_vld = trk_to_vld && (|sf_to_hosts);
+  assign sf_to_vld   = trk_to_vld && (|sf_to_hosts);
 
 endmodule

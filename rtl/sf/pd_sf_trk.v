@@ -55,6 +55,7 @@ module pd_sf_trk (
   localparam C = PD_CHANS;
   localparam ID_W = PD_TRK_ID_W;
   localparam PAIRS = H * E;
+  localparam P = PD_SF_XLT_PIPES;
   localparam COUNT_W = ID_W + 1;
   localparam [31:0] LAST_ENTRY = E - 1;
   localparam [ID_W-1:0] LAST_ID = LAST_ENTRY[ID_W-1:0];
@@ -109,18 +110,18 @@ module pd_sf_trk (
   output reg [PAIRS-1:0] trk_need;
   output reg [PAIRS-1:0] trk_queued;
   output reg [PAIRS-1:0] trk_clear;
-  input wire snp_xlt_start;
-  input wire [ID_W-1:0] snp_xlt_start_id;
-  input wire [PD_HOST_W-1:0] snp_xlt_start_host;
-  input wire snp_xlt_done;
-  input wire [ID_W-1:0] snp_xlt_done_id;
-  input wire [PD_HOST_W-1:0] snp_xlt_done_host;
-  input wire snp_xlt_done_hit;
+  input wire [P-1:0] snp_xlt_start;
+  input wire [P*ID_W-1:0] snp_xlt_start_id;
+  input wire [P*PD_HOST_W-1:0] snp_xlt_start_host;
+  input wire [P-1:0] snp_xlt_done;
+  input wire [P*ID_W-1:0] snp_xlt_done_id;
+  input wire [P*PD_HOST_W-1:0] snp_xlt_done_host;
+  input wire [P-1:0] snp_xlt_done_hit;
   input wire [H-1:0] snp_send;
   input wire [H*ID_W-1:0] snp_send_id;
-  input wire [ID_W-1:0] snp_rd_id;
-  output wire [PD_CLINE_W-1:0] trk_rd_line;
-  output wire trk_rd_lane;
+  input wire [P*ID_W-1:0] snp_rd_id;
+  output wire [P*PD_CLINE_W-1:0] trk_rd_line;
+  output wire [P-1:0] trk_rd_lane;
 
   // entries
   reg [E-1:0] alloc_q;
@@ -226,8 +227,14 @@ module pd_sf_trk (
   // entries of a filter sweep still held
   assign trk_sweep_live = |(alloc_q & sweep_q);
 
-  assign trk_rd_line = line_q[snp_rd_id[PD_TRK_ENTRY_W-1:0]];
-  assign trk_rd_lane = lane_q[snp_rd_id[PD_TRK_ENTRY_W-1:0]];
+  // line reads of the translation pipes
+  generate
+    for (g = 0; g < P; g = g + 1) begin : g_rd
+      wire [PD_TRK_ENTRY_W-1:0] rd_entry = snp_rd_id[g*ID_W+:PD_TRK_ENTRY_W];
+      assign trk_rd_line[g*PD_CLINE_W+:PD_CLINE_W] = line_q[rd_entry];
+      assign trk_rd_lane[g] = lane_q[rd_entry];
+    end
+  endgenerate
 
   // tracker compare for the request in f1
   generate
@@ -337,21 +344,34 @@ module pd_sf_trk (
   // pair events
   reg [PAIRS-1:0] ev_start;
   reg [PAIRS-1:0] ev_done;
+  reg [PAIRS-1:0] ev_done_hit;
   reg [PAIRS-1:0] ev_send;
   reg [PAIRS-1:0] ev_ack;
   reg [H-1:0] to_hosts;
 
+  // the pipes start and finish different pairs
   always @(*) begin : pair_events
     integer e;
     integer h;
+    integer q;
     for (h = 0; h < H; h = h + 1) begin
       for (e = 0; e < E; e = e + 1) begin
-        ev_start[h*E+e] = snp_xlt_start && (snp_xlt_start_id == e[ID_W-1:0]) &&
-            (snp_xlt_start_host == h[PD_HOST_W-1:0]);
-        ev_done[h*E+e] = snp_xlt_done && (snp_xlt_done_id == e[ID_W-1:0]) &&
-            (snp_xlt_done_host == h[PD_HOST_W-1:0]);
+        ev_start[h*E+e] = 1'b0;
+        ev_done[h*E+e] = 1'b0;
+        ev_done_hit[h*E+e] = 1'b0;
+        for (q = 0; q < P; q = q + 1) begin
+          if (snp_xlt_start[q] && (snp_xlt_start_id[q*ID_W+:ID_W] == e[ID_W-1:0]) &&
+              (snp_xlt_start_host[q*PD_HOST_W+:PD_HOST_W] == h[PD_HOST_W-1:0])) begin
+            ev_start[h*E+e] = 1'b1;
+          end
+          if (snp_xlt_done[q] && (snp_xlt_done_id[q*ID_W+:ID_W] == e[ID_W-1:0]) &&
+              (snp_xlt_done_host[q*PD_HOST_W+:PD_HOST_W] == h[PD_HOST_W-1:0])) begin
+            ev_done[h*E+e] = 1'b1;
+            ev_done_hit[h*E+e] = snp_xlt_done_hit[q];
+          end
+        end
         ev_send[h*E+e] = snp_send[h] && (snp_send_id[h*ID_W+:ID_W] == e[ID_W-1:0]);
-        ev_ack[h*E+e] = srsp_good[h] && (hin_srsp_id[h*ID_W+:ID_W] == e[ID_W-1:0]);
+        ev_ack[h*E+e]  = srsp_good[h] && (hin_srsp_id[h*ID_W+:ID_W] == e[ID_W-1:0]);
       end
     end
   end
@@ -403,7 +423,7 @@ module pd_sf_trk (
           end else if (trk_clear[h*E+e]) begin
             st_q[h*E+e] <= ST_IDLE;
           end else if ((st_q[h*E+e] == ST_WAIT) && ev_done[h*E+e]) begin
-            st_q[h*E+e] <= snp_xlt_done_hit ? ST_QUEUED : ST_IDLE;
+            st_q[h*E+e] <= ev_done_hit[h*E+e] ? ST_QUEUED : ST_IDLE;
           end else if ((st_q[h*E+e] == ST_QUEUED) && ev_send[h*E+e]) begin
             st_q[h*E+e] <= ST_SENT;
           end else if (ev_ack[h*E+e]) begin

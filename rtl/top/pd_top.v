@@ -263,6 +263,7 @@ module pd_top (
   wire [PD_BLK_W-1:0] rcfg_rev_addr;
   wire [     PD_REV_W-1:0] rcfg_rev_wdata;
   wire [     PD_REV_W-1:0] map_rev_rdata;
+  wire [     PD_REV_W-1:0] map_rev_copy_rdata;
 
   // qos configuration
   wire [          5*8-1:0] csr_qos_weight;
@@ -322,9 +323,9 @@ module pd_top (
   wire [            H-1:0] sf_snp_take;
   wire [            H-1:0] sf_srsp_bad;
   wire [H*PD_SNP_ID_W-1:0] sf_srsp_bad_id;
-  wire                     sf_rev_req;
-  wire [PD_BLK_W-1:0] sf_rev_addr;
-  wire                     map_rev_gnt;
+  wire [PD_SF_XLT_PIPES-1:0] sf_rev_req;
+  wire [PD_SF_XLT_PIPES*PD_BLK_W-1:0] sf_rev_addr;
+  wire [PD_SF_XLT_PIPES-1:0] map_rev_gnt;
   wire                     sf_to_vld;
   wire [            H-1:0] sf_to_hosts;
   wire [              6:0] sf_trk_count;
@@ -381,12 +382,12 @@ module pd_top (
   wire                     bg_fm_event;
 
   // reverse translation for snoops
-  wire                     sf_xlt_vld;
-  wire [PD_HOST_W-1:0] sf_xlt_host;
-  wire [PD_PLINE_W-1:0] sf_xlt_dpa_line;
-  wire                     dec_xlt_vld;
-  wire                     dec_xlt_hit;
-  wire [PD_HLINE_W-1:0] dec_xlt_line;
+  wire [PD_SF_XLT_PIPES-1:0] sf_xlt_vld;
+  wire [PD_SF_XLT_PIPES*PD_HOST_W-1:0] sf_xlt_host;
+  wire [PD_SF_XLT_PIPES*PD_PLINE_W-1:0] sf_xlt_dpa_line;
+  wire [PD_SF_XLT_PIPES-1:0] dec_xlt_vld;
+  wire [PD_SF_XLT_PIPES-1:0] dec_xlt_hit;
+  wire [PD_SF_XLT_PIPES*PD_HLINE_W-1:0] dec_xlt_line;
 
   // filter sweeps and reconfiguration events
   wire                     rcfg_sw_vld;
@@ -418,6 +419,7 @@ module pd_top (
 
   genvar h;
   genvar c;
+  genvar x;
 
   generate
     for (h = 0; h < H; h = h + 1) begin : g_host
@@ -520,17 +522,22 @@ module pd_top (
     end
   endgenerate
 
-  pd_dec_rev u_dec_rev (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .rcfg_dcfg      (rcfg_dcfg),
-      .sf_xlt_vld     (sf_xlt_vld),
-      .sf_xlt_host    (sf_xlt_host),
-      .sf_xlt_dpa_line(sf_xlt_dpa_line),
-      .dec_xlt_vld    (dec_xlt_vld),
-      .dec_xlt_hit    (dec_xlt_hit),
-      .dec_xlt_line   (dec_xlt_line)
-  );
+  // one reverse translation per snoop pipe
+  generate
+    for (x = 0; x < PD_SF_XLT_PIPES; x = x + 1) begin : g_dec_rev
+      pd_dec_rev u_dec_rev (
+          .clk            (clk),
+          .rst_n          (core_rst_n),
+          .rcfg_dcfg      (rcfg_dcfg),
+          .sf_xlt_vld     (sf_xlt_vld[x]),
+          .sf_xlt_host    (sf_xlt_host[x*PD_HOST_W+:PD_HOST_W]),
+          .sf_xlt_dpa_line(sf_xlt_dpa_line[x*PD_PLINE_W+:PD_PLINE_W]),
+          .dec_xlt_vld    (dec_xlt_vld[x]),
+          .dec_xlt_hit    (dec_xlt_hit[x]),
+          .dec_xlt_line   (dec_xlt_line[x*PD_HLINE_W+:PD_HLINE_W])
+      );
+    end
+  endgenerate
 
   // the error log translates on a copy of its own, so snoops never wait for it
   pd_dec_rev u_dec_rev_bg (
@@ -591,6 +598,7 @@ module pd_top (
       .rcfg_rev_addr    (rcfg_rev_addr),
       .rcfg_rev_wdata   (rcfg_rev_wdata),
       .map_rev_rdata    (map_rev_rdata),
+      .map_rev_copy_rdata(map_rev_copy_rdata),
       .sf_rev_req       (sf_rev_req),
       .sf_rev_addr      (sf_rev_addr),
       .map_rev_gnt      (map_rev_gnt),
@@ -775,7 +783,7 @@ module pd_top (
       .sf_rev_req     (sf_rev_req),
       .sf_rev_addr    (sf_rev_addr),
       .map_rev_gnt    (map_rev_gnt),
-      .map_rev_rdata  (map_rev_rdata),
+      .map_rev_rdata  ({map_rev_copy_rdata, map_rev_rdata}),
       .sf_xlt_vld     (sf_xlt_vld),
       .sf_xlt_host    (sf_xlt_host),
       .sf_xlt_dpa_line(sf_xlt_dpa_line),
