@@ -27,8 +27,9 @@ is returned, and map commands and commit are refused with code 1
 (``STATUS.INIT_DONE`` is 0). In the first cycle in which ``STATUS.INIT_DONE``
 reads 1, register commands are accepted and the ``INIT_DONE`` fabric-manager
 interrupt source is raised, so software that wants this interrupt enables it
-before the sweep ends. A port whose ``host_rst_n`` was already high when
-``rst_n`` rose leaves reset at the next rising edge.
+before the sweep ends. For a port whose ``host_rst_n`` was already high when
+``rst_n`` rose, ``host_ready`` rises in the cycle after the first cycle in
+which ``STATUS.INIT_DONE`` reads 1.
 
 While ``rst_n`` is low, and for three cycles after it rises, ``apb_pready`` is
 low and no APB transfer completes. The register file samples a setup phase
@@ -45,9 +46,10 @@ two ready outputs rise with the third rising edge of ``clk`` after ``rst_n``
 rises, the edge from which the register file samples a setup phase, and stay
 high until the next reset.
 
-``host_rst_n[h]`` is the active-low reset of host port ``h``. It is synchronized
-inside the block (asynchronous assertion, synchronous deassertion). It is
-described under Port reset.
+``host_rst_n[h]`` is the active-low reset of host port ``h``. Unlike ``rst_n``
+it is synchronous to ``clk`` and meets the same input delays as the other
+inputs. Its fall takes effect in the cycle in which it is low, and its rise is
+synchronized inside the block. It is described under Port reset.
 
 ``instance_id[1:0]`` is a strap. It is read back in the ``INSTANCE`` register
 and has no other effect.
@@ -83,7 +85,7 @@ no meaning in a cycle in which that valid is low.
    * - ``host_rst_n``
      - in
      - 4
-     - per-port reset, active low
+     - per-port reset, active low, synchronous
    * - ``instance_id``
      - in
      - 2
@@ -411,7 +413,9 @@ Inbound, the block gives the host credits:
    * - request header (``pd_cdt_req``)
      - 32
      - the request leaves the ingress queue, while the tag tracker (256 entries)
-       also has room
+       also has room. The tracker counts a request from its acceptance, so a
+       port holds at most 256 accepted requests, those in the ingress queue
+       included
    * - write data (``pd_cdt_wd``)
      - 128
      - the write's store slot is freed, after its AXI write beat or its error
@@ -480,10 +484,11 @@ Each port holds one pending event per source (request, snoop response, credit
 count) and passes one of them to the log each cycle, taking the three sources in
 turn. Among the sources that hold an event, the port passes the first in the
 order request, snoop response, credit count that follows the source it passed
-last, so a held event waits at most two cycles. In each cycle the log takes the
-events passed by all four ports, in port order from port 0, while it has room. A
-``PERR_LOG`` read that pops the head in the same cycle frees that place for
-them, as a pop does in the error logs. An event is dropped and sets
+last, so a held event waits at most two cycles. After ``rst_n`` the request
+source goes first, and a port reset leaves the turn as it is. In each cycle the
+log takes the events passed by all four ports, in port order from port 0, while
+it has room. A ``PERR_LOG`` read that pops the head in the same cycle frees that
+place for them, as a pop does in the error logs. An event is dropped and sets
 ``PERR_LOG.LOST`` when its source still holds an event that is not passed on in
 the same cycle, or when it finds the log full. A snoop response without a credit
 and an ID error found by the filter in the same cycle of one port keep the
@@ -643,16 +648,20 @@ Back-invalidate and the host rule
 ---------------------------------
 
 The block keeps a snoop filter of 16,384 lines (8,192 per channel, eight ways
-per set) for blocks in the shared state. Each filter line records which hosts
-may hold a copy. Requests to blocks that are not shared do not use the filter.
-In a lane, such a request can wait only behind shared requests that reached the
-lane before it and are still in its eight-entry input queue.
+per set) for blocks in the shared state. A line whose 31-bit channel line
+address (channel address bits [36:6]) is ``L`` goes in set
+``L[9:0] ^ L[19:10] ^ L[29:20] ^ {9'b0, L[30]}`` of its channel. Each filter
+line records which hosts may hold a copy. Requests to blocks that are not
+shared do not use the filter. In a lane, such a request can wait only behind
+shared requests that reached the lane before it and are still in its
+eight-entry input queue.
 
 A read from host ``h`` of a shared line records ``h`` as a holder. When the
 block's forward entries carry owner-may-hold and the line is not yet in the
 filter, the owner is recorded too. A line that enters a full set evicts another
-line of that set, and every host recorded for the evicted line is snooped. The
-read that caused the eviction does not wait for those acknowledgments.
+line of that set, and every host recorded for the evicted line is snooped.
+Which line of the set is evicted is free. The read that caused the eviction
+does not wait for those acknowledgments.
 
 A write or partial write from host ``h`` to a shared line that another host may
 hold goes to memory only after each of those hosts has acknowledged a
@@ -813,11 +822,9 @@ to it is acknowledged by the block and never sent. The host's outstanding counts
 stay exact, and its regulators and deficit restart from their reset values when
 the port leaves reset.
 
-The assertion of ``host_rst_n[h]`` acts at once and does not wait for a clock
-edge, so the first cycle of the reset is the first cycle in which
-``host_rst_n[h]`` is low. In that cycle and in every later cycle of the reset,
-the port outputs below are held at zero, and a request, snoop response or
-credit that the host presents is ignored.
+In the first cycle of the reset and in every later cycle of it, the port
+outputs below are held at zero, and a request, snoop response or credit that
+the host presents is ignored.
 
 .. list-table:: Port outputs while the port is in reset
    :header-rows: 1
@@ -892,10 +899,6 @@ retires in T + 3, and ``host_ready[h]`` is 1 from cycle T + 5.
 
 A global reset (``rst_n``) resets every port; each port leaves reset once the
 initialization sweep has finished and its ``host_rst_n`` is high.
-
-The initialization sweep marks every block dirty, because the memory keeps its
-contents across ``rst_n``. Adding a dirty block as owned sanitizes it before its
-forward entry becomes valid.
 
 Reconfiguration
 ---------------
@@ -1039,9 +1042,10 @@ Dirty add
    An add sharer of the block in the same commit is refused with code 15,
    because the block is not yet owned.
 
-A global reset during any of this work ends it. The initialization sweep marks
-every block dirty, including one that was being sanitized or released, and
-every forward entry invalid.
+A global reset during any of this work ends it. Because the memory keeps its
+contents across ``rst_n``, the initialization sweep writes every reverse entry
+as state dirty with every other field zero, that of a block being sanitized or
+released included, and every forward entry as zero.
 
 .. list-table:: Reverse entry state during the work of a command
    :header-rows: 1
@@ -1474,7 +1478,11 @@ A requester whose regulators conform to one more grant in a cycle but not to
 two, and which could be eligible on both channels, is offered to one channel at
 a time, alternating by cycle. Eligible requesters behind their minimum guarantee
 go first, in round robin. The rest share by deficit-weighted round robin with
-one line as the cost of a grant.
+one line as the cost of a grant. The weights set the shares only while no
+requester is held by its cap or its park quota. With host weights 4:2:1:1, host
+caps of 96, 48, 24 and 24 and host park quotas of 28, 14, 7 and 7 on both
+channels, and the background park quota at 8, the hosts get their weighted
+shares, on shared blocks as well.
 
 A channel makes at most 15 guarantee grants in a row while an eligible
 requester is not behind its guarantee. The next grant then goes to one of the
@@ -1517,22 +1525,26 @@ Caps
 
 Park quotas
    A request holds a reservation in its lane from grant until it is issued to
-   memory. A write to ``QOS_PARK`` that would make the sum of quotas on a lane
-   exceed 64 is refused with ``PSLVERR``. A quota of zero, or one below the
-   requester's count of reservations, stops its grants on that lane in the
-   same way as a cap.
+   memory. A request to a shared block holds it longer, because it can wait
+   in the snoop filter. A write to ``QOS_PARK`` that would make the sum of
+   quotas on a lane exceed 64 is refused with ``PSLVERR``. A quota of zero, or
+   one below the requester's count of reservations, stops its grants on that
+   lane in the same way as a cap.
 
 Load indicator
    ``host_dc_load`` gives the number of thresholds ``QOS_LOAD_THR.T1`` to
    ``T3`` that the host's outstanding count (both channels) reaches, and at
    least 2 while the host has a request held back by a regulator. The value on a
    completion reflects the outstanding count three cycles before the
-   completion leaves the port. A read leaves the count in the cycle its data
-   completion is sent, and a write in the third cycle after the cycle in
-   which its AXI write response is accepted. The reset thresholds of 24, 48 and 72
-   are a quarter, a half and three quarters of the 96 requests that the reset
-   caps allow a host on both channels, so load alone can show every level from
-   0 to 3 at reset settings.
+   completion leaves the port. It counts a request as held back when, in that
+   cycle, one of the host's requests was ready at the head of its buffer for a
+   channel and the host's two regulators did not both conform to a grant. A
+   read leaves the count in the cycle its data completion is sent, and a write
+   in the third cycle after the cycle in which its AXI write response is
+   accepted. The reset thresholds of 24, 48 and 72 are a quarter, a half and
+   three quarters of the 96 requests that the reset caps allow a host on both
+   channels, so load alone can show every level from 0 to 3 at reset
+   settings.
 
 Telemetry
 ---------
@@ -2038,9 +2050,13 @@ against its pool block as left by the earlier commands (15). A release is
 checked against the state of its pool block as left by the earlier commands
 (15). A clear owner-may-hold is checked against its pool block as left by
 the earlier commands (15). Code 7 comes last, against the earlier queued
-commands. As left by a remove sharer the block is unchanged, as left by a
-release it is releasing, and as left by an add owned of a dirty block it is
-sanitizing. A clear owner-may-hold names only its pool block.
+commands. As left by an add sharer the block is shared with that host among
+its sharers, and owner-may-hold is set if the block was owned and unchanged
+otherwise. A remove sharer of that host in the same commit is therefore refused
+with code 7, and a clear owner-may-hold of a block that was owned passes. As
+left by a remove sharer the block is unchanged, as left by a release it is
+releasing, and as left by an add owned of a dirty block it is sanitizing. A
+clear owner-may-hold names only its pool block.
 ``LAST_ERR_INDEX`` gives the decoder number (host times four plus decoder), the
 queue position or the QoS requester of the refusal, and is 0 otherwise. Writes
 refused for an unmapped or read-only address, or for missing strobes, do not
