@@ -686,7 +686,9 @@ Snoops
    the pool line through the block's reverse table (the host block index that
    maps the pool block) and the host's active decoders. A snoop whose line
    the host no longer maps, through either, is acknowledged by the block and
-   not sent. Snoops to one host leave in any order.
+   not sent. Snoops to one host leave in any order. The block translates up
+   to two snoops a cycle for both channels together and sends at most one
+   snoop a cycle on each port, while the port has snoop credits.
 
 Host rule
    A host that receives a snoop for a line acknowledges it at once and drops
