@@ -69,5 +69,14 @@ PD_DETAIL_PLACEMENT_ARGS_pd_qos = -max_displacement {1000 200}
 ifneq ($(PD_DETAIL_PLACEMENT_ARGS_$(DESIGN_NAME)),)
 export DETAIL_PLACEMENT_ARGS = $(PD_DETAIL_PLACEMENT_ARGS_$(DESIGN_NAME))
 endif
-export MACRO_PLACE_HALO = 2 2
+# The eight RAM macros of pd_map stand in one row. With the default halo the
+# channels between them hold no placement site, and a clock buffer that clock
+# tree synthesis puts there cannot be legalized, so that unit spaces its macros
+# twice as far apart as it blocks around them.
+PD_MACRO_PLACE_HALO_pd_map = 4 2
+PD_MACRO_BLOCKAGE_HALO_pd_map = 2
+export MACRO_PLACE_HALO = $(or $(PD_MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
+ifneq ($(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME)),)
+export MACRO_BLOCKAGE_HALO = $(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME))
+endif
 export POST_FINAL_REPORT_TCL = $(PD_SYN_DIR)/corners.tcl
