@@ -43,7 +43,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # below the estimate that repair works from, so hold is repaired with that
 # margin. Clock buffers go at most 30 um apart, or the leaves in the channels
 # between RAM macros end long unbuffered wires and their skew defeats repair.
-export HOLD_SLACK_MARGIN ?= 30
+# The write data of the reverse table copy in pd_map comes from the ports with
+# no register between and came out 35 ps below its estimate, so that unit is
+# repaired with a margin of 50 ps.
+PD_HOLD_SLACK_MARGIN_pd_map = 50
+export HOLD_SLACK_MARGIN ?= $(or $(PD_HOLD_SLACK_MARGIN_$(DESIGN_NAME)),30)
 export CTS_BUF_DISTANCE ?= 30
 
 # A unit may take its own floorplan, keyed by its design name, as
