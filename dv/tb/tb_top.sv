@@ -87,19 +87,24 @@ module tb_top;
       .apb_pslverr     (vif.apb_pslverr)
   );
 
-  // test-only backdoor that marks pool blocks free in the reverse table, because sanitizing a
-  // dirty block takes over two million cycles
+  // test-only backdoor that marks pool blocks free in both copies of the reverse table, because
+  // sanitizing a dirty block takes over two million cycles
 `ifndef PD_GATE
   always @(vif.backdoor_go)
     for (int b = 0; b < 2048; b++)
-      if (vif.backdoor_free[b] === 1'b1) dut.u_map.u_rev_ram.g_flop.mem_q[b][2:0] = 3'd0;
+      if (vif.backdoor_free[b] === 1'b1) begin
+        dut.u_map.u_rev_ram.g_flop.mem_q[b][2:0]  = 3'd0;
+        dut.u_map.u_rev_copy.g_flop.mem_q[b][2:0] = 3'd0;
+      end
 `else
   // In the netlist the table is two macro tiles, and the state field sits in the low bits of the
   // first. The path follows the flow's flattened instance names.
   always @(vif.backdoor_go)
     for (int b = 0; b < 2048; b++)
-      if (vif.backdoor_free[b] === 1'b1)
+      if (vif.backdoor_free[b] === 1'b1) begin
         dut.\u_map.u_rev_ram.g_macro.g_row[0].g_col[0].u_tile .\g_2048x39.u_macro .u_model.mem[b][2:0] = 3'd0;
+        dut.\u_map.u_rev_copy.g_macro.g_row[0].g_col[0].u_tile .\g_2048x39.u_macro .u_model.mem[b][2:0] = 3'd0;
+      end
 `endif
 
   initial begin

@@ -1745,11 +1745,12 @@ module tb_pd_csr;
     end
   end
 
-  // the testbench frees blocks through the reverse table's array, so tests not about
+  // the testbench frees blocks through both arrays of the reverse table, so tests not about
   // sanitizing start from free blocks
   task automatic free_blocks(input int first, input int last);
     for (int b = first; b <= last; b++) begin
-      u_map.u_rev_ram.g_flop.mem_q[b] = '0;
+      u_map.u_rev_ram.g_flop.mem_q[b]  = '0;
+      u_map.u_rev_copy.g_flop.mem_q[b] = '0;
       rev_state[b] = St_Free;
     end
   endtask
