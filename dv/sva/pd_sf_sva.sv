@@ -25,6 +25,9 @@ module pd_sf_trk_sva (
     match0,
     match1,
     trk_queued,
+    snp_xlt_start,
+    snp_xlt_start_id,
+    snp_xlt_start_host,
     snp_xlt_done,
     snp_xlt_done_id,
     snp_xlt_done_host,
@@ -39,6 +42,7 @@ module pd_sf_trk_sva (
   localparam int H = PD_HOSTS;
   localparam int C = PD_CHANS;
   localparam int ID_W = PD_TRK_ID_W;
+  localparam int P = PD_SF_XLT_PIPES;
   localparam int COUNT_W = ID_W + 1;
   localparam int IDLE_MAX = E + 4;
 
@@ -68,9 +72,12 @@ module pd_sf_trk_sva (
   input logic [E-1:0] match0;
   input logic [E-1:0] match1;
   input logic [H*E-1:0] trk_queued;
-  input logic snp_xlt_done;
-  input logic [ID_W-1:0] snp_xlt_done_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_done_host;
+  input logic [P-1:0] snp_xlt_start;
+  input logic [P*ID_W-1:0] snp_xlt_start_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_start_host;
+  input logic [P-1:0] snp_xlt_done;
+  input logic [P*ID_W-1:0] snp_xlt_done_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_done_host;
   input logic [H*E-1:0] xlt_q;
 
   // shadow of held entries and of snoops sent and unanswered
@@ -228,10 +235,37 @@ module pd_sf_trk_sva (
   a_to_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) !sf_to_vld |-> sf_to_hosts == '0);
 
-  // every translation result answers a translation in flight
-  a_xlt_done_started :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_xlt_done |-> xlt_q[snp_xlt_done_host*E+snp_xlt_done_id]);
+  // translation pairs, bit h*E+e as in xlt_q
+  int start_pair[P];
+  int done_pair [P];
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      start_pair[p] = int'(snp_xlt_start_host[p*PD_HOST_W+:PD_HOST_W]) * E +
+          int'(snp_xlt_start_id[p*ID_W+:ID_W]);
+      done_pair[p] = int'(snp_xlt_done_host[p*PD_HOST_W+:PD_HOST_W]) * E +
+          int'(snp_xlt_done_id[p*ID_W+:ID_W]);
+    end
+  end
+
+  // each pipe starts an idle pair and ends one in flight
+  for (genvar p = 0; p < P; p++) begin : g_pipe
+    a_xlt_start_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_xlt_start[p] |-> !xlt_q[start_pair[p]]);
+    a_xlt_done_started :
+    assert property (@(posedge clk) disable iff (!rst_n) snp_xlt_done[p] |-> xlt_q[done_pair[p]]);
+
+    // the pipes of one cycle never share a pair
+    for (genvar q = p + 1; q < P; q++) begin : g_other
+      a_xlt_starts_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          snp_xlt_start[p] && snp_xlt_start[q] |-> start_pair[p] != start_pair[q]);
+      a_xlt_dones_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          snp_xlt_done[p] && snp_xlt_done[q] |-> done_pair[p] != done_pair[q]);
+    end
+  end
 
 endmodule
 
@@ -254,6 +288,7 @@ module pd_sf_snp_sva (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int H = PD_HOSTS;
+  localparam int P = PD_SF_XLT_PIPES;
 
   input logic clk;
   input logic rst_n;
@@ -261,11 +296,11 @@ module pd_sf_snp_sva (
   input logic [H-1:0] hin_port_rst;
   input logic [H-1:0] sf_snp_take;
   input logic [H-1:0] sf_snp_vld;
-  input logic sf_rev_req;
-  input logic [PD_BLK_W-1:0] sf_rev_addr;
-  input logic map_rev_gnt;
-  input logic sf_xlt_vld;
-  input logic dec_xlt_vld;
+  input logic [P-1:0] sf_rev_req;
+  input logic [P*PD_BLK_W-1:0] sf_rev_addr;
+  input logic [P-1:0] map_rev_gnt;
+  input logic [P-1:0] sf_xlt_vld;
+  input logic [P-1:0] dec_xlt_vld;
 
   for (genvar h = 0; h < H; h++) begin : g_host
     a_take_credit :
@@ -278,7 +313,7 @@ module pd_sf_snp_sva (
     assert property (@(posedge clk) disable iff (!rst_n) sf_snp_vld[h] |-> $past(sf_snp_take[h]));
   end
 
-  // the reverse read is held until granted; translations answer in order
+  // each pipe holds its reverse read until granted and gets its answers in order
   logic [2:0] warm_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,49 +321,54 @@ module pd_sf_snp_sva (
     else warm_q <= {warm_q[1:0], 1'b1};
   end
 
-  a_rev_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sf_rev_req && !map_rev_gnt |=> sf_rev_req && $stable(
-      sf_rev_addr
-  ));
-  a_xlt_answer :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm_q[2]) dec_xlt_vld == $past(
-      sf_xlt_vld, 3
-  ));
+  for (genvar p = 0; p < P; p++) begin : g_pipe
+    a_rev_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sf_rev_req[p] && !map_rev_gnt[p] |=> sf_rev_req[p] && $stable(
+        sf_rev_addr[p*PD_BLK_W+:PD_BLK_W]
+    ));
+    a_xlt_answer :
+    assert property (@(posedge clk) disable iff (!rst_n || !warm_q[2]) dec_xlt_vld[p] == $past(
+        sf_xlt_vld[p], 3
+    ));
+  end
 
 endmodule
 
 bind pd_sf_trk pd_sf_trk_sva u_pd_sf_trk_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .lane_q_vld       (lane_q_vld),
-    .lane_alloc_vld   (lane_alloc_vld),
-    .trk_free_ok      (trk_free_ok),
-    .trk_free_id      (trk_free_id),
-    .trk_rel_vld      (trk_rel_vld),
-    .trk_rel_id       (trk_rel_id),
-    .trk_hit          (trk_hit),
-    .trk_hit_id       (trk_hit_id),
-    .hin_port_rst     (hin_port_rst),
-    .hin_srsp_vld     (hin_srsp_vld),
-    .hin_srsp_id      (hin_srsp_id),
-    .sf_srsp_bad      (sf_srsp_bad),
-    .sf_srsp_bad_id   (sf_srsp_bad_id),
-    .sf_to_vld        (sf_to_vld),
-    .sf_to_hosts      (sf_to_hosts),
-    .sf_trk_count     (sf_trk_count),
-    .snp_send         (snp_send),
-    .snp_send_id      (snp_send_id),
-    .alloc_q          (alloc_q),
-    .busy             (busy),
-    .fire             (fire),
-    .match0           (g_lane[0].match),
-    .match1           (g_lane[1].match),
-    .trk_queued       (trk_queued),
-    .snp_xlt_done     (snp_xlt_done),
-    .snp_xlt_done_id  (snp_xlt_done_id),
-    .snp_xlt_done_host(snp_xlt_done_host),
-    .xlt_q            (xlt_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lane_q_vld        (lane_q_vld),
+    .lane_alloc_vld    (lane_alloc_vld),
+    .trk_free_ok       (trk_free_ok),
+    .trk_free_id       (trk_free_id),
+    .trk_rel_vld       (trk_rel_vld),
+    .trk_rel_id        (trk_rel_id),
+    .trk_hit           (trk_hit),
+    .trk_hit_id        (trk_hit_id),
+    .hin_port_rst      (hin_port_rst),
+    .hin_srsp_vld      (hin_srsp_vld),
+    .hin_srsp_id       (hin_srsp_id),
+    .sf_srsp_bad       (sf_srsp_bad),
+    .sf_srsp_bad_id    (sf_srsp_bad_id),
+    .sf_to_vld         (sf_to_vld),
+    .sf_to_hosts       (sf_to_hosts),
+    .sf_trk_count      (sf_trk_count),
+    .snp_send          (snp_send),
+    .snp_send_id       (snp_send_id),
+    .alloc_q           (alloc_q),
+    .busy              (busy),
+    .fire              (fire),
+    .match0            (g_lane[0].match),
+    .match1            (g_lane[1].match),
+    .trk_queued        (trk_queued),
+    .snp_xlt_start     (snp_xlt_start),
+    .snp_xlt_start_id  (snp_xlt_start_id),
+    .snp_xlt_start_host(snp_xlt_start_host),
+    .snp_xlt_done      (snp_xlt_done),
+    .snp_xlt_done_id   (snp_xlt_done_id),
+    .snp_xlt_done_host (snp_xlt_done_host),
+    .xlt_q             (xlt_q)
 );
 
 bind pd_sf_snp pd_sf_snp_sva u_pd_sf_snp_sva (

@@ -12,6 +12,7 @@ module tb_pd_sf;
 
   localparam int LANES = PD_CHANS;
   localparam int HOSTS = PD_HOSTS;
+  localparam int PIPES = PD_SF_XLT_PIPES;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam int SWEEP_CYCLES = 2_100;
   localparam int DRAIN_CYCLES = 20_000;
@@ -120,16 +121,16 @@ module tb_pd_sf;
   logic [HOSTS*PD_SNP_ID_W-1:0] hin_srsp_id;
   logic [            HOSTS-1:0] sf_srsp_bad;
   logic [HOSTS*PD_SNP_ID_W-1:0] sf_srsp_bad_id;
-  logic                         sf_rev_req;
-  logic [         PD_BLK_W-1:0] sf_rev_addr;
-  logic                         map_rev_gnt;
-  logic [         PD_REV_W-1:0] map_rev_rdata;
-  logic                         sf_xlt_vld;
-  logic [        PD_HOST_W-1:0] sf_xlt_host;
-  logic [       PD_PLINE_W-1:0] sf_xlt_dpa_line;
-  logic                         dec_xlt_vld;
-  logic                         dec_xlt_hit;
-  logic [       PD_HLINE_W-1:0] dec_xlt_line;
+  logic [            PIPES-1:0] sf_rev_req;
+  logic [   PIPES*PD_BLK_W-1:0] sf_rev_addr;
+  logic [            PIPES-1:0] map_rev_gnt;
+  logic [   PIPES*PD_REV_W-1:0] map_rev_rdata;
+  logic [            PIPES-1:0] sf_xlt_vld;
+  logic [  PIPES*PD_HOST_W-1:0] sf_xlt_host;
+  logic [ PIPES*PD_PLINE_W-1:0] sf_xlt_dpa_line;
+  logic [            PIPES-1:0] dec_xlt_vld;
+  logic [            PIPES-1:0] dec_xlt_hit;
+  logic [ PIPES*PD_HLINE_W-1:0] dec_xlt_line;
   logic [        PD_GRAN_W-1:0] csr_chan_gran;
   logic [     PD_SF_TICK_W-1:0] csr_sf_tick;
   logic                         sf_to_vld;
@@ -282,10 +283,10 @@ module tb_pd_sf;
   bit [HOSTS-1:0] may_pres[longint];
   longint last_ack[longint];
 
-  // reverse table and translation
-  bit rev_busy;
-  rev_t rev_q[$];
-  xlt_t xlt_q[$];
+  // reverse table and translation, per pipe
+  logic [PIPES-1:0] rev_busy;
+  rev_t rev_q[PIPES][$];
+  xlt_t xlt_q[PIPES][$];
 
   // counts of events the tests must reach
   int n_private_fast;
@@ -306,6 +307,9 @@ module tb_pd_sf;
   int n_snp_held_first;
   int n_crossed;
   int snp_seen[HOSTS];
+  int n_xlt_start[PIPES];
+  int n_xlt_two;
+  bit random_run;
 
   // sweep in progress, as the bench started it
   bit sweep_on;
@@ -978,45 +982,78 @@ module tb_pd_sf;
   // reverse table, translation and time-out
   function automatic void monitor_tables();
     // verilator no_inline_task
-    if (sf_rev_req && map_rev_gnt) begin
-      rev_t item;
-      check(space.shared_block.exists(int'(sf_rev_addr)), $sformatf(
-            "reverse read of pool block %h, not a shared block", sf_rev_addr));
-      item.due   = cycle + 2;
-      item.block = sf_rev_addr;
-      rev_q.push_back(item);
-    end
-    if (sf_xlt_vld) begin
-      xlt_t item;
-      logic [10:0] block = space.hblk(int'(sf_xlt_host), sf_xlt_dpa_line[31:21]);
-      logic [31:0] pool = {block, sf_xlt_dpa_line[20:0]};
-      check(
-          space.shared_block.exists(int'(block)), $sformatf(
-          "translation of host %0d dpa line %h, not in a shared block", sf_xlt_host, sf_xlt_dpa_line
-          ));
-      if (exact && space.shared_block.exists(int'(block))) begin
-        sf_entry entry = model_entry_of(
-            lane_of_pool(pool, space.gran), cline_of_pool(pool, space.gran)
-        );
-        if (entry == null) begin
-          foreach (model.done[i]) begin
-            if (model.done[i].lane == lane_of_pool(
-                    pool, space.gran
-                ) && model.done[i].line == cline_of_pool(
-                    pool, space.gran
-                ) && (model.done[i].resolved > cycle - RELEASE_WINDOW || model.done[i].sweep))
-              entry = model.done[i];
-          end
-        end
-        check(entry != null && entry.mask[sf_xlt_host], $sformatf(
-              "translation of host %0d pool line %h with no invalidation of it", sf_xlt_host, pool
-              ));
+    monitor_starts();
+    for (int p = 0; p < PIPES; p++) begin
+      logic [PD_BLK_W-1:0] rev_addr = sf_rev_addr[p*PD_BLK_W+:PD_BLK_W];
+      int host = int'(sf_xlt_host[p*PD_HOST_W+:PD_HOST_W]);
+      logic [PD_PLINE_W-1:0] dpa = sf_xlt_dpa_line[p*PD_PLINE_W+:PD_PLINE_W];
+      if (sf_rev_req[p] && map_rev_gnt[p]) begin
+        rev_t item;
+        check(space.shared_block.exists(int'(rev_addr)), $sformatf(
+              "pipe %0d: reverse read of pool block %h, not a shared block", p, rev_addr));
+        item.due   = cycle + 2;
+        item.block = rev_addr;
+        rev_q[p].push_back(item);
       end
-      item.due = cycle + 3;
-      item.hit = space.translate(int'(sf_xlt_host), sf_xlt_dpa_line, item.hline);
-      if (!item.hit) n_block_ack_xlt++;
-      xlt_q.push_back(item);
+      if (sf_xlt_vld[p]) begin
+        xlt_t item;
+        logic [10:0] block = space.hblk(host, dpa[31:21]);
+        logic [31:0] pool = {block, dpa[20:0]};
+        check(space.shared_block.exists(int'(block)), $sformatf(
+              "pipe %0d: translation of host %0d dpa line %h, not in a shared block", p, host, dpa
+              ));
+        if (exact && space.shared_block.exists(int'(block))) begin
+          sf_entry entry = model_entry_of(
+              lane_of_pool(pool, space.gran), cline_of_pool(pool, space.gran)
+          );
+          if (entry == null) begin
+            foreach (model.done[i]) begin
+              if (model.done[i].lane == lane_of_pool(
+                      pool, space.gran
+                  ) && model.done[i].line == cline_of_pool(
+                      pool, space.gran
+                  ) && (model.done[i].resolved > cycle - RELEASE_WINDOW || model.done[i].sweep))
+                entry = model.done[i];
+            end
+          end
+          check(entry != null && entry.mask[host], $sformatf(
+                "pipe %0d: translation of host %0d pool line %h with no invalidation of it",
+                p,
+                host,
+                pool
+                ));
+        end
+        item.due = cycle + 3;
+        item.hit = space.translate(host, dpa, item.hline);
+        if (!item.hit) n_block_ack_xlt++;
+        xlt_q[p].push_back(item);
+      end
     end
+  endfunction
+
+  // translation starts, as the pick hands them to the tracker
+  function automatic void monitor_starts();
+    // verilator no_inline_task
+    logic [PIPES-1:0] start = u_dut.u_trk.snp_xlt_start;
+    int pair[PIPES];
+    for (int p = 0; p < PIPES; p++) begin
+      pair[p] = int'(u_dut.u_trk.snp_xlt_start_host[p*PD_HOST_W+:PD_HOST_W]) * PD_TRK_ENTRIES +
+          int'(u_dut.u_trk.snp_xlt_start_id[p*PD_TRK_ID_W+:PD_TRK_ID_W]);
+      if (start[p]) n_xlt_start[p]++;
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      for (int q = p + 1; q < PIPES; q++) begin
+        if (start[p] && start[q])
+          check(pair[p] != pair[q], $sformatf(
+                "pipes %0d and %0d start host %0d entry %0d in the same cycle",
+                p,
+                q,
+                pair[p] / PD_TRK_ENTRIES,
+                pair[p] % PD_TRK_ENTRIES
+                ));
+      end
+    end
+    if (random_run && $countones(start) > 1) n_xlt_two++;
   endfunction
 
   function automatic void monitor_timeouts();
@@ -1469,25 +1506,29 @@ module tb_pd_sf;
     end
   endfunction
 
+  // A pd_rcfg write holds off both pipes and a pd_bg read only pipe 0.
   function automatic void drive_tables();
-    rev_busy = $urandom_range(99) < 30;
-    map_rev_rdata = PD_REV_W'({$urandom, $urandom});
-    while (rev_q.size() != 0 && rev_q[0].due < cycle) void'(rev_q.pop_front());
-    if (rev_q.size() != 0 && rev_q[0].due == cycle)
-      map_rev_rdata = space.rev_entry(rev_q.pop_front().block);
-    dec_xlt_vld  = 1'b0;
-    dec_xlt_hit  = 1'($urandom);
-    dec_xlt_line = PD_HLINE_W'({$urandom, $urandom});
-    while (xlt_q.size() != 0 && xlt_q[0].due < cycle) void'(xlt_q.pop_front());
-    if (xlt_q.size() != 0 && xlt_q[0].due == cycle) begin
-      xlt_t item = xlt_q.pop_front();
-      dec_xlt_vld  = 1'b1;
-      dec_xlt_hit  = item.hit;
-      dec_xlt_line = item.hline;
+    bit rcfg_write = $urandom_range(99) < 10;
+    for (int p = 0; p < PIPES; p++) begin
+      rev_busy[p] = rcfg_write || (p == 0 && $urandom_range(99) < 22);
+      map_rev_rdata[p*PD_REV_W+:PD_REV_W] = PD_REV_W'({$urandom, $urandom});
+      while (rev_q[p].size() != 0 && rev_q[p][0].due < cycle) void'(rev_q[p].pop_front());
+      if (rev_q[p].size() != 0 && rev_q[p][0].due == cycle)
+        map_rev_rdata[p*PD_REV_W+:PD_REV_W] = space.rev_entry(rev_q[p].pop_front().block);
+      dec_xlt_vld[p] = 1'b0;
+      dec_xlt_hit[p] = 1'($urandom);
+      dec_xlt_line[p*PD_HLINE_W+:PD_HLINE_W] = PD_HLINE_W'({$urandom, $urandom});
+      while (xlt_q[p].size() != 0 && xlt_q[p][0].due < cycle) void'(xlt_q[p].pop_front());
+      if (xlt_q[p].size() != 0 && xlt_q[p][0].due == cycle) begin
+        xlt_t item = xlt_q[p].pop_front();
+        dec_xlt_vld[p] = 1'b1;
+        dec_xlt_hit[p] = item.hit;
+        dec_xlt_line[p*PD_HLINE_W+:PD_HLINE_W] = item.hline;
+      end
     end
   endfunction
 
-  assign map_rev_gnt = sf_rev_req && !rev_busy;
+  assign map_rev_gnt = sf_rev_req & ~rev_busy;
 
   // pd_haz stand-in: one candidate a cycle, same-line requests one at a time
   function automatic void drive_haz();
@@ -1606,8 +1647,11 @@ module tb_pd_sf;
     to_cycle = -1;
     to_hosts_seen = '0;
     last_ack.delete();
-    rev_q.delete();
-    xlt_q.delete();
+    for (int p = 0; p < PIPES; p++) begin
+      rev_q[p].delete();
+      xlt_q[p].delete();
+    end
+    random_run = 0;
     for (int c = 0; c < LANES; c++) begin
       hq[c].delete();
       hidx_used[c].delete();
@@ -1648,7 +1692,7 @@ module tb_pd_sf;
     port_rst_n = '1;
     hin_snp_cdt_ok = '0;
     hin_srsp_vld = '0;
-    dec_xlt_vld = 1'b0;
+    dec_xlt_vld = '0;
     space.gran = gran;
     csr_chan_gran = 3'(gran);
     csr_sf_tick = 16'(tick_cycles);
@@ -1811,11 +1855,14 @@ module tb_pd_sf;
     rcfg_sw_block = '0;
     rcfg_sw_host_only = 1'b0;
     rcfg_sw_host = '0;
-    rev_busy = 1'b0;
+    rev_busy = '0;
     map_rev_rdata = '0;
-    dec_xlt_vld = 1'b0;
-    dec_xlt_hit = 1'b0;
+    dec_xlt_vld = '0;
+    dec_xlt_hit = '0;
     dec_xlt_line = '0;
+    n_xlt_start = '{default: 0};
+    n_xlt_two = 0;
+    random_run = 0;
     cycle = 0;
     total_cycles = 0;
     for (int h = 0; h < HOSTS; h++) force_id[h] = -1;
@@ -1856,12 +1903,15 @@ module tb_pd_sf;
     $display("snoops held back by a port reset %0d, in its first cycle %0d", n_snp_held,
              n_snp_held_first);
     $display("late answers taken for the next snoop of their id %0d", n_crossed);
+    $display("translation starts of pipe 0 %0d, of pipe 1 %0d, random cycles with two starts %0d",
+             n_xlt_start[0], n_xlt_start[PIPES-1], n_xlt_two);
     if (only == "")
       check(n_private_fast > 0 && n_shared_fast > 0 && n_evict > 0 && n_bad > 0 && n_timeouts > 0,
             "every event class reached");
     if (only == "")
       check(n_block_ack_xlt > 0 && n_full64 > 0 && n_parked_write > 0, "every event class reached");
     if (only == "") check(n_sweeps >= 10 && n_walk_blocked > 0, "every sweep case reached");
+    if (only == "") check(n_xlt_two > 0, "two translation starts in one cycle reached");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pd_sf unit test failed");
     $finish;

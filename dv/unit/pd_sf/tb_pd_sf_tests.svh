@@ -796,6 +796,7 @@
     phase = $sformatf("exact random %0d", seed);
     process::self().srandom(seed);
     reset_dut($urandom_range(4), 0, 1);
+    random_run = 1;
     set_serial = 1;
     for (int h = 0; h < HOSTS; h++)
       host_mode(h, $urandom_range(90, 30), 1, $urandom_range(40, 2), 0, 0);
@@ -836,6 +837,7 @@
     phase = $sformatf("mixed random %0d", seed);
     process::self().srandom(seed + 7);
     reset_dut($urandom_range(4), $urandom_range(200, 64), 0);
+    random_run = 1;
     mem_stop_pct = 10;
     mem_min = 1;
     mem_max = 80;
@@ -1326,6 +1328,7 @@
     phase = $sformatf("random sweep %0d", seed);
     process::self().srandom(seed + 13);
     reset_dut($urandom_range(4), $urandom_range(200, 64), 0);
+    random_run = 1;
     mem_stop_pct = 10;
     mem_min = 1;
     mem_max = 80;
