@@ -426,10 +426,16 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        their lines), a saturated lane and random traffic over hot, grouped and
        cold lines.
    * - ``pd_sf``
-     - The snoop filter with stand-ins for ``pd_haz``, ``pd_mem``, the reverse
-       table, ``pd_dec_rev`` and four hosts, against its own model of the
-       filter (set hash, pseudo-LRU victims, the decision at ``f2``, the
-       tracker and the walks). Directed cases cover set bypass, a full tracker
+     - The snoop filter with stand-ins for ``pd_haz``, ``pd_mem``, four hosts,
+       and the reverse-table port and ``pd_dec_rev`` of each of the two
+       translation pipes, against its own model of the filter (set hash,
+       pseudo-LRU victims, the decision at ``f2``, the tracker and the walks).
+       The reverse read of pipe 0 is held off in about 30% of cycles, as by
+       ``pd_rcfg`` and ``pd_bg``, and that of pipe 1 in 10%, as by ``pd_rcfg``
+       writes, which hold off both. The model accepts a translation from
+       either pipe. The bench fails if the two pipes start one tracker pair in
+       the same cycle, or if the random runs never start two translations in
+       one cycle. Directed cases cover set bypass, a full tracker
        with writes waiting, a lane 1 write waiting on a tracker that lane 0
        fills, which the releases of lane 0 must wake (``full_other_lane``),
        eviction with every way held, time-out, an eviction crossing a parked
