@@ -33,7 +33,6 @@ module pd_map_sva (
 
   localparam int Lat = 2;
   localparam int Ldw = 70;
-  localparam int RevAddrW = $clog2(PD_BLOCKS);
 
   for (genvar h = 0; h < 4; h++) begin : g_host
 
@@ -124,17 +123,19 @@ module pd_map_sva (
   // copy fails at its next read there.
   logic [PD_REV_W-1:0] shadow_q[PD_BLOCKS];
   logic [PD_BLOCKS-1:0] known_q;
-  logic [RevAddrW-1:0] read_addr[2];
+  int read_row[2];
+  int write_row;
   logic [1:0] read_en;
   logic [1:0] expect_vld_q[Lat];
   logic [PD_REV_W-1:0] expect_q[Lat][2];
 
   always_comb begin
     read_en[0] = rcfg_rev_en ? !rcfg_rev_we : map_rev_gnt[0] || map_rev_bg_gnt;
-    read_addr[0] = RevAddrW'(rcfg_rev_en ? rcfg_rev_addr : map_rev_bg_gnt ? bg_rev_addr :
-                                sf_rev_addr[10:0]);
+    read_row[0] = int'(rcfg_rev_en ? rcfg_rev_addr : map_rev_bg_gnt ? bg_rev_addr :
+                          sf_rev_addr[10:0]) % PD_BLOCKS;
     read_en[1] = map_rev_gnt[1];
-    read_addr[1] = RevAddrW'(sf_rev_addr[21:11]);
+    read_row[1] = int'(sf_rev_addr[21:11]) % PD_BLOCKS;
+    write_row = int'(rcfg_rev_addr) % PD_BLOCKS;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,15 +143,15 @@ module pd_map_sva (
       known_q <= '0;
       for (int i = 0; i < Lat; i++) expect_vld_q[i] <= '0;
     end else begin
-      if (rcfg_rev_en && rcfg_rev_we) known_q[RevAddrW'(rcfg_rev_addr)] <= 1'b1;
-      for (int c = 0; c < 2; c++) expect_vld_q[0][c] <= read_en[c] && known_q[read_addr[c]];
+      if (rcfg_rev_en && rcfg_rev_we) known_q[write_row] <= 1'b1;
+      for (int c = 0; c < 2; c++) expect_vld_q[0][c] <= read_en[c] && known_q[read_row[c]];
       for (int i = 1; i < Lat; i++) expect_vld_q[i] <= expect_vld_q[i-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rcfg_rev_en && rcfg_rev_we) shadow_q[RevAddrW'(rcfg_rev_addr)] <= rcfg_rev_wdata;
-    for (int c = 0; c < 2; c++) expect_q[0][c] <= shadow_q[read_addr[c]];
+    if (rcfg_rev_en && rcfg_rev_we) shadow_q[write_row] <= rcfg_rev_wdata;
+    for (int c = 0; c < 2; c++) expect_q[0][c] <= shadow_q[read_row[c]];
     for (int i = 1; i < Lat; i++) expect_q[i] <= expect_q[i-1];
   end
 
