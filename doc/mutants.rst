@@ -266,7 +266,10 @@ row's old text. Later changes moved many of those lines, and the line column
 was then set again to where each text now stands, taking the nearest line
 where a text occurs more than once. An exact search does not find the
 text of M09, M12 and M17, because Verible aligns their columns with runs of
-blanks, which the runner compares as one. By unit the rows are
+blanks, which the runner compares as one. The translation stages of
+``pd_sf_snp`` are written once in a loop over the two translation pipes, so
+M51, M53 to M56, M94, M95 and M106 fault both pipes at once, while M52 stays
+on the host pick of pipe 0. By unit the rows are
 ``pd_csr`` (20, including ``pd_rcfg``), ``pd_sf`` (20), ``pd_bg`` (17),
 ``pd_tel`` (16), ``pd_hin`` (12), ``pd_rsp`` (6), ``pd_dec`` (4), ``pd_qos``
 (3) and ``pd_haz`` (2). No line of ``pd_mem`` or ``pd_map`` was drawn. Every

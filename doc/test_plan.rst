@@ -467,8 +467,8 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        ``F`` and the 63 entries taken at the set count and tracker size of the
        build, and the two lines that the owner reads into set 0 after the
        walk has read it must not be snooped. On the present tree, in ``make
-       unit-pd_sf`` with seed 1, the sweep ended after 6,179 cycles against
-       a bound of 33,218 (4,181 against 48,374 in ``pd_sf_reduced``), and
+       unit-pd_sf`` with seed 1, the sweep ended after 6,072 cycles against
+       a bound of 33,218 (4,127 against 48,374 in ``pd_sf_reduced``), and
        both benches passed every check. In a scratch build that was not
        kept, with the sweep priority taken out of a copy of the RTL, the
        sweep was still running at the bound.
