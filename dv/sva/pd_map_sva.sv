@@ -29,6 +29,7 @@ module pd_map_sva (
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
   `include "pd_params.vh"
+  `include "pd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int Lat = 2;
@@ -120,7 +121,10 @@ module pd_map_sva (
 
   // Shadow of the pd_rcfg writes. Every read of either copy at a written
   // address returns the last data written, so a write missed by the second
-  // copy fails at its next read there.
+  // copy fails at its next read there. The state field is not compared,
+  // because the top-level testbench marks clean blocks free behind the port.
+  localparam logic [PD_REV_W-1:0] Compared = ~(PD_REV_W'(7) << PD_REV_STATE_LSB);
+
   logic [PD_REV_W-1:0] shadow_q[PD_BLOCKS];
   logic [PD_BLOCKS-1:0] known_q;
   int read_row[2];
@@ -157,11 +161,11 @@ module pd_map_sva (
 
   a_rev_rdata :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expect_vld_q[Lat-1][0] |-> map_rev_rdata == expect_q[Lat-1][0]);
+      expect_vld_q[Lat-1][0] |-> (map_rev_rdata & Compared) == (expect_q[Lat-1][0] & Compared));
 
   a_rev_copy_rdata :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expect_vld_q[Lat-1][1] |-> map_rev_copy_rdata == expect_q[Lat-1][1]);
+      expect_vld_q[Lat-1][1] |-> (map_rev_copy_rdata & Compared) == (expect_q[Lat-1][1] & Compared));
 
   // several forward maps at once are written, never read
   a_fwd_multi_write :
