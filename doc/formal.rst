@@ -521,11 +521,14 @@ Invalidation tracker
    is made only when the compare missed and the lane did not allocate that line
    in the cycle before. A hit on the entry released in the cycle before counts
    as a miss, as in the lane. An eviction or a sweep names a line that no live
-   entry of the lane holds, which is the filter's own rule. Translations start
-   only for a state that needs one and are answered only while in flight, in
-   any order and after any delay. Snoops are sent only for queued states of
-   hosts not in reset. Host responses, port resets and ``csr_sf_tick`` are
-   free.
+   entry of the lane holds, which is the filter's own rule. Each of the two
+   translation pipes starts a translation only for a state that needs one and
+   answers one only while it is in flight, in any order and after any delay,
+   and the two starts of one cycle name different states, as do the two
+   answers. A start and an answer of one state never meet in a cycle, because
+   the answer needs the state in flight and the start needs it not in flight.
+   Snoops are sent only for queued states of hosts not in reset. Host
+   responses, port resets and ``csr_sf_tick`` are free.
 
    An offered entry is never held, the two lanes are never offered the same
    entry, a release names an entry held by its own lane and never the same
@@ -574,9 +577,11 @@ Coherence at the filter
    replaced by inputs that present a candidate one cycle before its issue,
    issue at most three requests after ``sf_stop`` rises, and keep at most one
    request per line between ``pd_haz`` and ``pd_mem`` (the same-line ordering
-   of ``pd_haz``). The snoop path is replaced by inputs that start a
-   translation only for a host and entry that need one, answer only one in
-   translation, and send only a queued snoop of a port not in reset. Host
+   of ``pd_haz``). The snoop path is replaced by the inputs of two
+   translation pipes, each of which starts a translation only for a host and
+   entry that need one and answers only one in translation, and which never
+   start or answer the same host and entry in one cycle, and by inputs that
+   send only a queued snoop of a port not in reset. Host
    responses, ``mem_stop``, the tick, sweeps (one at a time) and the other
    lane's use of the tracker and the walk control are free. The sweep
    priority is connected as in ``pd_sf``: the lane's ``walk_held`` goes to
@@ -703,8 +708,8 @@ Exclusive ownership
    ``pd_rcfg_dmov``) and the epoch counters (``pd_rcfg_epoch``) are replaced
    by stubs with free outputs, so a commit may pass or be refused and a drain
    may end in any cycle. Sweep and sanitize completions, register requests
-   (one at a time) and reverse-table reads of the filter and ``pd_bg`` are
-   free. Each decoder is a 5-stage pipeline that takes a request only while
+   (one at a time) and reverse-table reads of both snoop pipes and ``pd_bg``
+   are free. Each decoder is a 5-stage pipeline that takes a request only while
    its host is not held. After the initialization sweep:
 
    * Two hosts that map one pool block both map it as sharers, with the same
@@ -717,6 +722,8 @@ Exclusive ownership
      its host.
    * From the end of the commit of a release or remove sharer until its work
      is done, no forward entry of a released or removed host names the block.
+   * The second copy of the reverse table, which only the second snoop pipe
+     reads, holds the same entries as the first.
 
    After that work the reverse entry no longer lists the host, so the second
    assertion carries the last one on. The harness reads the tables from the
@@ -770,7 +777,8 @@ Simulation checkers
      - ``a_fv_offer_free``, ``a_fv_offer_apart``, ``a_fv_release_held``,
        ``a_fv_release_apart``, ``a_fv_count``, ``a_fv_hit``, ``a_fv_way_pend``,
        ``a_fv_line_unique``, ``a_fv_retire``, ``a_fv_alloc_offered``,
-       ``a_fv_xlt_start``, ``a_fv_xlt_done``, ``a_fv_send_queued``
+       ``a_fv_xlt_start``, ``a_fv_xlt_done``, ``a_fv_xlt_start_apart``,
+       ``a_fv_xlt_done_apart``, ``a_fv_send_queued``
    * - ``pd_sf_coh_fv_sva``
      - each lane of ``pd_sf``
      - ``a_fv_write_waits``, ``a_fv_keep_recorded``, ``a_fv_pass_not_owed``,
@@ -778,7 +786,7 @@ Simulation checkers
    * - ``pd_sf_coh_env_fv_sva``
      - ``pd_sf``
      - ``a_fv_port_rst_empty``, ``a_fv_send_queued``, ``a_fv_xlt_start``,
-       ``a_fv_xlt_done``
+       ``a_fv_xlt_done``, ``a_fv_xlt_start_apart``, ``a_fv_xlt_done_apart``
    * - ``pd_sf_inv_fv_sva``
      - each lane of ``pd_sf``
      - ``a_fv_inv_inq``, ``a_fv_inv_slot_state``, ``a_fv_inv_fly``,
@@ -790,6 +798,9 @@ Simulation checkers
      - ``pd_rcfg``
      - ``a_fv_fwd_listed``, ``a_fv_one_owner``, ``a_fv_req_listed``,
        ``a_fv_dropped``
+   * - ``pd_map_rev_copy_fv_sva``
+     - ``pd_map``
+     - ``a_fv_rev_read``, ``a_fv_rev_copy_read``
 
 In simulation the FIFO checker follows the next accepted entry each time the
 previous one has left, instead of a random one. The checkers of the first six
@@ -850,7 +861,12 @@ It rebuilds the row of that line's set from the filter RAM writes. The
 ownership checker keeps a copy of both tables from their writes, with the
 number of valid forward entries of each host that name each block, and checks
 the blocks written in the previous cycle, so every change of the tables is
-checked. ``pd_sf_coh_env_fv_sva`` checks what the coherence proof assumes of
+checked. ``pd_map_rev_copy_fv_sva`` checks the two copies of the reverse
+table through their ports, so it does not depend on the inside of the RAM
+wrapper. It keeps the reverse table from the writes of
+``pd_rcfg`` and checks that every read of either copy returns, two cycles
+later, the entry last written, for every entry written since reset.
+``pd_sf_coh_env_fv_sva`` checks what the coherence proof assumes of
 ``pd_sf_snp`` and of port reset. The coherence checkers are bound in the
 top-level build only, because the ``pd_sf`` unit testbench lets a port leave
 reset with requests of that host still in the lanes, which the specification

@@ -29,6 +29,7 @@ module pd_map_own_fv (
   `include "pd_defs.vh"
 
   localparam H = PD_HOSTS;
+  localparam P = PD_SF_XLT_PIPES;
   localparam NDEC = PD_HOSTS * PD_DECS;
   localparam DEC_STAGES = 5;
   localparam LOW_W = PD_BLOCK_OFF_W - PD_LINE_OFF_W - 1;
@@ -50,8 +51,8 @@ module pd_map_own_fv (
   input logic [PD_HOST_W-1:0] csr_tbl_host;
   input logic csr_tbl_sel;
   input logic [2:0] csr_chan_gran;
-  input logic sf_rev_req;
-  input logic [PD_BLK_W-1:0] sf_rev_addr;
+  input logic [P-1:0] sf_rev_req;
+  input logic [P*PD_BLK_W-1:0] sf_rev_addr;
   input logic bg_rev_req;
   input logic [PD_BLK_W-1:0] bg_rev_addr;
   input logic sf_sw_busy;
@@ -103,42 +104,43 @@ module pd_map_own_fv (
   logic rcfg_release_done;
 
   pd_map u_map (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .dec_vld          (dec_vld),
-      .dec_idx          (dec_idx),
-      .dec_op           (dec_op),
-      .dec_slot         (dec_slot),
-      .dec_perr         (dec_perr),
-      .dec_err          (dec_err),
-      .dec_dpa_line     (dec_dpa_line),
-      .rcfg_chan_gran   (rcfg_chan_gran),
-      .rcfg_epoch       (rcfg_epoch),
-      .map_req_vld      (map_req_vld),
-      .map_req_chan     (map_req_chan),
-      .map_req_desc     (map_req_desc),
-      .map_err_vld      (),
-      .map_err_idx      (),
-      .map_err_status   (),
-      .map_slot_free_vld(),
-      .map_slot_free    (),
-      .map_busy         (map_busy),
-      .rcfg_fwd_en      (rcfg_fwd_en),
-      .rcfg_fwd_we      (rcfg_fwd_we),
-      .rcfg_fwd_addr    (rcfg_fwd_addr),
-      .rcfg_fwd_wdata   (rcfg_fwd_wdata),
-      .map_fwd_rdata    (map_fwd_rdata),
-      .rcfg_rev_en      (rcfg_rev_en),
-      .rcfg_rev_we      (rcfg_rev_we),
-      .rcfg_rev_addr    (rcfg_rev_addr),
-      .rcfg_rev_wdata   (rcfg_rev_wdata),
-      .map_rev_rdata    (map_rev_rdata),
-      .sf_rev_req       (sf_rev_req),
-      .sf_rev_addr      (sf_rev_addr),
-      .map_rev_gnt      (),
-      .bg_rev_req       (bg_rev_req),
-      .bg_rev_addr      (bg_rev_addr),
-      .map_rev_bg_gnt   ()
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dec_vld           (dec_vld),
+      .dec_idx           (dec_idx),
+      .dec_op            (dec_op),
+      .dec_slot          (dec_slot),
+      .dec_perr          (dec_perr),
+      .dec_err           (dec_err),
+      .dec_dpa_line      (dec_dpa_line),
+      .rcfg_chan_gran    (rcfg_chan_gran),
+      .rcfg_epoch        (rcfg_epoch),
+      .map_req_vld       (map_req_vld),
+      .map_req_chan      (map_req_chan),
+      .map_req_desc      (map_req_desc),
+      .map_err_vld       (),
+      .map_err_idx       (),
+      .map_err_status    (),
+      .map_slot_free_vld (),
+      .map_slot_free     (),
+      .map_busy          (map_busy),
+      .rcfg_fwd_en       (rcfg_fwd_en),
+      .rcfg_fwd_we       (rcfg_fwd_we),
+      .rcfg_fwd_addr     (rcfg_fwd_addr),
+      .rcfg_fwd_wdata    (rcfg_fwd_wdata),
+      .map_fwd_rdata     (map_fwd_rdata),
+      .rcfg_rev_en       (rcfg_rev_en),
+      .rcfg_rev_we       (rcfg_rev_we),
+      .rcfg_rev_addr     (rcfg_rev_addr),
+      .rcfg_rev_wdata    (rcfg_rev_wdata),
+      .map_rev_rdata     (map_rev_rdata),
+      .map_rev_copy_rdata(),
+      .sf_rev_req        (sf_rev_req),
+      .sf_rev_addr       (sf_rev_addr),
+      .map_rev_gnt       (),
+      .bg_rev_req        (bg_rev_req),
+      .bg_rev_addr       (bg_rev_addr),
+      .map_rev_bg_gnt    ()
   );
 
   pd_rcfg u_rcfg (
@@ -230,6 +232,7 @@ module pd_map_own_fv (
   // tables as held in the RAM wrappers
   logic [PD_FWD_W-1:0] fwd_tbl[H][PD_BLOCKS];
   logic [PD_REV_W-1:0] rev_tbl[PD_BLOCKS];
+  logic [PD_REV_W-1:0] rev_copy_tbl[PD_BLOCKS];
 
   for (genvar h = 0; h < H; h++) begin : g_fwd_view
     for (genvar b = 0; b < PD_BLOCKS; b++) begin : g_entry
@@ -239,6 +242,14 @@ module pd_map_own_fv (
 
   for (genvar b = 0; b < PD_BLOCKS; b++) begin : g_rev_view
     assign rev_tbl[b] = u_map.u_rev_ram.g_flop.mem_q[b];
+    assign rev_copy_tbl[b] = u_map.u_rev_copy.g_flop.mem_q[b];
+  end
+
+  // the copy read by the second snoop pipe equals the first copy once both are initialized
+  always @* begin
+    if (rst_n && rcfg_init_done) begin
+      for (int b = 0; b < PD_BLOCKS; b++) assert (rev_copy_tbl[b] == rev_tbl[b]);
+    end
   end
 
   function automatic logic lists(input logic [PD_REV_W-1:0] rev, input int host);

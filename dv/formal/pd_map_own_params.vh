@@ -107,6 +107,7 @@ localparam PD_SF_PARK_W = 6;
 // invalidation tracker, shared by both lanes; the snoop id is the entry index
 localparam PD_TRK_ENTRIES = 64;
 localparam PD_TRK_ID_W = 6;
+localparam PD_SF_XLT_PIPES = 2;
 localparam PD_SF_TICK_W = 16;
 localparam PD_SF_TO_TICKS = 3;
 // cycles a filter walk step waits for the read port before it takes it

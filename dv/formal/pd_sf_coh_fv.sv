@@ -50,7 +50,9 @@ module pd_sf_coh_fv (
   localparam C = PD_CHANS;
   localparam E = PD_TRK_ENTRIES;
   localparam ID_W = PD_TRK_ID_W;
+  localparam P = PD_SF_XLT_PIPES;
   localparam PAIRS = H * E;
+  localparam PAIR_W = PD_HOST_W + ID_W;
   localparam LINES = 1 << PD_CLINE_W;
   localparam SET_W = PD_SF_SET_W;
   localparam TAG_W = PD_SF_TAG_W;
@@ -92,16 +94,16 @@ module pd_sf_coh_fv (
   input logic [H-1:0] hin_srsp_vld;
   input logic [H*ID_W-1:0] hin_srsp_id;
   input logic [PD_SF_TICK_W-1:0] csr_sf_tick;
-  input logic snp_xlt_start;
-  input logic [ID_W-1:0] snp_xlt_start_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_start_host;
-  input logic snp_xlt_done;
-  input logic [ID_W-1:0] snp_xlt_done_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_done_host;
-  input logic snp_xlt_done_hit;
+  input logic [P-1:0] snp_xlt_start;
+  input logic [P*ID_W-1:0] snp_xlt_start_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_start_host;
+  input logic [P-1:0] snp_xlt_done;
+  input logic [P*ID_W-1:0] snp_xlt_done_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_done_host;
+  input logic [P-1:0] snp_xlt_done_hit;
   input logic [H-1:0] snp_send;
   input logic [H*ID_W-1:0] snp_send_id;
-  input logic [ID_W-1:0] snp_rd_id;
+  input logic [P*ID_W-1:0] snp_rd_id;
 
   // sweeps from pd_rcfg
   input logic rcfg_sw_vld;
@@ -319,6 +321,17 @@ module pd_sf_coh_fv (
     end
   end
 
+  // pairs named by the translation pipes
+  logic [PAIR_W-1:0] start_pair[P];
+  logic [PAIR_W-1:0] done_pair [P];
+
+  always @* begin
+    for (int p = 0; p < P; p++) begin
+      start_pair[p] = {snp_xlt_start_host[p*PD_HOST_W+:PD_HOST_W], snp_xlt_start_id[p*ID_W+:ID_W]};
+      done_pair[p]  = {snp_xlt_done_host[p*PD_HOST_W+:PD_HOST_W], snp_xlt_done_id[p*ID_W+:ID_W]};
+    end
+  end
+
   // environment, as the lane and tracker interfaces allow it
   always @* begin
     if (first_q) assume (!rst_n);
@@ -345,10 +358,16 @@ module pd_sf_coh_fv (
     // the other lane allocates only an entry it is offered
     if (far_alloc_vld) assume (trk_free_ok[1]);
 
-    // snoop path: translation of a pair that needs it, answer of one in translation, send of a
-    // queued one
-    if (snp_xlt_start) assume (trk_need[{snp_xlt_start_host, snp_xlt_start_id}]);
-    if (snp_xlt_done) assume (u_trk.xlt_q[{snp_xlt_done_host, snp_xlt_done_id}]);
+    // snoop path: each pipe translates a pair that needs it and answers one in translation, two
+    // pipes never take one pair in a cycle, and only queued snoops are sent
+    for (int p = 0; p < P; p++) begin
+      if (snp_xlt_start[p]) assume (trk_need[start_pair[p]]);
+      if (snp_xlt_done[p]) assume (u_trk.xlt_q[done_pair[p]]);
+      for (int q = p + 1; q < P; q++) begin
+        if (snp_xlt_start[p] && snp_xlt_start[q]) assume (start_pair[p] != start_pair[q]);
+        if (snp_xlt_done[p] && snp_xlt_done[q]) assume (done_pair[p] != done_pair[q]);
+      end
+    end
     for (int h = 0; h < H; h++) begin
       logic [PD_HOST_W+ID_W-1:0] pair;
       pair = {h[PD_HOST_W-1:0], snp_send_id[h*ID_W+:ID_W]};

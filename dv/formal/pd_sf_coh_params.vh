@@ -97,6 +97,7 @@ localparam PD_SF_PARK_W = 2;
 localparam PD_TRK_ENTRIES = 4;
 localparam PD_TRK_ENTRY_W = 2;
 localparam PD_TRK_ID_W = 2;
+localparam PD_SF_XLT_PIPES = 2;
 localparam PD_SF_TICK_W = 2;
 localparam PD_SF_TO_TICKS = 3;
 // cycles a filter walk step waits for the read port before it takes it

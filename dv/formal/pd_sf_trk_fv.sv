@@ -34,7 +34,9 @@ module pd_sf_trk_fv (
   localparam H = PD_HOSTS;
   localparam C = PD_CHANS;
   localparam ID_W = PD_TRK_ID_W;
+  localparam P = PD_SF_XLT_PIPES;
   localparam PAIRS = H * E;
+  localparam PAIR_W = PD_HOST_W + ID_W;
   localparam CL = PD_CLINE_W;
   localparam AGE_W = 5;
 
@@ -58,16 +60,16 @@ module pd_sf_trk_fv (
   input logic [H-1:0] hin_srsp_vld;
   input logic [H*ID_W-1:0] hin_srsp_id;
   input logic [PD_SF_TICK_W-1:0] csr_sf_tick;
-  input logic snp_xlt_start;
-  input logic [ID_W-1:0] snp_xlt_start_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_start_host;
-  input logic snp_xlt_done;
-  input logic [ID_W-1:0] snp_xlt_done_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_done_host;
-  input logic snp_xlt_done_hit;
+  input logic [P-1:0] snp_xlt_start;
+  input logic [P*ID_W-1:0] snp_xlt_start_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_start_host;
+  input logic [P-1:0] snp_xlt_done;
+  input logic [P*ID_W-1:0] snp_xlt_done_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_done_host;
+  input logic [P-1:0] snp_xlt_done_hit;
   input logic [H-1:0] snp_send;
   input logic [H*ID_W-1:0] snp_send_id;
-  input logic [ID_W-1:0] snp_rd_id;
+  input logic [P*ID_W-1:0] snp_rd_id;
 
   logic [           C-1:0] trk_hit;
   logic [      C*ID_W-1:0] trk_hit_id;
@@ -85,8 +87,8 @@ module pd_sf_trk_fv (
   logic [       PAIRS-1:0] trk_need;
   logic [       PAIRS-1:0] trk_queued;
   logic [       PAIRS-1:0] trk_clear;
-  logic [          CL-1:0] trk_rd_line;
-  logic                    trk_rd_lane;
+  logic [        P*CL-1:0] trk_rd_line;
+  logic [           P-1:0] trk_rd_lane;
 
   pd_sf_trk dut (
       .clk               (clk),
@@ -146,10 +148,16 @@ module pd_sf_trk_fv (
   logic [E-1:0] rel_now;
   logic [PAIRS-1:0] xlt_q;
   logic [E-1:0] xlt_entry;
+  logic [PAIR_W-1:0] start_pair[P];
+  logic [PAIR_W-1:0] done_pair[P];
 
   always @* begin
     rel_now   = '0;
     xlt_entry = '0;
+    for (int p = 0; p < P; p++) begin
+      start_pair[p] = {snp_xlt_start_host[p*PD_HOST_W+:PD_HOST_W], snp_xlt_start_id[p*ID_W+:ID_W]};
+      done_pair[p]  = {snp_xlt_done_host[p*PD_HOST_W+:PD_HOST_W], snp_xlt_done_id[p*ID_W+:ID_W]};
+    end
     for (int c = 0; c < C; c++) begin
       alloc_now[c] = '0;
       if (lane_alloc_vld[c]) alloc_now[c][trk_free_id[c*ID_W+:ID_W]] = 1'b1;
@@ -164,8 +172,10 @@ module pd_sf_trk_fv (
       xlt_q  <= '0;
     end else begin
       held_q <= (held_q & ~rel_now) | alloc_now[0] | alloc_now[1];
-      if (snp_xlt_done) xlt_q[{snp_xlt_done_host, snp_xlt_done_id}] <= 1'b0;
-      if (snp_xlt_start) xlt_q[{snp_xlt_start_host, snp_xlt_start_id}] <= 1'b1;
+      for (int p = 0; p < P; p++) begin
+        if (snp_xlt_done[p]) xlt_q[done_pair[p]] <= 1'b0;
+        if (snp_xlt_start[p]) xlt_q[start_pair[p]] <= 1'b1;
+      end
     end
   end
 
@@ -266,9 +276,10 @@ module pd_sf_trk_fv (
   // for its own line in f2 only when the compare missed, leaving out a hit on
   // the entry released in the cycle before, and the lane did not allocate
   // that line in the cycle before. An eviction or a sweep names a line that
-  // no live entry of the lane holds. The snoop path starts a translation
-  // only for a state that needs one, answers only translations in flight,
-  // and sends only queued snoops.
+  // no live entry of the lane holds. Each translation pipe starts only a
+  // state that needs one and answers only one in flight, the starts of one
+  // cycle name different pairs and so do the answers, and only queued snoops
+  // are sent.
   logic first_q = 1'b1;
   always @(posedge clk) first_q <= 1'b0;
 
@@ -287,8 +298,14 @@ module pd_sf_trk_fv (
           end
         end
       end
-      if (snp_xlt_start) assume (trk_need[{snp_xlt_start_host, snp_xlt_start_id}]);
-      if (snp_xlt_done) assume (xlt_q[{snp_xlt_done_host, snp_xlt_done_id}]);
+      for (int p = 0; p < P; p++) begin
+        if (snp_xlt_start[p]) assume (trk_need[start_pair[p]]);
+        if (snp_xlt_done[p]) assume (xlt_q[done_pair[p]]);
+        for (int q = p + 1; q < P; q++) begin
+          if (snp_xlt_start[p] && snp_xlt_start[q]) assume (start_pair[p] != start_pair[q]);
+          if (snp_xlt_done[p] && snp_xlt_done[q]) assume (done_pair[p] != done_pair[q]);
+        end
+      end
       for (int h = 0; h < H; h++) begin
         if (snp_send[h]) begin
           assume (trk_queued[h*E+snp_send_id[h*ID_W+:ID_W]]);
@@ -411,6 +428,8 @@ module pd_sf_trk_fv (
       cover (((alloc_now[0] | alloc_now[1]) & taken_q) != '0);
       cover (trk_rel_vld == 2'b11);
       cover (sf_to_vld);
+      cover (snp_xlt_start == '1);
+      cover (snp_xlt_done == '1 && snp_xlt_done_hit == '1);
     end
   end
 

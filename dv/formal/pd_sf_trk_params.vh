@@ -1,5 +1,5 @@
 // four entries shared by both lanes, two hosts, four lines and two ways per
-// lane, and a tick of at most three cycles
+// lane, two translation pipes, and a tick of at most three cycles
 localparam PD_HOSTS = 2;
 localparam PD_HOST_W = 1;
 localparam PD_CHANS = 2;
@@ -10,5 +10,6 @@ localparam PD_SF_WAY_W = 1;
 localparam PD_TRK_ENTRIES = 4;
 localparam PD_TRK_ENTRY_W = 2;
 localparam PD_TRK_ID_W = 2;
+localparam PD_SF_XLT_PIPES = 2;
 localparam PD_SF_TICK_W = 2;
 localparam PD_SF_TO_TICKS = 3;

@@ -345,6 +345,7 @@ module pd_sf_coh_env_fv_sva (
   localparam int C = PD_CHANS;
   localparam int E = PD_TRK_ENTRIES;
   localparam int ID_W = PD_TRK_ID_W;
+  localparam int P = PD_SF_XLT_PIPES;
 
   input logic clk;
   input logic rst_n;
@@ -357,12 +358,12 @@ module pd_sf_coh_env_fv_sva (
   input logic [H*E-1:0] trk_queued;
   input logic [H*E-1:0] trk_clear;
   input logic [H*E-1:0] trk_xlt;
-  input logic snp_xlt_start;
-  input logic [ID_W-1:0] snp_xlt_start_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_start_host;
-  input logic snp_xlt_done;
-  input logic [ID_W-1:0] snp_xlt_done_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_done_host;
+  input logic [P-1:0] snp_xlt_start;
+  input logic [P*ID_W-1:0] snp_xlt_start_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_start_host;
+  input logic [P-1:0] snp_xlt_done;
+  input logic [P*ID_W-1:0] snp_xlt_done_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_done_host;
   input logic [H-1:0] snp_send;
   input logic [H*ID_W-1:0] snp_send_id;
 
@@ -403,16 +404,49 @@ module pd_sf_coh_env_fv_sva (
     else $error("pd_sf: snoop %0d to host %0d sent while not queued", send_id, h);
   end
 
-  // translation starts for a pair that needs it and answers a pair in translation
-  a_fv_xlt_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_xlt_start |-> trk_need[32'(snp_xlt_start_host)*E+32'(snp_xlt_start_id)])
-  else $error("pd_sf: translation of an entry that needs none");
+  // each pipe starts a pair that needs it and answers a pair in translation, and two pipes never
+  // take one pair in a cycle
+  int start_pair[P];
+  int done_pair[P];
+  logic starts_apart;
+  logic dones_apart;
 
-  a_fv_xlt_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_xlt_done |-> trk_xlt[32'(snp_xlt_done_host)*E+32'(snp_xlt_done_id)])
-  else $error("pd_sf: translation answer for an entry not in translation");
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      start_pair[p] = int'(snp_xlt_start_host[p*PD_HOST_W+:PD_HOST_W]) * E +
+          int'(snp_xlt_start_id[p*ID_W+:ID_W]);
+      done_pair[p] = int'(snp_xlt_done_host[p*PD_HOST_W+:PD_HOST_W]) * E +
+          int'(snp_xlt_done_id[p*ID_W+:ID_W]);
+    end
+    starts_apart = 1'b1;
+    dones_apart  = 1'b1;
+    for (int p = 0; p < P; p++) begin
+      for (int q = p + 1; q < P; q++) begin
+        if (snp_xlt_start[p] && snp_xlt_start[q] && start_pair[p] == start_pair[q])
+          starts_apart = 1'b0;
+        if (snp_xlt_done[p] && snp_xlt_done[q] && done_pair[p] == done_pair[q]) dones_apart = 1'b0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < P; p++) begin : g_pipe
+    a_fv_xlt_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_xlt_start[p] |-> trk_need[start_pair[p]])
+    else $error("pd_sf: pipe %0d translates an entry that needs none", p);
+
+    a_fv_xlt_done :
+    assert property (@(posedge clk) disable iff (!rst_n) snp_xlt_done[p] |-> trk_xlt[done_pair[p]])
+    else $error("pd_sf: pipe %0d answered an entry not in translation", p);
+  end
+
+  a_fv_xlt_start_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) starts_apart)
+  else $error("pd_sf: two pipes translate one entry and host");
+
+  a_fv_xlt_done_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) dones_apart)
+  else $error("pd_sf: two pipes answered one entry and host");
 
 endmodule
 

@@ -40,6 +40,7 @@ module pd_sf_trk_fv_sva (
   localparam int H = PD_HOSTS;
   localparam int C = PD_CHANS;
   localparam int ID_W = PD_TRK_ID_W;
+  localparam int P = PD_SF_XLT_PIPES;
   localparam int PAIRS = H * E;
   localparam int CL = PD_CLINE_W;
   localparam int SW = PD_SF_SET_W;
@@ -73,12 +74,12 @@ module pd_sf_trk_fv_sva (
   input logic [PAIRS-1:0] trk_queued;
   input logic [PAIRS-1:0] trk_clear;
   input logic [H-1:0] hin_port_rst;
-  input logic snp_xlt_start;
-  input logic [ID_W-1:0] snp_xlt_start_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_start_host;
-  input logic snp_xlt_done;
-  input logic [ID_W-1:0] snp_xlt_done_id;
-  input logic [PD_HOST_W-1:0] snp_xlt_done_host;
+  input logic [P-1:0] snp_xlt_start;
+  input logic [P*ID_W-1:0] snp_xlt_start_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_start_host;
+  input logic [P-1:0] snp_xlt_done;
+  input logic [P*ID_W-1:0] snp_xlt_done_id;
+  input logic [P*PD_HOST_W-1:0] snp_xlt_done_host;
   input logic [H-1:0] snp_send;
   input logic [H*ID_W-1:0] snp_send_id;
 
@@ -94,10 +95,29 @@ module pd_sf_trk_fv_sva (
   logic [PAIRS-1:0] xlt_q;
   logic [E-1:0] xlt_entry;
   logic [E-1:0] live;
+  int start_pair[P];
+  int done_pair[P];
+  logic starts_apart;
+  logic dones_apart;
 
   always_comb begin
     rel_now   = '0;
     xlt_entry = '0;
+    for (int p = 0; p < P; p++) begin
+      start_pair[p] = int'(snp_xlt_start_host[p*PD_HOST_W+:PD_HOST_W]) * E +
+          int'(snp_xlt_start_id[p*ID_W+:ID_W]);
+      done_pair[p] = int'(snp_xlt_done_host[p*PD_HOST_W+:PD_HOST_W]) * E +
+          int'(snp_xlt_done_id[p*ID_W+:ID_W]);
+    end
+    starts_apart = 1'b1;
+    dones_apart  = 1'b1;
+    for (int p = 0; p < P; p++) begin
+      for (int q = p + 1; q < P; q++) begin
+        if (snp_xlt_start[p] && snp_xlt_start[q] && start_pair[p] == start_pair[q])
+          starts_apart = 1'b0;
+        if (snp_xlt_done[p] && snp_xlt_done[q] && done_pair[p] == done_pair[q]) dones_apart = 1'b0;
+      end
+    end
     for (int c = 0; c < C; c++) begin
       alloc_now[c] = '0;
       if (lane_alloc_vld[c]) alloc_now[c][trk_free_id[c*ID_W+:ID_W]] = 1'b1;
@@ -113,11 +133,11 @@ module pd_sf_trk_fv_sva (
       xlt_q  <= '0;
     end else begin
       held_q <= live | alloc_now[0] | alloc_now[1];
-      for (int p = 0; p < PAIRS; p++) begin
-        if (snp_xlt_start && p == int'(snp_xlt_start_host) * E + int'(snp_xlt_start_id))
-          xlt_q[p] <= 1'b1;
-        else if (snp_xlt_done && p == int'(snp_xlt_done_host) * E + int'(snp_xlt_done_id))
-          xlt_q[p] <= 1'b0;
+      for (int p = 0; p < P; p++) begin
+        if (snp_xlt_done[p]) xlt_q[done_pair[p]] <= 1'b0;
+      end
+      for (int p = 0; p < P; p++) begin
+        if (snp_xlt_start[p]) xlt_q[start_pair[p]] <= 1'b1;
       end
     end
   end
@@ -291,15 +311,24 @@ module pd_sf_trk_fv_sva (
   else $error("pd_sf_trk: entries %h held past %0d cycles", overdue, retire_max);
 
   // what the proof assumes of the snoop path
-  a_fv_xlt_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_xlt_start |-> trk_need[32'(snp_xlt_start_host)*E+32'(snp_xlt_start_id)])
-  else $error("pd_sf_trk: translation started for a state that needs none");
+  for (genvar p = 0; p < P; p++) begin : g_pipe
+    a_fv_xlt_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_xlt_start[p] |-> trk_need[start_pair[p]])
+    else $error("pd_sf_trk: pipe %0d started a translation for a state that needs none", p);
 
-  a_fv_xlt_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_xlt_done |-> xlt_q[32'(snp_xlt_done_host)*E+32'(snp_xlt_done_id)])
-  else $error("pd_sf_trk: translation answer without a translation in flight");
+    a_fv_xlt_done :
+    assert property (@(posedge clk) disable iff (!rst_n) snp_xlt_done[p] |-> xlt_q[done_pair[p]])
+    else $error("pd_sf_trk: pipe %0d answered without a translation in flight", p);
+  end
+
+  a_fv_xlt_start_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) starts_apart)
+  else $error("pd_sf_trk: two pipes started one translation");
+
+  a_fv_xlt_done_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) dones_apart)
+  else $error("pd_sf_trk: two pipes answered one translation");
 
   for (genvar h = 0; h < H; h++) begin : g_host
     a_fv_send_queued :
