@@ -69,23 +69,23 @@ given under What the proofs leave out.
      - ``pd_fifo``, 3 entries of 4 bits
      - order and contents of every accepted entry, count, empty and full
      - abc pdr
-     - 1.4
+     - 1.2
    * - ``pd_hin_free_list``
      - ``pd_hin_free_list``, 4 indexes, 3 frees a cycle
      - no index handed out twice, count exact
      - abc pdr
-     - 18.0
+     - 20.5
    * - ``pd_mem_idlist``
      - ``pd_mem_idlist``, 4 IDs
      - no ID issued twice, an ID offered whenever one is free, count of IDs
        in flight exact
      - abc pdr
-     - 3.1
+     - 3.9
    * - ``pd_wds``
      - ``pd_wds``, full size, bank contents left out
      - one read per bank and cycle, a refused channel wins the next cycle
      - smtbmc yices, k-induction depth 4
-     - 1.2
+     - 1.0
    * - ``pd_qos_arb``
      - ``pd_qos_arb``, full size (5 requesters)
      - one grant to an eligible requester, guarantees first with no 16th
@@ -93,39 +93,42 @@ given under What the proofs leave out.
        waits within 6 cycles behind a guarantee and within 5 share grants
        and 80 cycles with credit
      - abc pdr
-     - 38.5
+     - 34.7
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
      - abc pdr
-     - 3.6
+     - 3.7
    * - ``pd_haz``
      - ``pd_haz`` with its table and park buffer, 2 sets of 4 ways, 3-bit
        tags, 2 park slots
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
      - smtbmc bitwuzla, depth 11 (16 in ``make formal-deep``)
-     - 9.0
+     - 7.7
    * - ``pd_sf_trk``
-     - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, tick of 1 to 3 cycles
+     - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, 2 translation pipes,
+       tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
        4 ticks and 5 cycles, and no line held twice in a lane
      - abc pdr, covers smtbmc yices to depth 12
-     - 31.1, covers 7.3
+     - 22.4, covers 9.5
    * - ``pd_sf_coh``
      - ``pd_sf_lane`` with ``pd_sf_trk`` and ``pd_sf_walk``, 2 hosts, 2 sets
-       of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots
+       of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots, 2
+       translation pipes
      - a write waits for the snoops of every other holder, a holder stays
        recorded until it answers, no request passes and no evicted line
        returns while its snoops are owed (unbounded in ``make formal-deep``)
      - abc bmc3, depth 10, covers smtbmc yices to depth 10
-     - 46.2, covers 18.8
+     - 46.5, covers 18.7
    * - ``pd_map_own``
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
-       check only to a listing block, no entry of a released or removed host
+       check only to a listing block, no entry of a released or removed host,
+       both copies of the reverse table equal
      - abc bmc3, depth 40 (61 in ``make formal-deep``)
-     - 49.3
+     - 103.0
 
 The cover tasks check the events below. Each is a cover statement of the
 harness, and the step in parentheses is the cycle, counted from 0 at reset, in
@@ -185,11 +188,15 @@ is reached within the bound of its proof.
        request of host 0 refused on a host block that passed before, after a
        release has finished (60)
 
-The runs below were made on the tree with the sweep priority of ``pd_sf``
-and the guarantee limit of ``pd_qos``, with the coherence harness driving the
-sweep hold from the walk control. All ten proofs of ``make formal`` and their
-cover tasks passed, with one task at a time, in 361 s of processor time
-in all. ``make formal-deep`` ran three tasks at a time and took 184 minutes of
+The ``make formal`` run below was made on the tree with two snoop
+translation pipes and the second copy of the reverse table. All ten proofs
+and their cover tasks passed, with one task at a time, in 420 s of processor
+time in all. The second copy roughly doubles the time of the ``pd_map_own``
+proof (103.0 s against 50.3 s on the tree before it, on the same machine).
+
+The ``make formal-deep`` run below was made on the tree before the second
+pipe, with the sweep priority of ``pd_sf`` and the guarantee limit of
+``pd_qos``. It ran three tasks at a time and took 184 minutes of
 processor time and 150 minutes of wall-clock time. Six of its seven tasks
 passed. The ``cover_end`` task of ``pd_sf_coh`` reached the shared write that
 goes to memory after its snoops (cycle 24) and was then stopped by the
@@ -218,140 +225,140 @@ reached on this tree after two runs.
      - abc pdr
      - unbounded
      - PASS
-     - 3.3
-     - 1.4
+     - 1.2
+     - 1.2
    * - ``pd_fifo``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 1.5
-     - 0.7
+     - 1.1
+     - 0.8
    * - ``pd_haz``
      - ``bmc``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 17.9
-     - 9.0
+     - 7.5
+     - 7.7
    * - ``pd_haz``
      - ``cover``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 12.5
-     - 7.6
+     - 13.1
+     - 9.1
    * - ``pd_haz_tbl``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 8.3
-     - 3.6
+     - 3.8
+     - 3.7
    * - ``pd_haz_tbl``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 2.8
-     - 1.3
+     - 1.2
+     - 1.2
    * - ``pd_hin_free_list``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 38.2
-     - 18.0
+     - 21.4
+     - 20.5
    * - ``pd_hin_free_list``
      - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 1.3
-     - 0.9
+     - 0.8
+     - 0.7
    * - ``pd_map_own``
      - ``bmc``
      - abc bmc3
      - depth 40
      - PASS
-     - 106.2
-     - 49.3
+     - 112.3
+     - 103.0
    * - ``pd_map_own``
      - ``cover``
      - smtbmc yices
      - depth 40
      - PASS
-     - 229.8
-     - 115.6
+     - 138.6
+     - 125.8
    * - ``pd_mem_idlist``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 6.5
-     - 3.1
+     - 4.7
+     - 3.9
    * - ``pd_mem_idlist``
      - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 1.5
-     - 0.8
+     - 1.0
+     - 1.0
    * - ``pd_qos_arb``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 76.7
-     - 38.5
+     - 34.9
+     - 34.7
    * - ``pd_qos_arb``
      - ``cover``
      - smtbmc yices
      - depth 85
      - PASS
-     - 8.0
-     - 5.3
+     - 7.4
+     - 7.7
    * - ``pd_sf_coh``
      - ``bmc``
      - abc bmc3
      - depth 10
      - PASS
-     - 91.6
-     - 46.2
+     - 48.0
+     - 46.5
    * - ``pd_sf_coh``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 37.9
-     - 18.8
+     - 17.5
+     - 18.7
    * - ``pd_sf_trk``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 55.0
-     - 31.1
+     - 22.2
+     - 22.4
    * - ``pd_sf_trk``
      - ``cover``
      - smtbmc yices
      - depth 12
      - PASS
-     - 11.4
-     - 7.3
+     - 9.4
+     - 9.5
    * - ``pd_wds``
      - ``prove``
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 2.3
-     - 1.2
+     - 0.8
+     - 1.0
    * - ``pd_wds``
      - ``cover``
      - smtbmc yices
      - depth 6
      - PASS
-     - 1.5
+     - 0.9
      - 1.0
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
@@ -556,6 +563,10 @@ Invalidation tracker
         - Cycle
       * - an entry taken with snoops to send, by each lane
         - 1
+      * - both pipes start a translation in one cycle
+        - 2
+      * - both pipes answer a translation with a hit in one cycle
+        - 3
       * - both lanes release an entry in one cycle
         - 4
       * - an entry taken again after its release
@@ -800,7 +811,7 @@ Simulation checkers
        ``a_fv_dropped``
    * - ``pd_map_rev_copy_fv_sva``
      - ``pd_map``
-     - ``a_fv_rev_read``, ``a_fv_rev_copy_read``
+     - ``a_fv_rev_copy``
 
 In simulation the FIFO checker follows the next accepted entry each time the
 previous one has left, instead of a random one. The checkers of the first six
@@ -861,11 +872,16 @@ It rebuilds the row of that line's set from the filter RAM writes. The
 ownership checker keeps a copy of both tables from their writes, with the
 number of valid forward entries of each host that name each block, and checks
 the blocks written in the previous cycle, so every change of the tables is
-checked. ``pd_map_rev_copy_fv_sva`` checks the two copies of the reverse
-table through their ports, so it does not depend on the inside of the RAM
-wrapper. It keeps the reverse table from the writes of
-``pd_rcfg`` and checks that every read of either copy returns, two cycles
-later, the entry last written, for every entry written since reset.
+checked. ``pd_map_rev_copy_fv_sva`` compares, at every read of the second
+snoop pipe, the entry of the copy with the entry of the first copy at that
+address, for every entry written since reset. It reads both entries from the
+RAM wrappers rather than keeping its own table from the writes, because the
+top-level testbench marks pool blocks free through a backdoor into the RAM.
+Two planted faults were run in the top-level build, each in ``sf_random``
+(seed 45) and ``sf_timeout`` (seed 40). A second pipe that may start the pair
+that the first starts in the same cycle makes ``a_fv_xlt_start_apart``
+fail, and a copy written with a wrong bit makes ``a_fv_rev_copy`` fail. The
+same copy fault fails the ``pd_map_own`` proof.
 ``pd_sf_coh_env_fv_sva`` checks what the coherence proof assumes of
 ``pd_sf_snp`` and of port reset. The coherence checkers are bound in the
 top-level build only, because the ``pd_sf`` unit testbench lets a port leave

@@ -240,21 +240,17 @@ module pd_map_own_fv_sva (
 
 endmodule
 
-// both copies of the reverse table return the entry last written, so the copy read by the second
-// snoop pipe equals the first wherever it is read
+// entries that snoop pipe 1 reads from the reverse table copy equal those of the first copy
 module pd_map_rev_copy_fv_sva (
     clk,
     rst_n,
     rcfg_rev_en,
     rcfg_rev_we,
     rcfg_rev_addr,
-    rcfg_rev_wdata,
-    map_rev_rdata,
-    map_rev_copy_rdata,
     sf_rev_addr,
     map_rev_gnt,
-    bg_rev_addr,
-    map_rev_bg_gnt
+    rev_entry,
+    copy_entry
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
@@ -262,24 +258,18 @@ module pd_map_rev_copy_fv_sva (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int P = PD_SF_XLT_PIPES;
-  localparam int LAT = 2;
 
   input logic clk;
   input logic rst_n;
   input logic rcfg_rev_en;
   input logic rcfg_rev_we;
   input logic [PD_BLK_W-1:0] rcfg_rev_addr;
-  input logic [PD_REV_W-1:0] rcfg_rev_wdata;
-  input logic [PD_REV_W-1:0] map_rev_rdata;
-  input logic [PD_REV_W-1:0] map_rev_copy_rdata;
   input logic [P*PD_BLK_W-1:0] sf_rev_addr;
   input logic [P-1:0] map_rev_gnt;
-  input logic [PD_BLK_W-1:0] bg_rev_addr;
-  input logic map_rev_bg_gnt;
+  input logic [PD_REV_W-1:0] rev_entry;
+  input logic [PD_REV_W-1:0] copy_entry;
 
-  // entries as written, and those written since reset; the initialization after reset writes
-  // every entry
-  logic [PD_REV_W-1:0] rev_q[PD_BLOCKS];
+  // entries written since reset; the initialization after reset writes every entry
   logic [PD_BLOCKS-1:0] written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,79 +277,27 @@ module pd_map_rev_copy_fv_sva (
     else if (rcfg_rev_en && rcfg_rev_we) written_q[rcfg_rev_addr] <= 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (rcfg_rev_en && rcfg_rev_we) rev_q[rcfg_rev_addr] <= rcfg_rev_wdata;
-  end
-
-  // reads of each copy and the entry they must return
-  logic first_rd;
-  logic [PD_BLK_W-1:0] first_addr;
-  wire copy_rd = map_rev_gnt[1];
   wire [PD_BLK_W-1:0] copy_addr = sf_rev_addr[PD_BLK_W+:PD_BLK_W];
 
-  always_comb begin
-    first_rd   = 1'b1;
-    first_addr = sf_rev_addr[0+:PD_BLK_W];
-    if (rcfg_rev_en) begin
-      first_rd   = !rcfg_rev_we;
-      first_addr = rcfg_rev_addr;
-    end else if (map_rev_bg_gnt) begin
-      first_addr = bg_rev_addr;
-    end else if (!map_rev_gnt[0]) begin
-      first_rd = 1'b0;
-    end
-  end
-
-  logic [LAT-1:0] first_chk_q;
-  logic [LAT-1:0] copy_chk_q;
-  logic [PD_REV_W-1:0] first_exp_q[LAT];
-  logic [PD_REV_W-1:0] copy_exp_q[LAT];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_chk_q <= '0;
-      copy_chk_q  <= '0;
-    end else begin
-      first_chk_q <= {first_chk_q[LAT-2:0], first_rd && written_q[first_addr]};
-      copy_chk_q  <= {copy_chk_q[LAT-2:0], copy_rd && written_q[copy_addr]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    first_exp_q[0] <= rev_q[first_addr];
-    copy_exp_q[0]  <= rev_q[copy_addr];
-    for (int i = 1; i < LAT; i++) begin
-      first_exp_q[i] <= first_exp_q[i-1];
-      copy_exp_q[i]  <= copy_exp_q[i-1];
-    end
-  end
-
-  a_fv_rev_read :
+  a_fv_rev_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_chk_q[LAT-1] |-> map_rev_rdata == first_exp_q[LAT-1])
-  else $error("pd_map: reverse table read %h, written %h", map_rev_rdata, first_exp_q[LAT-1]);
-
-  a_fv_rev_copy_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      copy_chk_q[LAT-1] |-> map_rev_copy_rdata == copy_exp_q[LAT-1])
-  else
-    $error("pd_map: reverse table copy read %h, written %h", map_rev_copy_rdata, copy_exp_q[LAT-1]);
+      map_rev_gnt[1] && written_q[copy_addr] |-> copy_entry == rev_entry)
+  else $error("pd_map: copy entry %0d is %h, first copy %h", copy_addr, copy_entry, rev_entry);
 
 endmodule
 
+// The entries come from the RAM wrappers by the address of the pipe 1 read, because a test
+// backdoor may change the tables without a write through the ports.
 bind pd_map pd_map_rev_copy_fv_sva u_pd_map_rev_copy_fv_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .rcfg_rev_en       (rcfg_rev_en),
-    .rcfg_rev_we       (rcfg_rev_we),
-    .rcfg_rev_addr     (rcfg_rev_addr),
-    .rcfg_rev_wdata    (rcfg_rev_wdata),
-    .map_rev_rdata     (map_rev_rdata),
-    .map_rev_copy_rdata(map_rev_copy_rdata),
-    .sf_rev_addr       (sf_rev_addr),
-    .map_rev_gnt       (map_rev_gnt),
-    .bg_rev_addr       (bg_rev_addr),
-    .map_rev_bg_gnt    (map_rev_bg_gnt)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rcfg_rev_en  (rcfg_rev_en),
+    .rcfg_rev_we  (rcfg_rev_we),
+    .rcfg_rev_addr(rcfg_rev_addr),
+    .sf_rev_addr  (sf_rev_addr),
+    .map_rev_gnt  (map_rev_gnt),
+    .rev_entry    (u_rev_ram.g_flop.mem_q[sf_rev_addr[PD_BLK_W+:PD_BLK_W]]),
+    .copy_entry   (u_rev_copy.g_flop.mem_q[sf_rev_addr[PD_BLK_W+:PD_BLK_W]])
 );
 
 bind pd_rcfg pd_map_own_fv_sva u_pd_map_own_fv_sva (
