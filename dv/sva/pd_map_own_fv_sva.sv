@@ -240,6 +240,66 @@ module pd_map_own_fv_sva (
 
 endmodule
 
+// entries that snoop pipe 1 reads from the reverse table copy equal those of the first copy
+module pd_map_rev_copy_fv_sva (
+    clk,
+    rst_n,
+    rcfg_rev_en,
+    rcfg_rev_we,
+    rcfg_rev_addr,
+    sf_rev_addr,
+    map_rev_gnt,
+    rev_entry,
+    copy_entry
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes hold every unit's constants
+  `include "pd_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int P = PD_SF_XLT_PIPES;
+
+  input logic clk;
+  input logic rst_n;
+  input logic rcfg_rev_en;
+  input logic rcfg_rev_we;
+  input logic [PD_BLK_W-1:0] rcfg_rev_addr;
+  input logic [P*PD_BLK_W-1:0] sf_rev_addr;
+  input logic [P-1:0] map_rev_gnt;
+  input logic [PD_REV_W-1:0] rev_entry;
+  input logic [PD_REV_W-1:0] copy_entry;
+
+  // entries written since reset; the initialization after reset writes every entry
+  logic [PD_BLOCKS-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) written_q <= '0;
+    else if (rcfg_rev_en && rcfg_rev_we) written_q[rcfg_rev_addr] <= 1'b1;
+  end
+
+  wire [PD_BLK_W-1:0] copy_addr = sf_rev_addr[PD_BLK_W+:PD_BLK_W];
+
+  a_fv_rev_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_rev_gnt[1] && written_q[copy_addr] |-> copy_entry == rev_entry)
+  else $error("pd_map: copy entry %0d is %h, first copy %h", copy_addr, copy_entry, rev_entry);
+
+endmodule
+
+// The entries come from the RAM wrappers by the address of the pipe 1 read, because a test
+// backdoor may change the tables without a write through the ports.
+bind pd_map pd_map_rev_copy_fv_sva u_pd_map_rev_copy_fv_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rcfg_rev_en  (rcfg_rev_en),
+    .rcfg_rev_we  (rcfg_rev_we),
+    .rcfg_rev_addr(rcfg_rev_addr),
+    .sf_rev_addr  (sf_rev_addr),
+    .map_rev_gnt  (map_rev_gnt),
+    .rev_entry    (u_rev_ram.g_flop.mem_q[sf_rev_addr[PD_BLK_W+:PD_BLK_W]]),
+    .copy_entry   (u_rev_copy.g_flop.mem_q[sf_rev_addr[PD_BLK_W+:PD_BLK_W]])
+);
+
 bind pd_rcfg pd_map_own_fv_sva u_pd_map_own_fv_sva (
     .clk             (clk),
     .rst_n           (rst_n),
