@@ -168,6 +168,8 @@ module tb_pd_csr;
   logic                sf_rev_req;
   logic [        10:0] sf_rev_addr;
   logic                map_rev_gnt;
+  // snoop pipe 1 reads the table copy, which this bench leaves idle
+  logic                copy_gnt;
   logic                sf_to_vld;
   logic [         3:0] sf_to_hosts;
   logic [         6:0] sf_trk_count;
@@ -398,9 +400,10 @@ module tb_pd_csr;
       .rcfg_rev_addr    (rcfg_rev_addr),
       .rcfg_rev_wdata   (rcfg_rev_wdata),
       .map_rev_rdata    (map_rev_rdata),
-      .sf_rev_req       (sf_rev_req),
-      .sf_rev_addr      (sf_rev_addr),
-      .map_rev_gnt      (map_rev_gnt),
+      .map_rev_copy_rdata(),
+      .sf_rev_req       ({1'b0, sf_rev_req}),
+      .sf_rev_addr      ({11'd0, sf_rev_addr}),
+      .map_rev_gnt      ({copy_gnt, map_rev_gnt}),
       .bg_rev_req       (1'b0),
       .bg_rev_addr      (11'd0),
       .map_rev_bg_gnt   ()
