@@ -14,7 +14,7 @@ Paide-PMC coverage.
 
 The test step of the test command, ``make coverage``, runs the 17 unit
 testbenches of ``dv/unit`` (``dv/tests/known_units.txt`` lists none) and the
-115 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
+116 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
 come from the most recent ``.ci/run`` unless a row names another run. That
 run had the RTL, tests and proofs of this tree, with the guarantee limit of
 ``pd_qos_arb`` and the ``sweep_starved`` case, and passed every bench and
@@ -610,6 +610,10 @@ of each run is ``$(BUILD)/top/NAME-SEED.log`` and the verdicts are in
    * - ``+flood_to_end``, ``+flood_cycles=N``
      - keep the flood of ``bg_reset_release`` and ``bg_reset_dirty_add`` to
        the end, or set its span (200,000 cycles unless given)
+   * - ``+lines=N``, ``+clean_add``
+     - lines of each host in ``sf_shared_flood`` (2^18 unless given), and
+       a free block in place of its dirty add, which saves the 2.1 million
+       cycles of the sanitize
    * - ``+no_zero_mask``
      - keeps the generated partial-write masks nonzero, which only serves to
        tell failures apart
@@ -1535,6 +1539,20 @@ are in the README, Measured results, with the run they come from.
        half of each host's traffic on four shared blocks, 10,000 cycles after
        3,000 of warmup
      - none
+   * - ``sf_shared_flood``
+     - 113
+     - Lines a cycle over both channels, as a fraction of two, with every
+       host backlogged at 2:1 reads to full writes on random lines of its own
+       quarter of one shared block (2^18 lines each), 10,000 cycles after
+       3,000 of warmup. The warmup starts once the hosts have read 32,768
+       lines, twice the filter, because an empty filter evicts nothing. The block is added dirty to host 0 and then shared
+       with the other three, and owner-may-hold is cleared. ``CTRL.CHAN_GRAN``
+       is drawn from the seed, every QoS register keeps its reset value, and
+       each host answers a snoop in the cycle after it arrives. Nearly every
+       read misses the filter and evicts a line recorded for one host. The
+       snoops a cycle over the four ports, the cycles with snoops on two or
+       more ports and the mean of ``SF_STATUS`` are printed without a target.
+     - at least 0.92
    * - ``san_share``
      - 62
      - Rate of zero writes while every host floods, over the programmed

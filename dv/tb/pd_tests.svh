@@ -81,6 +81,7 @@ class pd_tests;
       "sf_selfcheck": t_sf_selfcheck();
       "sf_random": t_sf_random();
       "perf_shared_mix": t_perf_shared_mix();
+      "sf_shared_flood": t_sf_shared_flood();
       "san_rst": t_san_rst();
       "release_inflight": t_release_inflight();
       "release_snoop": t_release_snoop();

@@ -792,3 +792,120 @@ task t_perf_shared_mix();
   drain();
   sf_quiet_check();
 endtask
+
+localparam int FILTER_LINES = CHANS * SF_SETS * SF_WAYS;
+
+// tracker entries in use, read over APB while tracker_watch is set
+bit tracker_watch;
+bit tracker_reading;
+longint tracker_sum;
+int tracker_reads;
+
+task watch_tracker();
+  tracker_sum = 0;
+  tracker_reads = 0;
+  while (tracker_watch) begin
+    bit [31:0] d;
+    rd(R_SF_STATUS, d);
+    tracker_sum += longint'(d[6:0]);
+    tracker_reads++;
+  end
+  tracker_reading = 0;
+endtask
+
+// Every host floods its own lines of one shared block, so nearly every read evicts a line recorded
+// for one host. Owner-may-hold is cleared, because with it every line would also be recorded for the
+// owner, and port 0 alone, at one snoop a cycle, would limit the evicting reads.
+task t_sf_shared_flood();
+  int lines = 1 << 18;
+  bit [2:0] gran = 3'(rng.below(5));
+  bit [10:0] pb;
+  longint s[5];
+  longint tot = 0;
+  longint snoops = 0;
+  int multi = 0;
+  real tput;
+  void'($value$plusargs("lines=%d", lines));
+  keep_clean = 0;
+  start();
+  for (int h = 0; h < HOSTS; h++) set_dec(h, 0, std_dec(h));
+  if (gran != 0) begin
+    wr(R_CTRL, {29'h0, gran});
+    env.ref_model.chan_gran = gran;
+  end
+  $display("CTRL.CHAN_GRAN %0d, %0d lines a host", gran, lines);
+  qos_reset_check();
+
+  // a dirty block added for host 0, or a free one with +clean_add
+  pb = alloc_pool();
+  if ($test$plusargs("clean_add")) begin
+    backdoor_free(2048'(1) << pb);
+    map_cmd(map_word(0, sh_hblk(0, 0), pb));
+    commit();
+  end else begin
+    wr(R_FM_IRQ_ENABLE, 32'h1 << FM_DIRTY_ADD_DONE);
+    map_cmd(map_word(0, sh_hblk(0, 0), pb));
+    commit(0);
+    check_rev_state(pb, BLK_SANITIZING);
+    wait_rcfg_done();
+    rb_done(FM_DIRTY_ADD_DONE, "dirty add");
+    check_irq(FM_DIRTY_ADD_DONE);
+  end
+
+  // hosts 1 to 3 as sharers in one commit
+  wr(R_FM_IRQ_ENABLE, 32'h1 << FM_SHARE_DONE);
+  for (int h = 1; h < HOSTS; h++) map_cmd(map_word(h, sh_hblk(h, 0), pb, MAP_ADD_SHARER));
+  commit();
+  rb_done(FM_SHARE_DONE, "add sharer");
+  check_irq(FM_SHARE_DONE);
+  clear_omh(pb);
+  check_tables(pb);
+
+  // host h on its own quarter of the block, answering snoops in the next cycle
+  for (int h = 0; h < HOSTS; h++) begin
+    env.gen[h].clear();
+    env.gen[h].add_region(0, {sh_hblk(h, 0), 27'(h << 25)}, longint'(lines), 1);
+    snoop_delay(h, 0, 0);
+    flood(h);
+  end
+
+  // The filter starts empty and evicts nothing until its sets are full, so the warmup starts once
+  // the hosts have read twice as many lines as it holds.
+  begin
+    longint reads = env.n_sh_rd_checked;
+    int n = 0;
+    while (env.n_sh_rd_checked - reads < 2 * FILTER_LINES && n < 200000) begin
+      cycles(100);
+      n += 100;
+    end
+    pd_log::check(n < 200000, $sformatf("%0d shared reads in 200,000 cycles of flood", env.n_sh_rd_checked - reads));
+    $display("[%0d] warmup starts after %0d cycles of flood", env.now, n);
+  end
+  cycles(3000);
+
+  // lines and snoops over 10,000 cycles, tracker occupancy read alongside
+  s = env.lines_by_host;
+  tracker_watch = 1;
+  tracker_reading = 1;
+  fork
+    watch_tracker();
+  join_none
+  for (int i = 0; i < 10000; i++) begin
+    int n;
+    cycles(1);
+    n = $countones(vif.host_snp_vld);
+    snoops += n;
+    if (n >= 2) multi++;
+  end
+  tracker_watch = 0;
+  while (tracker_reading) cycles(1);
+  for (int i = 0; i < 5; i++) tot += env.lines_by_host[i] - s[i];
+  tput = real'(tot) / (2.0 * 10000.0);
+  $display("FIGURE shared_flood_snoops %0.4f a cycle, %0d cycles with snoops on two or more ports",
+           real'(snoops) / 10000.0, multi);
+  $display("FIGURE shared_flood_tracker %0.1f entries in use on average over %0d reads",
+           real'(tracker_sum) / real'(tracker_reads), tracker_reads);
+  perf("shared_flood_throughput_2to1", tput, 0.92, tput >= 0.92);
+  drain();
+  sf_quiet_check();
+endtask
