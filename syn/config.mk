@@ -43,7 +43,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # below the estimate that repair works from, so hold is repaired with that
 # margin. Clock buffers go at most 30 um apart, or the leaves in the channels
 # between RAM macros end long unbuffered wires and their skew defeats repair.
-export HOLD_SLACK_MARGIN ?= 30
+# The write data of the reverse table copy in pd_map comes from the ports with
+# no register between and came out 35 ps below its estimate, so that unit is
+# repaired with a margin of 50 ps.
+PD_HOLD_SLACK_MARGIN_pd_map = 50
+export HOLD_SLACK_MARGIN ?= $(or $(PD_HOLD_SLACK_MARGIN_$(DESIGN_NAME)),30)
 export CTS_BUF_DISTANCE ?= 30
 
 # A unit may take its own floorplan, keyed by its design name, as
@@ -69,5 +73,14 @@ PD_DETAIL_PLACEMENT_ARGS_pd_qos = -max_displacement {1000 200}
 ifneq ($(PD_DETAIL_PLACEMENT_ARGS_$(DESIGN_NAME)),)
 export DETAIL_PLACEMENT_ARGS = $(PD_DETAIL_PLACEMENT_ARGS_$(DESIGN_NAME))
 endif
-export MACRO_PLACE_HALO = 2 2
+# The eight RAM macros of pd_map stand in one row. With the default halo the
+# channels between them hold no placement site, and a clock buffer that clock
+# tree synthesis puts there cannot be legalized, so that unit spaces its macros
+# twice as far apart as it blocks around them.
+PD_MACRO_PLACE_HALO_pd_map = 4 2
+PD_MACRO_BLOCKAGE_HALO_pd_map = 2
+export MACRO_PLACE_HALO = $(or $(PD_MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
+ifneq ($(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME)),)
+export MACRO_BLOCKAGE_HALO = $(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME))
+endif
 export POST_FINAL_REPORT_TCL = $(PD_SYN_DIR)/corners.tcl
