@@ -421,6 +421,57 @@ reached on this tree after two runs.
      - 5,388
      - 3,587
 
+Four tasks of ``make formal-deep`` were run again on the two-pipe tree, one
+or two at a time, each by the same ``sby`` call and with the same limits as
+in the target. The proof of ``pd_sf_coh`` by k-induction, the bounded
+``pd_map_own`` proof to 61 cycles and the deep ``cover`` of ``pd_sf_coh``
+(all its covers at cycle 24) passed. The deep ``cover`` of ``pd_map_own``
+reached the forward entries (32), the request of host 0 (39) and the release
+pending after its commit (48), and its solver was then ended by a SIGTERM at
+1,718 s of processor time while it searched step 57, with layout runs
+holding 22 of the 23 GB of the machine. The two covers of cycle 60 were
+therefore not reached in that run, and ``cover_end`` of ``pd_sf_coh`` was
+not run again.
+
+.. list-table:: Deep tasks run again on the two-pipe tree
+   :header-rows: 1
+
+   * - Proof
+     - Task
+     - Engine
+     - Bound
+     - Result
+     - Wall-clock (s)
+     - Processor (s)
+   * - ``pd_map_own``
+     - ``bmc``
+     - abc bmc3
+     - depth 61
+     - PASS
+     - 1,805
+     - 1,791
+   * - ``pd_map_own``
+     - ``cover``
+     - smtbmc yices
+     - depth 61
+     - ERROR
+     - 1,718
+     - 1,718
+   * - ``pd_sf_coh``
+     - ``prove``
+     - smtbmc boolector
+     - k-induction 2
+     - PASS
+     - 1,080
+     - 1,069
+   * - ``pd_sf_coh``
+     - ``cover``
+     - smtbmc yices
+     - depth 28
+     - PASS
+     - 1,636
+     - 1,638
+
 Properties
 ----------
 
