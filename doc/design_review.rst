@@ -807,3 +807,38 @@ literal port widths, and documents that kept the record of earlier trees.
        (figures in the README). The eviction cover of ``make formal-deep``
        was not reached within its limit in two runs, and ``make synth`` has
        not run on that tree, both listed in the README known issues
+
+Throughput of the snoop path
+----------------------------
+
+A measurement of random traffic on a shared block found that the snoop path,
+not the lanes, set the pool's rate once most reads evict a filter line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V21
+     - Four hosts flood their own random lines of one shared block at 2:1
+       reads to full writes, so nearly every read misses the filter and
+       evicts a line recorded for one host. The translation pick took one
+       host of one tracker entry a cycle for both lanes, the 64 entries
+       filled behind it, and evicting reads parked on a full tracker. The
+       pool delivered 0.880 to 0.917 of two lines a cycle on four seeds,
+       and 0.51 with reads alone, against the throughput target of 0.92.
+     - high
+     - Two translation pipes, each with its own tracker line read, reverse
+       table port and ``pd_dec_rev``. Pipe 1 reads a copy of the reverse
+       table in ``pd_map`` that every ``pd_rcfg`` write updates with the
+       first. Up to two snoops are translated a cycle (Back-invalidate and
+       the host rule, in the specification).
+     - ``sf_shared_flood`` (seed 113 in the test command, figure in the
+       README), ``unit-pd_sf`` and ``unit-pd_sf_reduced`` with a count of
+       cycles with two translation starts, the per-pipe assertions of the
+       ``pd_sf`` and ``pd_map`` checkers, and ``make formal`` with both
+       pipes' starts and dones in the tracker and coherence proofs

@@ -97,7 +97,7 @@ module pd_sf_snp (
   genvar p;
 
   // channel bit inserted above the interleave granule
-  function [PD_PLINE_W-1:0] pool_line;
+  function automatic [PD_PLINE_W-1:0] pool_line;
     input [PD_CLINE_W-1:0] cline;
     input chan;
     input [CHAN_GRAN_W-1:0] gran;
