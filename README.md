@@ -68,7 +68,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | top-level tests at the reduced layout sizes (outside CI) | `make test-reduced` | 88 tests pass, and the two known entries (`rcfg_random` seeds 57 and 58) fail | every listed test passes |
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 874 of 875 lines, 1,266 of 1,269 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
-| deeper proofs (outside CI) | `make formal-deep` | six of seven tasks pass. The coherence proof, with the sweep hold driven by the walk control, closes by k-induction (depth 2), and its covers reach a shared write leaving for memory after its snoops (cycle 24). The order proof to depth 16 reaches a queued request rechecked after a way frees, and the ownership proof to depth 61 reaches requests of two hosts passing the map check and one refused after a release. The cover of an evicted line installed again after its snoops was not reached within 3,600 s of processor time in two runs, so the run fails. | all pass, every cover reached |
+| deeper proofs (outside CI) | `make formal-deep` | Four of the seven tasks were run again on this tree, one at a time with the target's 3,600 s limit. The coherence proof closes by k-induction (depth 2), the ownership proof passes to depth 61, and the coherence covers reach a shared write leaving for memory after its snoops (cycle 24). The ownership cover reached its covers at cycles 32, 39 and 48 and was then stopped at 1,718 s by a signal from outside the task while layout runs held the machine's memory, so its two cycle-60 covers are not confirmed on this tree. The order proof and the eviction cover were not run again. On the previous tree the order proof passed to depth 16 and the eviction cover was not reached within 3,600 s in two runs. | all pass, every cover reached |
 | planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 46 s and 185 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
 | layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | ten of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 10.0 ps of hold), five of them at the reduced sizes of `PD_REDUCED`. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` and the whole of `pd_qos` have no layout. `pd_rsp` has none either | every unit passes |
@@ -85,7 +85,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | `pd_qos` has no layout of the whole unit. It is placed at 60% utilization (75,064 instances, 104.1 ps of setup slack estimated after placement), and its detailed routing has not been run. Of its parts, `pd_qos_grant` (7,140 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Detailed routing of the whole unit at 40% outgrew the machine's 23 GB twice. A part laid out alone is timed only against the port delays of the SDC, so the paths that cross parts in one cycle are timed only by a synthesis of the whole design. |
 | `make synth` has not been run on this tree. | A release-size synthesis needs more memory than the machine had free beside the layout runs, and about 70 minutes. |
 | The gate-level checks (`make gate-reset`, `make gate-sim`) have not been run on a netlist of this tree. | The netlist takes over 20 minutes to synthesize and the checks up to 7 GB each, which did not fit beside the layout runs. They passed on the netlist of an earlier tree, before the changes to `pd_rsp` and `pd_qos` (Physical implementation). |
-| In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
+| In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs of the previous tree and was not run on this one, and the ownership cover was stopped before its cycle-60 covers on this tree. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
 | At the reduced layout sizes (`make test-reduced`) the throughput and share targets are not met (0.8655 and a window deviation of about 0.97), and the tests that need them are left out of that list. `rcfg_random` seeds 57 and 58 fail there and are listed as known. | A reduced port keeps at most 64 requests in flight, and the reduced sizes serve layout only. At the reduced size those two seeds draw an add sharer that the specification gives no completion bound for, and the test fails on any command it cannot check. |
@@ -94,7 +94,8 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
 | `.ci/run` has not been timed on two cores on this tree. | A clean clone of this tree passed it on four cores shared with layout and test runs (see Running), and the eight-core time is that of the CI run of this tree. |
-| Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
+| While a shared block's owner-may-hold is set, random traffic on the block reaches about 0.75 of two lines a cycle, and `sf_shared_flood` measures with it cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
+| Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. No test runs the QoS settings under which Arbitration and quality of service says that weights of 4:2:1:1 give their shares. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
