@@ -94,7 +94,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
 | `.ci/run` has not been timed on two cores on this tree. | A clean clone of this tree passed it on four cores shared with layout and test runs (see Running), and the eight-core time is that of the CI run of this tree. |
-| While a shared block's owner-may-hold is set, random traffic on the block reaches about 0.75 of two lines a cycle, and `sf_shared_flood` measures with it cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
+| While a shared block's owner-may-hold is set, random traffic on the block is bounded near 0.75 of two lines a cycle (worked out from the snoop rate, not measured), and `sf_shared_flood` measures with the flag cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
 | Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. No test runs the QoS settings under which Arbitration and quality of service says that weights of 4:2:1:1 give their shares. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
