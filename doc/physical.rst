@@ -219,10 +219,10 @@ they reach a defined value at the first clock edge.
      - 4
      - fakeram7_2048x39
      - 1 x 1
-   * - reverse ownership table (``pd_map``)
+   * - reverse ownership table and its copy (``pd_map``)
      - ``pd_ram_1p``
      - 2,048 x 53
-     - 1
+     - 2
      - fakeram7_2048x39
      - 1 x 2
 
@@ -262,9 +262,11 @@ than 4,096 bits that is not a macro.
 
 The figures below are from ``make synth`` on the tree just before the table
 address widths of the reduced units were added. That change keeps every
-table address at its full width at release size, so the release-size logic
-is the same as that of the present tree. Yosys took 64 minutes and peaked at
-2.8 GB on a shared machine, and the whole target took 71 minutes.
+table address at its full width at release size. The present tree adds the
+second snoop translation pipe, with a second copy of the reverse table (two
+more macros) and a third ``pd_dec_rev``, and ``make synth`` has not been run
+on it. Yosys took 64 minutes and peaked at 2.8 GB on a shared machine, and
+the whole target took 71 minutes.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
