@@ -835,12 +835,12 @@ routing.
      - passes (``make pnr-pd_tel``)
    * - ``pd_sf``
      - reduced (``PD_TRK_ENTRIES`` 8, ``PD_SF_SETS`` 256)
-     - 50,920
+     - 55,370
      - 20
      - 0
-     - 65.7
-     - 24.0
-     - 818.9
+     - 141.6
+     - 39.4
+     - 815.3
      - 27.6
      - passes (``make pnr-pd_sf``)
    * - ``pd_qos``
@@ -888,11 +888,23 @@ routing.
      - 23.6
      - passes (``make pnr-pd_mem``)
 
-``pd_mem`` and ``pd_sf`` were laid out from the RTL of this tree on four
-cores in 61 and 63 minutes. Detailed routing of ``pd_mem`` took 40 minutes at
-a peak of 17.8 GB, with 12,290 violations after the first pass and none after
-the fifth. The steps before detailed routing took about 16 minutes and less
-than 2 GB for either unit.
+``pd_mem`` was laid out from the RTL of this tree on four cores in 61
+minutes. Detailed routing took 40 minutes at a peak of 17.8 GB, with 12,290
+violations after the first pass and none after the fifth. The steps before
+detailed routing took about 16 minutes and less than 2 GB.
+
+``pd_sf`` was laid out with its two snoop translation pipes, from the RTL
+before the pool-line function of ``pd_sf_snp`` was declared automatic. That
+keyword only keeps the function's two calls from sharing static storage in
+elaboration, and a Yosys equivalence check of the two versions of
+``pd_sf_snp`` (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` after
+``proc``, ``flatten`` and ``memory_map``) proved them equal at the reduced
+size. The steps up to global routing took 56 minutes on three shared cores
+(``PNR_TARGET=grt``), and the rest 84 minutes on six, resumed from the
+globally routed design. Detailed routing took 77 minutes at a peak of
+20.3 GB, with 12,913 violations after the first pass, 1,730, 999, 22 and 2
+after the next four and none after the sixth. The unit grew from 50,920 to
+55,370 cells.
 
 The ten passing units have no router DRC violation and no negative slack at
 either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
