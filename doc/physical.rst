@@ -784,14 +784,14 @@ routing.
      - passes (``make pnr-pd_csr``)
    * - ``pd_map``
      - release
-     - 9,636
-     - 6
+     - 19,028
+     - 8
      - 0
-     - 892.4
-     - 54.5
-     - 1,025.5
-     - 10.0
-     - passes (``make pnr-pd_map``)
+     - 928.6
+     - 21.4
+     - 1,039.7
+     - -5.1
+     - fails hold at BC (``make pnr-pd_map``, see below)
    * - ``pd_rcfg``
      - reduced (``PD_BLOCKS`` 512)
      - 44,564
@@ -906,7 +906,7 @@ globally routed design. Detailed routing took 77 minutes at a peak of
 after the next four and none after the sixth. The unit grew from 50,920 to
 55,370 cells.
 
-The ten passing units have no router DRC violation and no negative slack at
+The nine passing units have no router DRC violation and no negative slack at
 either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
 (``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
@@ -1002,10 +1002,30 @@ fifth.
 registered APB request through the cap-sum check of ``pd_csr_qos`` to
 ``apb_pslverr``, which carries the 375 ps input and output delays, so a
 change to the QoS refusal logic needs a new layout. ``pd_map`` needed four
-detailed-routing passes and 11.9 GB for fewer than 10,000 cells, because the
-core is sized from the area of its six ``fakeram7_2048x39`` macros at 40%
-utilization, and the router's time and memory follow the area of the die
-more than its cells. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
+detailed-routing passes and 11.9 GB for fewer than 10,000 cells before the
+reverse table copy, because the core is sized from the area of its
+``fakeram7_2048x39`` macros at 40% utilization, and the router's time and
+memory follow the area of the die more than its cells.
+
+With the reverse table copy ``pd_map`` has eight macros, which the macro
+placer sets in one row along the bottom of a 263.7 um die. In the first run
+they stood 4 um apart with a 2 um blockage around each, so the channels held
+no placement site, and two clock buffers that clock tree synthesis put in one
+of them could not be legalized (DPL-0036). The unit now places its macros
+with a 4 um halo and blocks 2 um around them (``PD_MACRO_PLACE_HALO_pd_map``,
+``PD_MACRO_BLOCKAGE_HALO_pd_map``). The second run finished in 60 minutes on
+four cores, with every net routed, no router DRC violation and 19,028 cells,
+and missed hold at BC by 5.1 ps on the write-data pins of the copy's first
+macro. Those pins are reached from ``rcfg_rev_wdata`` (40 ps minimum input
+delay) through an input buffer alone, and their hold slack after routing
+came out about 35 ps below the estimate that repair had worked to, more than
+the 30 ps margin. The unit is now repaired with a margin of 50 ps
+(``PD_HOLD_SLACK_MARGIN_pd_map``). A third run with that margin, resumed from
+the placed design of the second, whose floorplan and placement do not depend
+on the margin, was in detailed routing when these figures were written, so
+the table gives the second run and the unit is listed as a miss in the
+README. The first copy's write pins, reached the same way, met hold in that
+run. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
 
 ``pd_haz`` was laid out at release size from the RTL of this tree on four
 cores shared with other builds, in 229 minutes. Two earlier runs had been
