@@ -27,7 +27,7 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Atomic commit of shadow decoders and up to eight map commands: add owned (sanitizing a dirty block), add sharer, remove sharer, release, clear owner-may-hold | `unit-pd_csr`, `csr`, `sf_omh`, `release_*`, `unshare_*`, `dirty_reuse`, `rcfg_random`, `port_reset_commit`, `rst_commit` | release and dirty add at reset QoS settings in 0.2109 and 0.2112 of their bound (`bg_reset_*`, `make test-top`) |
 | Request buffers, peak and sustained cell-rate regulators, guarantees with at most 15 guarantee grants in a row per channel, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `qos_oversub`, `qos_oversub_san`, `qos_guar_below`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
 | Per-line ordering across hosts, scrub and sanitize, with park and re-injection | `unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_*`, `pd_haz_tbl` and `pd_haz` proofs | 0.9986 of the other hosts' throughput beside two hammering hosts (`hammer`, `make test-top`) |
-| Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, two snoop translations a cycle, snoop credits, time-out, sweeps with priority on the tracker once held up | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`, `make test-top`) |
+| Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, two snoop translations a cycle, snoop credits, time-out, sweeps with priority on the tracker once held up | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`), and 0.9984 of two lines a cycle on random lines of one shared block (`sf_shared_flood`, `make test-top`) |
 | Block sanitize at a programmed share | `unit-pd_bg`, `dirty_reuse`, `san_rst`, `san_share`, `san_err_clear` | 1.0000 of the programmed share (`san_share`, `make test-top`) |
 | Patrol scrub with write-back of corrected lines | `unit-pd_bg`, `scrub_*`, `throughput_scrub`, `share_scrub`, `latency_scrub`, `p99_scrub` | the four host targets met with scrub running (`make test-top`) |
 | Error logs per host and for the fabric manager, reported to every holder of the block | `unit-pd_bg_log`, `err_*`, `rcfg_random_err`, `mem_proto` | none |
@@ -46,7 +46,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | figure | measured by | measured | target |
 |---|---|---|---|
 | throughput, all hosts backlogged, 2:1 reads to writes, random lines of private blocks | `perf_throughput` | 0.9980 of two lines a cycle | at least 0.92 |
-| the same on random lines of one shared block, with nearly every read evicting a filter line | `sf_shared_flood` | @FLOOD@ of two lines a cycle | at least 0.92 |
+| the same on random lines of one shared block, with nearly every read evicting a filter line | `sf_shared_flood` | 0.9984 of two lines a cycle | at least 0.92 |
 | worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.0193 | at most 0.03 |
 | share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.2504 | at least 0.25 |
 | idle device-added read latency, worst of 200, private and shared block | `perf_latency` | 22 and 24 cycles | at most 24 |
