@@ -66,7 +66,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | releases with snoops open, beside a port reset and after random reconfiguration, run on to `RELEASE_DONE`, over their bounds (outside CI) | `make test-release-done` | 0.1990, 0.2063, and 0.1970, 0.2088 and 0.1859 (`rcfg_random` seeds 57 to 59) | at most 1 |
 | worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (outside CI) | `make share-long` | 0.0193 and 0.0148, 0.2503 and 0.2503 | 0.03, 0.25 |
 | top-level tests at the reduced layout sizes (outside CI) | `make test-reduced` | 88 tests pass, and the two known entries (`rcfg_random` seeds 57 and 58) fail | every listed test passes |
-| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 874 of 875 lines, 1,266 of 1,269 branches, every point hit | 90%, every point |
+| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 879 of 880 lines, 1,278 of 1,281 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
 | deeper proofs (outside CI) | `make formal-deep` | Four of the seven tasks were run again on this tree, one at a time with the target's 3,600 s limit. The coherence proof closes by k-induction (depth 2), the ownership proof passes to depth 61, and the coherence covers reach a shared write leaving for memory after its snoops (cycle 24). The ownership cover reached its covers at cycles 32, 39 and 48 and was then stopped at 1,718 s by a signal from outside the task while layout runs held the machine's memory, so its two cycle-60 covers are not confirmed on this tree. The order proof and the eviction cover were not run again. On the previous tree the order proof passed to depth 16 and the eviction cover was not reached within 3,600 s in two runs. | all pass, every cover reached |
 | planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 46 s and 185 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
@@ -94,7 +94,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| `.ci/run` has not been timed on two cores on this tree. | A clean clone of this tree passed it on four cores shared with layout and test runs (see Running), and the eight-core time is that of the CI run of this tree. |
+| `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 2,449 s against the 30-minute aim. | A clean clone of this tree passed it on eight cores shared with a layout run of three router threads (see Running). |
 | While a shared block's owner-may-hold is set, random traffic on the block is bounded near 0.75 of two lines a cycle (worked out from the snoop rate, not measured), and `sf_shared_flood` measures with the flag cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
 | Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. No test runs the QoS settings under which Arbitration and quality of service says that weights of 4:2:1:1 give their shares. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
@@ -127,4 +127,4 @@ make lint coverage elab formal
 | `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`, and the parts of `pd_qos` as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
-The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("132 passed, 0 failed") in 4,229 s on four cores (`taskset`) shared with a layout run, a long proof and test runs.
+The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("133 passed, 0 failed") in 2,449 s on eight cores shared with a layout run of three router threads.
