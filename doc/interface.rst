@@ -1508,6 +1508,24 @@ Regulators
    dropped. Both channels may
    grant one requester in the same cycle, and each grant advances its TATs.
 
+Shares
+   Every requester has a deficit, in lines, shared by both channels, and
+   holds credit while its deficit is above zero. Every grant takes one line
+   off its requester's deficit, whatever its class. A deficit round starts in
+   a cycle in which a requester is eligible on a channel and no eligible
+   requester holds credit. At the round start every deficit above zero is
+   dropped to zero and every deficit then gets its requester's
+   ``QOS_WEIGHT``, and the grants of that cycle already see the new deficits.
+   Among the eligible requesters that are not behind their guarantee, a
+   channel grants those holding credit first, then those that can borrow from
+   the next round (their deficit plus their weight is above zero), then any
+   other, each class in round robin after the requester that the channel last
+   granted outside the guarantee class. A deficit never falls below
+   ``-(QOS_WEIGHT + 1)``, so every grant taken from the next round is
+   charged to it. Only a grant made while no eligible requester on its
+   channel can borrow is dropped at that floor. A port reset sets its host's
+   deficit to zero.
+
 Guarantee
    A requester with a nonzero ``QOS_GUAR_INT`` is behind its guarantee while its
    guarantee meter is at or below zero. The meter's slack ``D`` counts down one

@@ -1338,10 +1338,14 @@ pd_qos
    arbiter counts its guarantee grants in a row in four bits that saturate at
    the limit of 15. At the limit, while an eligible requester is not behind,
    the turn goes to the requesters that are not behind in the order of the
-   share class, and any grant outside the guarantee class clears the count. A new
-   deficit round starts only when no eligible requester holds credit; an
-   ineligible requester's unspent credit is dropped at the round start, and
-   debt is floored at minus four lines. A requester that may take only one more
+   share class, and any grant outside the guarantee class clears the count.
+   The deficit counters give each arbiter two vectors, the requesters holding
+   credit and those that can borrow from the next round. Both are computed
+   from the counters and the weights alone, for the present round and for a
+   round starting in this cycle, and the round start only selects between
+   them, so the grants of a round-start cycle see the new round's credit. The
+   next deficit of each requester is likewise chosen from six precomputed
+   values by the round start and the grant count. A requester that may take only one more
    grant and waits on both lanes is offered to one lane at a time, alternating.
 
 pd_haz
