@@ -349,16 +349,67 @@ module pd_qos_dwrr_sva #(
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic [REQS*10-1:0] deficit
+    input logic [REQS*10-1:0] deficit,
+    input logic [ REQS*8-1:0] weight,
+    input logic [   REQS-1:0] elig_any,
+    input logic [ REQS*2-1:0] gnt_cnt,
+    input logic [   REQS-1:0] restart,
+    input logic [   REQS-1:0] credit,
+    input logic [   REQS-1:0] borrow
 );
+
+  // deficits now and after a round start
+  int              deficit_v[REQS];
+  int              weight_v [REQS];
+  int              renewed_v[REQS];
+  int              base_v   [REQS];
+  logic [REQS-1:0] holds;
+  logic            round;
+
+  always_comb begin
+    for (int r = 0; r < REQS; r++) begin
+      deficit_v[r] = int'($signed(deficit[r*10+:10]));
+      weight_v[r]  = int'(weight[r*8+:8]);
+      renewed_v[r] = (deficit_v[r] < 0 ? deficit_v[r] : 0) + weight_v[r];
+      holds[r]     = deficit_v[r] > 0;
+    end
+    round = elig_any != '0 && (elig_any & holds) == '0;
+    for (int r = 0; r < REQS; r++) base_v[r] = round ? renewed_v[r] : deficit_v[r];
+  end
+
+  // A requester that may borrow pays for every grant, so the floor never cuts its
+  // charge. Its next deficit is its base less its grants.
+  logic [REQS-1:0] charged_q;
+  int              owed_q    [REQS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) charged_q <= '0;
+    else charged_q <= borrow & ~restart;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < REQS; r++) owed_q[r] <= base_v[r] - int'(gnt_cnt[r*2+:2]);
+  end
 
   for (genvar r = 0; r < REQS; r++) begin : g_req
     a_deficit_range :
-    assert property (@(posedge clk) disable iff (!rst_n) $signed(
-        deficit[r*10+:10]
-    ) >= -4 && $signed(
-        deficit[r*10+:10]
-    ) <= 255);
+    assert property (@(posedge clk) disable iff (!rst_n) deficit_v[r] >= -256 && deficit_v[r] <= 255);
+
+    a_deficit_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) weight[r*8+:8] == $past(
+        weight[r*8+:8]
+    ) |-> deficit_v[r] >= -(weight_v[r] + 1));
+
+    a_credit_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit[r] == (round ? renewed_v[r] > 0 : holds[r]));
+
+    a_borrow_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        borrow[r] == (round ? renewed_v[r] + weight_v[r] > 0 : renewed_v[r] > 0));
+
+    a_borrow_charged :
+    assert property (@(posedge clk) disable iff (!rst_n) charged_q[r] |-> deficit_v[r] == owed_q[r]);
   end
 
 endmodule
@@ -370,6 +421,8 @@ module pd_qos_arb_sva #(
     input logic            rst_n,
     input logic [REQS-1:0] elig,
     input logic [REQS-1:0] behind,
+    input logic [REQS-1:0] credit,
+    input logic [REQS-1:0] borrow,
     input logic [REQS-1:0] gnt
 );
 
@@ -399,6 +452,14 @@ module pd_qos_arb_sva #(
 
   a_guarantee_limit :
   assert property (@(posedge clk) disable iff (!rst_n) at_limit |-> (gnt & ~behind) != '0);
+
+  // outside the guarantee class, borrowers come next after credit holders
+  wire [REQS-1:0] open_req = elig & ~behind;
+
+  a_borrow_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gnt & ~behind) != '0 && (open_req & credit) == '0 && (open_req & borrow) != '0 |->
+      (gnt & borrow) != '0);
 
 endmodule
 
@@ -508,9 +569,15 @@ bind pd_qos_guar pd_qos_guar_sva u_guar_sva (
 bind pd_qos_dwrr pd_qos_dwrr_sva #(
     .REQS(REQS)
 ) u_dwrr_sva (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .deficit({deficit_q[4], deficit_q[3], deficit_q[2], deficit_q[1], deficit_q[0]})
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .deficit ({deficit_q[4], deficit_q[3], deficit_q[2], deficit_q[1], deficit_q[0]}),
+    .weight  (weight),
+    .elig_any(elig_any),
+    .gnt_cnt (gnt_cnt),
+    .restart (restart),
+    .credit  (credit),
+    .borrow  (borrow)
 );
 
 bind pd_qos_arb pd_qos_arb_sva #(
@@ -520,5 +587,7 @@ bind pd_qos_arb pd_qos_arb_sva #(
     .rst_n (rst_n),
     .elig  (elig),
     .behind(behind),
+    .credit(credit),
+    .borrow(borrow),
     .gnt   (gnt)
 );

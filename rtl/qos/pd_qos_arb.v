@@ -6,6 +6,7 @@ module pd_qos_arb #(
     input  wire [REQS-1:0] elig,
     input  wire [REQS-1:0] behind,
     input  wire [REQS-1:0] credit,
+    input  wire [REQS-1:0] borrow,
     output wire [REQS-1:0] gnt
 );
 
@@ -42,15 +43,19 @@ module pd_qos_arb #(
   wire [REQS-1:0] guar_req = elig & behind;
   wire [REQS-1:0] open_req = elig & ~behind;
   wire [REQS-1:0] share_req = open_req & credit;
+  wire [REQS-1:0] borrow_req = open_req & borrow;
   wire            run_full = guar_run_q == GUAR_RUN_MAX;
   wire            use_guar = guar_req != {REQS{1'b0}} && !(run_full && open_req != {REQS{1'b0}});
   wire            use_credit = share_req != {REQS{1'b0}};
+  wire            use_borrow = borrow_req != {REQS{1'b0}};
 
-  // guarantees first, then deficit holders, then any eligible requester
+  // guarantees first, then credit holders, borrowers and any eligible requester
   assign gnt = use_guar ? pick(
       guar_req, guar_last_q
   ) : use_credit ? pick(
       share_req, share_last_q
+  ) : use_borrow ? pick(
+      borrow_req, share_last_q
   ) : pick(
       open_req, share_last_q
   );

@@ -93,6 +93,7 @@ module pd_qos_grant (
   wire [REQS*CHANS*PARK_W-1:0] park_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [             REQS-1:0] credit;
+  wire [             REQS-1:0] borrow;
   wire [       REQS*CHANS-1:0] base;
   wire [       REQS*CHANS-1:0] elig;
   wire [             REQS-1:0] conf_one = peak_one & sust_one;
@@ -169,6 +170,7 @@ module pd_qos_grant (
           .elig  (lane_elig),
           .behind(behind),
           .credit(credit),
+          .borrow(borrow),
           .gnt   (gnt[c*REQS+:REQS])
       );
 
@@ -203,7 +205,8 @@ module pd_qos_grant (
       .weight  (csr_qos_weight),
       .gnt_cnt (gnt_cnt),
       .restart (restart),
-      .credit  (credit)
+      .credit  (credit),
+      .borrow  (borrow)
   );
 
   // grant outputs
