@@ -103,7 +103,8 @@ Configuration
        the same macro view
    * - ``HOLD_SLACK_MARGIN``
      - 30 ps
-     - see Timing repair
+     - 50 ps for ``pd_map`` (``PD_HOLD_SLACK_MARGIN_pd_map``), see Timing
+       repair
    * - ``CTS_BUF_DISTANCE``
      - 30 um
      - see Timing repair
@@ -723,8 +724,8 @@ and again after global routing. Both corners are loaded as scenes, and the
 repair works on the worse slack of the two at every endpoint, which for hold
 is BC. The repair works from estimated parasitics, and the hold slack on the
 wires extracted after detailed routing comes out up to about 30 ps lower, so
-hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``). Without the
-margin, ``pd_map`` missed hold at BC by 26.4 ps after routing.
+hold is repaired with a margin of 30 ps (``HOLD_SLACK_MARGIN``), and with
+50 ps in ``pd_map`` (see Results).
 
 Clock buffers are placed at most 30 um apart (``CTS_BUF_DISTANCE``). Without
 that limit the leaf buffers in the narrow channels between the RAM macros of
@@ -737,7 +738,7 @@ Results
 
 Every layout below was made with the configuration and the SDC above, on a
 machine shared with other builds, so the run times are long and vary. The
-layouts of ``pd_dec``, ``pd_map`` and ``pd_rcfg`` were made before their
+layouts of ``pd_dec`` and ``pd_rcfg`` were made before their
 ports took named widths, which leaves their logic unchanged (the elaborated
 design is identical). Slack is in ps. The figures of a passing unit
 are the fields of ``syn/pnr_summary.sh``. The figures of a unit taken through
@@ -784,14 +785,14 @@ routing.
      - passes (``make pnr-pd_csr``)
    * - ``pd_map``
      - release
-     - 19,028
+     - 20,648
      - 8
      - 0
-     - 928.6
-     - 21.4
-     - 1,039.7
-     - -5.1
-     - fails hold at BC (``make pnr-pd_map``, see below)
+     - 886.0
+     - 34.9
+     - 1,024.6
+     - 8.5
+     - passes (``make pnr-pd_map``)
    * - ``pd_rcfg``
      - reduced (``PD_BLOCKS`` 512)
      - 44,564
@@ -906,9 +907,9 @@ globally routed design. Detailed routing took 77 minutes at a peak of
 after the next four and none after the sixth. The unit grew from 50,920 to
 55,370 cells.
 
-The nine passing units have no router DRC violation and no negative slack at
-either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``), 137
-(``pd_map``) and 228 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
+The ten passing units have no router DRC violation and no negative slack at
+either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``) and 228
+(``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
 same RTL, whose steps up to global routing took 73 minutes more.
 
@@ -1001,31 +1002,23 @@ fifth.
 ``pd_csr`` has little setup margin at WC. Its worst path runs from the
 registered APB request through the cap-sum check of ``pd_csr_qos`` to
 ``apb_pslverr``, which carries the 375 ps input and output delays, so a
-change to the QoS refusal logic needs a new layout. ``pd_map`` needed four
-detailed-routing passes and 11.9 GB for fewer than 10,000 cells before the
-reverse table copy, because the core is sized from the area of its
-``fakeram7_2048x39`` macros at 40% utilization, and the router's time and
-memory follow the area of the die more than its cells.
+change to the QoS refusal logic needs a new layout.
 
-With the reverse table copy ``pd_map`` has eight macros, which the macro
-placer sets in one row along the bottom of a 263.7 um die. In the first run
-they stood 4 um apart with a 2 um blockage around each, so the channels held
-no placement site, and two clock buffers that clock tree synthesis put in one
-of them could not be legalized (DPL-0036). The unit now places its macros
-with a 4 um halo and blocks 2 um around them (``PD_MACRO_PLACE_HALO_pd_map``,
-``PD_MACRO_BLOCKAGE_HALO_pd_map``). The second run finished in 60 minutes on
-four cores, with every net routed, no router DRC violation and 19,028 cells,
-and missed hold at BC by 5.1 ps on the write-data pins of the copy's first
-macro. Those pins are reached from ``rcfg_rev_wdata`` (40 ps minimum input
-delay) through an input buffer alone, and their hold slack after routing
-came out about 35 ps below the estimate that repair had worked to, more than
-the 30 ps margin. The unit is now repaired with a margin of 50 ps
-(``PD_HOLD_SLACK_MARGIN_pd_map``). A third run with that margin, resumed from
-the placed design of the second, whose floorplan and placement do not depend
-on the margin, was in detailed routing when these figures were written, so
-the table gives the second run and the unit is listed as a miss in the
-README. The first copy's write pins, reached the same way, met hold in that
-run. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
+``pd_map`` has eight macros, the four forward maps and two for each copy of
+the reverse table, which the macro placer sets in one row along the bottom of
+a 263.7 um die. They are placed with a 4 um halo and blocked 2 um around
+(``PD_MACRO_PLACE_HALO_pd_map``, ``PD_MACRO_BLOCKAGE_HALO_pd_map``), so the
+channels between them hold placement sites for the clock buffers that clock
+tree synthesis puts there. The write-data pins of the reverse table copies
+are reached from ``rcfg_rev_wdata`` (40 ps minimum input delay) through an
+input buffer alone, and their hold slack after routing comes out up to about
+35 ps below the estimate that repair works to, so the unit is repaired with a
+hold margin of 50 ps (``PD_HOLD_SLACK_MARGIN_pd_map``). It was laid out from
+the RTL of this tree on four cores in 28 minutes. Detailed routing took 20
+minutes at a peak of 11.8 GB, with 807 violations after the first pass and
+none after the sixth, because the core is sized from the area of the macros
+at 40% utilization and the router's time and memory follow the area of the
+die more than its cells. ``pd_rcfg`` needed seven passes and peaked at 13.0 GB.
 
 ``pd_haz`` was laid out at release size from the RTL of this tree on four
 cores shared with other builds, in 229 minutes. Two earlier runs had been
