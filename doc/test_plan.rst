@@ -415,7 +415,20 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        in 1/256 cycle, idle latency, full rate on one and both lanes, weighted
        shares over two windows, guarantees, caps, park quotas, restart after a
        port reset, the load indicator, regulator holds, lane stops and the
-       background requester.
+       background requester. The share cases with weights 1:4:1:2 put the
+       weight-1 host 2 after the weight-4 host, give each host a cap of 24
+       requests and a park quota of 7 per unit of weight, and leave the
+       background requester idle at cap 64 and park quota 8. In the lane
+       model a reservation is due for release 20 to 40 cycles after its grant
+       and the request for retirement 140 to 160 cycles after it, both in
+       grant order per requester, so caps and quotas bind at times.
+       In the first case every host must be within 3% of its weighted share
+       in both windows. In the other two, host 1 sends one request in eight
+       to lane 0, where its park quota (3) or its cap (16) is tight, so it
+       often holds credit while eligible on lane 1 only. Its share is not
+       checked. Hosts 0, 2 and 3 must keep the ratio 1:1:2 among themselves
+       within 3%, because every grant taken from the next round is charged to
+       that round (Arbitration and quality of service, Shares).
    * - ``pd_haz``
      - Per-line order against a model in which a request issues only from
        the head of its line: same line back to back and one to four cycles

@@ -223,6 +223,7 @@ module tb_pd_qos;
   // sources
   int src_rate[REQS];
   int src_chan_mode[REQS];
+  int src_lane0_pm[REQS];
   int src_read_pm[REQS];
   int src_limit[REQS];
   int sent[REQS];
@@ -249,6 +250,8 @@ module tb_pd_qos;
   longint last_latency;
   longint last_grant_cyc[REQS];
   int stop_grants[2];
+  longint cap_held[REQS][2];
+  longint park_held[REQS][2];
 
   // regulator holds, checked against the model before this cycle's grants are applied
   longint held_seen[HOSTS][2];
@@ -264,6 +267,8 @@ module tb_pd_qos;
       double_cycles[r] = 0;
       for (int c = 0; c < 2; c++) begin
         grants_chan[r][c] = 0;
+        cap_held[r][c] = 0;
+        park_held[r][c] = 0;
         max_outstanding[r][c] = 0;
         max_reserved[r][c] = 0;
       end
@@ -470,6 +475,15 @@ module tb_pd_qos;
     end
     stop_prev = haz_stop;
 
+    // cycles in which a waiting head is held by its cap or park quota
+    for (int r = 0; r < REQS; r++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (expect_seq[r][c].size() == 0 || arrival_cyc[r][c][0] > cyc - 2) continue;
+        if (outstanding[r][c] >= cfg.cap[r][c]) cap_held[r][c]++;
+        if (reserved[r][c] >= cfg.park[r][c]) park_held[r][c]++;
+      end
+    end
+
     for (int c = 0; c < 2; c++) begin
       if (qos_gnt_vld[c]) begin
         logic [LDW-1:0] d = qos_gnt_desc[c*LDW+:LDW];
@@ -573,6 +587,7 @@ module tb_pd_qos;
         1: c = 0;
         2: c = 1;
         3: c = sent[r] % 2;
+        4: c = ($urandom_range(999, 0) < src_lane0_pm[r]) ? 0 : 1;
         default: c = $urandom_range(1, 0);
       endcase
       is_read = $urandom_range(999, 0) < src_read_pm[r];
@@ -725,10 +740,40 @@ module tb_pd_qos;
     else $display("  %s = %f", what, value);
   endfunction
 
+  // Each counted host's share of the grants to the counted hosts against its weight
+  // among them, in every window. A rate_low of zero only reports the grants per cycle.
+  task automatic share_windows(int w[HOSTS], bit counted[HOSTS], real rate_low);
+    int total = 0;
+    for (int h = 0; h < HOSTS; h++) if (counted[h]) total += w[h];
+    for (int win = 0; win < 2; win++) begin
+      longint base[REQS];
+      longint sum = 0;
+      longint all = 0;
+      real rate;
+      for (int r = 0; r < REQS; r++) base[r] = grants[r];
+      step(WINDOW);
+      for (int h = 0; h < HOSTS; h++) if (counted[h]) sum += grants[h] - base[h];
+      for (int r = 0; r < REQS; r++) all += grants[r] - base[r];
+      for (int h = 0; h < HOSTS; h++) begin
+        real want = real'(w[h]) / real'(total);
+        real got = real'(grants[h] - base[h]) / real'(sum);
+        if (counted[h])
+          expect_range($sformatf("window %0d host %0d share/weighted share", win, h), got / want,
+                       0.97, 1.03);
+        else
+          $display("  window %0d host %0d share of all grants = %f, not checked", win, h,
+                   real'(grants[h] - base[h]) / real'(all));
+      end
+      rate = real'(all) / WINDOW;
+      if (rate_low > 0.0)
+        expect_range($sformatf("window %0d grants per cycle", win), rate, rate_low, 2.0);
+      else $display("  window %0d grants per cycle = %f", win, rate);
+    end
+  endtask
+
   // weighted shares over two windows after warmup
   task automatic share_case(int w0, int w1, int w2, int w3);
     int w[HOSTS] = '{w0, w1, w2, w3};
-    int total = w0 + w1 + w2 + w3;
     begin_case($sformatf("dwrr shares %0d:%0d:%0d:%0d", w0, w1, w2, w3));
     for (int h = 0; h < HOSTS; h++) begin
       cfg.weight[h] = w[h];
@@ -736,20 +781,84 @@ module tb_pd_qos;
     end
     drive_config();
     step(3000);
-    for (int win = 0; win < 2; win++) begin
-      longint base[HOSTS];
-      longint sum = 0;
-      for (int h = 0; h < HOSTS; h++) base[h] = grants[h];
-      step(WINDOW);
-      for (int h = 0; h < HOSTS; h++) sum += grants[h] - base[h];
-      for (int h = 0; h < HOSTS; h++) begin
-        real want = real'(w[h]) / real'(total);
-        real got = real'(grants[h] - base[h]) / real'(sum);
-        expect_range($sformatf("window %0d host %0d share/weighted share", win, h), got / want,
-                     0.97, 1.03);
-      end
-      expect_range($sformatf("window %0d grants per cycle", win), real'(sum) / WINDOW, 1.99, 2.0);
+    share_windows(w, '{1, 1, 1, 1}, 1.99);
+    end_case();
+  endtask
+
+  // Weights 1:4:1:2 with caps and park quotas in the same proportion and the
+  // background requester at its register reset values, idle. Host 2 follows the
+  // heaviest host in requester order.
+  task automatic bound_settings();
+    int w[HOSTS] = '{1, 4, 1, 2};
+    for (int h = 0; h < HOSTS; h++) begin
+      cfg.weight[h] = w[h];
+      cfg.cap[h] = '{24 * w[h], 24 * w[h]};
+      cfg.park[h] = '{7 * w[h], 7 * w[h]};
     end
+    cfg.cap[BG] = '{64, 64};
+    cfg.park[BG] = '{8, 8};
+  endtask
+
+  // A pass delay like that of a request to a shared block and a retire delay near
+  // the memory latency, so that caps and park quotas bind now and then.
+  task automatic long_lanes();
+    lanes.pass_delay = 20;
+    lanes.retire_delay = 120;
+    lanes.jitter = 20;
+  endtask
+
+  function void show_held();
+    for (int h = 0; h < HOSTS; h++)
+      $display("  host %0d held by cap %0d/%0d, by park quota %0d/%0d lane cycles", h,
+               cap_held[h][0], cap_held[h][1], park_held[h][0], park_held[h][1]);
+  endfunction
+
+  // weighted shares while caps and park quotas bind at times
+  task automatic share_bound_case();
+    int w[HOSTS] = '{1, 4, 1, 2};
+    longint cap_sum = 0;
+    longint park_sum = 0;
+    begin_case("dwrr shares 1:4:1:2, caps and park quotas binding");
+    bound_settings();
+    long_lanes();
+    drive_config();
+    for (int h = 0; h < HOSTS; h++) source(h, 1000, 0, 667);
+    step(3000);
+    share_windows(w, '{1, 1, 1, 1}, 0.0);
+    show_held();
+    for (int h = 0; h < HOSTS; h++) begin
+      cap_sum += cap_held[h][0] + cap_held[h][1];
+      park_sum += park_held[h][0] + park_held[h][1];
+    end
+    if (cap_sum < 100 || park_sum < 100) error("caps or park quotas too seldom bound to count");
+    end_case();
+  endtask
+
+  // Host 1 sends one request in eight to lane 0, where its cap or park quota is
+  // tight, so it often holds credit while eligible on lane 1 only and lane 0 has
+  // no eligible credit holder. Its share is then set by that limit and is not
+  // checked. Hosts 0, 2 and 3 are held only now and then. No round starts while
+  // one of them holds credit and is not held, and a grant it takes from the next
+  // round is charged to that round, so their shares keep the ratio 1:1:2 among
+  // themselves and are held to the tolerance of the share target.
+  // The floor may still drop a grant made while no eligible requester on a lane
+  // can borrow, which the ports do not show.
+  task automatic share_one_lane_case(int cap0, int park0);
+    int w[HOSTS] = '{1, 4, 1, 2};
+    begin_case($sformatf(
+               "dwrr shares 1:4:1:2, host 1 lane 0 cap %0d park quota %0d", cap0, park0));
+    bound_settings();
+    cfg.cap[1][0] = cap0;
+    cfg.park[1][0] = park0;
+    long_lanes();
+    drive_config();
+    for (int h = 0; h < HOSTS; h++) source(h, 1000, 0, 667);
+    src_chan_mode[1] = 4;
+    src_lane0_pm[1] = 125;
+    step(3000);
+    share_windows(w, '{1, 0, 1, 1}, 0.0);
+    show_held();
+    if (cap_held[1][0] + park_held[1][0] < 2000) error("host 1 too seldom held on lane 0");
     end_case();
   endtask
 
@@ -1009,6 +1118,9 @@ module tb_pd_qos;
     share_case(3, 2, 2, 1);
     share_case(5, 3, 1, 1);
     share_case(100, 60, 25, 15);
+    share_bound_case();
+    share_one_lane_case(96, 3);
+    share_one_lane_case(16, 28);
 
     // guarantees
     guarantee_case(512, 0.2425);
