@@ -588,6 +588,10 @@ module tb_pd_qos;
         2: c = 1;
         3: c = sent[r] % 2;
         4: c = ($urandom_range(999, 0) < src_lane0_pm[r]) ? 0 : 1;
+        5: begin
+          int fewer = expect_seq[r][0].size() - expect_seq[r][1].size();
+          c = fewer < 0 ? 0 : fewer > 0 ? 1 : $urandom_range(1, 0);
+        end
         default: c = $urandom_range(1, 0);
       endcase
       is_read = $urandom_range(999, 0) < src_read_pm[r];
@@ -771,13 +775,15 @@ module tb_pd_qos;
     end
   endtask
 
-  // weighted shares over two windows after warmup
+  // Weighted shares over two windows after warmup. Each request goes to the lane
+  // on which its host has fewer requests waiting, because random lanes let a full
+  // buffer drift to one lane and leave the other lane idle with nothing to grant.
   task automatic share_case(int w0, int w1, int w2, int w3);
     int w[HOSTS] = '{w0, w1, w2, w3};
     begin_case($sformatf("dwrr shares %0d:%0d:%0d:%0d", w0, w1, w2, w3));
     for (int h = 0; h < HOSTS; h++) begin
       cfg.weight[h] = w[h];
-      source(h, 1000, 0, 667);
+      source(h, 1000, 5, 667);
     end
     drive_config();
     step(3000);
