@@ -14,7 +14,7 @@ Paide-PMC coverage.
 
 The test step of the test command, ``make coverage``, runs the 17 unit
 testbenches of ``dv/unit`` (``dv/tests/known_units.txt`` lists none) and the
-116 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
+117 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
 come from the most recent ``.ci/run`` unless a row names another run. That
 run had the RTL, tests and proofs of this tree, with the guarantee limit of
 ``pd_qos_arb`` and the ``sweep_starved`` case, and passed every bench and
@@ -612,7 +612,8 @@ of each run is ``$(BUILD)/top/NAME-SEED.log`` and the verdicts are in
      - number of share windows of ``perf_share``
    * - ``+long_cycles=N``
      - runs ``perf_share`` or ``perf_guarantee`` for N cycles after warmup
-       (``make share-long``)
+       (``make share-long``), or ``share_shared`` for N cycles in place of
+       its 80,000
    * - ``+flood_to_end``, ``+flood_cycles=N``
      - keep the flood of ``bg_reset_release`` and ``bg_reset_dirty_add`` to
        the end, or set its span (200,000 cycles unless given)
@@ -634,7 +635,8 @@ cycles each), ``dirty_reuse`` and ``release_inflight`` (a whole sanitize of
 sanitize of its dirty add and about 40,000 cycles of flood), which ``make
 coverage`` starts first, and ``rcfg_random_err``, ``share_scrub``,
 ``scrub_hammer``, ``latency_scrub`` and ``p99_scrub`` (47,000 to 89,000
-cycles). The other
+cycles). ``share_shared`` runs about 2.3 million cycles, the sanitize of its
+dirty add and about 110,000 cycles of flood. The other
 release tests stop some 20,000 cycles into the sanitize, after every check
 that precedes it, unless ``+to_done`` is given. Scrub runs are pointed at the lines of interest through
 ``SCRUB_POS`` and stopped after the few dozen to few hundred lines each test
@@ -1561,6 +1563,26 @@ are in the README, Measured results, with the run they come from.
        snoops a cycle over the four ports, the cycles with snoops on two or
        more ports and the mean of ``SF_STATUS`` are printed without a target.
      - at least 0.92
+   * - ``share_shared``
+     - 114
+     - Worst relative deviation of a host's share from its weighted share on
+       one shared block at weights 1:4:1:2 by host index, so that the
+       weight-1 host 2 follows the weight-4 host 1 in requester order. The
+       host caps are 24, 96, 24 and 48 and the host park quotas 7, 28, 7 and
+       14 on both channels, and the background requester keeps its cap of 64
+       and park quota of 8. The block is added dirty to host 0 and shared
+       with the other three in one commit, owner-may-hold is cleared, and
+       ``CTRL.CHAN_GRAN`` is 4. Each host answers a snoop in the cycle after
+       it arrives. The hosts first fill the filter as in
+       ``sf_shared_flood``, on random lines of their own quarters of the
+       block, and then send reads and full writes at 2:1 to 1,024 random
+       lines of their quarters. Lines at AXI are counted in 10,000-cycle
+       steps from 3,000 cycles after the last QoS write, and every
+       20,000-cycle window that starts on a step is checked: four
+       consecutive windows and the three offset by 10,000 cycles between
+       them. The shares of each window are printed, and the worst deviation
+       of each kind of window is the figure.
+     - at most 0.03, each
    * - ``san_share``
      - 62
      - Rate of zero writes while every host floods, over the programmed

@@ -82,6 +82,7 @@ class pd_tests;
       "sf_random": t_sf_random();
       "perf_shared_mix": t_perf_shared_mix();
       "sf_shared_flood": t_sf_shared_flood();
+      "share_shared": t_share_shared();
       "san_rst": t_san_rst();
       "release_inflight": t_release_inflight();
       "release_snoop": t_release_snoop();
@@ -789,4 +790,5 @@ class pd_tests;
   `include "pd_tests_mem.svh"
   `include "pd_tests_spec2.svh"
   `include "pd_tests_qos2.svh"
+  `include "pd_tests_share.svh"
 endclass
