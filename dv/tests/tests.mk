@@ -50,14 +50,15 @@ SHARE_LONG_DIR := $(TOP_DIR)/share-long
 
 share-long: $(TOP_SIM)
 	@mkdir -p $(SHARE_LONG_DIR)
-	@for t in "perf_share 14" "perf_guarantee 15"; do \
+	@for t in "perf_share 14" "perf_guarantee 15" "share_shared 114"; do \
 		set -- $$t; \
 		( $(TOP_SIM) +test=$$1 +seed=$$2 +verilator+seed+$$2 +verilator+rand+reset+2 +long_cycles=$(SHARE_LONG_CYCLES) \
 			> $(SHARE_LONG_DIR)/$$1.log 2>&1; echo $$? > $(SHARE_LONG_DIR)/$$1.rc ) & \
 	done; wait
 	@grep -h -E '^(PERF|[0-9]+ (consecutive|offset) windows|window from)' $(SHARE_LONG_DIR)/perf_share.log \
-		$(SHARE_LONG_DIR)/perf_guarantee.log
-	@test "$$(cat $(SHARE_LONG_DIR)/perf_share.rc $(SHARE_LONG_DIR)/perf_guarantee.rc)" = "$$(printf '0\n0')"
+		$(SHARE_LONG_DIR)/perf_guarantee.log $(SHARE_LONG_DIR)/share_shared.log
+	@test "$$(cat $(SHARE_LONG_DIR)/perf_share.rc $(SHARE_LONG_DIR)/perf_guarantee.rc \
+		$(SHARE_LONG_DIR)/share_shared.rc)" = "$$(printf '0\n0\n0')"
 
 # the top-level testbench at the reduced layout sizes, in its own build, outside CI; entries marked
 # known run first and do not fail the target
