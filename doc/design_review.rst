@@ -842,3 +842,42 @@ not the lanes, set the pool's rate once most reads evict a filter line.
        cycles with two translation starts, the per-pipe assertions of the
        ``pd_sf`` and ``pd_map`` checkers, and ``make formal`` with both
        pipes' starts and dones in the tracker and coherence proofs
+
+Weighted shares at the settings of the specification
+----------------------------------------------------
+
+A run of the settings that Arbitration and quality of service quotes for
+weights of 4:2:1:1, on one shared block, found a weight-1 host well above its
+share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V22
+     - Weights 1:4:1:2 by host index, with the quoted caps and park quotas,
+       and every host backlogged on random lines of one shared block. A
+       deficit round started in a cycle in which no eligible requester held
+       credit, and that cycle's grants still saw the old credit, so both
+       lanes granted in plain round robin after the last share winner,
+       usually the weight-4 host. The weight-1 host after it took most of
+       those grants, and the fixed debt floor of four lines forgave their
+       charge. The same happened whenever the credit holders were eligible
+       only on the other lane. The weight-1 host took 0.147 to 0.162 of the
+       lines against 0.125.
+     - high
+     - The grants of a round-start cycle see the new round's credit. A lane
+       with no eligible credit holder grants a requester that can borrow
+       from the next round before any other, and the debt floor is one line
+       below minus the weight, so every borrowed grant is charged (Shares,
+       under Arbitration and quality of service, in the specification).
+     - ``share_shared`` (seed 114 in the test command, figure in the
+       README), the three 1:4:1:2 cases of ``unit-pd_qos`` with binding caps
+       and park quotas, the deficit and class-order assertions of the
+       ``pd_qos`` checkers, and the ``pd_qos_arb`` proof with the borrow
+       class

@@ -1188,8 +1188,9 @@ Completion bounds
    background requester (``bg``) and the weights of all five requesters:
 
    * The sum of ``QOS_WEIGHT`` over the four hosts and ``bg``, divided by
-     ``QOS_WEIGHT`` of ``bg``. Every deficit round gives ``bg`` its weight in
-     grants, and a round lasts at most as many cycles as the sum of the
+     ``QOS_WEIGHT`` of ``bg``. Every deficit round adds the weight of ``bg``
+     to its deficit, which only its own grants take off while it is eligible
+     (see Shares), and a round lasts at most as many cycles as the sum of the
      weights, because it makes at least one grant a cycle. When ``bg``
      has a nonzero ``QOS_GUAR_INT``, the smaller of this term and
      ``QOS_GUAR_INT / 256`` is taken, because ``bg`` goes first while it is
