@@ -623,7 +623,7 @@ wiring between them.
      - caps, park counts, eligibility, the lane arbiters, the deficit
        counters, the grant outputs and the load indicator
      - 1
-     - 5,208
+     - 7,576
      - 0
    * - ``pd_qos_bg_buf``
      - the background request buffer
@@ -632,8 +632,9 @@ wiring between them.
      - 0
 
 Synthesis does not map a module to the same number of cells in every
-design. Inside ``pd_qos`` the grant logic came to 4,210 cells and a peak or
-sustained regulator to 1,785, against 1,625 alone.
+design. Before the borrow class was added, the grant logic came to 4,210
+cells inside ``pd_qos`` against 5,208 alone, and a peak or sustained
+regulator to 1,785 against 1,625.
 
 A part laid out alone is timed at its ports against the input and output
 delays of the SDC, not against the logic of the part on the other side. Two
@@ -658,13 +659,13 @@ unit.
      - BC hold
      - Minutes
    * - ``pd_qos_grant``
-     - 7,140
+     - 9,635
      - 0
-     - 366.6
-     - 42.4
-     - 783.7
-     - 28.0
-     - 33
+     - 32.5
+     - 30.4
+     - 615.5
+     - 27.2
+     - 20
    * - ``pd_qos_bg_buf``
      - 4,725
      - 0
@@ -683,8 +684,10 @@ unit.
      - 47
 
 The parts were laid out on two cores shared with other runs, and detailed
-routing peaked at 2.1, 2.4 and 3.9 GB for ``pd_qos_bg_buf``, ``pd_qos_grant``
-and ``pd_qos_buf``. The buffer part holds its 4 RAM macros.
+routing peaked at 2.1, 3.1 and 3.9 GB for ``pd_qos_bg_buf``, ``pd_qos_grant``
+and ``pd_qos_buf``. The worst setup path of ``pd_qos_grant`` runs from
+``csr_qos_weight`` through the borrow flags of the deficit counters and a
+lane arbiter to ``gnt_cnt``, between the 375 ps input and output delays. The buffer part holds its 4 RAM macros.
 ``pd_qos_regulators`` (25,595 cells after synthesis) has not been laid out.
 
 Background buffer
