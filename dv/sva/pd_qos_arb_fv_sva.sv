@@ -6,6 +6,7 @@ module pd_qos_arb_fv_sva #(
     input logic [REQS-1:0] elig,
     input logic [REQS-1:0] behind,
     input logic [REQS-1:0] credit,
+    input logic [REQS-1:0] borrow,
     input logic [REQS-1:0] gnt
 );
 
@@ -17,22 +18,28 @@ module pd_qos_arb_fv_sva #(
   wire  [  REQS-1:0] guar_req = elig & behind;
   wire  [  REQS-1:0] open_req = elig & ~behind;
   wire  [  REQS-1:0] share_req = open_req & credit;
+  wire  [  REQS-1:0] borrow_req = open_req & borrow;
   wire               guar_gnt = (gnt & behind) != '0;
   wire               share_gnt = (gnt & ~behind) != '0;
+  wire               credit_gnt = share_gnt && share_req != '0;
 
   // guarantee grants in a row, and waits of each requester
   logic [       4:0] run_q;
-  logic [WAIT_W-1:0] guar_wait_q                       [REQS];
-  logic [WAIT_W-1:0] share_wait_q                      [REQS];
-  logic [OPEN_W-1:0] open_wait_q                       [REQS];
+  logic [WAIT_W-1:0] guar_wait_q                               [REQS];
+  logic [WAIT_W-1:0] share_wait_q                              [REQS];
+  logic [OPEN_W-1:0] open_wait_q                               [REQS];
+  logic [WAIT_W-1:0] borrow_wait_q                             [REQS];
+  logic [OPEN_W-1:0] borrow_cycles_q                           [REQS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= '0;
       for (int r = 0; r < REQS; r++) begin
-        guar_wait_q[r]  <= '0;
+        guar_wait_q[r] <= '0;
         share_wait_q[r] <= '0;
-        open_wait_q[r]  <= '0;
+        open_wait_q[r] <= '0;
+        borrow_wait_q[r] <= '0;
+        borrow_cycles_q[r] <= '0;
       end
     end else begin
       if (share_gnt) run_q <= '0;
@@ -42,6 +49,12 @@ module pd_qos_arb_fv_sva #(
         if (!share_req[r] || gnt[r]) share_wait_q[r] <= '0;
         else if (share_gnt) share_wait_q[r] <= share_wait_q[r] + 1'b1;
         open_wait_q[r] <= (share_req[r] && !gnt[r]) ? open_wait_q[r] + 1'b1 : '0;
+
+        // a grant to a credit holder starts the borrow waits again
+        if (!borrow_req[r] || gnt[r] || credit_gnt) borrow_wait_q[r] <= '0;
+        else if (share_gnt) borrow_wait_q[r] <= borrow_wait_q[r] + 1'b1;
+        if (!borrow_req[r] || gnt[r] || credit_gnt) borrow_cycles_q[r] <= '0;
+        else borrow_cycles_q[r] <= borrow_cycles_q[r] + 1'b1;
       end
     end
   end
@@ -76,6 +89,11 @@ module pd_qos_arb_fv_sva #(
       share_gnt && share_req != '0 |-> (gnt & credit) != '0)
   else $error("pd_qos_arb: share grant %b passed credit holders %b", gnt, share_req);
 
+  a_fv_borrow_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_gnt && share_req == '0 && borrow_req != '0 |-> (gnt & borrow) != '0)
+  else $error("pd_qos_arb: share grant %b passed borrowers %b", gnt, borrow_req);
+
   for (genvar r = 0; r < REQS; r++) begin : g_req
     a_fv_guar_wait :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(guar_wait_q[r]) <= REQS)
@@ -88,6 +106,14 @@ module pd_qos_arb_fv_sva #(
     a_fv_open_wait :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(open_wait_q[r]) < OPEN_LIMIT)
     else $error("pd_qos_arb: requester %0d with credit waited %0d cycles", r, OPEN_LIMIT);
+
+    a_fv_borrow_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(borrow_wait_q[r]) < REQS)
+    else $error("pd_qos_arb: requester %0d able to borrow waited %0d share grants", r, REQS);
+
+    a_fv_borrow_cycles :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(borrow_cycles_q[r]) < OPEN_LIMIT)
+    else $error("pd_qos_arb: requester %0d able to borrow waited %0d cycles", r, OPEN_LIMIT);
   end
 
 endmodule
@@ -100,5 +126,6 @@ bind pd_qos_arb pd_qos_arb_fv_sva #(
     .elig  (elig),
     .behind(behind),
     .credit(credit),
+    .borrow(borrow),
     .gnt   (gnt)
 );
