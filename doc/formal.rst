@@ -1,16 +1,17 @@
 Paide-PMC formal proofs
 =======================
 
-Ten properties that random simulation reaches only rarely are proved with
+Eleven properties that random simulation reaches only rarely are proved with
 SymbiYosys on the units that hold them: FIFO order, unique IDs and slots from
 the free lists, one grant per resource and cycle, bounded waits in two
-arbiters, the hazard table's view of lines in flight, same-line order through
-``pd_haz``, the life of an invalidation tracker entry, coherence at the snoop
-filter and exclusive ownership of pool blocks. Each proof is a small
-harness in ``dv/formal`` that instantiates the unit at a reduced size where it
-has parameters or include constants, drives its inputs as its parent does, and
-states the property as immediate assertions. The harness starts in reset and
-may assert ``rst_n`` again in any later cycle.
+arbiters, the charge of every grant to the weighted shares, the hazard table's
+view of lines in flight, same-line order through ``pd_haz``, the life of an
+invalidation tracker entry, coherence at the snoop filter and exclusive
+ownership of pool blocks. Each proof is a small harness in ``dv/formal`` that
+instantiates the unit at a reduced size where it has parameters or include
+constants, drives its inputs as its parent does, and states the property as
+immediate assertions. The harness starts in reset and may assert ``rst_n``
+again in any later cycle.
 
 Every property is also written as concurrent SVA in a bound checker
 (``dv/sva/pd_<unit>_fv_sva.sv``), which runs at full size in the top-level
@@ -50,7 +51,7 @@ afford to reach their events. A deep proof reads the harness of its CI proof
 with ``PD_FV_DEEP`` defined, which adds the covers that only the deeper bound
 reaches, and CI keeps the shorter proof with the covers of what it reaches.
 
-Seven proofs are unbounded: six close with ``abc pdr`` and one by k-induction
+Eight proofs are unbounded: six close with ``abc pdr`` and two by k-induction
 in ``smtbmc`` with yices. The same-line order proof of ``pd_haz`` is a bounded
 check of 11 cycles from reset in CI and of 16 cycles in ``make formal-deep``.
 The coherence and ownership proofs are bounded checks of 10 and 40 cycles, and
@@ -69,50 +70,59 @@ given under What the proofs leave out.
      - ``pd_fifo``, 3 entries of 4 bits
      - order and contents of every accepted entry, count, empty and full
      - abc pdr
-     - 1.2
+     - 0.9
    * - ``pd_hin_free_list``
      - ``pd_hin_free_list``, 4 indexes, 3 frees a cycle
      - no index handed out twice, count exact
      - abc pdr
-     - 20.5
+     - 10.3
    * - ``pd_mem_idlist``
      - ``pd_mem_idlist``, 4 IDs
      - no ID issued twice, an ID offered whenever one is free, count of IDs
        in flight exact
      - abc pdr
-     - 3.9
+     - 2.7
    * - ``pd_wds``
      - ``pd_wds``, full size, bank contents left out
      - one read per bank and cycle, a refused channel wins the next cycle
      - smtbmc yices, k-induction depth 4
-     - 1.0
+     - 0.7
    * - ``pd_qos_arb``
      - ``pd_qos_arb``, full size (5 requesters)
      - one grant to an eligible requester, guarantees first with no 16th
        guarantee grant in a row while a requester not behind is eligible,
-       waits within 6 cycles behind a guarantee and within 5 share grants
-       and 80 cycles with credit
+       then credit holders, then borrowers, waits within 6 cycles behind a
+       guarantee and within 5 share grants and 80 cycles with credit, and
+       the same able to borrow while no credit holder is granted
      - abc pdr
-     - 34.7
+     - 54.8
+   * - ``pd_qos_dwrr``
+     - ``pd_qos_dwrr``, full size (5 requesters)
+     - credit and borrowing of the deficits the grants see, the new round's
+       at a round start, one line charged per grant and cut only at the
+       floor, full charge of every grant with credit or borrowing, deficit
+       within ``-(QOS_WEIGHT + 1)`` and 255
+     - smtbmc yices, k-induction depth 2
+     - 3.1
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
      - abc pdr
-     - 3.7
+     - 2.5
    * - ``pd_haz``
      - ``pd_haz`` with its table and park buffer, 2 sets of 4 ways, 3-bit
        tags, 2 park slots
      - requests to one line leave in arrival order, write-backs included, and
        at most one request per line is in memory
      - smtbmc bitwuzla, depth 11 (16 in ``make formal-deep``)
-     - 7.7
+     - 4.6
    * - ``pd_sf_trk``
      - ``pd_sf_trk``, 4 entries, 2 hosts, 2-bit lines, 2 translation pipes,
        tick of 1 to 3 cycles
      - every entry handed out free and released once, by its own lane, within
        4 ticks and 5 cycles, and no line held twice in a lane
      - abc pdr, covers smtbmc yices to depth 12
-     - 22.4, covers 9.5
+     - 13.0, covers 5.4
    * - ``pd_sf_coh``
      - ``pd_sf_lane`` with ``pd_sf_trk`` and ``pd_sf_walk``, 2 hosts, 2 sets
        of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots, 2
@@ -121,14 +131,14 @@ given under What the proofs leave out.
        recorded until it answers, no request passes and no evicted line
        returns while its snoops are owed (unbounded in ``make formal-deep``)
      - abc bmc3, depth 10, covers smtbmc yices to depth 10
-     - 46.5, covers 18.7
+     - 24.9, covers 13.7
    * - ``pd_map_own``
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
        check only to a listing block, no entry of a released or removed host,
        both copies of the reverse table equal
      - abc bmc3, depth 40 (61 in ``make formal-deep``)
-     - 103.0
+     - 48.2
 
 The cover tasks check the events below. Each is a cover statement of the
 harness, and the step in parentheses is the cycle, counted from 0 at reset, in
@@ -162,8 +172,18 @@ is reached within the bound of its proof.
      - 85
      - the 15th guarantee grant in a row while a requester not behind is
        eligible (15), the first and the last requester granted at the limit
-       (16), and each granted after its longest wait behind a guarantee (17),
-       in share grants (6 and 5) and in cycles with credit (81 and 80)
+       (16), a borrower granted at the limit (16), and each granted after its
+       longest wait behind a guarantee (17), in share grants with credit and
+       able to borrow (6 and 5 for both), and in cycles with credit and able
+       to borrow (81 and 80 for both)
+   * - ``pd_qos_dwrr``
+     - 8
+     - a requester without credit granted with the new round's credit at a
+       round start (1), a grant cut at the floor (1), the unspent credit of
+       an ineligible requester cut to its weight at a round start (2), two
+       grants borrowed in one cycle down to the floor (2), a deficit of 255
+       (2), a port reset in debt (2), a borrower charged down to a floor of
+       -3 or lower (3), a deficit below -4 (4)
    * - ``pd_haz_tbl``
      - 10
      - a hit on a line inserted in the cycle before (4) and two cycles before
@@ -188,10 +208,14 @@ is reached within the bound of its proof.
        request of host 0 refused on a host block that passed before, after a
        release has finished (60)
 
-The ``make formal`` run below was made on the tree with two snoop
-translation pipes and the second copy of the reverse table. All ten proofs
-and their cover tasks passed, with one task at a time, in 420 s of processor
-time in all. The second copy roughly doubles the time of the ``pd_map_own``
+The ``make formal`` run below was made on the tree with the borrow class and
+the weight floor of ``pd_qos``. All eleven proofs and their cover tasks
+passed, with one task at a time, in 279 s of processor time in all. The
+proofs that this tree leaves unchanged took about half the processor time of
+the run before it, so times are compared only within one run or machine. On
+the machine of this run the borrow class raises the time of the
+``pd_qos_arb`` proof from 21.7 s to 54.8 s. In the run before, the second
+copy of the reverse table roughly doubled the time of the ``pd_map_own``
 proof (103.0 s against 50.3 s on the tree before it, on the same machine).
 
 The ``make formal-deep`` run below was made on the tree before the second
@@ -225,141 +249,155 @@ reached on this tree after two runs.
      - abc pdr
      - unbounded
      - PASS
-     - 1.2
-     - 1.2
+     - 0.8
+     - 0.9
    * - ``pd_fifo``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 1.1
-     - 0.8
+     - 0.5
+     - 0.6
    * - ``pd_haz``
      - ``bmc``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 7.5
-     - 7.7
+     - 4.3
+     - 4.6
    * - ``pd_haz``
      - ``cover``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 13.1
-     - 9.1
+     - 4.3
+     - 4.7
    * - ``pd_haz_tbl``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 3.8
-     - 3.7
+     - 2.4
+     - 2.5
    * - ``pd_haz_tbl``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 1.2
-     - 1.2
+     - 1.0
+     - 1.1
    * - ``pd_hin_free_list``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 21.4
-     - 20.5
+     - 10.3
+     - 10.3
    * - ``pd_hin_free_list``
      - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 0.8
      - 0.7
+     - 0.6
    * - ``pd_map_own``
      - ``bmc``
      - abc bmc3
      - depth 40
      - PASS
-     - 112.3
-     - 103.0
+     - 48.0
+     - 48.2
    * - ``pd_map_own``
      - ``cover``
      - smtbmc yices
      - depth 40
      - PASS
-     - 138.6
-     - 125.8
+     - 71.1
+     - 73.4
    * - ``pd_mem_idlist``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 4.7
-     - 3.9
+     - 2.6
+     - 2.7
    * - ``pd_mem_idlist``
      - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 1.0
-     - 1.0
+     - 0.5
+     - 0.6
    * - ``pd_qos_arb``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 34.9
-     - 34.7
+     - 54.6
+     - 54.8
    * - ``pd_qos_arb``
      - ``cover``
      - smtbmc yices
      - depth 85
      - PASS
-     - 7.4
-     - 7.7
+     - 11.1
+     - 12.1
+   * - ``pd_qos_dwrr``
+     - ``prove``
+     - smtbmc yices
+     - k-induction 2
+     - PASS
+     - 2.9
+     - 3.1
+   * - ``pd_qos_dwrr``
+     - ``cover``
+     - smtbmc yices
+     - depth 8
+     - PASS
+     - 0.8
+     - 0.9
    * - ``pd_sf_coh``
      - ``bmc``
      - abc bmc3
      - depth 10
      - PASS
-     - 48.0
-     - 46.5
+     - 24.0
+     - 24.9
    * - ``pd_sf_coh``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 17.5
-     - 18.7
+     - 12.6
+     - 13.7
    * - ``pd_sf_trk``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 22.2
-     - 22.4
+     - 12.9
+     - 13.0
    * - ``pd_sf_trk``
      - ``cover``
      - smtbmc yices
      - depth 12
      - PASS
-     - 9.4
-     - 9.5
+     - 4.8
+     - 5.4
    * - ``pd_wds``
      - ``prove``
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 0.8
-     - 1.0
+     - 0.5
+     - 0.7
    * - ``pd_wds``
      - ``cover``
      - smtbmc yices
      - depth 6
      - PASS
-     - 0.9
-     - 1.0
+     - 0.6
+     - 0.6
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
    :header-rows: 1
@@ -513,25 +551,68 @@ Grant arbiter
    eligible requester is not behind. The harness counts the guarantee grants
    in a row from the ports (a grant to a requester that is behind), clears
    the count at any other grant and keeps it over a cycle without a grant. At
-   the limit the grant goes to a requester that is not behind, and a grant
+   the limit the grant goes to a requester that is not behind. A grant
    outside the guarantee class goes to a credit holder whenever an eligible
-   requester that is not behind holds credit.
+   requester that is not behind holds credit, and otherwise to a requester
+   that can borrow (``borrow``) whenever one of them can.
 
    A requester that stays behind its guarantee is granted within 6 cycles,
    because four guarantee grants to the other requesters and one grant at the
    limit can come first. A requester that stays eligible with deficit credit
    and not behind is granted within 5 grants outside the guarantee class, and
    so within 80 cycles, since each of those grants follows at most 15
-   guarantee grants. The cover task reaches each bound less one cycle or
-   grant, followed by the grant, for the first and the last requester, so the
-   three bounds and the limit of 15 are tight. A requester that turns behind
-   while it waits with credit starts its count again, because a grant at the
-   limit can pass over it while it is behind.
+   guarantee grants. A requester that stays eligible, not behind and able to
+   borrow is granted within the same 5 grants and 80 cycles, counted while no
+   credit holder is granted. A grant to a credit holder starts both of the
+   borrower's counts again, because it moves the round-robin pointer, so in
+   the arbiter alone credit holders that keep turning up can pass a borrower
+   without limit. The cover task reaches each bound less one cycle or grant,
+   followed by the grant, for the first and the last requester, so the five
+   bounds and the limit of 15 are tight. A requester that turns behind while
+   it waits starts its count again, because a grant at the limit can pass over
+   it while it is behind.
 
    An arbiter without the limit fails the proof at step 16. One that grants
    at the limit after 14 guarantee grants fails at step 15, and one whose
    count is not cleared by a grant outside the guarantee class fails at step
-   17.
+   17. An arbiter without the borrow class, or one that ranks borrowers ahead
+   of credit holders, fails at step 1, and one whose borrow class follows the
+   pointer of the guarantee class fails the borrow wait at step 6.
+
+Deficit accounting
+   The harness drives ``pd_qos_dwrr`` at full size (5 requesters) as
+   ``pd_qos_grant`` does. Each channel grants at most one requester a cycle,
+   and only one that is eligible on a channel, so a requester takes 0, 1 or 2
+   lines a cycle. Eligibility, weights and port resets (``restart``) are free
+   in every cycle. The harness reads the deficits in the unit and works out
+   from the specification (Arbitration and quality of service, Shares) the
+   deficit that the grants of the cycle see. That is the present deficit, or
+   at a round start its debt (the deficit when below zero) plus the weight.
+   The assertions are:
+
+   * ``credit`` is set exactly when that deficit is above zero, so at a round
+     start it shows the new round's credit.
+   * A requester without credit shows ``borrow`` exactly when that deficit
+     plus its weight is above zero. A credit holder may show either value,
+     because the arbiter grants it as a credit holder.
+   * The next deficit is that deficit less one line per grant, raised to the
+     floor ``-(QOS_WEIGHT + 1)`` when below it, and zero after a port reset.
+   * A requester granted while it showed credit or borrowing is charged one
+     line for each grant and is never raised to the floor.
+   * A deficit is at most 255 and at least the floor of the weight of the
+     cycle before.
+
+   A weight written lower can leave a deficit below the new floor for one
+   cycle, after which it is raised to the floor, so the lower bound uses the
+   weight of the cycle before.
+
+   The assertions hold by k-induction at depth 2 in ``smtbmc`` with yices, with
+   no strengthening invariant, because the deficits are the whole state of the
+   unit. A counter that shows the old round's credit at a round start fails
+   at step 1. One that floors every
+   deficit at minus four lines, or one line above the weight floor, fails at
+   step 2, as does one that shows the present round's borrowing at a round
+   start.
 
 Hazard table
    The harness feeds ``pd_haz_tbl`` as ``pd_haz`` does. The busy row is read
@@ -824,7 +905,13 @@ Simulation checkers
      - both arbiters of ``pd_qos``
      - ``a_fv_one_grant``, ``a_fv_no_idle``, ``a_fv_guar_run``,
        ``a_fv_guar_first``, ``a_fv_limit_share``, ``a_fv_credit_first``,
-       ``a_fv_guar_wait``, ``a_fv_share_wait``, ``a_fv_open_wait``
+       ``a_fv_borrow_first``, ``a_fv_guar_wait``, ``a_fv_share_wait``,
+       ``a_fv_open_wait``, ``a_fv_borrow_wait``, ``a_fv_borrow_cycles``
+   * - ``pd_qos_dwrr_fv_sva``
+     - the deficit counters of ``pd_qos``
+     - ``a_fv_grants``, ``a_fv_grant_elig``, ``a_fv_floor``,
+       ``a_fv_ceiling``, ``a_fv_credit``, ``a_fv_borrow``, ``a_fv_next``,
+       ``a_fv_charge``
    * - ``pd_haz_tbl_fv_sva``
      - the table of both ``pd_haz``
      - ``a_fv_check_timing``, ``a_fv_alloc_miss``, ``a_fv_free_held``,
@@ -871,6 +958,14 @@ Each fault that the testbench reached made the matching checker fail. A frozen
 guarantee pointer in ``pd_qos_arb`` makes ``a_fv_guar_wait`` fail in the
 guarantee limit cases of the ``pd_qos`` testbench (seed 1), which keep three
 requesters behind their guarantees together.
+
+The ``pd_qos`` testbench (seed 1), built with both checkers of ``pd_qos``,
+was also run with four planted faults of the shares. An arbiter without the
+borrow class makes ``a_fv_borrow_first`` fail, and one whose borrow class
+follows the guarantee pointer makes ``a_fv_borrow_wait`` fail. A deficit
+counter that shows the old round's credit at a round start makes
+``a_fv_credit`` fail, and one that floors every deficit at minus four lines
+makes ``a_fv_floor`` and ``a_fv_next`` fail.
 
 The order checker keeps every request granted and not yet issued, in arrival
 order, and checks each issue against the oldest request to its line, so it
@@ -1024,8 +1119,15 @@ a result, and a 20-cycle bounded run of ``pd_hin_free_list`` did not finish
 within 400 s, so the full sizes rest on the simulation checkers. Each proof
 covers one unit with its parent replaced by assumptions, and the assumptions
 are checked only as far as simulation reaches. The arbiter proof does not
-include the deficit counters and guarantee meters that decide ``behind`` and
-``credit``, so it gives no bound for a requester without credit. The hazard
+include the deficit counters and guarantee meters that decide ``behind``,
+``credit`` and ``borrow``, so it gives no bound for a requester that can
+neither use credit nor borrow, or for a borrower while credit holders keep
+being granted. The deficit proof takes any grants that the parent may make
+and says nothing about which requester gets them. Together the two proofs
+show that a grant outside the guarantee class is cut at the floor only while
+no eligible requester on its channel that is not behind shows credit or
+borrowing, but no single proof states it, and neither says whether the
+shares follow the weights, which rests on the share tests. The hazard
 table proof leaves out the rest of ``pd_haz``, which the same-line order proof
 includes.
 
