@@ -1523,9 +1523,9 @@ Shares
    other, each class in round robin after the requester that the channel last
    granted outside the guarantee class. A deficit never falls below
    ``-(QOS_WEIGHT + 1)``, so every grant taken from the next round is
-   charged to it. Only a grant made while no eligible requester on its
-   channel can borrow is dropped at that floor. A port reset sets its host's
-   deficit to zero.
+   charged to it. Only a grant of the guarantee class, or one made while no
+   eligible requester on its channel can borrow, can be dropped at that
+   floor. A port reset sets its host's deficit to zero.
 
 Guarantee
    A requester with a nonzero ``QOS_GUAR_INT`` is behind its guarantee while its
