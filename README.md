@@ -25,7 +25,7 @@ Every feature below is checked by the test command on the present tree. Its unit
 | Four decoders per host, 1, 2, 4, 8, 3, 6 or 12 ways at 256 B to 16 KB, and the reverse path for snoops | `unit-pd_dec`, `unit-pd_dec_rev`, `decode`, `dec_move` | none |
 | Block maps and reverse ownership table, with an access error for an unmapped, revoked or wrongly interleaved access, which never reaches AXI | `access_err`, `init_busy`, `csr`, `unit-pd_csr`, the AXI monitor of every test, `pd_map_own` proof | none |
 | Atomic commit of shadow decoders and up to eight map commands: add owned (sanitizing a dirty block), add sharer, remove sharer, release, clear owner-may-hold | `unit-pd_csr`, `csr`, `sf_omh`, `release_*`, `unshare_*`, `dirty_reuse`, `rcfg_random`, `port_reset_commit`, `rst_commit` | release and dirty add at reset QoS settings in 0.2109 and 0.2112 of their bound (`bg_reset_*`, `make test-top`) |
-| Request buffers, peak and sustained cell-rate regulators, guarantees with at most 15 guarantee grants in a row per channel, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `qos_oversub`, `qos_oversub_san`, `qos_guar_below`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `pd_qos_arb` proof | share, guarantee and p99 figures below (`make test-top`) |
+| Request buffers, peak and sustained cell-rate regulators, guarantees with at most 15 guarantee grants in a row per channel, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `qos_oversub`, `qos_oversub_san`, `qos_guar_below`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `share_shared`, `perf_share`, `pd_qos_arb` and `pd_qos_dwrr` proofs | share, guarantee and p99 figures below (`make test-top`) |
 | Per-line ordering across hosts, scrub and sanitize, with park and re-injection | `unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_*`, `pd_haz_tbl` and `pd_haz` proofs | 0.9986 of the other hosts' throughput beside two hammering hosts (`hammer`, `make test-top`) |
 | Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, two snoop translations a cycle, snoop credits, time-out, sweeps with priority on the tracker once held up | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`), and 0.9984 of two lines a cycle on random lines of one shared block (`sf_shared_flood`, `make test-top`) |
 | Block sanitize at a programmed share | `unit-pd_bg`, `dirty_reuse`, `san_rst`, `san_share`, `san_err_clear` | 1.0000 of the programmed share (`san_share`, `make test-top`) |
@@ -64,7 +64,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | dirty add beside guarantees of one grant a cycle, and release beside guarantees of 0.75 grants a cycle, over their bounds | `qos_oversub_san`, `qos_guar_below` | 0.0350 and 0.0607 | at most 1 |
 | lines of hosts 0, 1 and 2 in 4,000 cycles beside guarantees of 0.75 grants a cycle, against floors computed from the QoS registers | `qos_guar_below` | 2,000, 1,001 and 998 against 1,976, 978 and 972 | at least the floors |
 | releases with snoops open, beside a port reset and after random reconfiguration, run on to `RELEASE_DONE`, over their bounds (outside CI) | `make test-release-done` | 0.1990, 0.2063, and 0.1970, 0.2088 and 0.1859 (`rcfg_random` seeds 57 to 59) | at most 1 |
-| worst share deviation and guarantee share in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (outside CI) | `make share-long` | 0.0193 and 0.0148, 0.2503 and 0.2503 | 0.03, 0.25 |
+| worst share deviation on one shared block (`share_shared`) and on private blocks (`perf_share`), and guarantee share, in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (outside CI) | `make share-long` | 0.0144 and 0.0135, 0.0013 and 0.0015, 0.2503 and 0.2503 | 0.03, 0.03, 0.25 |
 | top-level tests at the reduced layout sizes (outside CI) | `make test-reduced` | 88 tests pass, and the two known entries (`rcfg_random` seeds 57 and 58) fail | every listed test passes |
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 879 of 880 lines, 1,278 of 1,281 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
@@ -95,7 +95,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
 | `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 2,449 s against the 30-minute aim. | A clean clone of this tree passed it on eight cores shared with a layout run of three router threads (see Running). |
 | While a shared block's owner-may-hold is set, random traffic on the block is bounded near 0.75 of two lines a cycle (worked out from the snoop rate, not measured), and `sf_shared_flood` measures with the flag cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
-| Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. No test runs the QoS settings under which Arbitration and quality of service says that weights of 4:2:1:1 give their shares. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
+| Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
