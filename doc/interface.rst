@@ -1516,16 +1516,29 @@ Shares
    a cycle in which a requester is eligible on a channel and no eligible
    requester holds credit. At the round start every deficit above zero is
    dropped to zero and every deficit then gets its requester's
-   ``QOS_WEIGHT``, and the grants of that cycle already see the new deficits.
-   Among the eligible requesters that are not behind their guarantee, a
-   channel grants those holding credit first, then those that can borrow from
-   the next round (their deficit plus their weight is above zero), then any
-   other, each class in round robin after the requester that the channel last
-   granted outside the guarantee class. A deficit never falls below
-   ``-(QOS_WEIGHT + 1)``, so every grant taken from the next round is
-   charged to it. Only a grant of the guarantee class, or one made while no
-   eligible requester on its channel can borrow, can be dropped at that
-   floor. A port reset sets its host's deficit to zero.
+   ``QOS_WEIGHT``, and the grants of that cycle are charged to the new
+   deficits. The renewed deficit of a requester is what its deficit would be
+   after a round start in the present cycle: its deficit if below zero, or
+   zero, plus its weight. Among the eligible requesters that are not behind
+   their guarantee, a channel grants in this order, each class in round robin
+   after the requester that the channel last granted outside the guarantee
+   class:
+
+   #. requesters holding credit
+   #. requesters whose renewed deficit is above zero
+   #. requesters whose renewed deficit plus their weight is above zero
+   #. any other
+
+   In a round-start cycle no eligible requester holds credit, so the second
+   class holds the credit holders of the new round and the third those that
+   can borrow from the round after it. In any other cycle the second class
+   holds the requesters that can borrow from the next round. A deficit never
+   falls below ``-(QOS_WEIGHT + 1)``, so a grant of the first two classes, or
+   of the third in a round-start cycle, is always charged in full. Only a
+   grant of the guarantee class, of the third class in any other cycle, or of
+   the last class can be dropped at that floor. A port reset sets its host's
+   deficit to zero. A ``QOS_WEIGHT`` write reaches the deficits one cycle
+   after the other QoS settings.
 
 Guarantee
    A requester with a nonzero ``QOS_GUAR_INT`` is behind its guarantee while its

@@ -1339,13 +1339,15 @@ pd_qos
    the limit of 15. At the limit, while an eligible requester is not behind,
    the turn goes to the requesters that are not behind in the order of the
    share class, and any grant outside the guarantee class clears the count.
-   The deficit counters give each arbiter two vectors, the requesters holding
-   credit and those that can borrow from the next round. Both are computed
-   from the counters and the weights alone, for the present round and for a
-   round starting in this cycle, and the round start only selects between
-   them, so the grants of a round-start cycle see the new round's credit. The
-   next deficit of each requester is likewise chosen from six precomputed
-   values by the round start and the grant count. A requester that may take only one more
+   The deficit counters give each arbiter three class vectors, the credit
+   holders and the two tests on the renewed deficit. All three come from the
+   counters and registered weight terms alone, so the arbiters never wait for
+   the round start, which depends on the eligibility of both lanes. The
+   weight, the weight less one and twice the weight less one are registered
+   from the register file, because the weight reaches ``pd_qos`` through the
+   register write path, so each test is one adder and a sign bit behind the
+   counter. The next deficit of each requester is chosen from six
+   precomputed values by the round start and the grant count. A requester that may take only one more
    grant and waits on both lanes is offered to one lane at a time, alternating.
 
 pd_haz

@@ -6,7 +6,8 @@ module pd_qos_arb #(
     input  wire [REQS-1:0] elig,
     input  wire [REQS-1:0] behind,
     input  wire [REQS-1:0] credit,
-    input  wire [REQS-1:0] borrow,
+    input  wire [REQS-1:0] credit_next,
+    input  wire [REQS-1:0] borrow_next,
     output wire [REQS-1:0] gnt
 );
 
@@ -43,19 +44,25 @@ module pd_qos_arb #(
   wire [REQS-1:0] guar_req = elig & behind;
   wire [REQS-1:0] open_req = elig & ~behind;
   wire [REQS-1:0] share_req = open_req & credit;
-  wire [REQS-1:0] borrow_req = open_req & borrow;
+  wire [REQS-1:0] next_req = open_req & credit_next;
+  wire [REQS-1:0] ahead_req = open_req & borrow_next;
   wire            run_full = guar_run_q == GUAR_RUN_MAX;
   wire            use_guar = guar_req != {REQS{1'b0}} && !(run_full && open_req != {REQS{1'b0}});
   wire            use_credit = share_req != {REQS{1'b0}};
-  wire            use_borrow = borrow_req != {REQS{1'b0}};
+  wire            use_next = next_req != {REQS{1'b0}};
+  wire            use_ahead = ahead_req != {REQS{1'b0}};
 
-  // guarantees first, then credit holders, borrowers and any eligible requester
+  // The classes after the guarantees need no round start. In a round-start cycle
+  // no eligible requester holds credit, so the next-round classes hold the new
+  // round's credit holders and borrowers.
   assign gnt = use_guar ? pick(
       guar_req, guar_last_q
   ) : use_credit ? pick(
       share_req, share_last_q
-  ) : use_borrow ? pick(
-      borrow_req, share_last_q
+  ) : use_next ? pick(
+      next_req, share_last_q
+  ) : use_ahead ? pick(
+      ahead_req, share_last_q
   ) : pick(
       open_req, share_last_q
   );

@@ -8,7 +8,8 @@ module pd_qos_dwrr #(
     gnt_cnt,
     restart,
     credit,
-    borrow
+    credit_next,
+    borrow_next
 );
 
   `include "pd_params.vh"
@@ -23,14 +24,16 @@ module pd_qos_dwrr #(
   input wire [REQS*CNT_W-1:0] gnt_cnt;
   input wire [REQS-1:0] restart;
   output wire [REQS-1:0] credit;
-  output wire [REQS-1:0] borrow;
+  output wire [REQS-1:0] credit_next;
+  output wire [REQS-1:0] borrow_next;
 
   localparam DEF_W = 10;
+  localparam [DEF_W-1:0] ONE = 1;
 
-  reg  [DEF_W-1:0] deficit_q  [0:REQS-1];
-  wire [ REQS-1:0] credit_now;
-  wire [ REQS-1:0] credit_new;
-  wire [ REQS-1:0] borrow_new;
+  reg [DEF_W-1:0] deficit_q [0:REQS-1];
+  reg [DEF_W-1:0] quantum_q [0:REQS-1];
+  reg [DEF_W-1:0] one_less_q[0:REQS-1];
+  reg [DEF_W-1:0] two_less_q[0:REQS-1];
 
   // deficit less count grants, held at the floor
   function [DEF_W-1:0] charge;
@@ -45,32 +48,43 @@ module pd_qos_dwrr #(
   endfunction
 
   // a new round starts when no eligible requester holds credit
-  wire round = (elig_any != {REQS{1'b0}}) && ((elig_any & credit_now) == {REQS{1'b0}});
-
-  assign credit = round ? credit_new : credit_now;
-  assign borrow = round ? borrow_new : credit_new;
+  wire round = (elig_any != {REQS{1'b0}}) && ((elig_any & credit) == {REQS{1'b0}});
 
   genvar r;
   generate
     for (r = 0; r < REQS; r = r + 1) begin : g_req
       wire [DEF_W-1:0] deficit = deficit_q[r];
-      wire [DEF_W-1:0] quantum = {{(DEF_W - WEIGHT_W) {1'b0}}, weight[r*WEIGHT_W+:WEIGHT_W]};
+      wire [DEF_W-1:0] quantum = quantum_q[r];
       wire [DEF_W-1:0] floor = ~quantum;
+      wire [DEF_W-1:0] weight_in = {{(DEF_W - WEIGHT_W) {1'b0}}, weight[r*WEIGHT_W+:WEIGHT_W]};
+
+      // The weight and the terms of the class tests are registered, because the
+      // weight arrives late from the register write path and the tests sit in
+      // front of the lane arbiters.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          quantum_q[r]  <= ONE;
+          one_less_q[r] <= {DEF_W{1'b0}};
+          two_less_q[r] <= ONE;
+        end else begin
+          quantum_q[r]  <= weight_in;
+          one_less_q[r] <= weight_in - ONE;
+          two_less_q[r] <= {weight_in[DEF_W-2:0], 1'b0} - ONE;
+        end
+      end
 
       // deficit after a round start
       wire [DEF_W-1:0] debt = deficit[DEF_W-1] ? deficit : {DEF_W{1'b0}};
       wire [DEF_W-1:0] renewed = debt + quantum;
 
-      // A sum is above zero when the sum less one is not negative. The weight terms
-      // come from registers, so each flag is one adder and a sign bit behind the debt.
-      wire [DEF_W-1:0] one_less = quantum - 1'b1;
-      wire [DEF_W-1:0] two_less = {quantum[DEF_W-2:0], 1'b0} - 1'b1;
-      wire [DEF_W-1:0] new_test = debt + one_less;
-      wire [DEF_W-1:0] ahead_test = debt + two_less;
+      // A sum is above zero when the sum less one is not negative, so each class
+      // test is one adder and a sign bit behind the deficit.
+      wire [DEF_W-1:0] next_test = debt + one_less_q[r];
+      wire [DEF_W-1:0] ahead_test = debt + two_less_q[r];
 
-      assign credit_now[r] = !deficit[DEF_W-1] && (deficit != {DEF_W{1'b0}});
-      assign credit_new[r] = !new_test[DEF_W-1];
-      assign borrow_new[r] = !ahead_test[DEF_W-1];
+      assign credit[r] = !deficit[DEF_W-1] && (deficit != {DEF_W{1'b0}});
+      assign credit_next[r] = !next_test[DEF_W-1];
+      assign borrow_next[r] = !ahead_test[DEF_W-1];
 
       // The next deficit is precomputed for both bases and every grant count, so round
       // and the grant count only select it. The floor stops a debt at one round and a

@@ -93,7 +93,8 @@ module pd_qos_grant (
   wire [REQS*CHANS*PARK_W-1:0] park_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [             REQS-1:0] credit;
-  wire [             REQS-1:0] borrow;
+  wire [             REQS-1:0] credit_next;
+  wire [             REQS-1:0] borrow_next;
   wire [       REQS*CHANS-1:0] base;
   wire [       REQS*CHANS-1:0] elig;
   wire [             REQS-1:0] conf_one = peak_one & sust_one;
@@ -165,13 +166,14 @@ module pd_qos_grant (
       pd_qos_arb #(
           .REQS(REQS)
       ) u_arb (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .elig  (lane_elig),
-          .behind(behind),
-          .credit(credit),
-          .borrow(borrow),
-          .gnt   (gnt[c*REQS+:REQS])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .elig       (lane_elig),
+          .behind     (behind),
+          .credit     (credit),
+          .credit_next(credit_next),
+          .borrow_next(borrow_next),
+          .gnt        (gnt[c*REQS+:REQS])
       );
 
       always @(*) begin
@@ -199,14 +201,15 @@ module pd_qos_grant (
   pd_qos_dwrr #(
       .REQS(REQS)
   ) u_dwrr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .elig_any(elig_any),
-      .weight  (csr_qos_weight),
-      .gnt_cnt (gnt_cnt),
-      .restart (restart),
-      .credit  (credit),
-      .borrow  (borrow)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .elig_any   (elig_any),
+      .weight     (csr_qos_weight),
+      .gnt_cnt    (gnt_cnt),
+      .restart    (restart),
+      .credit     (credit),
+      .credit_next(credit_next),
+      .borrow_next(borrow_next)
   );
 
   // grant outputs
