@@ -13,19 +13,21 @@ module pd_qos_dwrr_fv #(
   localparam SUM_W = 12;
 
   logic [REQS-1:0] credit;
-  logic [REQS-1:0] borrow;
+  logic [REQS-1:0] credit_next;
+  logic [REQS-1:0] borrow_next;
 
   pd_qos_dwrr #(
       .REQS(REQS)
   ) dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .elig_any(elig_any),
-      .weight  (weight),
-      .gnt_cnt (gnt_cnt),
-      .restart (restart),
-      .credit  (credit),
-      .borrow  (borrow)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .elig_any   (elig_any),
+      .weight     (weight),
+      .gnt_cnt    (gnt_cnt),
+      .restart    (restart),
+      .credit     (credit),
+      .credit_next(credit_next),
+      .borrow_next(borrow_next)
   );
 
   logic first_q = 1'b1;
@@ -45,28 +47,43 @@ module pd_qos_dwrr_fv #(
     assume (gnt_total <= 3'd2);
   end
 
+  // weight of the cycle before, 1 out of reset
+  logic [7:0] weight_q[REQS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < REQS; r++) weight_q[r] <= 8'd1;
+    end else begin
+      for (int r = 0; r < REQS; r++) weight_q[r] <= weight[r*8+:8];
+    end
+  end
+
   // deficits of the specification
   logic signed [SUM_W-1:0] level   [REQS];
   logic signed [SUM_W-1:0] wt      [REQS];
   logic signed [SUM_W-1:0] floor   [REQS];
+  logic signed [SUM_W-1:0] renewed [REQS];
   logic signed [SUM_W-1:0] start   [REQS];
   logic signed [SUM_W-1:0] charged [REQS];
   logic signed [SUM_W-1:0] expected[REQS];
   logic        [ REQS-1:0] held;
+  logic        [ REQS-1:0] full;
   logic                    round;
 
   always @* begin
     for (int r = 0; r < REQS; r++) begin
       level[r] = $signed({{(SUM_W - DEF_W) {dut.deficit_q[r][DEF_W-1]}}, dut.deficit_q[r]});
-      wt[r] = $signed({4'd0, weight[r*8+:8]});
+      wt[r] = $signed({4'd0, weight_q[r]});
       floor[r] = -wt[r] - 1;
       held[r] = level[r] > 0;
+      renewed[r] = (level[r] < 0 ? level[r] : 0) + wt[r];
     end
     round = elig_any != '0 && (elig_any & held) == '0;
     for (int r = 0; r < REQS; r++) begin
-      start[r] = !round ? level[r] : held[r] ? wt[r] : level[r] + wt[r];
+      start[r] = round ? renewed[r] : level[r];
       charged[r] = start[r] - $signed({10'd0, gnt_cnt[r*2+:2]});
       expected[r] = restart[r] ? '0 : charged[r] < floor[r] ? floor[r] : charged[r];
+      full[r] = credit[r] || credit_next[r] || (round && borrow_next[r]);
     end
   end
 
@@ -87,7 +104,7 @@ module pd_qos_dwrr_fv #(
       for (int r = 0; r < REQS; r++) begin
         expected_q[r] <= expected[r];
         charged_q[r] <= charged[r];
-        kept_q[r] <= !restart[r] && gnt_cnt[r*2+:2] != 2'd0 && (credit[r] || borrow[r]);
+        kept_q[r] <= !restart[r] && gnt_cnt[r*2+:2] != 2'd0 && full[r];
       end
     end
   end
@@ -103,28 +120,33 @@ module pd_qos_dwrr_fv #(
         assert (level[r] >= floor_q[r]);
         assert (level[r] <= 255);
 
-        // credit and borrowing as the grants see them, of the new round at its start. A
-        // credit holder may show either borrow value, because it is granted for its credit.
-        assert (credit[r] == (start[r] > 0));
-        assert ((credit[r] || borrow[r]) == (start[r] + wt[r] > 0));
+        // class vectors from the deficit and the weight of the cycle before
+        assert (credit[r] == (level[r] > 0));
+        assert (credit_next[r] == (renewed[r] > 0));
+        assert (borrow_next[r] == (renewed[r] + wt[r] > 0));
 
-        // one line a grant, cut only at the floor, and zero after a restart
+        // one line a grant, renewed at a round start, cut only at the floor, and zero
+        // after a restart
         assert (level[r] == expected_q[r]);
 
-        // a grant with credit or borrowing is charged in full
+        // a grant of the first two classes, or of the third at a round start, is charged
+        // in full
         if (kept_q[r]) assert (level[r] == charged_q[r]);
       end
     end
   end
 
-  // reachability: round starts, borrowing, the floor and both ends of the range
+  // reachability: round starts, full charges, cuts at the floor and the range
   always @* begin
     if (rst_n) begin
-      cover (round && !held[0] && credit[0] && gnt_cnt[1:0] != 2'd0);
+      cover (round && !credit[0] && credit_next[0] && gnt_cnt[1:0] != 2'd0);
       cover (round && !elig_any[0] && level[0] > wt[0]);
-      cover (!credit[0] && borrow[0] && gnt_cnt[1:0] == 2'd2 && charged[0] == floor[0]);
-      cover (!borrow[0] && gnt_cnt[1:0] != 2'd0 && charged[0] < floor[0]);
+      cover (!round && !credit[0] && credit_next[0] && gnt_cnt[1:0] == 2'd2 && charged[0] == floor[0]);
+      cover (round && !credit_next[0] && borrow_next[0] && gnt_cnt[1:0] == 2'd2 && charged[0] == floor[0]);
+      cover (!round && !credit_next[0] && borrow_next[0] && gnt_cnt[1:0] != 2'd0 && charged[0] < floor[0]);
+      cover (!borrow_next[0] && gnt_cnt[1:0] != 2'd0 && charged[0] < floor[0]);
       cover (kept_q[REQS-1] && level[REQS-1] == floor[REQS-1] && wt[REQS-1] >= 2);
+      cover (level[0] < 0 && credit_next[0] && level[0] + $signed({4'd0, weight[7:0]}) <= 0);
       cover (level[0] == 255);
       cover (level[REQS-1] < -4);
       cover (restart[0] && level[0] < 0);

@@ -8,8 +8,9 @@ module pd_qos_dwrr_fv_sva #(
     input logic [REQS*2-1:0] gnt_cnt,
     input logic [  REQS-1:0] restart,
     input logic [  REQS-1:0] credit,
-    input logic [  REQS-1:0] borrow,
-    input logic [       9:0] deficit [REQS]
+    input logic [  REQS-1:0] credit_next,
+    input logic [  REQS-1:0] borrow_next,
+    input logic [       9:0] deficit    [REQS]
 );
 
   localparam SUM_W = 12;
@@ -30,12 +31,22 @@ module pd_qos_dwrr_fv_sva #(
   else $error("pd_qos_dwrr: %0d grants in one cycle", gnt_total);
 
   for (genvar r = 0; r < REQS; r++) begin : g_req
+    // weight of the cycle before, 1 out of reset
+    logic [7:0] weight_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) weight_q <= 8'd1;
+      else weight_q <= weight[r*8+:8];
+    end
+
     wire signed [SUM_W-1:0] level = $signed({{(SUM_W - 10) {deficit[r][9]}}, deficit[r]});
-    wire signed [SUM_W-1:0] wt = $signed({4'd0, weight[r*8+:8]});
+    wire signed [SUM_W-1:0] wt = $signed({4'd0, weight_q});
     wire signed [SUM_W-1:0] floor = -wt - 1;
-    wire signed [SUM_W-1:0] start = !round ? level : held[r] ? wt : level + wt;
+    wire signed [SUM_W-1:0] renewed = (level < 0 ? level : SUM_W'(0)) + wt;
+    wire signed [SUM_W-1:0] start = round ? renewed : level;
     wire signed [SUM_W-1:0] charged = start - $signed({10'd0, gnt_cnt[r*2+:2]});
     wire signed [SUM_W-1:0] expected = restart[r] ? '0 : charged < floor ? floor : charged;
+    wire full = credit[r] || credit_next[r] || (round && borrow_next[r]);
 
     assign held[r] = level > 0;
 
@@ -55,7 +66,7 @@ module pd_qos_dwrr_fv_sva #(
         expected_q <= expected;
         charged_q <= charged;
         floor_q <= floor;
-        kept_q <= gnt_cnt[r*2+:2] != 2'd0 && !restart[r] && (credit[r] || borrow[r]);
+        kept_q <= gnt_cnt[r*2+:2] != 2'd0 && !restart[r] && full;
       end
     end
 
@@ -79,23 +90,33 @@ module pd_qos_dwrr_fv_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) level <= 255)
     else $error("pd_qos_dwrr: requester %0d deficit %0d above 255", r, level);
 
-    // credit and borrowing as the grants see them, of the new round at its start. A
-    // credit holder may show either borrow value, because it is granted for its credit.
+    // class vectors from the deficit and the weight of the cycle before
     a_fv_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) credit[r] == (start > 0))
-    else $error("pd_qos_dwrr: requester %0d credit %b, deficit %0d", r, credit[r], start);
+    assert property (@(posedge clk) disable iff (!rst_n) credit[r] == (level > 0))
+    else $error("pd_qos_dwrr: requester %0d credit %b, deficit %0d", r, credit[r], level);
 
-    a_fv_borrow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (credit[r] || borrow[r]) == (start + wt > 0))
-    else $error("pd_qos_dwrr: requester %0d borrow %b, deficit %0d", r, borrow[r], start);
+    a_fv_credit_next :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_next[r] == (renewed > 0))
+    else $error("pd_qos_dwrr: requester %0d credit_next %b, renewed %0d", r, credit_next[r], renewed);
 
-    // one line a grant, cut only at the floor, and zero after a restart
+    a_fv_borrow_next :
+    assert property (@(posedge clk) disable iff (!rst_n) borrow_next[r] == (renewed + wt > 0))
+    else
+      $error(
+          "pd_qos_dwrr: requester %0d borrow_next %b, renewed %0d, weight %0d",
+          r,
+          borrow_next[r],
+          renewed,
+          wt
+      );
+
+    // one line a grant, renewed at a round start, cut only at the floor, and zero
+    // after a restart
     a_fv_next :
     assert property (@(posedge clk) disable iff (!rst_n) level == expected_q)
     else $error("pd_qos_dwrr: requester %0d deficit %0d, %0d expected", r, level, expected_q);
 
-    // a grant with credit or borrowing is charged in full
+    // a grant of the first two classes, or of the third at a round start, is charged in full
     a_fv_charge :
     assert property (@(posedge clk) disable iff (!rst_n) kept_q |-> level == charged_q)
     else $error("pd_qos_dwrr: requester %0d deficit %0d, charged to %0d", r, level, charged_q);
@@ -106,13 +127,14 @@ endmodule
 bind pd_qos_dwrr pd_qos_dwrr_fv_sva #(
     .REQS(REQS)
 ) u_pd_qos_dwrr_fv_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .elig_any(elig_any),
-    .weight  (weight),
-    .gnt_cnt (gnt_cnt),
-    .restart (restart),
-    .credit  (credit),
-    .borrow  (borrow),
-    .deficit (deficit_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .elig_any   (elig_any),
+    .weight     (weight),
+    .gnt_cnt    (gnt_cnt),
+    .restart    (restart),
+    .credit     (credit),
+    .credit_next(credit_next),
+    .borrow_next(borrow_next),
+    .deficit    (deficit_q)
 );
