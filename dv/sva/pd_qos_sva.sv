@@ -355,8 +355,17 @@ module pd_qos_dwrr_sva #(
     input logic [ REQS*2-1:0] gnt_cnt,
     input logic [   REQS-1:0] restart,
     input logic [   REQS-1:0] credit,
-    input logic [   REQS-1:0] borrow
+    input logic [   REQS-1:0] credit_next,
+    input logic [   REQS-1:0] borrow_next
 );
+
+  // the deficits use the weight of the cycle before
+  logic [REQS*8-1:0] weight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) weight_q <= {REQS{8'd1}};
+    else weight_q <= weight;
+  end
 
   // deficits now and after a round start
   int              deficit_v[REQS];
@@ -369,7 +378,7 @@ module pd_qos_dwrr_sva #(
   always_comb begin
     for (int r = 0; r < REQS; r++) begin
       deficit_v[r] = int'($signed(deficit[r*10+:10]));
-      weight_v[r]  = int'(weight[r*8+:8]);
+      weight_v[r]  = int'(weight_q[r*8+:8]);
       renewed_v[r] = (deficit_v[r] < 0 ? deficit_v[r] : 0) + weight_v[r];
       holds[r]     = deficit_v[r] > 0;
     end
@@ -377,14 +386,14 @@ module pd_qos_dwrr_sva #(
     for (int r = 0; r < REQS; r++) base_v[r] = round ? renewed_v[r] : deficit_v[r];
   end
 
-  // A requester that may borrow pays for every grant, so the floor never cuts its
-  // charge. Its next deficit is its base less its grants.
+  // A grant of the first two classes, or of the third at a round start, is charged
+  // in full, so the next deficit is the base less the grants.
   logic [REQS-1:0] charged_q;
   int              owed_q    [REQS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) charged_q <= '0;
-    else charged_q <= borrow & ~restart;
+    else charged_q <= (credit | credit_next | (round ? borrow_next : '0)) & ~restart;
   end
 
   always_ff @(posedge clk) begin
@@ -396,19 +405,21 @@ module pd_qos_dwrr_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) deficit_v[r] >= -256 && deficit_v[r] <= 255);
 
     a_deficit_floor :
-    assert property (@(posedge clk) disable iff (!rst_n) weight[r*8+:8] == $past(
-        weight[r*8+:8]
+    assert property (@(posedge clk) disable iff (!rst_n) weight_q[r*8+:8] == $past(
+        weight_q[r*8+:8]
     ) |-> deficit_v[r] >= -(weight_v[r] + 1));
 
     a_credit_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        credit[r] == (round ? renewed_v[r] > 0 : holds[r]));
+    assert property (@(posedge clk) disable iff (!rst_n) credit[r] == holds[r]);
 
-    a_borrow_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        borrow[r] == (round ? renewed_v[r] + weight_v[r] > 0 : renewed_v[r] > 0));
+    a_credit_next_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_next[r] == (renewed_v[r] > 0));
 
-    a_borrow_charged :
+    a_borrow_next_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        borrow_next[r] == (renewed_v[r] + weight_v[r] > 0));
+
+    a_charged :
     assert property (@(posedge clk) disable iff (!rst_n) charged_q[r] |-> deficit_v[r] == owed_q[r]);
   end
 
@@ -422,7 +433,8 @@ module pd_qos_arb_sva #(
     input logic [REQS-1:0] elig,
     input logic [REQS-1:0] behind,
     input logic [REQS-1:0] credit,
-    input logic [REQS-1:0] borrow,
+    input logic [REQS-1:0] credit_next,
+    input logic [REQS-1:0] borrow_next,
     input logic [REQS-1:0] gnt
 );
 
@@ -453,13 +465,23 @@ module pd_qos_arb_sva #(
   a_guarantee_limit :
   assert property (@(posedge clk) disable iff (!rst_n) at_limit |-> (gnt & ~behind) != '0);
 
-  // outside the guarantee class, borrowers come next after credit holders
+  // outside the guarantee class, the classes in order
   wire [REQS-1:0] open_req = elig & ~behind;
+  wire            share_gnt = (gnt & ~behind) != '0;
 
-  a_borrow_next :
+  a_credit_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gnt & ~behind) != '0 && (open_req & credit) == '0 && (open_req & borrow) != '0 |->
-      (gnt & borrow) != '0);
+      share_gnt && (open_req & credit) != '0 |-> (gnt & credit) != '0);
+
+  a_next_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_gnt && (open_req & credit) == '0 && (open_req & credit_next) != '0 |->
+      (gnt & credit_next) != '0);
+
+  a_ahead_third :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_gnt && (open_req & (credit | credit_next)) == '0 && (open_req & borrow_next) != '0 |->
+      (gnt & borrow_next) != '0);
 
 endmodule
 
@@ -569,25 +591,27 @@ bind pd_qos_guar pd_qos_guar_sva u_guar_sva (
 bind pd_qos_dwrr pd_qos_dwrr_sva #(
     .REQS(REQS)
 ) u_dwrr_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .deficit ({deficit_q[4], deficit_q[3], deficit_q[2], deficit_q[1], deficit_q[0]}),
-    .weight  (weight),
-    .elig_any(elig_any),
-    .gnt_cnt (gnt_cnt),
-    .restart (restart),
-    .credit  (credit),
-    .borrow  (borrow)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .deficit    ({deficit_q[4], deficit_q[3], deficit_q[2], deficit_q[1], deficit_q[0]}),
+    .weight     (weight),
+    .elig_any   (elig_any),
+    .gnt_cnt    (gnt_cnt),
+    .restart    (restart),
+    .credit     (credit),
+    .credit_next(credit_next),
+    .borrow_next(borrow_next)
 );
 
 bind pd_qos_arb pd_qos_arb_sva #(
     .REQS(REQS)
 ) u_arb_sva (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .elig  (elig),
-    .behind(behind),
-    .credit(credit),
-    .borrow(borrow),
-    .gnt   (gnt)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .elig       (elig),
+    .behind     (behind),
+    .credit     (credit),
+    .credit_next(credit_next),
+    .borrow_next(borrow_next),
+    .gnt        (gnt)
 );
