@@ -871,13 +871,16 @@ share.
        only on the other lane. The weight-1 host took 0.147 to 0.162 of the
        lines against 0.125.
      - high
-     - The grants of a round-start cycle see the new round's credit. A lane
-       with no eligible credit holder grants a requester that can borrow
-       from the next round before any other, and the debt floor is one line
-       below minus the weight, so every borrowed grant is charged (Shares,
-       under Arbitration and quality of service, in the specification).
+     - The lane arbiters take their classes from the deficits alone: credit,
+       then a renewed deficit above zero, then a renewed deficit plus the
+       weight above zero. The grants of a round-start cycle therefore follow
+       the new round's credit, and a lane with no eligible credit holder
+       grants a requester that can borrow from the next round before any
+       other. The debt floor is one line below minus the weight, so every
+       borrowed grant is charged (Shares, under Arbitration and quality of
+       service, in the specification).
      - ``share_shared`` (seed 114 in the test command, figure in the
        README), the three 1:4:1:2 cases of ``unit-pd_qos`` with binding caps
        and park quotas, the deficit and class-order assertions of the
-       ``pd_qos`` checkers, and the ``pd_qos_arb`` proof with the borrow
-       class
+       ``pd_qos`` checkers, and the ``pd_qos_arb`` and ``pd_qos_dwrr``
+       proofs
