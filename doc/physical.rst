@@ -623,7 +623,7 @@ wiring between them.
      - caps, park counts, eligibility, the lane arbiters, the deficit
        counters, the grant outputs and the load indicator
      - 1
-     - 7,576
+     - 7,619
      - 0
    * - ``pd_qos_bg_buf``
      - the background request buffer
@@ -632,7 +632,7 @@ wiring between them.
      - 0
 
 Synthesis does not map a module to the same number of cells in every
-design. Before the borrow class was added, the grant logic came to 4,210
+design. Before the class vectors were added, the grant logic came to 4,210
 cells inside ``pd_qos`` against 5,208 alone, and a peak or sustained
 regulator to 1,785 against 1,625.
 
@@ -659,13 +659,13 @@ unit.
      - BC hold
      - Minutes
    * - ``pd_qos_grant``
-     - 9,635
+     - 9,573
      - 0
-     - 32.5
-     - 30.4
-     - 615.5
+     - 238.9
+     - 33.8
+     - 741.4
      - 27.2
-     - 20
+     - 21
    * - ``pd_qos_bg_buf``
      - 4,725
      - 0
@@ -684,10 +684,10 @@ unit.
      - 47
 
 The parts were laid out on two cores shared with other runs, and detailed
-routing peaked at 2.1, 3.1 and 3.9 GB for ``pd_qos_bg_buf``, ``pd_qos_grant``
-and ``pd_qos_buf``. The worst setup path of ``pd_qos_grant`` runs from
-``csr_qos_weight`` through the borrow flags of the deficit counters and a
-lane arbiter to ``gnt_cnt``, between the 375 ps input and output delays. The buffer part holds its 4 RAM macros.
+routing peaked at 2.1, 3.0 and 3.9 GB for ``pd_qos_bg_buf``, ``pd_qos_grant``
+and ``pd_qos_buf``. The worst setup path of ``pd_qos_grant`` runs from a
+registered weight term through a class test of the deficit counters and a
+lane arbiter to ``gnt_cnt`` and its 375 ps output delay. The buffer part holds its 4 RAM macros.
 ``pd_qos_regulators`` (25,595 cells after synthesis) has not been laid out.
 
 Background buffer

@@ -82,7 +82,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
 | `pd_rsp` has no layout. At its reduced size (27,688 cells, 36 RAM macros) the hold repair after clock tree synthesis cannot place its buffers, which are almost all on the write-data pins of the read-return RAM macros. With that repair skipped it meets setup after clock tree synthesis by 89.4 ps, and its global routing did not finish. | The unit's read-data inputs reach the macros with no register between, against a 40 ps minimum input delay and a 50 ps macro hold time. The write data needs a register inside each buffer, with a bypass for an entry selected in the cycle after it arrives. |
-| `pd_qos` has no layout of the whole unit. It is placed at 60% utilization (75,064 instances, 104.1 ps of setup slack estimated after placement), and its detailed routing has not been run. Of its parts, `pd_qos_grant` (9,635 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Detailed routing of the whole unit at 40% outgrew the machine's 23 GB twice. A part laid out alone is timed only against the port delays of the SDC, so the paths that cross parts in one cycle are timed only by a synthesis of the whole design. |
+| `pd_qos` has no layout of the whole unit. It is placed at 60% utilization (75,064 instances, 104.1 ps of setup slack estimated after placement), and its detailed routing has not been run. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Detailed routing of the whole unit at 40% outgrew the machine's 23 GB twice. A part laid out alone is timed only against the port delays of the SDC, so the paths that cross parts in one cycle are timed only by a synthesis of the whole design. |
 | `make synth` has not been run on this tree. | A release-size synthesis needs more memory than the machine had free beside the layout runs, and about 70 minutes. |
 | The gate-level checks (`make gate-reset`, `make gate-sim`) have not been run on a netlist of this tree. | The netlist takes over 20 minutes to synthesize and the checks up to 7 GB each, which did not fit beside the layout runs. They passed on the netlist of an earlier tree, before the changes to `pd_rsp` and `pd_qos` (Physical implementation). |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs of the previous tree and was not run on this one, and the ownership cover was stopped before its cycle-60 covers on this tree. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
