@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 4
 cover: mode cover
 cover: depth 8
 
