@@ -51,12 +51,12 @@ afford to reach their events. A deep proof reads the harness of its CI proof
 with ``PD_FV_DEEP`` defined, which adds the covers that only the deeper bound
 reaches, and CI keeps the shorter proof with the covers of what it reaches.
 
-Eight proofs are unbounded: six close with ``abc pdr`` and two by k-induction
-in ``smtbmc`` with yices. The same-line order proof of ``pd_haz`` is a bounded
-check of 11 cycles from reset in CI and of 16 cycles in ``make formal-deep``.
-The coherence and ownership proofs are bounded checks of 10 and 40 cycles, and
-the ownership proof runs to 61 cycles in ``make formal-deep``, for the reasons
-given under What the proofs leave out.
+Eight proofs are unbounded: five close with ``abc pdr`` and three by
+k-induction in ``smtbmc`` with yices. The same-line order proof of ``pd_haz``
+is a bounded check of 11 cycles from reset in CI and of 16 cycles in
+``make formal-deep``. The coherence and ownership proofs are bounded checks of
+10 and 40 cycles, and the ownership proof runs to 61 cycles in
+``make formal-deep``, for the reasons given under What the proofs leave out.
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
@@ -91,19 +91,20 @@ given under What the proofs leave out.
      - ``pd_qos_arb``, full size (5 requesters)
      - one grant to an eligible requester, guarantees first with no 16th
        guarantee grant in a row while a requester not behind is eligible,
-       then credit holders, then borrowers, waits within 6 cycles behind a
-       guarantee and within 5 share grants and 80 cycles with credit, and
-       the same able to borrow while no credit holder is granted
-     - abc pdr
-     - 54.8
+       then the four share classes in order, each class in turn after its
+       last winner, waits within 6 cycles behind a guarantee and within 5
+       share grants and 80 cycles in a share class while no higher class is
+       granted
+     - smtbmc yices, k-induction depth 2
+     - 3.3
    * - ``pd_qos_dwrr``
      - ``pd_qos_dwrr``, full size (5 requesters)
-     - credit and borrowing of the deficits the grants see, the new round's
-       at a round start, one line charged per grant and cut only at the
-       floor, full charge of every grant with credit or borrowing, deficit
-       within ``-(QOS_WEIGHT + 1)`` and 255
-     - smtbmc yices, k-induction depth 2
-     - 3.1
+     - the three class vectors from the deficit and the registered weight,
+       the next deficit with the round start, one line charged per grant and
+       cut only at the floor, full charge of the grants the specification
+       protects, deficit within ``-(QOS_WEIGHT + 1)`` and 255
+     - smtbmc yices, k-induction depth 4
+     - 2.9
    * - ``pd_haz_tbl``
      - ``pd_haz_tbl``, 2 sets of 4 ways, 2-bit tags
      - hit exactly when the line is held, on its way, inserts in flight included
@@ -172,18 +173,23 @@ is reached within the bound of its proof.
      - 85
      - the 15th guarantee grant in a row while a requester not behind is
        eligible (15), the first and the last requester granted at the limit
-       (16), a borrower granted at the limit (16), and each granted after its
-       longest wait behind a guarantee (17), in share grants with credit and
-       able to borrow (6 and 5 for both), and in cycles with credit and able
-       to borrow (81 and 80 for both)
+       (16), a grant of the second and of the third share class at the limit
+       (16), each requester granted after its longest wait behind a
+       guarantee (17), and, in each of the four share classes, the first and
+       the last requester granted after their longest waits in share grants
+       (6 and 5) and in cycles (81 and 80)
    * - ``pd_qos_dwrr``
      - 8
      - a requester without credit granted with the new round's credit at a
-       round start (1), a grant cut at the floor (1), the unspent credit of
-       an ineligible requester cut to its weight at a round start (2), two
-       grants borrowed in one cycle down to the floor (2), a deficit of 255
-       (2), a port reset in debt (2), a borrower charged down to a floor of
-       -3 or lower (3), a deficit below -4 (4)
+       round start (1), the unspent credit of an ineligible requester cut to
+       its weight at a round start (2), two grants of the second class
+       outside a round start and two of the third class at a round start
+       each charged in full down to the floor (2), a grant of the third
+       class outside a round start and one of the last class cut at the
+       floor (2), ``credit_next`` set by the weight of the cycle before where
+       the present weight would clear it (2), a port reset in debt (2), a
+       grant charged in full down to a floor of -3 or lower (3), a deficit of
+       255 (3), a deficit below -4 (4)
    * - ``pd_haz_tbl``
      - 10
      - a hit on a line inserted in the cycle before (4) and two cycles before
@@ -209,14 +215,22 @@ is reached within the bound of its proof.
        release has finished (60)
 
 The ``make formal`` run below was made on the tree with the borrow class and
-the weight floor of ``pd_qos``. All eleven proofs and their cover tasks
-passed, with one task at a time, in 279 s of processor time in all. The
-proofs that this tree leaves unchanged took about half the processor time of
-the run before it, so times are compared only within one run or machine. On
-the machine of this run the borrow class raises the time of the
-``pd_qos_arb`` proof from 21.7 s to 54.8 s. In the run before, the second
-copy of the reverse table roughly doubled the time of the ``pd_map_own``
-proof (103.0 s against 50.3 s on the tree before it, on the same machine).
+the weight floor of ``pd_qos``, except for the rows of ``pd_qos_arb`` and
+``pd_qos_dwrr``. All eleven proofs and their cover tasks passed, with one
+task at a time, in 279 s of processor time in all. The proofs that this tree
+leaves unchanged took about half the processor time of the run before it, so
+times are compared only within one run or machine. In the run before, the
+second copy of the reverse table roughly doubled the time of the
+``pd_map_own`` proof (103.0 s against 50.3 s on the tree before it, on the
+same machine).
+
+The rows of ``pd_qos_arb`` and ``pd_qos_dwrr`` come from a later run of the
+whole target on the tree with the three class vectors of ``pd_qos``, in which
+all eleven proofs and their cover tasks passed again, in 382 s of processor
+time. The other proofs took 0.7 to 1.5 times their times below in that run.
+The cover task of ``pd_qos_arb`` took 116.0 s, against 12.1 s with the borrow
+class, because it reaches the longest waits of four share classes instead of
+two.
 
 The ``make formal-deep`` run below was made on the tree before the second
 pipe, with the sweep priority of ``pd_sf`` and the guarantee limit of
@@ -330,32 +344,32 @@ reached on this tree after two runs.
      - 0.6
    * - ``pd_qos_arb``
      - ``prove``
-     - abc pdr
-     - unbounded
+     - smtbmc yices
+     - k-induction 2
      - PASS
-     - 54.6
-     - 54.8
+     - 2.8
+     - 3.3
    * - ``pd_qos_arb``
      - ``cover``
      - smtbmc yices
      - depth 85
      - PASS
-     - 11.1
-     - 12.1
+     - 113.8
+     - 116.0
    * - ``pd_qos_dwrr``
      - ``prove``
      - smtbmc yices
-     - k-induction 2
+     - k-induction 4
      - PASS
+     - 2.0
      - 2.9
-     - 3.1
    * - ``pd_qos_dwrr``
      - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 0.8
-     - 0.9
+     - 1.4
+     - 1.6
    * - ``pd_sf_coh``
      - ``bmc``
      - abc bmc3
@@ -552,67 +566,82 @@ Grant arbiter
    in a row from the ports (a grant to a requester that is behind), clears
    the count at any other grant and keeps it over a cycle without a grant. At
    the limit the grant goes to a requester that is not behind. A grant
-   outside the guarantee class goes to a credit holder whenever an eligible
-   requester that is not behind holds credit, and otherwise to a requester
-   that can borrow (``borrow``) whenever one of them can.
+   outside the guarantee class goes to the first of four share classes that
+   holds an eligible requester that is not behind: the credit holders
+   (``credit``), those with renewed credit (``credit_next``), those that can
+   borrow (``borrow_next``) and any other. Within its class the grant goes to
+   the first requester after the last winner of the class, and the four share
+   classes share one last winner. The harness keeps both last winners from
+   the ports and checks the turn once the class has made a grant since
+   reset, because the specification does not say who goes first after reset.
 
    A requester that stays behind its guarantee is granted within 6 cycles,
    because four guarantee grants to the other requesters and one grant at the
-   limit can come first. A requester that stays eligible with deficit credit
-   and not behind is granted within 5 grants outside the guarantee class, and
-   so within 80 cycles, since each of those grants follows at most 15
-   guarantee grants. A requester that stays eligible, not behind and able to
-   borrow is granted within the same 5 grants and 80 cycles, counted while no
-   credit holder is granted. A grant to a credit holder starts both of the
-   borrower's counts again, because it moves the round-robin pointer, so in
-   the arbiter alone credit holders that keep turning up can pass a borrower
+   limit can come first. A requester that stays eligible, not behind and in a
+   share class is granted within 5 grants outside the guarantee class, and so
+   within 80 cycles, since each of those grants follows at most 15 guarantee
+   grants. These counts start again at a grant of a higher class, because in
+   the arbiter alone higher classes that keep turning up can pass a lower one
    without limit. The cover task reaches each bound less one cycle or grant,
-   followed by the grant, for the first and the last requester, so the five
-   bounds and the limit of 15 are tight. A requester that turns behind while
-   it waits starts its count again, because a grant at the limit can pass over
-   it while it is behind.
+   followed by the grant, for the first and the last requester and every
+   share class, so the bounds and the limit of 15 are tight. A requester that
+   turns behind while it waits starts its count again, because a grant at the
+   limit can pass over it while it is behind.
 
-   An arbiter without the limit fails the proof at step 16. One that grants
-   at the limit after 14 guarantee grants fails at step 15, and one whose
-   count is not cleared by a grant outside the guarantee class fails at step
-   17. An arbiter without the borrow class, or one that ranks borrowers ahead
-   of credit holders, fails at step 1, and one whose borrow class follows the
-   pointer of the guarantee class fails the borrow wait at step 6.
+   The proof closes by k-induction of depth 2. Its invariants, asserted with
+   the properties, tie the arbiter's run count and last winners to those the
+   harness keeps, bound each wait by the distance from the last winner of the
+   class to the waiting requester (one grant more for a guarantee wait that
+   contains a share grant), and bound each wait in cycles by 16 cycles per
+   share grant plus the present run. ``abc pdr`` took 216 s of processor
+   time on an earlier form of the harness without the invariants and 307 s
+   with them, because it reached the 80-cycle waits one frame at a time.
+
+   An arbiter without the renewed-credit class, or one that ranks the
+   borrowing class ahead of it, fails the proof at step 1, and one whose
+   renewed-credit class follows the pointer of the guarantee class fails the
+   share turn at step 2. An arbiter without the limit fails at step 16, and
+   one that grants at the limit after 14 guarantee grants fails at step 15.
+   One whose count is not cleared by a grant outside the guarantee class
+   fails at step 3, on the invariant of the run count. The proof task leaves
+   faults beyond its base case of two steps undecided, which fails the
+   target, and their steps are those of a bounded check of 20 cycles on the
+   same harness.
 
 Deficit accounting
    The harness drives ``pd_qos_dwrr`` at full size (5 requesters) as
    ``pd_qos_grant`` does. Each channel grants at most one requester a cycle,
    and only one that is eligible on a channel, so a requester takes 0, 1 or 2
    lines a cycle. Eligibility, weights and port resets (``restart``) are free
-   in every cycle. The harness reads the deficits in the unit and works out
-   from the specification (Arbitration and quality of service, Shares) the
-   deficit that the grants of the cycle see. That is the present deficit, or
-   at a round start its debt (the deficit when below zero) plus the weight.
-   The assertions are:
+   in every cycle. The harness keeps the weight of the cycle before (1 out of
+   reset), reads the deficits in the unit and works out from the
+   specification (Arbitration and quality of service, Shares) the renewed
+   deficit and the round start. The renewed deficit is the deficit when below
+   zero, or zero, plus that weight. The assertions are:
 
-   * ``credit`` is set exactly when that deficit is above zero, so at a round
-     start it shows the new round's credit.
-   * A requester without credit shows ``borrow`` exactly when that deficit
-     plus its weight is above zero. A credit holder may show either value,
-     because the arbiter grants it as a credit holder.
-   * The next deficit is that deficit less one line per grant, raised to the
-     floor ``-(QOS_WEIGHT + 1)`` when below it, and zero after a port reset.
-   * A requester granted while it showed credit or borrowing is charged one
-     line for each grant and is never raised to the floor.
-   * A deficit is at most 255 and at least the floor of the weight of the
-     cycle before.
+   * ``credit`` is set exactly when the deficit is above zero,
+     ``credit_next`` exactly when the renewed deficit is above zero, and
+     ``borrow_next`` exactly when the renewed deficit plus the weight is.
+   * The next deficit is the deficit, or at a round start the renewed
+     deficit, less one line per grant, raised to the floor
+     ``-(QOS_WEIGHT + 1)`` of the weight of the cycle before when below it,
+     and zero after a port reset.
+   * A requester granted while it showed ``credit`` or ``credit_next``, or
+     ``borrow_next`` in a round-start cycle, is charged one line for each
+     grant and is never raised to the floor.
+   * A deficit is at most 255 and at least the floor of the cycle before.
 
    A weight written lower can leave a deficit below the new floor for one
    cycle, after which it is raised to the floor, so the lower bound uses the
-   weight of the cycle before.
+   floor of the cycle before.
 
-   The assertions hold by k-induction at depth 2 in ``smtbmc`` with yices, with
-   no strengthening invariant, because the deficits are the whole state of the
-   unit. A counter that shows the old round's credit at a round start fails
-   at step 1. One that floors every
-   deficit at minus four lines, or one line above the weight floor, fails at
-   step 2, as does one that shows the present round's borrowing at a round
-   start.
+   The assertions hold by k-induction at depth 4 in ``smtbmc`` with yices,
+   with no strengthening invariant, because the deficits and the registered
+   weight terms are the whole state of the unit. Depth 4 lets the base case
+   reach the floor faults below. A counter whose deficits and class tests
+   take the present weight instead of the registered one fails at step 1.
+   One that floors every deficit at minus four lines, or at ``-QOS_WEIGHT``,
+   fails at step 3.
 
 Hazard table
    The harness feeds ``pd_haz_tbl`` as ``pd_haz`` does. The busy row is read
@@ -905,13 +934,15 @@ Simulation checkers
      - both arbiters of ``pd_qos``
      - ``a_fv_one_grant``, ``a_fv_no_idle``, ``a_fv_guar_run``,
        ``a_fv_guar_first``, ``a_fv_limit_share``, ``a_fv_credit_first``,
-       ``a_fv_borrow_first``, ``a_fv_guar_wait``, ``a_fv_share_wait``,
-       ``a_fv_open_wait``, ``a_fv_borrow_wait``, ``a_fv_borrow_cycles``
+       ``a_fv_next_first``, ``a_fv_ahead_first``, ``a_fv_guar_turn``,
+       ``a_fv_share_turn``, ``a_fv_inv_pointers``, ``a_fv_guar_wait``,
+       ``a_fv_inv_guar_wait``, ``a_fv_wait``, ``a_fv_cycles``,
+       ``a_fv_inv_wait``, ``a_fv_inv_cycles``
    * - ``pd_qos_dwrr_fv_sva``
      - the deficit counters of ``pd_qos``
      - ``a_fv_grants``, ``a_fv_grant_elig``, ``a_fv_floor``,
-       ``a_fv_ceiling``, ``a_fv_credit``, ``a_fv_borrow``, ``a_fv_next``,
-       ``a_fv_charge``
+       ``a_fv_ceiling``, ``a_fv_credit``, ``a_fv_credit_next``,
+       ``a_fv_borrow_next``, ``a_fv_next``, ``a_fv_charge``
    * - ``pd_haz_tbl_fv_sva``
      - the table of both ``pd_haz``
      - ``a_fv_check_timing``, ``a_fv_alloc_miss``, ``a_fv_free_held``,
@@ -955,17 +986,20 @@ In simulation the FIFO checker follows the next accepted entry each time the
 previous one has left, instead of a random one. The checkers of the first six
 proofs were run against one planted fault per proof in the unit testbenches.
 Each fault that the testbench reached made the matching checker fail. A frozen
-guarantee pointer in ``pd_qos_arb`` makes ``a_fv_guar_wait`` fail in the
-guarantee limit cases of the ``pd_qos`` testbench (seed 1), which keep three
-requesters behind their guarantees together.
+guarantee pointer in ``pd_qos_arb`` makes ``a_fv_inv_pointers`` fail after
+the first guarantee grant of the ``pd_qos`` testbench (seed 1), and
+``a_fv_guar_turn``, ``a_fv_guar_wait`` and ``a_fv_inv_guar_wait`` later on.
 
 The ``pd_qos`` testbench (seed 1), built with both checkers of ``pd_qos``,
-was also run with four planted faults of the shares. An arbiter without the
-borrow class makes ``a_fv_borrow_first`` fail, and one whose borrow class
-follows the guarantee pointer makes ``a_fv_borrow_wait`` fail. A deficit
-counter that shows the old round's credit at a round start makes
-``a_fv_credit`` fail, and one that floors every deficit at minus four lines
-makes ``a_fv_floor`` and ``a_fv_next`` fail.
+was also run with five planted faults of the shares, with
+``+verilator+error+limit+200``. An arbiter without the renewed-credit class,
+or one that ranks the borrowing class ahead of it, makes
+``a_fv_next_first`` and ``a_fv_share_turn`` fail. A deficit counter that
+floors every deficit at minus four lines makes ``a_fv_floor`` and
+``a_fv_next`` fail, one that floors at ``-QOS_WEIGHT`` makes
+``a_fv_charge`` and ``a_fv_next`` fail, and one whose deficits and class
+tests take the present weight makes ``a_fv_credit_next`` and
+``a_fv_borrow_next`` fail.
 
 The order checker keeps every request granted and not yet issued, in arrival
 order, and checks each issue against the oldest request to its line, so it
@@ -1119,14 +1153,15 @@ a result, and a 20-cycle bounded run of ``pd_hin_free_list`` did not finish
 within 400 s, so the full sizes rest on the simulation checkers. Each proof
 covers one unit with its parent replaced by assumptions, and the assumptions
 are checked only as far as simulation reaches. The arbiter proof does not
-include the deficit counters and guarantee meters that decide ``behind``,
-``credit`` and ``borrow``, so it gives no bound for a requester that can
-neither use credit nor borrow, or for a borrower while credit holders keep
-being granted. The deficit proof takes any grants that the parent may make
-and says nothing about which requester gets them. Together the two proofs
-show that a grant outside the guarantee class is cut at the floor only while
-no eligible requester on its channel that is not behind shows credit or
-borrowing, but no single proof states it, and neither says whether the
+include the deficit counters and guarantee meters that decide ``behind`` and
+the three class vectors, so it gives no bound for a requester while
+requesters of a higher share class keep being granted. The deficit proof
+takes any grants that the parent may make and says nothing about which
+requester gets them. Together the two proofs show that a grant outside the
+guarantee class is cut at the floor only while no eligible requester on its
+channel that is not behind shows ``credit`` or ``credit_next``, and in a
+round-start cycle none shows ``borrow_next`` either, but no single proof
+states it, and neither says whether the
 shares follow the weights, which rests on the share tests. The hazard
 table proof leaves out the rest of ``pd_haz``, which the same-line order proof
 includes.
