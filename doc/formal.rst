@@ -214,23 +214,11 @@ is reached within the bound of its proof.
        request of host 0 refused on a host block that passed before, after a
        release has finished (60)
 
-The ``make formal`` run below was made on the tree with the borrow class and
-the weight floor of ``pd_qos``, except for the rows of ``pd_qos_arb`` and
-``pd_qos_dwrr``. All eleven proofs and their cover tasks passed, with one
-task at a time, in 279 s of processor time in all. The proofs that this tree
-leaves unchanged took about half the processor time of the run before it, so
-times are compared only within one run or machine. In the run before, the
-second copy of the reverse table roughly doubled the time of the
-``pd_map_own`` proof (103.0 s against 50.3 s on the tree before it, on the
-same machine).
-
-The rows of ``pd_qos_arb`` and ``pd_qos_dwrr`` come from a later run of the
-whole target on the tree with the three class vectors of ``pd_qos``, in which
-all eleven proofs and their cover tasks passed again, in 382 s of processor
-time. The other proofs took 0.7 to 1.5 times their times below in that run.
-The cover task of ``pd_qos_arb`` took 116.0 s, against 12.1 s with the borrow
-class, because it reaches the longest waits of four share classes instead of
-two.
+The ``make formal`` run below was made on the tree with the three class
+vectors of ``pd_qos``, one task at a time. All eleven proofs and their cover
+tasks passed, in 382 s of processor time in all. Processor times vary by up
+to a factor of two between runs on the shared build machine, so times are
+compared only within one run.
 
 The ``make formal-deep`` run below was made on the tree before the second
 pipe, with the sweep priority of ``pd_sf`` and the guarantee limit of
@@ -270,71 +258,71 @@ reached on this tree after two runs.
      - smtbmc yices
      - depth 10
      - PASS
-     - 0.5
      - 0.6
+     - 0.7
    * - ``pd_haz``
      - ``bmc``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 4.3
-     - 4.6
+     - 5.2
+     - 5.5
    * - ``pd_haz``
      - ``cover``
      - smtbmc bitwuzla
      - depth 11
      - PASS
-     - 4.3
-     - 4.7
+     - 4.9
+     - 5.4
    * - ``pd_haz_tbl``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 2.4
-     - 2.5
+     - 2.1
+     - 2.1
    * - ``pd_haz_tbl``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 1.0
      - 1.1
+     - 1.3
    * - ``pd_hin_free_list``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 10.3
-     - 10.3
+     - 11.1
+     - 11.2
    * - ``pd_hin_free_list``
      - ``cover``
      - smtbmc yices
      - depth 8
      - PASS
-     - 0.7
      - 0.6
+     - 0.7
    * - ``pd_map_own``
      - ``bmc``
      - abc bmc3
      - depth 40
      - PASS
-     - 48.0
-     - 48.2
+     - 65.6
+     - 65.9
    * - ``pd_map_own``
      - ``cover``
      - smtbmc yices
      - depth 40
      - PASS
-     - 71.1
-     - 73.4
+     - 82.6
+     - 85.3
    * - ``pd_mem_idlist``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 2.6
-     - 2.7
+     - 1.9
+     - 2.0
    * - ``pd_mem_idlist``
      - ``cover``
      - smtbmc yices
@@ -375,43 +363,43 @@ reached on this tree after two runs.
      - abc bmc3
      - depth 10
      - PASS
-     - 24.0
-     - 24.9
+     - 28.2
+     - 29.4
    * - ``pd_sf_coh``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 12.6
-     - 13.7
+     - 17.9
+     - 19.4
    * - ``pd_sf_trk``
      - ``prove``
      - abc pdr
      - unbounded
      - PASS
-     - 12.9
-     - 13.0
+     - 17.8
+     - 17.9
    * - ``pd_sf_trk``
      - ``cover``
      - smtbmc yices
      - depth 12
      - PASS
-     - 4.8
-     - 5.4
+     - 7.2
+     - 8.0
    * - ``pd_wds``
      - ``prove``
      - smtbmc yices
      - k-induction 4
      - PASS
-     - 0.5
      - 0.7
+     - 0.9
    * - ``pd_wds``
      - ``cover``
      - smtbmc yices
      - depth 6
      - PASS
-     - 0.6
-     - 0.6
+     - 0.8
+     - 0.9
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
    :header-rows: 1

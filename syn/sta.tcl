@@ -28,7 +28,7 @@ puts $summary [capture report_checks -path_delay max -scenes WC -group_path_coun
 # cells, area and worst setup path of each unit, named by its instance
 proc unit_of { name } {
   set name [string map {\\ ""} $name]
-  regsub {^g_(host|lane)\[[0-9]+\]\.} $name "" name
+  regsub {^g_(host|lane|dec_rev)\[[0-9]+\]\.} $name "" name
   if { [regexp {^(u_[a-z_]+)[/.]} $name -> unit] } {
     return $unit
   }

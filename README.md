@@ -67,7 +67,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | worst share deviation on one shared block (`share_shared`) and on private blocks (`perf_share`), and guarantee share, in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (outside CI) | `make share-long` | 0.0144 and 0.0135, 0.0013 and 0.0015, 0.2503 and 0.2503 | 0.03, 0.03, 0.25 |
 | top-level tests at the reduced layout sizes (outside CI) | `make test-reduced` | 88 tests pass, and the two known entries (`rcfg_random` seeds 57 and 58) fail | every listed test passes |
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 879 of 880 lines, 1,278 of 1,281 branches, every point hit | 90%, every point |
-| proofs and their covers | `make formal` | ten proofs pass, seven unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
+| proofs and their covers | `make formal` | eleven proofs pass, eight unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
 | deeper proofs (outside CI) | `make formal-deep` | Four of the seven tasks were run again on this tree, one at a time with the target's 3,600 s limit. The coherence proof closes by k-induction (depth 2), the ownership proof passes to depth 61, and the coherence covers reach a shared write leaving for memory after its snoops (cycle 24). The ownership cover reached its covers at cycles 32, 39 and 48 and was then stopped at 1,718 s by a signal from outside the task while layout runs held the machine's memory, so its two cycle-60 covers are not confirmed on this tree. The order proof and the eviction cover were not run again. On the previous tree the order proof passed to depth 16 and the eviction cover was not reached within 3,600 s in two runs. | all pass, every cover reached |
 | planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 46 s and 185 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
