@@ -228,7 +228,7 @@ they reach a defined value at the first clock edge.
      - 1 x 2
 
 The arrays of ``pd_sf``, ``pd_tel``, ``pd_mem`` and the tag trackers are
-tiled by the same rule and are not listed here. Synthesis counts 294 macros
+tiled by the same rule and are not listed here. Synthesis counts 296 macros
 in the whole design.
 
 The macros have no simulation view of their own in the platform that matches
@@ -261,13 +261,9 @@ cells, area, worst setup slack, failing endpoints and the start and end of the
 worst path ending in the unit. The flow refuses any inferred memory of more
 than 4,096 bits that is not a macro.
 
-The figures below are from ``make synth`` on the tree just before the table
-address widths of the reduced units were added. That change keeps every
-table address at its full width at release size. The present tree adds the
-second snoop translation pipe, with a second copy of the reverse table (two
-more macros) and a third ``pd_dec_rev``, and ``make synth`` has not been run
-on it. Yosys took 64 minutes and peaked at 2.8 GB on a shared machine, and
-the whole target took 71 minutes.
+The figures below are from ``make synth`` on this tree. Yosys took 38
+minutes and peaked at 2.9 GB on a shared machine, and the timing step took
+about 7 minutes.
 
 .. list-table:: Synthesis of ``pd_top`` (``make synth``)
    :header-rows: 1
@@ -275,24 +271,27 @@ the whole target took 71 minutes.
    * - Result
      - Value
    * - cells, including RAM macros
-     - 1,061,754
+     - 1,054,873
    * - RAM macros
-     - 294
+     - 296
    * - area
-     - 245,947 um2
+     - 249,851 um2
    * - worst setup slack (WC)
-     - 177.5 ps
+     - 85.0 ps
    * - total negative setup slack
      - 0
    * - worst hold slack (BC, ideal clock)
      - -10.0 ps
 
-The worst setup path runs from the input-queue read pointer of a ``pd_sf``
-lane to the read address of a filter RAM macro. The path from the APB request
-register to ``apb_pslverr``, which carries the 375 ps output delay, has
-219.2 ps. The worst hold slack is on ``axi_bid``, which reaches the read
-address of the ``pd_mem`` write-ID table macros with no register between, and
-is left to hold repair in layout.
+The worst setup path runs from a deficit counter of ``pd_qos_dwrr`` through
+a class test and a lane arbiter to the grant, and on to the guarantee meter
+of a requester, which the grant updates in the same cycle. It crosses the
+grant logic and the regulator bank, so the layouts of the parts of
+``pd_qos`` do not time it (see Parts of pd_qos). The path from
+``apb_pstrb`` to ``apb_pslverr``, which carries the 375 ps input and output
+delays, has 159.7 ps. The worst hold slack is on ``axi_bid``, which reaches
+the read address of the ``pd_mem`` write-ID table macros with no register
+between, and is left to hold repair in layout.
 
 .. list-table:: Units in ``make synth`` (cells and area over all instances, WC setup slack in ps)
    :header-rows: 1
@@ -303,60 +302,60 @@ is left to hold repair in layout.
      - Area (um2)
      - Worst slack
      - Worst path
-   * - ``pd_sf``
-     - 1
-     - 136,120
-     - 38,355
-     - 177.5
-     - lane 1 input-queue pointer to the read address of a filter RAM macro
-   * - ``pd_rsp``
-     - 1
-     - 92,755
-     - 22,575
-     - 251.0
-     - ``hin_port_rst`` of host 2 to ``g_buf[1].u_rbuf/head_q[11]``
-   * - ``pd_haz``
-     - 2
-     - 63,226
-     - 14,018
-     - 304.2
-     - ``set_s2[2]`` to ``u_park/slot_next_q[0]`` (lane 0)
-   * - ``pd_csr``
-     - 1
-     - 19,011
-     - 2,457
-     - 366.4
-     - ``req_q[0]`` to ``wr_word_q[7]``
-   * - ``pd_tel``
-     - 1
-     - 95,756
-     - 42,306
-     - 370.5
-     - ``g_chan[1].u_cm/phase_q`` to the write data of an update-copy RAM macro
    * - ``pd_qos``
      - 1
-     - 111,386
-     - 19,638
-     - 421.3
-     - ``g_req[0].u_buf/rd_q[1]`` to ``g_req[1].u_guar/behind``
+     - 101,361
+     - 17,981
+     - 85.0
+     - ``u_grant/u_dwrr`` deficit of requester 0 to ``u_regulators.g_req[1].u_guar/behind``
+   * - ``pd_haz``
+     - 2
+     - 63,490
+     - 14,028
+     - 312.2
+     - ``set_s2[0]`` to ``u_park/slot_tail_q[21]`` (lane 0)
+   * - ``pd_sf``
+     - 1
+     - 170,720
+     - 41,387
+     - 323.5
+     - ``u_trk/st_q[374]`` to ``u_trk/xlt_q[38]``
+   * - ``pd_tel``
+     - 1
+     - 95,575
+     - 42,304
+     - 325.9
+     - ``g_chan[0].u_cm/phase_q`` to the write data of an update-copy RAM macro
+   * - ``pd_csr``
+     - 1
+     - 18,779
+     - 2,437
+     - 355.9
+     - ``apb_pstrb[2]`` to ``wr_data_q[14]``
+   * - ``pd_rsp``
+     - 1
+     - 50,898
+     - 16,929
+     - 483.5
+     - ``g_ndc[1].u_ndc/ptr_q[1]`` to ``g_ndc[1].u_ndc/pend_q[211]``
    * - ``pd_rcfg``
      - 1
-     - 73,654
-     - 10,053
-     - 510.3
-     - ``job_pend_q[5]`` to ``u_dmov/mapped_q[3928]``
+     - 73,755
+     - 10,064
+     - 514.8
+     - ``job_pend_q[7]`` to ``u_dmov/mapped_q[6072]``
    * - ``pd_hin``
      - 4
      - 268,444
      - 35,082
-     - 635.3
-     - ``hin_port_rst`` to ``hin_perr_lost`` (host 1)
+     - 590.5
+     - ``hin_port_rst`` to ``hin_perr_lost`` (host 3)
    * - ``pd_map``
      - 1
-     - 545
-     - 20,519
-     - 672.3
-     - ``u_rcfg/job_pend_q[5]`` to the address of a forward-map macro
+     - 601
+     - 27,312
+     - 722.2
+     - ``u_rcfg/job_pend_q[7]`` to the address of a forward-map macro
    * - ``pd_dec``
      - 4
      - 9,440
@@ -365,15 +364,15 @@ is left to hold repair in layout.
      - ``u_hin/u_iq/rd_ptr_q[2]`` (host 0) to ``gran_s1[0]``
    * - ``pd_bg``
      - 1
-     - 67,348
-     - 10,302
-     - 810.5
-     - ``u_scrub/pace_q[0]`` to ``u_scrub/g_chan[0].line_tbl[0][21]``
+     - 67,718
+     - 10,342
+     - 830.4
+     - ``u_scrub/pace_q[0]`` to ``u_scrub/scrub_passes[9]``
    * - ``pd_mem``
      - 2
-     - 100,847
-     - 16,351
-     - 816.8
+     - 107,387
+     - 17,308
+     - 853.3
      - ``u_sf`` input-queue pointer (lane 1) to the read-ID free list
    * - ``pd_wds``
      - 1
@@ -382,17 +381,17 @@ is left to hold repair in layout.
      - 869.5
      - ``u_mem/u_wpath/u_wq.rd_ptr_q[0]`` (lane 1) to a store bank macro
    * - ``pd_dec_rev``
-     - 2
-     - 6,640
-     - 745
+     - 3
+     - 9,960
+     - 1,118
      - 1,023.4
      - ``gran_s1[0]`` to ``way_quot_s2[30]``
    * - ports and reset synchronizers
      - 1
-     - 711
-     - 64
-     - 219.2
-     - ``u_csr/req_q[0]`` to ``apb_pslverr``
+     - 874
+     - 79
+     - 159.7
+     - ``apb_pstrb[2]`` to ``apb_pslverr``
 
 The ``pd_bg`` count is mostly the two scrub data buffers (8 x 512 bits per
 channel, at the 4,096-bit limit, so they are flops) and the five error logs.
