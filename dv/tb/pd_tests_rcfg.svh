@@ -1392,6 +1392,7 @@ localparam longint RB_HELD_SLACK = 42;
 // The specification does not show the grant of a zero write at the ports, so L is taken as the
 // longest W beat to write response seen plus the idle device-added latency limit.
 localparam longint RB_GRANT_TO_W = 24;
+localparam longint RB_OLD_WAIT = 200_000;
 
 longint rb_rises[$];
 bit rb_watching;
@@ -1479,6 +1480,14 @@ function longint rb_old_last();
   end
   return last;
 endfunction
+
+// A request accepted before the commit can wait at the decoder input until after it and be mapped in
+// the new epoch, so its AXI response can come after the done source. The drain bound counts that
+// response all the same, so it is awaited before the bound is taken.
+task rb_await_old();
+  longint limit = env.now + RB_OLD_WAIT;
+  while (rb_old_last() == -2 && env.now < limit) cycles(1);
+endtask
 
 // a sweep of the lines recorded for the hosts in mask, or -1 with the reason
 function longint rb_sweep(bit [10:0] pb, bit [3:0] mask, ref string why);
@@ -1653,9 +1662,10 @@ endfunction
 // from it. Its cycle must lie inside the bound; the rise is awaited until two cycles past the bound.
 task rb_done(int src, string what);
   string why = "";
-  longint bound = rb_bound(src, why);
-  longint limit = bound >= 0 ? bound + 2 : env.now + 1000;
-  longint seen;
+  longint bound, limit, seen;
+  rb_await_old();
+  bound = rb_bound(src, why);
+  limit = bound >= 0 ? bound + 2 : env.now + 1000;
   while (rb_seen() < 0 && env.now <= limit) cycles(1);
   seen = rb_seen();
   if (seen >= 0) rb_sweep_ended(src);
@@ -1710,6 +1720,7 @@ task release_to_done(bit [10:0] pb, int h, bit [10:0] hb, string what);
   wait_rcfg_done();
 
   // the bound as rb_done takes it, before the end of the sweep is noted
+  rb_await_old();
   bound = rb_bound(FM_RELEASE_DONE, why);
   rb_done(FM_RELEASE_DONE, what);
   perf($sformatf("%s_release_cycles_over_bound", name), bound > rb_p ? real'(rb_seen() - rb_p) / real'(bound - rb_p) : 0.0,
