@@ -16,11 +16,8 @@ The test step of the test command, ``make coverage``, runs the 17 unit
 testbenches of ``dv/unit`` (``dv/tests/known_units.txt`` lists none) and the
 117 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
 come from the most recent ``.ci/run`` unless a row names another run. That
-run had the RTL, tests and proofs of this tree, with the guarantee limit of
-``pd_qos_arb`` and the ``sweep_starved`` case, and passed every bench and
-entry. The later cleanup of the testbenches under slang's ``-Wextra``
-changed no stimulus or check. The measured figures are in the README,
-Measured results.
+run had the RTL, tests and proofs of this tree and passed every bench and
+entry. The measured figures are in the README, Measured results.
 
 Testbench
 ---------

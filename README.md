@@ -45,31 +45,32 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 
 | figure | measured by | measured | target |
 |---|---|---|---|
-| throughput, all hosts backlogged, 2:1 reads to writes, random lines of private blocks | `perf_throughput` | 0.9980 of two lines a cycle | at least 0.92 |
-| the same on random lines of one shared block, with nearly every read evicting a filter line | `sf_shared_flood` | 0.9984 of two lines a cycle | at least 0.92 |
-| worst share deviation at weights 4:2:1:1, four 20,000-cycle windows | `perf_share` | 0.0193 | at most 0.03 |
-| share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.2504 | at least 0.25 |
+| throughput, all hosts backlogged, 2:1 reads to writes, random lines of private blocks | `perf_throughput` | 0.9981 of two lines a cycle | at least 0.92 |
+| the same on random lines of one shared block, with nearly every read evicting a filter line | `sf_shared_flood` | 0.9983 of two lines a cycle | at least 0.92 |
+| worst share deviation at weights 4:2:1:1 with the caps and park quotas that Arbitration and quality of service gives, on random lines of one shared block, every 20,000-cycle window of 80,000 cycles, consecutive and offset | `share_shared` | 0.0047 and 0.0027 | at most 0.03 |
+| the same on random lines of private blocks with caps of 128, 64, 32 and 32, four 20,000-cycle windows | `perf_share` | 0.0006 | at most 0.03 |
+| share of a host guaranteed 25% while three flood | `perf_guarantee` | 0.2505 | at least 0.25 |
 | idle device-added read latency, worst of 200, private and shared block | `perf_latency` | 22 and 24 cycles | at most 24 |
 | p99 read latency at 5% of a share while three flood, over alone | `perf_p99` | 1.0634 | at most 1.5 |
-| the same four targets with scrub running | `throughput_scrub`, `share_scrub`, `latency_scrub`, `p99_scrub` | 0.9904, 0.0083, 22 and 24 cycles, 1.0634 | as above |
-| other hosts' throughput and mean read latency while one withholds data credits | `withhold_dc` | 1.3329 and 0.8257 | at least 0.97, at most 1.10 |
+| the same four targets with scrub running | `throughput_scrub`, `share_scrub`, `latency_scrub`, `p99_scrub` | 0.9904, 0.0008, 22 and 24 cycles, 1.0704 | as above |
+| other hosts' throughput and mean read latency while one withholds data credits | `withhold_dc` | 1.3307 and 0.8270 | at least 0.97, at most 1.10 |
 | other hosts' throughput while two hammer one line each | `hammer` | 0.9986 | at least 0.97 |
-| the same while all hosts hammer a line that scrub corrects | `scrub_hammer` | 0.9965 | at least 0.97 |
-| other hosts' throughput beside a 4 MB channel stride, over the same host on random lines | `stride` | 0.9948 | at least 0.97 |
-| the same, over a run without that host | `stride` | 0.9427 | none (at most 0.9457 is possible) |
-| pool throughput with half the traffic on shared blocks | `perf_shared_mix` | 0.9982 | none |
-| sanitize and scrub rates under a four-host flood, over their programmed rates | `san_share`, `scrub_share` | 1.0000 and 1.0000 | 0.97 to 1.03 |
-| release and dirty add with every QoS register at reset, over the 11,000,000-cycle bound | `bg_reset_release`, `bg_reset_dirty_add` | 0.2109 and 0.2112 | at most 1 |
+| the same while all hosts hammer a line that scrub corrects | `scrub_hammer` | 0.9969 | at least 0.97 |
+| other hosts' throughput beside a 4 MB channel stride, over the same host on random lines | `stride` | 0.9989 | at least 0.97 |
+| the same, over a run without that host | `stride` | 0.9440 | none (at most 0.9457 is possible) |
+| pool throughput with half the traffic on shared blocks | `perf_shared_mix` | 0.9983 | none |
+| sanitize and scrub rates under a four-host flood, over their programmed rates | `san_share`, `scrub_share` | 0.9998 and 1.0000 | 0.97 to 1.03 |
+| release and dirty add with every QoS register at reset, over the 11,000,000-cycle bound | `bg_reset_release`, `bg_reset_dirty_add` | 0.2104 and 0.2106 | at most 1 |
 | lines on channel 0 of the two hosts without a guarantee while two hosts guaranteed a grant a cycle flood it, worst 4,000-cycle window | `qos_oversub` | 249 | at least 220 |
 | dirty add beside guarantees of one grant a cycle, and release beside guarantees of 0.75 grants a cycle, over their bounds | `qos_oversub_san`, `qos_guar_below` | 0.0350 and 0.0607 | at most 1 |
 | lines of hosts 0, 1 and 2 in 4,000 cycles beside guarantees of 0.75 grants a cycle, against floors computed from the QoS registers | `qos_guar_below` | 2,000, 1,001 and 998 against 1,976, 978 and 972 | at least the floors |
 | releases with snoops open, beside a port reset and after random reconfiguration, run on to `RELEASE_DONE`, over their bounds (outside CI) | `make test-release-done` | 0.1990, 0.2063, and 0.1970, 0.2088 and 0.1859 (`rcfg_random` seeds 57 to 59) | at most 1 |
-| worst share deviation on one shared block (`share_shared`) and on private blocks (`perf_share`), and guarantee share, in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (outside CI) | `make share-long` | 0.0144 and 0.0135, 0.0013 and 0.0015, 0.2503 and 0.2503 | 0.03, 0.03, 0.25 |
+| worst share deviation on one shared block (`share_shared`) and on private blocks (`perf_share`), and guarantee share, in every 20,000-cycle window of 1,000,000 cycles, consecutive and offset (outside CI) | `make share-long` | 0.0098 and 0.0128, 0.0013 and 0.0014, 0.2503 and 0.2503 | 0.03, 0.03, 0.25 |
 | top-level tests at the reduced layout sizes (outside CI) | `make test-reduced` | 88 tests pass, and the two known entries (`rcfg_random` seeds 57 and 58) fail | every listed test passes |
-| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 879 of 880 lines, 1,278 of 1,281 branches, every point hit | 90%, every point |
+| line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 881 of 882 lines, 1,288 of 1,291 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | eleven proofs pass, eight unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
 | deeper proofs (outside CI) | `make formal-deep` | Four of the seven tasks were run again on this tree, one at a time with the target's 3,600 s limit. The coherence proof closes by k-induction (depth 2), the ownership proof passes to depth 61, and the coherence covers reach a shared write leaving for memory after its snoops (cycle 24). The ownership cover reached its covers at cycles 32, 39 and 48 and was then stopped at 1,718 s by a signal from outside the task while layout runs held the machine's memory, so its two cycle-60 covers are not confirmed on this tree. The order proof and the eviction cover were not run again. On the previous tree the order proof passed to depth 16 and the eviction cover was not reached within 3,600 s in two runs. | all pass, every cover reached |
-| planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 46 s and 185 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
+| planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 40 s and 158 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole block at release size, timed at WC without placement | `make synth` | 1,054,873 cells with 296 RAM macros, 85.0 ps of worst setup slack, no failing endpoint | no negative slack |
 | layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | ten of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 8.5 ps of hold), five of them at the reduced sizes of `PD_REDUCED`. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` and the whole of `pd_qos` have no layout. `pd_rsp` has none either | every unit passes |
@@ -93,9 +94,9 @@ The layout and gate-level rows are detailed in Physical implementation.
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 2,449 s against the 30-minute aim. | A clean clone of this tree passed it on eight cores shared with a layout run of three router threads (see Running). |
+| `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 1,849 s against the 30-minute aim. | A clean clone of this tree passed it on eight cores shared with a netlist synthesis and the long share runs (see Running). |
 | While a shared block's owner-may-hold is set, random traffic on the block is bounded near 0.75 of two lines a cycle (worked out from the snoop rate, not measured), and `sf_shared_flood` measures with the flag cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
-| Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
+| Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. The completion-bound checks of reconfiguration wait for the responses of every request accepted before the commit, because such a request can be mapped in the new epoch, so no check ties a response of the old epoch to the cycle of the done source. The `unit-pd_qos` case with a tight lane-0 limit of host 1 holds hosts 0, 2 and 3 to their ratio within 3% and measures up to 1.020 on seeds 1 to 4, about 1% of margin. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
 | Planted faults M01 and M33 survive and are waived. | M01 adds a wait state that the specification allows, and M33 changes telemetry read data only in cycles where it is not taken (Mutation testing). |
 
@@ -126,4 +127,4 @@ make lint coverage elab formal
 | `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`, and the parts of `pd_qos` as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
-The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("133 passed, 0 failed") in 2,449 s on eight cores shared with a layout run of three router threads.
+The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("134 passed, 0 failed") in 1,849 s on eight cores shared with a netlist synthesis and the long share runs.
