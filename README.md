@@ -20,14 +20,14 @@ Every feature below is checked by the test command on the present tree. Its unit
 
 | feature | checked by | measured (make target) |
 |---|---|---|
-| Four credit-based host ports, 256-entry tag tracker and 32-entry ingress queue per port, protocol errors in `PERR_LOG` | `unit-pd_hin`, `smoke`, `all_hosts`, `random_bp`, `proto_err`, `perr_full`, `pd_hin_free_list` proof | 0.9980 of two lines a cycle (`perf_throughput`, `make test-top`) |
+| Four credit-based host ports, 256-entry tag tracker and 32-entry ingress queue per port, protocol errors in `PERR_LOG` | `unit-pd_hin`, `smoke`, `all_hosts`, `random_bp`, `proto_err`, `perr_full`, `pd_hin_free_list` proof | 0.9981 of two lines a cycle (`perf_throughput`, `make test-top`) |
 | Shared write-data store, one bank of 128 slots per port | `write_flood`, `unit-pd_hin`, `unit-pd_ram`, `unit-pd_ram_macro`, `pd_wds` proof | none |
 | Four decoders per host, 1, 2, 4, 8, 3, 6 or 12 ways at 256 B to 16 KB, and the reverse path for snoops | `unit-pd_dec`, `unit-pd_dec_rev`, `decode`, `dec_move` | none |
 | Block maps and reverse ownership table, with an access error for an unmapped, revoked or wrongly interleaved access, which never reaches AXI | `access_err`, `init_busy`, `csr`, `unit-pd_csr`, the AXI monitor of every test, `pd_map_own` proof | none |
 | Atomic commit of shadow decoders and up to eight map commands: add owned (sanitizing a dirty block), add sharer, remove sharer, release, clear owner-may-hold | `unit-pd_csr`, `csr`, `sf_omh`, `release_*`, `unshare_*`, `dirty_reuse`, `rcfg_random`, `port_reset_commit`, `rst_commit` | release and dirty add at reset QoS settings in 0.2109 and 0.2112 of their bound (`bg_reset_*`, `make test-top`) |
 | Request buffers, peak and sustained cell-rate regulators, guarantees with at most 15 guarantee grants in a row per channel, deficit-weighted round robin, caps, park quotas, load indicator | `unit-pd_qos`, `qos_reg`, `qos_oversub`, `qos_oversub_san`, `qos_guar_below`, `load_thr`, `load_late`, `load_reset`, `withhold_dc`, `share_shared`, `perf_share`, `pd_qos_arb` and `pd_qos_dwrr` proofs | share, guarantee and p99 figures below (`make test-top`) |
 | Per-line ordering across hosts, scrub and sanitize, with park and re-injection | `unit-pd_haz`, `same_line`, `sf_same_line_grants`, `hammer`, `stride`, `scrub_pwr_*`, `pd_haz_tbl` and `pd_haz` proofs | 0.9986 of the other hosts' throughput beside two hammering hosts (`hammer`, `make test-top`) |
-| Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, two snoop translations a cycle, snoop credits, time-out, sweeps with priority on the tracker once held up | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`), and 0.9984 of two lines a cycle on random lines of one shared block (`sf_shared_flood`, `make test-top`) |
+| Snoop filter of 16,384 lines, 8 ways, 4-bit presence, 64-entry invalidation tracker, two snoop translations a cycle, snoop credits, time-out, sweeps with priority on the tracker once held up | `unit-pd_sf`, `unit-pd_sf_reduced`, `unit-pd_sf_trk_pick`, the `sf_*` tests, `pd_sf_trk` and `pd_sf_coh` proofs, `make model` (outside CI) | shared-block idle latency 24 cycles (`perf_latency`), and 0.9983 of two lines a cycle on random lines of one shared block (`sf_shared_flood`, `make test-top`) |
 | Block sanitize at a programmed share | `unit-pd_bg`, `dirty_reuse`, `san_rst`, `san_share`, `san_err_clear` | 1.0000 of the programmed share (`san_share`, `make test-top`) |
 | Patrol scrub with write-back of corrected lines | `unit-pd_bg`, `scrub_*`, `throughput_scrub`, `share_scrub`, `latency_scrub`, `p99_scrub` | the four host targets met with scrub running (`make test-top`) |
 | Error logs per host and for the fabric manager, reported to every holder of the block | `unit-pd_bg_log`, `err_*`, `rcfg_random_err`, `mem_proto` | none |
@@ -82,7 +82,7 @@ The layout and gate-level rows are detailed in Physical implementation.
 
 | issue | reason |
 |---|---|
-| The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2504 against 0.25. | Both meet their target with no margin. |
+| The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2505 against 0.25. | Both meet their target with no margin. |
 | `pd_rsp` has no layout. At its reduced size (27,688 cells, 36 RAM macros) the hold repair after clock tree synthesis cannot place its buffers, which are almost all on the write-data pins of the read-return RAM macros. With that repair skipped it meets setup after clock tree synthesis by 89.4 ps, and its global routing did not finish. | The unit's read-data inputs reach the macros with no register between, against a 40 ps minimum input delay and a 50 ps macro hold time. The write data needs a register inside each buffer, with a bypass for an entry selected in the cycle after it arrives. |
 | `pd_qos` has no layout of the whole unit. It is placed at 60% utilization (75,064 instances, 104.1 ps of setup slack estimated after placement), and its detailed routing has not been run. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Detailed routing of the whole unit at 40% outgrew the machine's 23 GB twice. A part laid out alone is timed only against the port delays of the SDC, so the paths that cross parts in one cycle are timed only by a synthesis of the whole design. |
 | The gate-level checks (`make gate-reset`, `make gate-sim`) have not been run on a netlist of this tree. | The netlist takes over 20 minutes to synthesize and the checks up to 7 GB each, which did not fit beside the layout runs. They passed on the netlist of an earlier tree, before the changes to `pd_rsp` and `pd_qos` (Physical implementation). |
