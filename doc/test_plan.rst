@@ -412,7 +412,11 @@ runs every bench on seed 1. A bench ends with the line ``N passed, N failed``.
        in 1/256 cycle, idle latency, full rate on one and both lanes, weighted
        shares over two windows, guarantees, caps, park quotas, restart after a
        port reset, the load indicator, regulator holds, lane stops and the
-       background requester. The share cases with weights 1:4:1:2 put the
+       background requester. The share cases at weights 4:2:1:1, 1:1:1:1,
+       3:2:2:1, 5:3:1:1 and 100:60:25:15 send each request to the lane on
+       which its host has fewer requests waiting, so that no lane runs out
+       of requests, and require 1.99 grants a cycle besides the shares. The
+       share cases with weights 1:4:1:2 put the
        weight-1 host 2 after the weight-4 host, give each host a cap of 24
        requests and a park quota of 7 per unit of weight, and leave the
        background requester idle at cap 64 and park quota 8. In the lane
