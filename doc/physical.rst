@@ -1167,67 +1167,9 @@ by the end, which takes about 2,050 cycles for the initialization sweep.
 Results
 ~~~~~~~
 
-No netlist of this tree has been checked. The gate-level results below are
-of earlier trees, before the registered port-reset input and the ready lists
-of ``pd_rsp`` and the background buffer and parts of ``pd_qos``. A ``make
-gate-netlist`` of this tree was stopped in Yosys after 38 minutes, unfinished,
-because its checks could not have finished in the time left for them.
-
-Three netlists have been checked. The latest was synthesized by ``make
-gate-netlist`` from the RTL of the tree with the limit of 15 guarantee grants
-in a row in ``pd_qos_arb``. Yosys took 21 minutes on one core of a machine
-shared with two layout runs. The step after it, which reads the netlist into
-the flow's database, was stopped by the machine's out-of-memory limit at
-3.2 GB, and was run again alone in 57 s at 3.3 GB from the same netlist. The
-one before was synthesized from the RTL of the ``pd_sf`` sweep priority,
-which differs only in that limit, in 22 minutes (Yosys 21 minutes, peaking at
-3.4 GB). Their results come first in the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 24 52
-
-   * - Target
-     - Design
-     - Result
-   * - ``make gate-netlist``
-     - ``pd_top`` with ``PD_REDUCED_TRK``, RTL of this tree
-     - 915,468 cells including the RAM macros, 225,411 um2, of which
-       ``dv/gate/inline_cells.py`` inlined 765,233 combinational cells and
-       149,941 flops
-   * - ``make gate-cells``
-     - the 169 combinational cells of the platform
-     - passes, no difference on any of the 19,683 input combinations
-   * - ``make gate-reset``
-     - the netlist of this tree in Icarus
-     - passes, 56 control outputs known in each of 3,000 cycles after reset,
-       ``host_ready`` on every port from cycle 2,051. 8 minutes in all
-   * - ``make gate-sim``
-     - the netlist of this tree in Verilator
-     - passes ``smoke`` with seed 1, 3,107 checks and none failed. 15
-       minutes in all
-   * - ``make gate-netlist``
-     - ``pd_top`` with ``PD_REDUCED_TRK``, sweep priority RTL
-     - 915,259 cells including the RAM macros, 225,346 um2, of which
-       ``dv/gate/inline_cells.py`` inlined 765,032 combinational cells and
-       149,933 flops
-   * - ``make gate-reset``
-     - the sweep priority netlist in Icarus
-     - passes, 56 control outputs known in each of 3,000 cycles after reset,
-       ``host_ready`` on every port from cycle 2,051. 6 minutes in all
-   * - ``make gate-sim``
-     - a netlist of the sweep priority RTL from an earlier run of ``make
-       gate-netlist``, in Verilator
-     - passes ``smoke`` with seed 1, 3,107 checks and none failed. 14
-       minutes in all, 6.9 GB
-
-The earlier netlist was synthesized from the tree just before the table
-address widths were added. Under ``PD_REDUCED_TRK`` that change narrows the
-tracker table addresses of ``pd_hin`` and ``pd_rsp`` from 8 to 6 bits, so
-that netlist differs from the later one in those tables. The release-size
-netlist of ``make synth`` has not been checked. ``make gate-netlist`` took
-106 minutes on one core of a machine shared with three layout runs (Yosys
-103 minutes, peaking at 2.3 GB). Each check was run alone.
+The netlist was synthesized by ``make gate-netlist`` from the RTL of this
+tree. Yosys took 46 minutes and peaked at 2.5 GB on a machine shared with
+other builds, and each check was run after it, one at a time.
 
 .. list-table::
    :header-rows: 1
@@ -1238,37 +1180,23 @@ netlist of ``make synth`` has not been checked. ``make gate-netlist`` took
      - Result
    * - ``make gate-netlist``
      - ``pd_top`` with ``PD_REDUCED_TRK``
-     - 908,461 cells including 294 RAM macros (280 ``fakeregfile_128x64``,
-       8 ``fakeregfile_64x64``, 6 ``fakeram7_2048x39``), 224,510 um2, flops of
-       two kinds (118,745 ``DFFHQx4`` and 30,062 ``DFFASRHQNx1``)
+     - 900,923 cells including 296 RAM macros, 228,277 um2, of which
+       ``dv/gate/inline_cells.py`` inlined 760,649 combinational cells and
+       139,978 flops
    * - ``make gate-cells``
      - the 169 combinational cells of the platform
      - passes, no difference on any of the 19,683 input combinations
-   * - ``make gate-reset``
-     - the netlist above in Icarus
-     - passes, 56 control outputs known in each of 3,000 cycles after reset,
-       ``host_ready`` on every port from cycle 2,051. 14 minutes in all, 5.2 GB
-       to elaborate
    * - ``make gate-sim``
-     - the netlist above in Verilator
+     - the netlist in Verilator
      - passes ``smoke`` with seed 1, 3,107 checks and none failed over 8,858
-       cycles. 36 minutes in all (Verilator 13 minutes at 6.7 GB, the compile
-       21 minutes on two jobs)
-   * - ``make gate-sim`` build, ``csr`` run by ``dv/tests/run_top.sh``
-     - the netlist above in Verilator
-     - passes ``csr`` with seed 7, 1,382 checks and none failed over 3,859
-       cycles
-   * - ``make gate-sim`` build, ``all_hosts`` run by ``dv/tests/run_top.sh``
-     - the netlist above in Verilator
-     - passes ``all_hosts`` with seed 2, 183,868 checks and none failed over
-       43,110 cycles (61,447 requests from the four hosts, both channels)
-   * - ``make gate-reset-rtl``
-     - the RTL of ``pd_top`` at release size in Icarus, present tree and the
-       tree of the netlist
-     - passes both, 56 control outputs known in each of 3,000 cycles after
-       reset, ``host_ready`` on every port from cycle 2,051
+       cycles. About 15 minutes in all
+   * - ``make gate-reset``
+     - the netlist in Icarus
+     - passes, 56 control outputs known in each of 3,000 cycles after reset,
+       ``host_ready`` on every port from cycle 2,051. About 6 minutes in all
 
-No other test or seed has run at gate level on either netlist.
+No other test or seed has run at gate level on this netlist, and the
+release-size netlist of ``make synth`` has not been checked.
 
 The checks were shown to fail by hand. The reset harness run on the RTL with
 the reset left out found the AXI valids, ``apb_pready`` and the interrupts

@@ -74,7 +74,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole block at release size, timed at WC without placement | `make synth` | 1,054,873 cells with 296 RAM macros, 85.0 ps of worst setup slack, no failing endpoint | no negative slack |
 | layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | ten of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 8.5 ps of hold), five of them at the reduced sizes of `PD_REDUCED`. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` and the whole of `pd_qos` have no layout. `pd_rsp` has none either | every unit passes |
-| gate level, netlist with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | not run on this tree | every output known, the test passes |
+| gate level, netlist with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | every control output known in each of 3,000 cycles after reset, and `smoke` seed 1 passes (3,107 checks) | every output known, the test passes |
 
 The layout and gate-level rows are detailed in Physical implementation.
 
@@ -85,7 +85,6 @@ The layout and gate-level rows are detailed in Physical implementation.
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2505 against 0.25. | Both meet their target with no margin. |
 | `pd_rsp` has no layout. At its reduced size (27,688 cells, 36 RAM macros) the hold repair after clock tree synthesis cannot place its buffers, which are almost all on the write-data pins of the read-return RAM macros. With that repair skipped it meets setup after clock tree synthesis by 89.4 ps, and its global routing did not finish. | The unit's read-data inputs reach the macros with no register between, against a 40 ps minimum input delay and a 50 ps macro hold time. The write data needs a register inside each buffer, with a bypass for an entry selected in the cycle after it arrives. |
 | `pd_qos` has no layout of the whole unit. It is placed at 60% utilization (75,064 instances, 104.1 ps of setup slack estimated after placement), and its detailed routing has not been run. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Detailed routing of the whole unit at 40% outgrew the machine's 23 GB twice. A part laid out alone is timed only against the port delays of the SDC, so the paths that cross parts in one cycle are timed only by a synthesis of the whole design. |
-| The gate-level checks (`make gate-reset`, `make gate-sim`) have not been run on a netlist of this tree. | The netlist takes over 20 minutes to synthesize and the checks up to 7 GB each, which did not fit beside the layout runs. They passed on the netlist of an earlier tree, before the changes to `pd_rsp` and `pd_qos` (Physical implementation). |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs of the previous tree and was not run on this one, and the ownership cover was stopped before its cycle-60 covers on this tree. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
