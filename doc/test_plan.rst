@@ -1751,9 +1751,9 @@ tree.
 Long share runs
 ~~~~~~~~~~~~~~~
 
-The share target is checked in four windows in the test list, to keep its run
-time down. ``make share-long`` runs ``perf_share`` and ``perf_guarantee`` on
-their seeds with ``+long_cycles=1000000`` (``SHARE_LONG_CYCLES``), outside
+The share target is checked in a few windows in the test list, to keep its
+run time down. ``make share-long`` runs ``perf_share``, ``perf_guarantee``
+and ``share_shared`` on their seeds with ``+long_cycles=1000000`` (``SHARE_LONG_CYCLES``), outside
 CI. Each test then counts the lines of every requester in 10,000-cycle steps
 after the same warmup and checks every 20,000-cycle window that starts on a
 step, which gives every consecutive window and every window offset by 10,000
@@ -1761,9 +1761,7 @@ cycles, against the same target. It prints the worst figure of each kind of
 window and fails on any window that misses. The logs go to
 ``$(BUILD)/top/share-long``.
 
-``make share-long`` was last run on an earlier tree, before the reset values,
-port-reset and AXI changes of the last review rounds, and passed. It has not
-been run on the present tree.
+``make share-long`` passes on the present tree (figures in the README).
 
 Cover points
 ------------
@@ -1942,16 +1940,12 @@ What is not tested
    * - ``RELEASE_DONE`` of ``rcfg_random_err`` and ``err_release``
      - These tests end some 20,000 cycles into the sanitize. The sweep is
        checked through the start of the sanitize.
-   * - The release-size netlist, and a netlist with the guarantee limit of
-       ``pd_qos_arb``
-     - Only ``PD_REDUCED_TRK`` netlists have run at gate level: one of the
-       present RTL without the guarantee limit with ``make gate-reset`` and
-       ``smoke``, and one of an earlier tree with ``smoke``, ``csr`` and
-       ``all_hosts`` (see Physical implementation, Gate-level checks).
-   * - The share windows of a long run, and the seed sweep, on the present
-       tree
-     - Both were last run on an earlier tree (see Long share runs and Seeds
-       and the seed sweep).
+   * - The release-size netlist, and more than one test at gate level
+     - Only the ``PD_REDUCED_TRK`` netlist of the present tree has run at
+       gate level, with ``make gate-reset`` and ``smoke`` seed 1 (see
+       Physical implementation, Gate-level checks).
+   * - The seed sweep on the present tree
+     - It was last run on an earlier tree (see Seeds and the seed sweep).
    * - Every point the coverage leaves open
      - Listed with the test that would reach it in Paide-PMC coverage, Gaps.
 
