@@ -633,8 +633,9 @@ of each run is ``$(BUILD)/top/NAME-SEED.log`` and the verdicts are in
        the end, or set its span (200,000 cycles unless given)
    * - ``+lines=N``, ``+clean_add``
      - lines of each host in ``sf_shared_flood`` (2^18 unless given), and
-       a free block in place of its dirty add, which saves the 2.1 million
-       cycles of the sanitize
+       a free block in place of the dirty add of ``sf_shared_flood`` or
+       ``sf_omh_owned_lines``, which saves the 2.1 million cycles of the
+       sanitize
    * - ``+no_zero_mask``
      - keeps the generated partial-write masks nonzero, which only serves to
        tell failures apart
@@ -648,8 +649,9 @@ cycles each), ``dirty_reuse`` and ``release_inflight`` (a whole sanitize of
 2,097,152 lines, about 2.1 million cycles), ``sf_shared_flood`` (the
 sanitize of its dirty add and about 40,000 cycles of flood) and
 ``share_shared`` (the sanitize of its dirty add and about 110,000 cycles of
-flood), which ``make coverage`` starts first, and ``rcfg_random_err``,
-``share_scrub``, ``scrub_hammer``, ``latency_scrub`` and ``p99_scrub``
+flood), which ``make coverage`` starts first, ``sf_omh_owned_lines`` (the
+sanitize of its dirty add and about 77,000 cycles of traffic), and
+``rcfg_random_err``, ``share_scrub``, ``scrub_hammer``, ``latency_scrub`` and ``p99_scrub``
 (47,000 to 89,000 cycles). The other
 release tests stop some 20,000 cycles into the sanitize, after every check
 that precedes it, unless ``+to_done`` is given. Scrub runs are pointed at the lines of interest through
@@ -927,6 +929,24 @@ measurements.
        write miss snoops nobody, and after clear owner-may-hold a sharer's
        write miss snoops nobody. A second clear is refused with code 15, and a
        third block is shared under traffic.
+   * - ``sf_omh_owned_lines``
+     - 115
+     - ``CTRL.CHAN_GRAN`` is 4, and a second decoder of each host maps 4 GB
+       of DPA with ways, granularity and position drawn from the seed. A
+       dirty block is added to host 0, which reads 512 lines of its upper
+       half right after ``DIRTY_ADD_DONE``, half of them among the last 4,096
+       lines of the block, and keeps every copy. After 52,000 cycles of host 0's
+       private traffic, none of it to those lines, the other three hosts are
+       added as sharers in one commit with owner-may-hold left set, and the
+       forward and reverse entries read back as the model predicts. All four
+       hosts then send traffic to the lower half of the block, half of it to
+       six hot lines, with 55% reads, snoop answers after 1 to 60 cycles,
+       credits returned late or withheld in turns, memory latency of 2 to 80
+       cycles with backpressure, and most sharers behind a sustained
+       regulator. The sharers then write every line host 0 read. Each write
+       must reach memory and complete only after host 0 has answered a snoop
+       for its line, and the scoreboard must find no other host holding the
+       line at either point.
    * - ``sf_bad_srsp``
      - 43
      - While a write waits for two holders, one holder answers twice and a

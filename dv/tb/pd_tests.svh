@@ -77,6 +77,7 @@ class pd_tests;
       "sf_timeout": t_sf_timeout();
       "sf_withhold_snp": t_sf_withhold_snp();
       "sf_omh": t_sf_omh();
+      "sf_omh_owned_lines": t_sf_omh_owned_lines();
       "sf_bad_srsp": t_sf_bad_srsp();
       "sf_selfcheck": t_sf_selfcheck();
       "sf_random": t_sf_random();
@@ -791,4 +792,5 @@ class pd_tests;
   `include "pd_tests_spec2.svh"
   `include "pd_tests_qos2.svh"
   `include "pd_tests_share.svh"
+  `include "pd_tests_omh.svh"
 endclass
