@@ -38,9 +38,10 @@ task several times over, as in the ``make formal-deep`` run below. A file
 without tasks runs once and shows ``-`` as its task.
 
 Each harness also carries cover statements for the events its assertions are
-about, and its ``.sby`` file declares two tasks: the proof (``prove`` or
-``bmc``) and ``cover``, which runs ``smtbmc`` in cover mode to a depth of its
-own. A cover that is not reached within that depth ends the cover task in
+about, and its ``.sby`` file declares the proof (``prove`` or ``bmc``) and a
+``cover`` task, which runs ``smtbmc`` in cover mode to a depth of its own.
+``pd_sf_coh`` has a second cover task, ``cover_omh``, for the owner-may-hold
+path. A cover that is not reached within that depth ends the cover task in
 FAIL, so a bounded proof whose bound stops short of its events fails the
 target. Cover statements have no twin in the simulation checkers.
 
@@ -128,11 +129,12 @@ is a bounded check of 11 cycles from reset in CI and of 16 cycles in
      - ``pd_sf_lane`` with ``pd_sf_trk`` and ``pd_sf_walk``, 2 hosts, 2 sets
        of 8 ways, 5-bit lines, 4 tracker entries, 4 park slots, 2
        translation pipes
-     - a write waits for the snoops of every other holder, a holder stays
-       recorded until it answers, no request passes and no evicted line
-       returns while its snoops are owed (unbounded in ``make formal-deep``)
-     - abc bmc3, depth 10, covers smtbmc yices to depth 10
-     - 24.9, covers 13.7
+     - a write waits for the snoops of every other holder, the owner of a
+       block with owner-may-hold included, a holder stays recorded until it
+       answers, no request passes and no evicted line returns while its
+       snoops are owed (unbounded in ``make formal-deep``)
+     - abc bmc3, depth 10, covers smtbmc yices to depth 10 and 20
+     - 72.2, covers 40.6 and 109.1
    * - ``pd_map_own``
      - ``pd_map`` with ``pd_rcfg``, 2 hosts, 4 blocks, 2 queued commands
      - one owner per block, forward entries listed in the reverse table, map
@@ -363,15 +365,22 @@ reached on this tree after two runs.
      - abc bmc3
      - depth 10
      - PASS
-     - 28.2
-     - 29.4
+     - 70.6
+     - 72.2
    * - ``pd_sf_coh``
      - ``cover``
      - smtbmc yices
      - depth 10
      - PASS
-     - 17.9
-     - 19.4
+     - 38.6
+     - 40.6
+   * - ``pd_sf_coh``
+     - ``cover_omh``
+     - smtbmc yices
+     - depth 20
+     - PASS
+     - 106.2
+     - 109.1
    * - ``pd_sf_trk``
      - ``prove``
      - abc pdr
@@ -400,6 +409,11 @@ reached on this tree after two runs.
      - PASS
      - 0.8
      - 0.9
+
+The ``pd_sf_coh`` rows come from a later run of its three tasks alone, one
+at a time with the same limits, on the harness with owner-may-hold, while
+other jobs loaded the machine. The ``bmc`` task of the harness before
+owner-may-hold took 62 s of processor time under the same load.
 
 .. list-table:: Last run of ``make formal-deep`` (``summary.txt``)
    :header-rows: 1
@@ -755,12 +769,19 @@ Coherence at the filter
    is answered by the host or the block, completed by the time-out or dropped
    by a port reset of the host, so the host rule of the specification
    (Back-invalidate and the host rule) covers a read whose data returns after
-   the snoop. The assertions are:
+   the snoop. The owner and the owner-may-hold flag of the watched line's
+   block are also chosen freely at reset, and every host request to the line
+   carries them. With owner-may-hold set, the owner may keep the line from
+   reset on, as a copy made while the block was owned, of which the filter
+   has no record. The assertions are:
 
    * A shared write of the line issues to ``pd_mem`` only when no other host
      may keep it.
    * A host that may keep the line has its presence bit set in the filter
-     RAM, or a snoop of the line to it is owed by a tracker entry.
+     RAM, or a snoop of the line to it is owed by a tracker entry. With
+     owner-may-hold set, the owner may also keep the line while the line is
+     in no way of its set, because only a read that installs the line records
+     the owner.
    * No request to the line passes ``f2`` while a snoop of it is owed.
    * While an eviction or sweep entry of the line owes a snoop, the line is
      in no way of its set.
@@ -780,7 +801,10 @@ Coherence at the filter
    never meets. A private request that issues in the cycle it arrives leaves
    its line free for the next request. An earlier version of the harness kept
    such a line busy for the rest of the run, which hid every later request to
-   it.
+   it. The harness further assumes that every host request to the watched line
+   carries the owner and owner-may-hold flag of its block, as ``pd_map`` sets
+   them from the forward entry. No simulation checker asserts this yet, and
+   ``pd_sf_coh_fv_sva`` does not yet count the owner as a holder.
 
    The assertions are proved for every depth by k-induction. The induction
    holds with the following strengthening invariants, which are assertions of
@@ -811,9 +835,17 @@ Coherence at the filter
      the watched line in one way at most, never while an eviction or sweep
      entry holds it, and while a write entry of the line is live, only in the
      way of that entry.
-   * While a write of the watched line that took its own entry is in the
-     lane, every other host that may keep the line is owed a snoop. Once the
-     write has passed ``f2``, no other host may keep the line.
+   * While a write of the watched line that took its own entry waits on it,
+     every other host that may keep the line is owed a snoop, and the entry
+     it waits on holds the line. Once the entry has woken the write, and once
+     the write has passed ``f2``, no other host may keep the line. A write
+     that took its own entry never waits on a full tracker.
+   * Every request past the input queue is shared and comes from a host or
+     the background requester. Host requests to the watched line carry the
+     owner and owner-may-hold flag of its block. A write of the line by a
+     host other than the owner that reaches ``f2`` without the owner-may-hold
+     snoop leaves the owner no copy. The owner's copy from before sharing is
+     added only in the first cycle of the clear after reset.
    * One walk step of the lane is in flight at most, and the lane walks only
      while the walk control runs a walk that the lane has not finished.
    * During the clear after reset no request is past the input queue, no
@@ -851,6 +883,12 @@ Coherence at the filter
       * - the line is in the filter again after its eviction entry was
           answered
         - ``cover_end``
+      * - a write of the line by a host other than the owner, with
+          owner-may-hold set, takes an entry that snoops the owner
+        - ``cover_omh``
+      * - that write issues to ``pd_mem`` after the owner acknowledged the
+          snoop
+        - ``cover_omh``
 
    The deep cover tasks search only cycles 24 to 27 and keep the search
    to shared host requests to the set of the watched line, each issued in
@@ -859,7 +897,11 @@ Coherence at the filter
    (``PD_FV_COVER_QUIET``). A trace found under these assumptions is a trace
    of the full harness, so the covers are reached there too. Without them
    the search did not pass cycle 11 within 20 minutes. The cover of the sweep
-   hold is left out of these two tasks because they run no sweep.
+   hold is left out of these two tasks because they run no sweep. The
+   ``cover_omh`` task of ``make formal`` keeps the same assumptions, and
+   requests to the watched line alone. It searches to depth 20 and reaches
+   the entry for the owner's snoop at cycle 5 and the write that follows the
+   acknowledgment at cycle 18.
 
 Exclusive ownership
    The harness holds ``pd_map`` and ``pd_rcfg`` at 2 hosts, 4 blocks and a
@@ -1213,10 +1255,15 @@ its drain and a remove sharer with its sweep, and is not reached by either
 proof. A search for it with ``abc bmc3``, in a copy of the harness with the
 assertions left out, found none within 81 cycles in 540 s, so that path rests
 on the simulation checker. Depth 10 of the coherence proof reaches a host
-that may keep the line (cycle 6) and a write entry that owes it a snoop (cycle
-7), but not the write that then goes to memory or an eviction (9 reads of one
-set). Bounded checks of 11 cycles and more did not finish within 300 s, because
-each further cycle took about four times as long as the one before. The
+that may keep the line after its read (cycle 6), a write entry that owes a
+snoop while a host may keep the line (cycle 9) and a write by a host other
+than the owner that takes an entry for the owner-may-hold snoop (cycle 5).
+It does not reach the write that then goes to memory (cycle 18 after the
+owner's snoop) or an eviction (9 reads of one set). A bounded check of 16
+cycles of the harness with owner-may-hold, without the invariants that
+only the induction needs, passed in 1,190 s of processor time, of which
+the first 11 cycles took 172 s and the first 12 took 290 s, close to the
+limit of a CI task. The
 coherence proof is therefore also run without a bound in ``make formal-deep``,
 described below. The coherence proof leaves out the snoop path
 (``pd_sf_snp``) and the second lane. It includes the sweep priority but
@@ -1250,7 +1297,12 @@ when it was stopped, and 3,602 s in the second run alone.
 With invariants close to the final ones, depth 1 of the induction ran 13
 minutes with boolector and 8 minutes with yices without a result, and depth 2
 with yices ran 7 minutes without one. The invariants are proved together with
-the assertions, not one by one.
+the assertions, not one by one. The harness with owner-may-hold needs the
+invariants about requests past the input queue, the owner and flag they
+carry, and the write woken by its own entry. Without them the induction
+failed within a few minutes, each time on a state that reset cannot
+reach. With them the proof task, run alone with the limits of the target,
+passed in 1,433 s of processor time.
 
 Each bounded proof was shown to fail on a planted fault applied to a copy of
 the RTL, with the CI task of the proof on the tree of the runs above. In the
@@ -1262,4 +1314,9 @@ fails at cycle 5 on the invariant that the ``f2`` fields match the
 descriptor, and a write hit that snoops only hosts in port reset
 (``~req_skip`` made ``req_skip`` in ``pd_sf_lane_row``) fails at cycle 9 on
 the assertions that a write waits for the snoops of every other holder and
-that a holder stays recorded or owed a snoop.
+that a holder stays recorded or owed a snoop. A write that never takes the
+owner-may-hold snoop (``owner_snoop_s2`` forced low in ``pd_sf_lane``) fails
+at cycle 5 on the invariant that a write of another host that reaches ``f2``
+without that snoop leaves the owner no copy. On the harness before those
+invariants were added it failed at cycle 6, when the write issues while the
+owner may keep the line.

@@ -40,7 +40,9 @@ module pd_sf_coh_fv (
     rcfg_sw_block,
     rcfg_sw_host_only,
     rcfg_sw_host,
-    line_w
+    line_w,
+    owner_w,
+    omh_w
 );
 
   `include "pd_params.vh"
@@ -111,6 +113,8 @@ module pd_sf_coh_fv (
   input logic rcfg_sw_host_only;
   input logic [PD_HOST_W-1:0] rcfg_sw_host;
   input logic [PD_CLINE_W-1:0] line_w;
+  input logic [PD_HOST_W-1:0] owner_w;
+  input logic omh_w;
 
   // candidate descriptor, issued from its register in the next cycle
   logic [PD_LD_W-1:0] nxt_desc;
@@ -378,11 +382,26 @@ module pd_sf_coh_fv (
     if (rcfg_sw_vld) assume (!sf_sw_busy);
   end
 
-  // watched line, any value but the same in every cycle
+  // watched line, and the owner and owner-may-hold flag of its block, any value but the same in
+  // every cycle
   logic [PD_CLINE_W-1:0] line_w_q;
+  logic [PD_HOST_W-1:0] owner_w_q;
+  logic omh_w_q;
 
-  always @(posedge clk) line_w_q <= line_w;
-  always @* if (!first_q) assume (line_w == line_w_q);
+  always @(posedge clk) begin
+    line_w_q  <= line_w;
+    owner_w_q <= owner_w;
+    omh_w_q   <= omh_w;
+  end
+
+  always @* begin
+    if (!first_q) assume (line_w == line_w_q && owner_w == owner_w_q && omh_w == omh_w_q);
+    if (nxt_vld && nxt_src < PD_SRC_W'(H) && nxt_line == line_w) begin
+      assume (nxt_omh == omh_w && nxt_owner == owner_w);
+    end
+  end
+
+  wire [H-1:0] owner_bit_w = H'(1) << owner_w;
 
   function automatic logic [SET_W-1:0] set_of(input logic [PD_CLINE_W-1:0] line);
     logic [SET_W-1:0] set;
@@ -403,6 +422,11 @@ module pd_sf_coh_fv (
     if (nxt_vld) assume (nxt_src < PD_SRC_W'(H) && nxt_shared && set_of(nxt_line) == set_w);
     if (nxt_vld_q) assume (iss_take);
   end
+`endif
+
+`ifdef PD_FV_OMH_COVERS
+  // owner-may-hold cover search only: requests to the watched line alone
+  always @* if (nxt_vld) assume (nxt_line == line_w);
 `endif
 
   // presence of the watched line in the filter RAM
@@ -448,24 +472,34 @@ module pd_sf_coh_fv (
     else owed_q <= owed;
   end
 
-  // hosts that may keep the watched line: a read of theirs passed the filter, and no snoop of
-  // the line was answered since
+  // hosts that may keep the watched line: a read of theirs passed the filter, or with
+  // owner-may-hold the owner from reset on, and no snoop of the line was answered since
   wire rd_pass_w = u_lane.req_vld_s2 && u_lane.pass && u_lane.rd_s2 && (u_lane.line_s2 == line_w);
   logic [H-1:0] keep_q;
   logic [H-1:0] keep;
+  logic private_q;
 
-  assign keep = keep_q & ~answered & ~hin_port_rst;
+  assign keep = (keep_q | (private_q && omh_w ? owner_bit_w : '0)) & ~answered & ~hin_port_rst;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) keep_q <= '0;
-    else keep_q <= (keep | (rd_pass_w ? u_lane.host_s2 : '0)) & ~hin_port_rst;
+    if (!rst_n) begin
+      keep_q    <= '0;
+      private_q <= 1'b1;
+    end else begin
+      keep_q    <= (keep | (rd_pass_w ? u_lane.host_s2 : '0)) & ~hin_port_rst;
+      private_q <= 1'b0;
+    end
   end
 
-  // a host that may keep the line is recorded, or a snoop of the line to it is owed
+  // A host that may keep the line is recorded, or a snoop of the line to it is owed. With
+  // owner-may-hold the owner is recorded only once a read installs the line, so until then it
+  // may keep the line unrecorded.
+  wire owner_unrecorded_w = omh_w && !in_filter_w;
+
   always @* begin
     if (rst_n && !u_lane.sweep_q) begin
       for (int h = 0; h < H; h++) begin
-        if (keep[h]) assert (pres_w[h] || owed_host[h]);
+        if (keep[h] && !(owner_unrecorded_w && owner_bit_w[h])) assert (pres_w[h] || owed_host[h]);
       end
     end
   end
@@ -504,6 +538,7 @@ module pd_sf_coh_fv (
   logic [POS-1:0] pos_vld;
   logic [PD_LD_W-1:0] pos_desc[POS];
   logic [POS-1:0] pos_acked;
+  logic [POS-1:0] pos_woken;
   logic [POS-1:0] pos_decided;
   logic [SLOTS-1:0] slot_busy;
 
@@ -512,6 +547,7 @@ module pd_sf_coh_fv (
       pos_vld[i] = {1'b0, 3'(i[2:0] - u_lane.u_inq.rd_ptr_q)} < u_lane.u_inq.count;
       pos_desc[i] = u_lane.u_inq.store_q[i][PD_LD_W-1:0];
       pos_acked[i] = 1'b0;
+      pos_woken[i] = 1'b0;
       pos_decided[i] = 1'b0;
     end
     for (int i = 0; i < SLOTS; i++) begin
@@ -522,30 +558,36 @@ module pd_sf_coh_fv (
       pos_vld[INQ+i] = slot_busy[i];
       pos_desc[INQ+i] = entry[PD_LD_W-1:0];
       pos_acked[INQ+i] = entry[PARK_W-1];
+      pos_woken[INQ+i] = u_lane.u_park.slot_ready_q[i] || u_lane.u_park.slot_fly_q[i];
       pos_decided[INQ+i] = u_lane.u_park.slot_decided_q[i];
     end
     pos_vld[INQ+SLOTS] = u_lane.f1r_vld_q;
     pos_desc[INQ+SLOTS] = u_lane.f1r_desc_q;
     pos_acked[INQ+SLOTS] = u_lane.f1r_acked_q;
+    pos_woken[INQ+SLOTS] = 1'b1;
     pos_decided[INQ+SLOTS] = 1'b0;
     pos_vld[INQ+SLOTS+1] = u_lane.req_vld_s2;
     pos_desc[INQ+SLOTS+1] = u_lane.desc_s2;
     pos_acked[INQ+SLOTS+1] = 1'b0;
+    pos_woken[INQ+SLOTS+1] = 1'b0;
     pos_decided[INQ+SLOTS+1] = 1'b0;
     pos_vld[INQ+SLOTS+2] = u_lane.out_vld_q;
     pos_desc[INQ+SLOTS+2] = u_lane.out_desc_q;
     pos_acked[INQ+SLOTS+2] = 1'b0;
+    pos_woken[INQ+SLOTS+2] = 1'b0;
     pos_decided[INQ+SLOTS+2] = 1'b1;
   end
 
   logic [CNT_W-1:0] pos_host[H];
   logic [CNT_W-1:0] pos_line_w;
   logic [H-1:0] wr_acked_src_w;
+  logic [H-1:0] wr_woken_src_w;
   logic [H-1:0] wr_passed_src_w;
 
   always @* begin
     pos_line_w = '0;
     wr_acked_src_w = '0;
+    wr_woken_src_w = '0;
     wr_passed_src_w = '0;
     for (int h = 0; h < H; h++) pos_host[h] = '0;
     for (int p = 0; p < POS; p++) begin
@@ -561,6 +603,7 @@ module pd_sf_coh_fv (
         pos_host[h] = pos_host[h] + CNT_W'(pos_vld[p] && src == PD_SRC_W'(h));
         if (wr_w && src == PD_SRC_W'(h)) begin
           if (pos_acked[p]) wr_acked_src_w[h] = 1'b1;
+          if (pos_acked[p] && pos_woken[p]) wr_woken_src_w[h] = 1'b1;
           if (pos_decided[p]) wr_passed_src_w[h] = 1'b1;
         end
       end
@@ -739,7 +782,8 @@ module pd_sf_coh_fv (
       assert ($countones(live_w) <= 1);
       assert ($countones(hit_of(line_w)) <= 1);
       if (u_lane.sweep_q) begin
-        assert ((u_trk.alloc_q & ~u_trk.lane_q) == '0 && keep_q == '0);
+        assert ((u_trk.alloc_q & ~u_trk.lane_q) == '0 && (keep_q & ~owner_bit_w) == '0);
+        if (!omh_w) assert (keep_q == '0);
         assert (slot_busy == '0 && !u_lane.f1r_vld_q && !u_lane.req_vld_s2 && !u_lane.out_vld_q);
         assert (!u_lane.walk_fly_q && !u_lane.wr1_vld_q && !u_lane.next_read_q);
         assert (!u_lane.u_park.pick_vld_s1 && !u_lane.u_park.reinj_vld);
@@ -759,11 +803,47 @@ module pd_sf_coh_fv (
         end
       end
 
-      // a write of the line that took its own entry leaves other holders owed, and one that
-      // passed leaves none
+      // requests past the input queue are shared, host requests of the line carry the owner and
+      // flag of its block, the owner's copy from before the block was shared is counted only
+      // during the clear after reset, and a write of another host that no longer snoops the
+      // owner at f2 has had its answer
+      for (int p = 0; p < POS; p++) begin
+        logic [PD_SRC_W-1:0] src;
+        src = pos_desc[p][PD_LD_SRC_LSB+:PD_SRC_W];
+        if (pos_vld[p]) assert (src < PD_SRC_W'(H) || src == PD_SRC_BG);
+        if (pos_vld[p] && p >= INQ) assert (pos_desc[p][PD_LD_SHARED]);
+        if (pos_vld[p] && pos_desc[p][PD_LD_CLINE_LSB+:PD_CLINE_W] == line_w &&
+            src < PD_SRC_W'(H)) begin
+          assert (pos_desc[p][PD_LD_OMH] == omh_w);
+          assert (pos_desc[p][PD_LD_OWNER_LSB+:PD_HOST_W] == owner_w);
+        end
+      end
+      if (nxt_vld_q) assert (iss_src < PD_SRC_W'(H) || iss_src == PD_SRC_BG);
+      if (nxt_vld_q && iss_line == line_w && iss_src < PD_SRC_W'(H)) begin
+        assert (iss_desc_q[PD_LD_OMH] == omh_w);
+        assert (iss_desc_q[PD_LD_OWNER_LSB+:PD_HOST_W] == owner_w);
+      end
+      if (private_q) assert (u_lane.sweep_q && u_lane.sweep_set_q == '0);
+      if (u_lane.req_vld_s2 && u_lane.line_s2 == line_w && u_lane.wr_s2 && omh_w &&
+          s2_src != PD_SRC_W'(owner_w) && !u_lane.owner_snoop_s2) begin
+        assert (!keep[owner_w]);
+      end
+
+      // a write of the line parked on its own entry waits on the entry that holds the line
+      for (int i = 0; i < SLOTS; i++) begin
+        if (slot_busy[i] && pos_acked[INQ+i] &&
+            pos_desc[INQ+i][PD_LD_CLINE_LSB+:PD_CLINE_W] == line_w) begin
+          assert (!u_lane.u_park.slot_full_q[i]);
+          if (u_lane.u_park.slot_wait_q[i]) assert (held_w[u_lane.u_park.slot_id_q[i]]);
+        end
+      end
+
+      // a write of the line that took its own entry leaves other holders owed until the entry
+      // wakes it, and none after that, and one that passed leaves none
       for (int s = 0; s < H; s++) begin
         for (int h = 0; h < H; h++) begin
           if (h != s && wr_acked_src_w[s] && keep[h]) assert (owed_host[h]);
+          if (h != s && wr_woken_src_w[s]) assert (!keep[h]);
           if (h != s && wr_passed_src_w[s]) assert (!keep[h]);
         end
       end
@@ -806,23 +886,57 @@ module pd_sf_coh_fv (
     end
   end
 
-  // events the assertions are about
+  // a write of the line by a host other than the owner took an entry that snoops the owner, and
+  // the owner answered it
+  wire owner_entry_w = u_lane.req_vld_s2 && (u_lane.line_s2 == line_w) && u_lane.u_row.wr_owner &&
+      u_lane.u_row.wr_alloc;
+  logic owner_ack_w;
+  logic owner_wait_q;
+  logic owner_acked_q;
+
+  always @* begin
+    owner_ack_w = 1'b0;
+    for (int h = 0; h < H; h++) begin
+      for (int e = 0; e < E; e++) begin
+        owner_ack_w = owner_ack_w || (owner_bit_w[h] && inval_w[e] && u_trk.ev_ack[h*E+e]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_wait_q  <= 1'b0;
+      owner_acked_q <= 1'b0;
+    end else if (sf_iss_vld && out_line == line_w) begin
+      owner_wait_q  <= 1'b0;
+      owner_acked_q <= 1'b0;
+    end else begin
+      if (owner_entry_w) owner_wait_q <= 1'b1;
+      if (owner_wait_q && owner_ack_w) owner_acked_q <= 1'b1;
+    end
+  end
+
+  // events the assertions are about, the keep covers without owner-may-hold so that a read
+  // makes the holder
   always @* begin
     if (rst_n) begin
-`ifndef PD_FV_END_COVERS
-      cover (keep != '0);
-      cover ((owed_entry & u_trk.wr_q) != '0 && keep != '0);
+`ifdef PD_FV_OMH_COVERS
+      cover (owner_entry_w && omh_w);
+      cover (wr_out_w && omh_w && out_src != PD_SRC_W'(owner_w) && owner_acked_q);
+`elsif PD_FV_END_COVERS
+      cover (wr_out_w && wr_answered_q);
+      cover (ev_answered_q && in_filter_w);
+`else
+      cover (keep != '0 && !omh_w);
+      cover ((owed_entry & u_trk.wr_q) != '0 && keep != '0 && !omh_w);
 `ifndef PD_FV_COVER_QUIET
       cover (sweep_hold && trk_free_ok[0] && u_lane.park_vld && u_lane.park_full);
 `endif
 `ifdef PD_FV_DEEP_COVERS
-      cover ((owed_entry & ~u_trk.wr_q & ~u_trk.sweep_q) != '0 && keep != '0);
+      cover ((owed_entry & ~u_trk.wr_q & ~u_trk.sweep_q) != '0 && keep != '0 && !omh_w);
       cover (wr_cleared);
       cover (ev_cleared);
 `endif
-`else
-      cover (wr_out_w && wr_answered_q);
-      cover (ev_answered_q && in_filter_w);
 `endif
     end
   end
