@@ -17,9 +17,10 @@ for each bench), beside the logs of the top-level runs.
 
 A run passes when the simulation ends without an error, its closing line
 counts no failed check and no figure misses its target. Every run is made even
-when an earlier one fails, and the four longest tests (``COV_FIRST``:
-``bg_reset_release``, ``bg_reset_dirty_add``, ``dirty_reuse`` and
-``release_inflight``) are started first.
+when an earlier one fails, and the longest tests (``COV_FIRST``:
+``sf_omh_owned_lines``, ``bg_reset_release``, ``bg_reset_dirty_add``,
+``dirty_reuse``, ``release_inflight``, ``sf_shared_flood`` and
+``share_shared``) are started first.
 
 Only the RTL under ``rtl/`` is measured. The testbench, the memory models and
 the checkers under ``dv/`` are left out by a Verilator configuration file

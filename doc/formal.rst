@@ -803,7 +803,9 @@ Coherence at the filter
    such a line busy for the rest of the run, which hid every later request to
    it. The harness further assumes that every host request to the watched line
    carries the owner and owner-may-hold flag of its block, as ``pd_map`` sets
-   them from the forward entry. No simulation checker asserts this yet, and
+   them from the forward entry. In simulation the bound checker ``pd_desc_sva``
+   asserts that every host request reaches ``pd_sf``, and leaves it for
+   ``pd_mem``, with the descriptor ``pd_map`` built for it.
    ``pd_sf_coh_fv_sva`` does not yet count the owner as a holder.
 
    The assertions are proved for every depth by k-induction. The induction

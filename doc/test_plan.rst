@@ -7,14 +7,17 @@ Every expected value comes from a transaction-level reference model written
 from the interface specification, never from the design. The hardest units
 also have testbenches of their own under ``dv/unit``. Bound checkers under
 ``dv/sva`` hold the concurrent assertions and cover properties, and run in
-every unit and top-level build. The proofs, the protocol models, the planted
+every unit and top-level build. Among them, ``pd_desc_sva`` follows every host
+request from ``pd_map`` through the request buffers and the ordering stage to
+the filter and on to ``pd_mem``, and fails when its descriptor (owner and
+owner-may-hold included) differs from the one ``pd_map`` built. The proofs, the protocol models, the planted
 faults and the coverage measurement are described in the documents Paide-PMC
 formal proofs, Back-invalidate protocol models, Mutation testing and
 Paide-PMC coverage.
 
 The test step of the test command, ``make coverage``, runs the 17 unit
 testbenches of ``dv/unit`` (``dv/tests/known_units.txt`` lists none) and the
-117 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
+118 entries of ``dv/tests/top_tests.txt`` on their seeds. Results quoted here
 come from the most recent ``.ci/run`` unless a row names another run. That
 run had the RTL, tests and proofs of this tree and passed every bench and
 entry. The measured figures are in the README, Measured results.

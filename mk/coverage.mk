@@ -16,7 +16,7 @@ COV_REPORT := dv/coverage/cov_report.py
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # the longest runs start first, so they do not finish alone at the end
-COV_FIRST ?= bg_reset_release bg_reset_dirty_add dirty_reuse release_inflight sf_shared_flood share_shared
+COV_FIRST ?= sf_omh_owned_lines bg_reset_release bg_reset_dirty_add dirty_reuse release_inflight sf_shared_flood share_shared
 
 COV_FLAGS = --coverage-line --coverage-user $(COV_VLT)
 
