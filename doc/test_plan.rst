@@ -10,10 +10,10 @@ also have testbenches of their own under ``dv/unit``. Bound checkers under
 every unit and top-level build. Among them, ``pd_desc_sva`` follows every host
 request from ``pd_map`` through the request buffers and the ordering stage to
 the filter and on to ``pd_mem``, and fails when its descriptor (owner and
-owner-may-hold included) differs from the one ``pd_map`` built. The proofs, the protocol models, the planted
-faults and the coverage measurement are described in the documents Paide-PMC
-formal proofs, Back-invalidate protocol models, Mutation testing and
-Paide-PMC coverage.
+owner-may-hold included) differs from the one ``pd_map`` built. The proofs,
+the protocol models, the planted faults and the coverage measurement are
+described in the documents Paide-PMC formal proofs, Back-invalidate protocol
+models, Mutation testing and Paide-PMC coverage.
 
 The test step of the test command, ``make coverage``, runs the 17 unit
 testbenches of ``dv/unit`` (``dv/tests/known_units.txt`` lists none) and the
@@ -649,17 +649,16 @@ of each run is ``$(BUILD)/top/NAME-SEED.log`` and the verdicts are in
 Most tests run a few thousand to a few tens of thousands of cycles. The long
 ones are ``bg_reset_release`` and ``bg_reset_dirty_add`` (about 2.3 million
 cycles each), ``dirty_reuse`` and ``release_inflight`` (a whole sanitize of
-2,097,152 lines, about 2.1 million cycles), ``sf_shared_flood`` (the
-sanitize of its dirty add and about 40,000 cycles of flood) and
-``share_shared`` (the sanitize of its dirty add and about 110,000 cycles of
-flood), which ``make coverage`` starts first, ``sf_omh_owned_lines`` (the
-sanitize of its dirty add and about 77,000 cycles of traffic), and
-``rcfg_random_err``, ``share_scrub``, ``scrub_hammer``, ``latency_scrub`` and ``p99_scrub``
-(47,000 to 89,000 cycles). The other
-release tests stop some 20,000 cycles into the sanitize, after every check
-that precedes it, unless ``+to_done`` is given. Scrub runs are pointed at the lines of interest through
-``SCRUB_POS`` and stopped after the few dozen to few hundred lines each test
-needs.
+2,097,152 lines, about 2.1 million cycles), ``sf_shared_flood`` (the sanitize
+of its dirty add and about 40,000 cycles of flood) and ``share_shared`` (the
+sanitize of its dirty add and about 110,000 cycles of flood), which ``make
+coverage`` starts first, ``sf_omh_owned_lines`` (the sanitize of its dirty add
+and about 77,000 cycles of traffic), and ``rcfg_random_err``, ``share_scrub``,
+``scrub_hammer``, ``latency_scrub`` and ``p99_scrub`` (47,000 to 89,000
+cycles). The other release tests stop some 20,000 cycles into the sanitize,
+after every check that precedes it, unless ``+to_done`` is given. Scrub runs
+are pointed at the lines of interest through ``SCRUB_POS`` and stopped after
+the few dozen to few hundred lines each test needs.
 
 ``make test-reduced`` builds the testbench with ``+define+PD_REDUCED`` into
 ``$(BUILD)/top-reduced`` and runs ``dv/tests/reduced_tests.txt``, outside
