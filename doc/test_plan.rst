@@ -650,15 +650,15 @@ Most tests run a few thousand to a few tens of thousands of cycles. The long
 ones are ``bg_reset_release`` and ``bg_reset_dirty_add`` (about 2.3 million
 cycles each), ``dirty_reuse`` and ``release_inflight`` (a whole sanitize of
 2,097,152 lines, about 2.1 million cycles), ``sf_shared_flood`` (the sanitize
-of its dirty add and about 40,000 cycles of flood) and ``share_shared`` (the
-sanitize of its dirty add and about 110,000 cycles of flood), which ``make
-coverage`` starts first, ``sf_omh_owned_lines`` (the sanitize of its dirty add
-and about 77,000 cycles of traffic), and ``rcfg_random_err``, ``share_scrub``,
-``scrub_hammer``, ``latency_scrub`` and ``p99_scrub`` (47,000 to 89,000
-cycles). The other release tests stop some 20,000 cycles into the sanitize,
-after every check that precedes it, unless ``+to_done`` is given. Scrub runs
-are pointed at the lines of interest through ``SCRUB_POS`` and stopped after
-the few dozen to few hundred lines each test needs.
+of its dirty add and about 40,000 cycles of flood), ``share_shared`` (the
+sanitize of its dirty add and about 110,000 cycles of flood) and
+``sf_omh_owned_lines`` (the sanitize of its dirty add and about 77,000 cycles
+of traffic), which ``make coverage`` starts first, and ``rcfg_random_err``,
+``share_scrub``, ``scrub_hammer``, ``latency_scrub`` and ``p99_scrub`` (47,000
+to 89,000 cycles). The other release tests stop some 20,000 cycles into the
+sanitize, after every check that precedes it, unless ``+to_done`` is given.
+Scrub runs are pointed at the lines of interest through ``SCRUB_POS`` and
+stopped after the few dozen to few hundred lines each test needs.
 
 ``make test-reduced`` builds the testbench with ``+define+PD_REDUCED`` into
 ``$(BUILD)/top-reduced`` and runs ``dv/tests/reduced_tests.txt``, outside
