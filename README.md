@@ -70,7 +70,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 881 of 882 lines, 1,288 of 1,291 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | eleven proofs pass, eight unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
 | deeper proofs (outside CI) | `make formal-deep` | Four of the seven tasks were run again on this tree, one at a time with the target's 3,600 s limit. The coherence proof closes by k-induction (depth 2), the ownership proof passes to depth 61, and the coherence covers reach a shared write leaving for memory after its snoops (cycle 24). The ownership cover reached its covers at cycles 32, 39 and 48 and was then stopped at 1,718 s by a signal from outside the task while layout runs held the machine's memory, so its two cycle-60 covers are not confirmed on this tree. The order proof and the eviction cover were not run again. On the previous tree the order proof passed to depth 16 and the eviction cover was not reached within 3,600 s in two runs. | all pass, every cover reached |
-| planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 40 s and 158 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
+| planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 60 s and 238 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole block at release size, timed at WC without placement | `make synth` | 1,054,873 cells with 296 RAM macros, 85.0 ps of worst setup slack, no failing endpoint | no negative slack |
 | layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | ten of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 8.5 ps of hold), five of them at the reduced sizes of `PD_REDUCED`. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` and the whole of `pd_qos` have no layout. `pd_rsp` has none either | every unit passes |
@@ -94,7 +94,7 @@ The layout and gate-level rows are detailed in Physical implementation.
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
 | A report describes a sharer's write to a line that the owner had read while it owned the block, with owner-may-hold set, reaching memory and completing without a snoop of the owner, in a random run at release size. It has not been reproduced, and no cause has been found, so it stays open as possible stale data at the owner. | `sf_omh_owned_lines` follows the report's steps (dirty add, 512 lines read by the owner and kept, 52,000 cycles of private traffic, three sharers added in one commit, hot-line traffic, late snoop answers and credits, short memory latency, regulated sharers). In that test on its seed and on variants (interleaved decoders, withheld credits, and, each alone on shorter runs with a free block, scrub of corrected and poisoned lines, port resets, reconfiguration of other blocks and several shared blocks) every such write snooped the owner first. The variants ran outside the test list, and two runs that combined scrub, reconfiguration and several shared blocks over 40,000 cycles of sharer traffic passed as well. The `pd_sf_coh` proof counts the owner as a holder and passes by k-induction in `make formal-deep`, so the lane snoops the owner whenever the descriptor carries owner-may-hold, and `pd_desc_sva` finds every descriptor unchanged from `pd_map` to `pd_mem` in the top-level list. The report does not give its decoder settings or the rest of its stimulus. |
-| `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 1,849 s against the 30-minute aim. | A clean clone of this tree passed it on eight cores shared with a netlist synthesis and the long share runs (see Running). |
+| `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 3,164 s against the 30-minute aim. | A clean clone of this tree passed it on eight cores shared with up to six other simulations (see Running). Its seven longest top-level tests, `sf_omh_owned_lines` among them, each took 1,226 to 1,437 s under coverage there, and the coverage run starts them first. |
 | While a shared block's owner-may-hold is set, random traffic on the block is bounded near 0.75 of two lines a cycle (worked out from the snoop rate, not measured), and `sf_shared_flood` measures with the flag cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
 | Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. The completion-bound checks of reconfiguration wait for the responses of every request accepted before the commit, because such a request can be mapped in the new epoch, so no check ties a response of the old epoch to the cycle of the done source. The `unit-pd_qos` case with a tight lane-0 limit of host 1 holds hosts 0, 2 and 3 to their ratio within 3% and measures up to 1.020 on seeds 1 to 4, about 1% of margin. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
@@ -127,4 +127,4 @@ make lint coverage elab formal
 | `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`, and the parts of `pd_qos` as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
-The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("134 passed, 0 failed") in 1,849 s on eight cores shared with a netlist synthesis and the long share runs.
+The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("135 passed, 0 failed") in 3,164 s on eight cores shared with up to six other top-level simulations.
