@@ -79,6 +79,14 @@ endif
 # twice as far apart as it blocks around them.
 PD_MACRO_PLACE_HALO_pd_map = 4 2
 PD_MACRO_BLOCKAGE_HALO_pd_map = 2
+# Every pin of a fakeregfile macro is on its left edge. The write data of the
+# RAMs of pd_rsp and pd_wds comes from the unit's ports, so hold repair puts a
+# buffer or two on each of those pins. A halo blocked whole leaves them no site
+# near the pins, so these units keep 4 um of free rows beside every macro edge.
+PD_MACRO_PLACE_HALO_pd_rsp = 6 2
+PD_MACRO_BLOCKAGE_HALO_pd_rsp = 2
+PD_MACRO_PLACE_HALO_pd_wds = 6 2
+PD_MACRO_BLOCKAGE_HALO_pd_wds = 2
 export MACRO_PLACE_HALO = $(or $(PD_MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 ifneq ($(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME)),)
 export MACRO_BLOCKAGE_HALO = $(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME))
