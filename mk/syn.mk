@@ -2,11 +2,22 @@
 
 SYN_BUILD = $(abspath $(BUILD)/syn)
 PNR_BUILD = $(abspath $(BUILD)/pnr)
-PNR_UNITS ?= pd_dec pd_qos pd_haz pd_sf pd_hin pd_rsp pd_mem pd_map pd_csr pd_rcfg pd_bg pd_tel
+PNR_UNITS ?= pd_dec pd_dec_rev pd_wds pd_qos pd_haz pd_sf pd_hin pd_rsp pd_mem pd_map pd_csr \
+	pd_rcfg pd_bg pd_tel
 PNR_TARGET ?= finish
 FLOW_CORES ?= $(shell nproc)
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PD_ROOT=$(CURDIR) NUM_CORES=$(FLOW_CORES)
+ORFS_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PD_ROOT=$(CURDIR)
+ORFS = $(ORFS_BASE) NUM_CORES=$(FLOW_CORES)
+
+# Detailed routing holds about 18 to 20 GB for these units with four threads
+# and more with each further thread, so they take at most four cores.
+PNR_MAX_CORES_pd_qos = 4
+PNR_MAX_CORES_pd_sf = 4
+PNR_MAX_CORES_pd_mem = 4
+PNR_MAX_CORES_pd_tel = 4
+pnr_cores = $(shell n=$(FLOW_CORES); m=$(PNR_MAX_CORES_$(1)); \
+	[ -n "$$m" ] && [ "$$n" -gt "$$m" ] && n=$$m; echo $$n)
 SYN_SECTIONS = design: cells: area: setup hold worst units
 
 .PHONY: synth pnr flow-check
@@ -41,9 +52,9 @@ pnr-%: flow-check
 	rm -f $(PNR_BUILD)/$*/run.txt
 	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* print-VERILOG_DEFINES > $(PNR_BUILD)/$*/defines.txt
 	start=$$(date +%s); \
-	$(ORFS) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* $(PNR_TARGET) > $(PNR_BUILD)/$*/flow.log 2>&1 \
-		|| { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }; \
-	echo "$(FLOW_CORES) $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/$*/run.txt
+	$(ORFS_BASE) NUM_CORES=$(call pnr_cores,$*) WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* $(PNR_TARGET) \
+		> $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }; \
+	echo "$(call pnr_cores,$*) $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/$*/run.txt
 
 # gate-level checks on pd_top synthesized at the reduced sizes, outside CI
 GATE_BUILD = $(abspath $(BUILD)/gate)
