@@ -59,6 +59,9 @@ PD_UTIL_DEFAULT = 40
 # Detailed routing of pd_qos at 40% outgrew the machine's memory. At 60% global
 # placement raises its target density above PLACE_DENSITY by itself (0.68).
 PD_CORE_UTILIZATION_pd_qos ?= 60
+# pd_dec_rev takes every decoder setting of every host, 1,365 ports on a small
+# unit, so its die is sized for the pins.
+PD_CORE_UTILIZATION_pd_dec_rev ?= 20
 ifneq ($(PD_DIE_AREA_$(DESIGN_NAME)),)
 export DIE_AREA = $(PD_DIE_AREA_$(DESIGN_NAME))
 export CORE_AREA = $(PD_CORE_AREA_$(DESIGN_NAME))
@@ -79,14 +82,16 @@ endif
 # twice as far apart as it blocks around them.
 PD_MACRO_PLACE_HALO_pd_map = 4 2
 PD_MACRO_BLOCKAGE_HALO_pd_map = 2
-# Every pin of a fakeregfile macro is on its left edge. The write data of the
-# RAMs of pd_rsp and pd_wds comes from the unit's ports, so hold repair puts a
-# buffer or two on each of those pins. A halo blocked whole leaves them no site
-# near the pins, so these units keep 4 um of free rows beside every macro edge.
+# Every pin of a fakeregfile macro is on its left edge, and the platform cuts
+# the rows 2 um around each macro. With the default halo two facing macros of
+# pd_rsp or pd_wds leave no row between them, yet hold repair puts a buffer or
+# two on each write-data pin, because that data comes from the unit's ports.
+# These units space their macros 12 um apart, which leaves 8 um of rows beside
+# every pin edge, and take a core large enough for the macro placer to tile.
 PD_MACRO_PLACE_HALO_pd_rsp = 6 2
-PD_MACRO_BLOCKAGE_HALO_pd_rsp = 2
 PD_MACRO_PLACE_HALO_pd_wds = 6 2
-PD_MACRO_BLOCKAGE_HALO_pd_wds = 2
+PD_CORE_UTILIZATION_pd_rsp ?= 25
+PD_CORE_UTILIZATION_pd_wds ?= 20
 export MACRO_PLACE_HALO = $(or $(PD_MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 ifneq ($(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME)),)
 export MACRO_BLOCKAGE_HALO = $(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME))
