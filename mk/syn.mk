@@ -41,9 +41,16 @@ synth: flow-check
 	@grep -q "Startpoint" $(SYN_BUILD)/summary.txt || { echo "synth: no timed path"; exit 1; }
 	cat $(SYN_BUILD)/summary.txt
 
-# one flow run per unit, each its own design from the shared configuration
-pnr: flow-check $(addprefix pnr-,$(PNR_UNITS))
-	syn/pnr_summary.sh $(PNR_BUILD) $(PNR_UNITS)
+# One flow run per unit, each its own design from the shared configuration.
+# A failed unit does not stop the others, so one run reports every unit.
+pnr: flow-check
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	syn/pnr_summary.sh $(PNR_BUILD) $(PNR_UNITS); summary=$$?; \
+	[ -z "$$failed" ] || echo "pnr: flow failed for$$failed"; \
+	[ -z "$$failed" ] && [ $$summary -eq 0 ]
 
 # The defines name the size a unit was built at, and run.txt its cores and
 # wall-clock seconds, for the summary.
