@@ -26,14 +26,17 @@ Flow
        (``syn/sta.tcl``). Writes ``build/syn/summary.txt`` and
        ``build/syn/timing.rpt``.
    * - ``make pnr``
-     - Runs ``make pnr-<unit>`` for every unit of ``PNR_UNITS`` and then
-       ``syn/pnr_summary.sh`` over them.
+     - Runs ``make pnr-<unit>`` for every unit of ``PNR_UNITS``, going on
+       past a unit whose flow fails, then ``syn/pnr_summary.sh`` over them.
+       Fails if any flow run or the summary fails.
    * - ``make pnr-<unit>``
      - One flow run of the unit as its own design (``DESIGN_NAME``) in
        ``build/pnr/<unit>``, to the flow step named by ``PNR_TARGET``
        (``finish`` unless given, ``synth`` or ``grt`` for a partial run), on
-       ``FLOW_CORES`` cores. Keeps the defines of the run (``defines.txt``)
-       and its cores and wall-clock seconds (``run.txt``).
+       ``FLOW_CORES`` cores (all of the machine's unless given), at most
+       four for ``pd_qos``, ``pd_sf``, ``pd_mem`` and ``pd_tel``. Keeps the
+       defines of the run (``defines.txt``) and its cores and wall-clock
+       seconds (``run.txt``).
    * - ``make gate-netlist``
      - Synthesizes ``pd_top`` with ``PD_REDUCED_TRK`` alone through the same
        flow step as ``make synth`` (``build/gate/flow``).
@@ -51,19 +54,38 @@ Flow
    * - ``make gate``
      - ``gate-sim`` and ``gate-reset``.
 
-``PNR_UNITS`` holds ``pd_dec``, ``pd_qos``, ``pd_haz``, ``pd_sf``,
-``pd_hin``, ``pd_rsp``, ``pd_mem``, ``pd_map``, ``pd_csr``, ``pd_rcfg``,
-``pd_bg`` and ``pd_tel``. ``pd_wds``, ``pd_dec_rev`` and the port logic of
-``pd_top`` are synthesized with the whole design and have no layout of their
-own.
+``PNR_UNITS`` holds every unit that ``pd_top`` instantiates: ``pd_dec``,
+``pd_dec_rev``, ``pd_wds``, ``pd_qos``, ``pd_haz``, ``pd_sf``, ``pd_hin``,
+``pd_rsp``, ``pd_mem``, ``pd_map``, ``pd_csr``, ``pd_rcfg``, ``pd_bg`` and
+``pd_tel``. Outside them ``pd_top`` holds only its reset synchronizers (ten
+flops) and a few gates between units, which are timed by ``make synth``
+alone.
+
+Detailed routing holds most of the memory of a run. ``pd_qos``, ``pd_sf``,
+``pd_mem`` and ``pd_tel`` needed 18 to 20 GB with four to six router threads,
+and ``pd_tel`` was stopped by the out-of-memory killer with eight, so these
+four run on at most four cores (``PNR_MAX_CORES_<unit>`` in ``mk/syn.mk``)
+and ``make pnr`` fits a machine of 24 GB running one unit at a time.
 
 The flow's run target pipes through ``tee`` and hides the exit status, so
 ``make synth`` removes the summary first and fails afterwards when a section
 of it is missing or it holds no timed path. ``syn/pnr_summary.sh`` prints one
 line per unit (size, cells, macros, router DRC, WC and BC setup and hold
-slack, minutes and cores). It fails when a unit lacks its final report, its
-corner report, its detailed-route record, its defines or its run record, and
-on a router DRC violation or a negative slack at either corner.
+slack, minutes, cores, the clock period as timed, and the faults found). It
+fails when a unit lacks any of its reports, records or results, and on any of
+the following:
+
+* a router DRC violation, or a metric that is not a count;
+* a route log with an error, or without the design report that the route
+  step prints only once every net is routed (the flow records no count of
+  unrouted or open nets, and its route step stops on either);
+* a clock period in the final SDC other than that of
+  ``syn/constraints.sdc``;
+* a port of the final layout without both its minimum and maximum delay at
+  the values of ``syn/constraints.sdc``;
+* a line of the corner report that does not parse, or a path group that is
+  not timed for setup and hold at both corners;
+* a negative setup or hold slack at either corner.
 
 Configuration
 -------------

@@ -86,12 +86,24 @@ PD_MACRO_BLOCKAGE_HALO_pd_map = 2
 # the rows 2 um around each macro. With the default halo two facing macros of
 # pd_rsp or pd_wds leave no row between them, yet hold repair puts a buffer or
 # two on each write-data pin, because that data comes from the unit's ports.
-# These units space their macros 12 um apart, which leaves 8 um of rows beside
-# every pin edge, and take a core large enough for the macro placer to tile.
-PD_MACRO_PLACE_HALO_pd_rsp = 6 2
+# These units space their macros at least 8 um apart, which leaves 4 um of rows
+# beside every pin edge, and take a core large enough for the macro placer to
+# tile.
+PD_MACRO_PLACE_HALO_pd_rsp = 4 2
 PD_MACRO_PLACE_HALO_pd_wds = 6 2
-PD_CORE_UTILIZATION_pd_rsp ?= 25
+PD_CORE_UTILIZATION_pd_rsp ?= 30
 PD_CORE_UTILIZATION_pd_wds ?= 20
+
+# Every one of the 2,304 macro write-data pins of pd_wds is driven from a
+# port, and the macro clock arrives up to about 120 ps after the register clock
+# that the port delays are taken from, so its hold repair needs more buffers
+# than the tool inserts by default.
+PD_MAX_BUFFER_PERCENT_pd_wds = 60
+ifneq ($(PD_MAX_BUFFER_PERCENT_$(DESIGN_NAME)),)
+export PD_MAX_BUFFER_PERCENT = $(PD_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
+export PRE_CTS_TCL = $(PD_SYN_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PD_SYN_DIR)/hold_repair.tcl
+endif
 export MACRO_PLACE_HALO = $(or $(PD_MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 ifneq ($(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME)),)
 export MACRO_BLOCKAGE_HALO = $(PD_MACRO_BLOCKAGE_HALO_$(DESIGN_NAME))
