@@ -184,5 +184,5 @@ The test command runs both on seed 1. Both were also run on the present tree
 by their make targets with ``SEED`` 1, 2, 3, 17 and 12345 and passed every
 check (45,233 to 45,244 checks for ``tb_pd_dec`` and 47,594 to 47,788 for
 ``tb_pd_dec_rev``).
-``pd_dec`` has a layout of its own, and ``pd_dec_rev`` is synthesized and timed
-with the whole design (see Physical implementation).
+``pd_dec`` and ``pd_dec_rev`` each have a layout of their own (see Physical
+implementation).

@@ -797,6 +797,16 @@ routing.
      - 1,113.4
      - 28.0
      - passes (``make pnr-pd_dec``)
+   * - ``pd_dec_rev``
+     - release
+     - 4,457
+     - 0
+     - 0
+     - 378.4
+     - 32.2
+     - 950.7
+     - 29.8
+     - passes (``make pnr-pd_dec_rev``)
    * - ``pd_csr``
      - release
      - 24,180
@@ -870,16 +880,15 @@ routing.
      - passes (``make pnr-pd_sf``)
    * - ``pd_qos``
      - reduced (``PD_QBUF_DEPTH`` 64, ``PD_QBUF_BG_DEPTH`` 8)
-     - 75,064 (after placement)
+     - 79,841 (after global routing)
      - 16
      - not routed
-     - 104.1 (after placement)
+     - 4.5 (after global routing)
      -
      -
-     -
-     - placed at 60% (``make pnr-pd_qos PNR_TARGET=place``), not routed. The
-       previous RTL at 40% was stopped by the machine's memory in detailed
-       routing in two runs, a listed miss
+     - 30.0 (after global routing)
+     - detailed routing stopped in its first pass (``make pnr-pd_qos
+       FLOW_CORES=4``), a listed miss
    * - ``pd_hin``
      - reduced (``PD_TRK_DEPTH`` 64, ``PD_QBUF_DEPTH`` 64)
      - 36,127
@@ -890,18 +899,8 @@ routing.
      - 751.9
      - 25.7
      - passes (``make pnr-pd_hin``)
-   * - ``pd_rsp``
-     - reduced (``PD_TRK_DEPTH`` 64)
-     - 27,688 (after synthesis)
-     - 36
-     - not routed
-     - 89.4 (after clock tree synthesis, hold not repaired)
-     -
-     -
-     -
-     - hold repair after clock tree synthesis cannot place its buffers
-       (``make pnr-pd_rsp PNR_TARGET=grt``), global routing unfinished, a
-       listed miss
+@@RSPROW@@
+@@WDSROW@@
    * - ``pd_mem``
      - release
      - 59,028
@@ -958,65 +957,72 @@ two other layout runs, in 82 minutes. Detailed routing took 64 minutes at a
 peak of 11.5 GB, with 9,560 violations after the first pass, 1,202 after the
 second and none after the seventh.
 
-``pd_qos`` has no finished layout. Two runs of the previous RTL at 40% core
-utilization (81,370 cells after placement) were stopped by the machine's
-out-of-memory killer in the first pass of detailed routing, with four
-threads at 19.3 GB and with three at 23.2 GB, 70% through the pass. The
-machine has 23 GB. The router's memory follows the die area, so the unit is
-now placed at 60% (``PD_CORE_UTILIZATION_pd_qos``), which gives it two thirds
-of the core area that 40% would. ``make pnr-pd_qos PNR_TARGET=place
-FLOW_CORES=2`` on the present RTL took 67 minutes on two shared cores,
-synthesis included, and peaked at 1.4 GB. It gives a die of 149.8 um by
-149.8 um and 75,064 instances with the 16 macros. Global placement raised its
-target density from 0.55 to 0.68 by itself and ended with a weighted routing
-congestion of 0.97 against its target of 1.01. Detailed placement placed
-every cell, and the setup slack estimated after placement is 104.1 ps.
-Detailed placement once left a flop beside a macro unplaced in the default
-search window, so the configuration doubles that window for this unit.
-Detailed routing at 60% has not been run, because the layout of ``pd_haz``
-held the memory it would need. Three of the four parts of ``pd_qos`` were
-laid out instead, and ``pd_qos_regulators`` was not (see Parts of pd_qos).
+``pd_qos`` has no finished layout. Two runs of an earlier RTL at 40% core
+utilization were stopped by the machine's out-of-memory killer in the first
+pass of detailed routing, so the unit is placed at 60%
+(``PD_CORE_UTILIZATION_pd_qos``), which gives it two thirds of the core area
+that 40% would. Global placement raises its target density from 0.55 to 0.68
+by itself. Detailed placement once left a flop beside a macro unplaced in the
+default search window, so the configuration doubles that window for this
+unit. ``make pnr-pd_qos FLOW_CORES=4`` on this tree took synthesis (5
+minutes), placement (about 25), clock tree synthesis (9) and global routing
+(33) to a die of 149.8 um by 149.8 um with 79,841 instances and the 16
+macros. The slack estimated after global routing is 4.5 ps of setup and
+30.0 ps of hold. The worst setup path runs from a deficit term of
+``pd_qos_dwrr`` (``two_less_q``) to a sustained regulator
+(``g_req[2].u_sust/slack_q``), the path that crosses the parts of the unit
+and is also the worst of ``make synth``. Detailed routing with four threads
+reached 80% of its first pass in 32 minutes at 17.8 GB, with 10,184
+violations, and was then stopped, because the machine's memory could not
+hold it beside the routing of ``pd_rsp``. Whether the unit routes within
+24 GB, and whether its setup slack stays positive on the routed wires, is
+therefore not known.
 
 ``pd_rsp`` is 27,688 cells with 36 RAM macros after synthesis at its reduced
-size (``make pnr-pd_rsp PNR_TARGET=synth``), below the 50,000 cells past which
-a unit is split, so it is laid out as one design. The two read-return buffers
-(``pd_rsp_rbuf``) are about 6,200 cells each besides their macros.
+size, below the 50,000 cells past which a unit is split, so it is laid out
+as one design. Each read-return buffer (``pd_rsp_rbuf``) holds 18
+``fakeregfile_128x64`` macros and about 6,200 cells. Every pin of these
+macros is on its left edge, and the platform cuts the placement rows 2 um
+around every macro. The unit's read-data inputs (``mem_r_data``, 40 ps
+minimum input delay) reach the write-data pins of the data RAM with no
+register between, against the macros' 50 ps hold time, so hold repair after
+clock tree synthesis puts a buffer or more on nearly every one of those
+pins. With the default halo of 2 um two macros whose edges face leave no
+row between them, and detailed placement found no site for some of those
+buffers, at 40% and at 30% utilization alike. The unit therefore places its
+macros with a halo of 4 um across the pin edge at 30% utilization
+(``PD_MACRO_PLACE_HALO_pd_rsp``, ``PD_CORE_UTILIZATION_pd_rsp``), which
+leaves at least 4 um of rows between facing macros on a die of 218.5 um. A
+halo of 6 um at 40% left the macro placer no tiling. Clock tree synthesis
+then inserted 3,401 hold buffers for 3,236 failing endpoints and placed them
+all, and global routing inserted 646 more. The setup slack estimated after
+global routing is 1.2 ps, on the path from ``hin_dc_cdt_ok[3]`` (375 ps
+input delay) through the host select and the front count of a ready list to
+the read address of a data RAM macro. @@RSP@@
 
-Two runs of the earlier RTL, at 67,890 cells, did not finish global routing.
-At 40% core utilization 7,005 global-routing cells still overflowed after 20
-of the 30 extra iterations, and at 30% (``PD_CORE_UTILIZATION_pd_rsp=30`` on
-the command line) 6,628 after 10. The congestion report of those runs was not
-kept, and the source is taken from the synthesis instead. Each read-return
-buffer was 22,900 cells outside its macros, mostly the link and the tracker
-index of each of the 256 read IDs of a channel in flops (4,096 flops a
-buffer), each read through a 256-to-1 mux, with a list head updated through
-the link mux in the select cycle. After clock tree synthesis the worst setup
-slack was -117.7 ps at 40% and -173.1 ps at 30%, from ``hin_port_rst[3]``
-(375 ps input delay) through the port-reset logic to a list head
-(``g_buf[0].u_rbuf/head_q[7]``).
+``pd_wds`` is laid out at release size. Each of its four banks is 128 x 576
+bits on nine ``fakeregfile_128x64`` macros, and all 2,304 write-data pins
+of the 36 macros are driven from the unit's ports. It takes the macro
+spacing of ``pd_rsp`` with a 6 um halo at 20% utilization, a die of 248.0
+um. Clock tree synthesis builds the macro clock pins a tree of their own,
+whose clock at BC arrives up to about 120 ps after the register clock pin
+that the port delays are taken from, so before repair 2,182 macro pins
+fail hold by up to 112.5 ps against the 30 ps margin. The tool's hold repair
+stops at a buffer count of 20% of the instances, which it reached at 7,320
+buffers with 41.2 ps still to repair. ``syn/hold_repair.tcl`` raises that
+count for a unit that sets ``PD_MAX_BUFFER_PERCENT_<unit>``, 60% for
+``pd_wds``, and clock tree synthesis then repaired every endpoint to the
+margin with 10,864 buffers. It changes how many buffers repair may insert,
+not what is checked. Other settings of clock tree synthesis (macro clusters
+of two and four sinks at 30 um and 20 um, balanced levels, buffers every
+15 um, register clusters of ten sinks at 25 um) left the skew between 140 and
+235 ps, and without the macro insertion delay it grew to 319 ps. @@WDS@@
 
-The ready lists now keep two entries per host in flops and link the rest
-through a 256 x 17 link RAM on two ``fakeregfile_128x64`` macros per buffer.
-The tracker index and poison flag travel in the list entry, so the data RAM
-holds 512 bits on eight macro columns instead of nine and the macro count
-stays at 36. ``hin_port_rst`` is registered at the unit's input. The RTL
-change took 2 x 16,700 cells out of the buffers.
-
-The new RTL has no finished layout either, and the runs below went only as
-far as global routing (``make pnr-pd_rsp PNR_TARGET=grt FLOW_CORES=2``). At
-40% the hold repair after clock tree synthesis inserted 1,928 buffers for
-3,024 failing endpoints, almost all on the write-data pins of the data RAM
-macros, which the unit's inputs (``mem_r_data``, 40 ps minimum input delay)
-reach with no register between against the macros' 50 ps hold time. Detailed
-placement then found no site for 16 of them and the step stopped. At 30% it
-inserted 3,519 buffers and failed on 45. The earlier RTL got past this step
-in a core that its flop arrays made larger. With the hold repair of that step
-skipped (``SKIP_CTS_REPAIR_TIMING=1`` on the command line) the 30% run timed clean for setup after clock tree synthesis, with a worst
-slack of 89.4 ps on the path from ``hin_dc_cdt_ok[0]`` through the host
-select to the read address of a data RAM macro, and 868 endpoints failing
-hold before repair. Its global routing needed the extra iterations to remove
-overflow and had not finished after 21 of the 30 in 95 minutes on a loaded
-machine, so whether it converges and where its congestion lies is not known.
+``pd_dec_rev`` takes the decoder settings of every host, 1,365 ports on a
+unit of 4,457 cells, so its die is sized for its pins at 20% utilization
+(``PD_CORE_UTILIZATION_pd_dec_rev``), 44.5 um on a side. It was laid out from
+the RTL of this tree on one core. The steps after synthesis took 38 minutes,
+and detailed routing peaked at 2.6 GB.
 
 ``pd_bg`` was laid out from the RTL of this tree on five shared cores in 63
 minutes. Detailed routing took 42 minutes at a peak of 14.2 GB, with 8,092

@@ -124,7 +124,7 @@ make lint coverage elab formal
 | `mutants`, `mutants-ci` | the planted faults, or those of units whose bench passes |
 | `model`, `model-negative` | the rumur protocol models, and the variants that must fail (outside CI) |
 | `synth` | the whole design through the flow's synthesis and timing on ASAP7 (outside CI, about 70 minutes) |
-| `pnr` | layout unit by unit from one configuration and one SDC, because the block is past the size the flow routes in a few hours, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`, and the parts of `pd_qos` as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
+| `pnr` | layout unit by unit, because the block is past the size the flow routes in a few hours: every one of the fourteen units that `pd_top` instantiates is its own design from one configuration and one SDC, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`. It goes on past a unit that fails, prints one line per unit, and fails if any unit failed. The parts of `pd_qos` can also be laid out as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
 The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("135 passed, 0 failed") in 3,164 s on eight cores shared with up to six other top-level simulations.
