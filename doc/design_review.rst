@@ -884,3 +884,63 @@ share.
        and park quotas, the deficit and class-order assertions of the
        ``pd_qos`` checkers, and the ``pd_qos_arb`` and ``pd_qos_dwrr``
        proofs
+
+Layout of every unit
+--------------------
+
+A run of ``make synth`` and ``make pnr`` from a clean checkout, on eight
+cores and 24 GB, stopped at the first unit whose flow failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 7 27 33
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V23
+     - ``make pnr-pd_rsp`` stopped in clock tree synthesis, because detailed
+       placement found no site for some of the hold buffers on the
+       write-data pins of the read-return RAM macros. Every pin of those
+       macros is on one edge, and with the default 2 um halo two facing
+       macros left no placement row between them.
+     - high
+     - ``pd_rsp`` places its macros with a 4 um halo across the pin edge at
+       30% utilization, which leaves at least 4 um of rows between facing
+       macros.
+     - @@V23@@
+   * - V24
+     - ``make pnr`` stopped at its first failed unit and so reported none
+       of the units after it, and ``pd_wds`` and ``pd_dec_rev`` had no
+       layout at all.
+     - medium
+     - ``make pnr`` runs every unit that ``pd_top`` instantiates, goes on
+       past a failed unit, and fails at the end if any failed. ``pd_dec_rev``
+       takes a die sized for its 1,365 ports. ``pd_wds`` takes the macro
+       spacing of ``pd_rsp`` and a larger hold-repair buffer count
+       (``syn/hold_repair.tcl``), because all 2,304 of its macro write-data
+       pins are driven from ports.
+     - ``make pnr-pd_dec_rev`` passes. @@V24@@
+   * - V25
+     - ``syn/pnr_summary.sh`` passed a layout whose corner report had lost a
+       path group at one corner, a line it could not parse, or a corrupt
+       metrics file, and did not check the clock period or the port delays
+       of the final layout, or that every net was routed.
+     - medium
+     - The summary fails on each of these, and on a route log with an error
+       or without the report that the route step prints once every net is
+       routed.
+     - 21 doctored copies of a finished layout, each failing the summary,
+       of which the previous summary passed 14 (see Physical
+       implementation)
+   * - V26
+     - Detailed routing of ``pd_tel`` with eight threads was stopped by the
+       out-of-memory killer, and ``pd_sf``, ``pd_mem``, ``pd_qos`` and
+       ``pd_rsp`` need 17 to 20 GB with four to six.
+     - medium
+     - ``make pnr`` runs ``pd_qos``, ``pd_sf``, ``pd_mem`` and ``pd_tel`` on
+       at most four cores, whatever ``FLOW_CORES`` gives.
+     - Not run with eight cores on this tree. ``pd_rsp`` routed with four
+       threads alone at a peak of @@RSPMEM@@

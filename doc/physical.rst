@@ -34,7 +34,8 @@ Flow
        ``build/pnr/<unit>``, to the flow step named by ``PNR_TARGET``
        (``finish`` unless given, ``synth`` or ``grt`` for a partial run), on
        ``FLOW_CORES`` cores (all of the machine's unless given), at most
-       four for ``pd_qos``, ``pd_sf``, ``pd_mem`` and ``pd_tel``. Keeps the
+       four for ``pd_qos``, ``pd_rsp``, ``pd_wds``, ``pd_sf``, ``pd_mem`` and
+       ``pd_tel``. Keeps the
        defines of the run (``defines.txt``) and its cores and wall-clock
        seconds (``run.txt``).
    * - ``make gate-netlist``
@@ -61,11 +62,14 @@ Flow
 flops) and a few gates between units, which are timed by ``make synth``
 alone.
 
-Detailed routing holds most of the memory of a run. ``pd_qos``, ``pd_sf``,
-``pd_mem`` and ``pd_tel`` needed 18 to 20 GB with four to six router threads,
-and ``pd_tel`` was stopped by the out-of-memory killer with eight, so these
-four run on at most four cores (``PNR_MAX_CORES_<unit>`` in ``mk/syn.mk``)
-and ``make pnr`` fits a machine of 24 GB running one unit at a time.
+Detailed routing holds most of the memory of a run. ``pd_sf`` needed
+20.3 GB with six router threads, ``pd_mem`` 17.8 GB and ``pd_tel`` 17.9 GB
+with four, ``pd_rsp`` @@RSPMEM@@ with four, and ``pd_qos`` had reached
+17.8 GB with four when its run was stopped. ``pd_tel`` was stopped by the
+out-of-memory killer with eight threads. These units, and ``pd_wds``, which
+has the macro arrays of ``pd_rsp``, therefore run on at most four cores
+(``PNR_MAX_CORES_<unit>`` in ``mk/syn.mk``), so that ``make pnr``, which
+runs one unit at a time, fits a machine of 24 GB.
 
 The flow's run target pipes through ``tee`` and hides the exit status, so
 ``make synth`` removes the summary first and fails afterwards when a section
