@@ -922,7 +922,9 @@ cores and 24 GB, stopped at the first unit whose flow failed.
        spacing of ``pd_rsp`` and a larger hold-repair buffer count
        (``syn/hold_repair.tcl``), because all 2,304 of its macro write-data
        pins are driven from ports.
-     - ``make pnr-pd_dec_rev`` passes. @@V24@@
+     - ``make pnr-pd_dec_rev`` passes. ``make pnr-pd_wds`` repairs hold
+       through clock tree synthesis and global routing, and its detailed
+       routing has not been run (README known issues)
    * - V25
      - ``syn/pnr_summary.sh`` passed a layout whose corner report had lost a
        path group at one corner, a line it could not parse, or a corrupt

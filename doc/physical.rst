@@ -904,7 +904,16 @@ routing.
      - 25.7
      - passes (``make pnr-pd_hin``)
 @@RSPROW@@
-@@WDSROW@@
+   * - ``pd_wds``
+     - release
+     - 47,524 (after global routing)
+     - 36
+     - not routed
+     - 432.8 (after global routing)
+     -
+     -
+     - 31.3 (after global routing)
+     - routed globally, detailed routing not run, a listed miss
    * - ``pd_mem``
      - release
      - 59,028
@@ -934,11 +943,15 @@ globally routed design. Detailed routing took 77 minutes at a peak of
 after the next four and none after the sixth. The unit grew from 50,920 to
 55,370 cells.
 
-The ten passing units have no router DRC violation and no negative slack at
-either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``) and 228
+@@PASSCOUNT@@ Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``) and 228
 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
-same RTL, whose steps up to global routing took 73 minutes more.
+same RTL, whose steps up to global routing took 73 minutes more. The layouts
+made before the summary checked the route log, the clock period, the port
+delays and the path groups of every corner were judged by the checks that
+came before, and their build folders were not kept, so only @@NEWJUDGED@@
+has been judged by the present summary. No RTL has changed since those
+layouts.
 
 ``pd_tel`` was laid out from the RTL of this tree. Its steps up to global
 routing took 38 minutes on eight shared cores (global routing 24 of them).
@@ -1020,7 +1033,12 @@ margin with 10,864 buffers. It changes how many buffers repair may insert,
 not what is checked. Other settings of clock tree synthesis (macro clusters
 of two and four sinks at 30 um and 20 um, balanced levels, buffers every
 15 um, register clusters of ten sinks at 25 um) left the skew between 140 and
-235 ps, and without the macro insertion delay it grew to 319 ps. @@WDS@@
+235 ps, and without the macro insertion delay it grew to 319 ps. Global routing then inserted 7 more hold buffers and estimates 432.8 ps of
+setup and 31.3 ps of hold slack with 47,524 instances. Its detailed routing
+has not been run, because it could not share the machine's memory with that
+of ``pd_rsp``, so ``pd_wds`` has no finished layout. The run reached global
+routing from the settings of this tree, with the buffer count given on the
+command line through a copy of ``syn/hold_repair.tcl``.
 
 ``pd_dec_rev`` takes the decoder settings of every host, 1,365 ports on a
 unit of 4,457 cells, so its die is sized for its pins at 20% utilization
@@ -1040,10 +1058,12 @@ change to the QoS refusal logic needs a new layout.
 
 ``pd_map`` has eight macros, the four forward maps and two for each copy of
 the reverse table, which the macro placer sets in one row along the bottom of
-a 263.7 um die. They are placed with a 4 um halo and blocked 2 um around
-(``PD_MACRO_PLACE_HALO_pd_map``, ``PD_MACRO_BLOCKAGE_HALO_pd_map``), so the
-channels between them hold placement sites for the clock buffers that clock
-tree synthesis puts there. The write-data pins of the reverse table copies
+a 263.7 um die. They are placed with a 4 um halo
+(``PD_MACRO_PLACE_HALO_pd_map``), and the platform cuts the rows 2 um around
+every macro, so the channels between them hold placement sites for the clock
+buffers that clock tree synthesis puts there. The configuration also sets
+``PD_MACRO_BLOCKAGE_HALO_pd_map``, which the flow reads but does not apply.
+The write-data pins of the reverse table copies
 are reached from ``rcfg_rev_wdata`` (40 ps minimum input delay) through an
 input buffer alone, and their hold slack after routing comes out up to about
 35 ps below the estimate that repair works to, so the unit is repaired with a
@@ -1061,17 +1081,15 @@ at a peak of 14.0 GB, with 14,754 violations after the first pass, 4,029
 after the second, 3,382 after the third, 255 after the fourth and none after
 the eighth. The steps before it took about 30 minutes and less than 1.4 GB.
 
-``pd_qos`` and ``pd_rsp`` are listed misses. A
-unit run takes two to six hours on two shared cores here, and detailed
-routing of a unit of 35,000 cells or more needs 10 to 18 GB, so only one such
-unit routes at a time on this machine, with four router threads where the
-unit has many macros. The logs of the finished runs show
-where the time goes: the router re-routes every net in its first three passes
-whatever the number of violations (79 of the 84 routing minutes of
-``pd_csr``), and pin access runs twice (17% of the ``pd_csr`` run). The
-macro halo of 2 um leaves channels of 4 to 6 um between facing pin edges of
-the RAM macros of ``pd_haz`` and ``pd_map``. A core sized to the macros
-rather than by utilization and a wider halo have not been tried.
+@@MISSES@@ A unit run takes one to six hours on two to four shared cores
+here, and detailed routing of a unit of 35,000 cells or more, or of a unit
+with many macros, needs 10 to 22 GB, so only one such unit routes at a time
+on this machine. The logs of the finished runs show where the time goes: the
+router re-routes every net in its first three passes whatever the number of
+violations (79 of the 84 routing minutes of ``pd_csr``), and pin access runs
+twice (17% of the ``pd_csr`` run). The macro halo of 2 um leaves channels of
+4 to 6 um between facing pin edges of the RAM macros of ``pd_haz`` and
+``pd_map``, which the platform's 2 um row cut leaves with few or no rows.
 
 Reduced builds in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -83,8 +83,9 @@ The layout and gate-level rows are detailed in Physical implementation.
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2505 against 0.25. | Both meet their target with no margin. |
-| `pd_rsp` has no layout. At its reduced size (27,688 cells, 36 RAM macros) the hold repair after clock tree synthesis cannot place its buffers, which are almost all on the write-data pins of the read-return RAM macros. With that repair skipped it meets setup after clock tree synthesis by 89.4 ps, and its global routing did not finish. | The unit's read-data inputs reach the macros with no register between, against a 40 ps minimum input delay and a 50 ps macro hold time. The write data needs a register inside each buffer, with a bypass for an entry selected in the cycle after it arrives. |
-| `pd_qos` has no layout of the whole unit. It is placed at 60% utilization (75,064 instances, 104.1 ps of setup slack estimated after placement), and its detailed routing has not been run. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Detailed routing of the whole unit at 40% outgrew the machine's 23 GB twice. A part laid out alone is timed only against the port delays of the SDC, so the paths that cross parts in one cycle are timed only by a synthesis of the whole design. |
+@@RSPKNOWN@@
+| `pd_wds` has no finished layout, so `make pnr` fails. `make pnr-pd_wds` reaches global routing at release size with 47,524 instances, 36 RAM macros and an estimated 432.8 ps of setup and 31.3 ps of hold slack, after 10,871 hold buffers. Its detailed routing has not been run. | It could not share the machine's memory with the detailed routing of `pd_rsp`. All 2,304 write-data pins of its macros are driven from ports, and the macro clock at BC arrives up to about 120 ps after the register clock that the port delays are taken from, so the unit needs a hold-repair buffer count of 60% of its instances (Physical implementation). |
+| `pd_qos` has no layout of the whole unit, so `make pnr` fails. `make pnr-pd_qos` at 60% utilization reaches global routing with 79,841 instances and an estimated 4.5 ps of setup and 30.0 ps of hold slack, and its detailed routing with four threads reached 80% of its first pass at 17.8 GB before it was stopped. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` @@REGS@@. | Its detailed routing could not share the machine's memory with that of `pd_rsp` and was given up for it, so whether it routes within 24 GB and keeps positive setup slack on the routed wires is not known. The worst path after global routing, from a deficit term of `pd_qos_dwrr` to a sustained regulator, crosses the parts of the unit, and a part laid out alone is timed only against the port delays of the SDC. |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs of the previous tree and was not run on this one, and the ownership cover was stopped before its cycle-60 covers on this tree. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
