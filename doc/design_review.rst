@@ -910,7 +910,9 @@ cores and 24 GB, stopped at the first unit whose flow failed.
      - ``pd_rsp`` places its macros with a 4 um halo across the pin edge at
        30% utilization, which leaves at least 4 um of rows between facing
        macros.
-     - @@V23@@
+     - ``make pnr-pd_rsp`` places every hold buffer in clock tree synthesis
+       and reaches global routing with positive estimated slack. Its
+       detailed routing did not finish (README known issues)
    * - V24
      - ``make pnr`` stopped at its first failed unit and so reported none
        of the units after it, and ``pd_wds`` and ``pd_dec_rev`` had no
@@ -945,4 +947,4 @@ cores and 24 GB, stopped at the first unit whose flow failed.
      - ``make pnr`` runs ``pd_qos``, ``pd_sf``, ``pd_mem`` and ``pd_tel`` on
        at most four cores, whatever ``FLOW_CORES`` gives.
      - Not run with eight cores on this tree. ``pd_rsp`` routed with four
-       threads alone at a peak of @@RSPMEM@@
+       threads alone at 22.3 GB in an unfinished run

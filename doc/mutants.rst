@@ -333,11 +333,11 @@ waived, and M100 survived. The other rows were not run again. No row lies in
 
 The table below gives the result of every row of the present table, 100 rows,
 from a ``.ci/run`` of this tree on a clean clone with an empty ``HOME``, on eight
-cores shared with other simulations. It ran ``make mutants-ci`` beside the
+cores shared with five layout runs. It ran ``make mutants-ci`` beside the
 test command on all of them and ended with 98 passed and 2 failed, M01 and
 M33, both surviving under their waivers. M27 and M92 were proved equivalent by
-eqy in 60 s and 238 s of processor time. The run took 2,376 s on eight jobs,
-and the last baseline passed after 1,330 s.
+eqy in 82 s and 243 s of processor time. The run took 3,787 s on eight jobs,
+and the last baseline passed after 1,356 s.
 
 .. list-table:: Results of the whole table
    :header-rows: 1

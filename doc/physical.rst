@@ -64,7 +64,7 @@ alone.
 
 Detailed routing holds most of the memory of a run. ``pd_sf`` needed
 20.3 GB with six router threads, ``pd_mem`` 17.8 GB and ``pd_tel`` 17.9 GB
-with four, ``pd_rsp`` @@RSPMEM@@ with four, and ``pd_qos`` had reached
+with four, ``pd_rsp`` 22.3 GB (unfinished) with four, and ``pd_qos`` had reached
 17.8 GB with four when its run was stopped. ``pd_tel`` was stopped by the
 out-of-memory killer with eight threads. These units, and ``pd_wds``, which
 has the macro arrays of ``pd_rsp``, therefore run on at most four cores
@@ -903,7 +903,16 @@ routing.
      - 751.9
      - 25.7
      - passes (``make pnr-pd_hin``)
-@@RSPROW@@
+   * - ``pd_rsp``
+     - reduced (``PD_TRK_DEPTH`` 64)
+     - 57,210 (after global routing)
+     - 36
+     - not routed
+     - 1.2 (after global routing)
+     -
+     -
+     - 28.1 (after global routing)
+     - detailed routing not finished, a listed miss
    * - ``pd_wds``
      - release
      - 47,524 (after global routing)
@@ -943,13 +952,14 @@ globally routed design. Detailed routing took 77 minutes at a peak of
 after the next four and none after the sixth. The unit grew from 50,920 to
 55,370 cells.
 
-@@PASSCOUNT@@ Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``) and 228
+The eleven passing units have no router DRC violation and no negative slack at
+either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``) and 228
 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
 same RTL, whose steps up to global routing took 73 minutes more. The layouts
 made before the summary checked the route log, the clock period, the port
 delays and the path groups of every corner were judged by the checks that
-came before, and their build folders were not kept, so only @@NEWJUDGED@@
+came before, and their build folders were not kept, so only ``pd_dec_rev``
 has been judged by the present summary. No RTL has changed since those
 layouts.
 
@@ -1015,7 +1025,14 @@ then inserted 3,401 hold buffers for 3,236 failing endpoints and placed them
 all, and global routing inserted 646 more. The setup slack estimated after
 global routing is 1.2 ps, on the path from ``hin_dc_cdt_ok[3]`` (375 ps
 input delay) through the host select and the front count of a ready list to
-the read address of a data RAM macro. @@RSP@@
+the read address of a data RAM macro. The
+steps up to global routing took 68 minutes on two shared cores, synthesis
+included. Detailed routing with four threads, resumed from the globally
+routed design (``make pnr-pd_rsp FLOW_CORES=4``), left 10,644 violations
+after its first pass of 40 minutes at a peak of 22.0 GB, and had brought
+them to 8,118 at 40% of the second pass at 22.3 GB, where this account ends.
+The unit therefore has no finished layout, and whether its setup slack stays
+positive on the routed wires is not known.
 
 ``pd_wds`` is laid out at release size. Each of its four banks is 128 x 576
 bits on nine ``fakeregfile_128x64`` macros, and all 2,304 write-data pins
@@ -1081,7 +1098,7 @@ at a peak of 14.0 GB, with 14,754 violations after the first pass, 4,029
 after the second, 3,382 after the third, 255 after the fourth and none after
 the eighth. The steps before it took about 30 minutes and less than 1.4 GB.
 
-@@MISSES@@ A unit run takes one to six hours on two to four shared cores
+``pd_qos``, ``pd_rsp`` and ``pd_wds`` are listed misses. A unit run takes one to six hours on two to four shared cores
 here, and detailed routing of a unit of 35,000 cells or more, or of a unit
 with many macros, needs 10 to 22 GB, so only one such unit routes at a time
 on this machine. The logs of the finished runs show where the time goes: the

@@ -70,10 +70,10 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | line and branch coverage after exclusions, and every cover point of the test plan | `make coverage` | 881 of 882 lines, 1,288 of 1,291 branches, every point hit | 90%, every point |
 | proofs and their covers | `make formal` | eleven proofs pass, eight unbounded and three bounded (depths 11, 10 and 40), and every cover task reaches all its covers | all pass, every cover reached |
 | deeper proofs (outside CI) | `make formal-deep` | Four of the seven tasks were run again on this tree, one at a time with the target's 3,600 s limit. The coherence proof closes by k-induction (depth 2), the ownership proof passes to depth 61, and the coherence covers reach a shared write leaving for memory after its snoops (cycle 24). The ownership cover reached its covers at cycles 32, 39 and 48 and was then stopped at 1,718 s by a signal from outside the task while layout runs held the machine's memory, so its two cycle-60 covers are not confirmed on this tree. The order proof and the eviction cover were not run again. On the previous tree the order proof passed to depth 16 and the eviction cover was not reached within 3,600 s in two runs. | all pass, every cover reached |
-| planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 60 s and 238 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
+| planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 82 s and 243 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole block at release size, timed at WC without placement | `make synth` | 1,054,873 cells with 296 RAM macros, 85.0 ps of worst setup slack, no failing endpoint | no negative slack |
-| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | ten of twelve units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 8.5 ps of hold), five of them at the reduced sizes of `PD_REDUCED`. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` and the whole of `pd_qos` have no layout. `pd_rsp` has none either | every unit passes |
+| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | eleven of fourteen units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 8.5 ps of hold), five of them at the reduced sizes of `PD_REDUCED`. `pd_rsp`, `pd_wds` and the whole of `pd_qos` reach global routing with positive estimated slack, and their detailed routing did not finish or was not run. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` has no layout | every unit passes |
 | gate level, netlist with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | every control output known in each of 3,000 cycles after reset, and `smoke` seed 1 passes (3,107 checks) | every output known, the test passes |
 
 The layout and gate-level rows are detailed in Physical implementation.
@@ -83,9 +83,9 @@ The layout and gate-level rows are detailed in Physical implementation.
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2505 against 0.25. | Both meet their target with no margin. |
-@@RSPKNOWN@@
+| `pd_rsp` has no finished layout, so `make pnr` fails. `make pnr-pd_rsp` now places every hold buffer in clock tree synthesis and reaches global routing with an estimated 1.2 ps of setup and 28.1 ps of hold slack. Its detailed routing with four threads left 10,644 violations after the first pass, at a peak of 22.0 GB, and 8,118 at 40% of the second, at 22.3 GB, and did not finish. | Every pin of its RAM macros is on one edge, and its read data reaches their write-data pins straight from the ports, so hold repair needs rows beside the pins, which the wider macro spacing now gives. The setup slack after global routing, on the path from `hin_dc_cdt_ok` through the host select to a data RAM read address, is too small to be sure of after routing, and detailed routing needs about 22 GB with four threads, close to the machine's 24 GB. |
 | `pd_wds` has no finished layout, so `make pnr` fails. `make pnr-pd_wds` reaches global routing at release size with 47,524 instances, 36 RAM macros and an estimated 432.8 ps of setup and 31.3 ps of hold slack, after 10,871 hold buffers. Its detailed routing has not been run. | It could not share the machine's memory with the detailed routing of `pd_rsp`. All 2,304 write-data pins of its macros are driven from ports, and the macro clock at BC arrives up to about 120 ps after the register clock that the port delays are taken from, so the unit needs a hold-repair buffer count of 60% of its instances (Physical implementation). |
-| `pd_qos` has no layout of the whole unit, so `make pnr` fails. `make pnr-pd_qos` at 60% utilization reaches global routing with 79,841 instances and an estimated 4.5 ps of setup and 30.0 ps of hold slack, and its detailed routing with four threads reached 80% of its first pass at 17.8 GB before it was stopped. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` @@REGS@@. | Its detailed routing could not share the machine's memory with that of `pd_rsp` and was given up for it, so whether it routes within 24 GB and keeps positive setup slack on the routed wires is not known. The worst path after global routing, from a deficit term of `pd_qos_dwrr` to a sustained regulator, crosses the parts of the unit, and a part laid out alone is timed only against the port delays of the SDC. |
+| `pd_qos` has no layout of the whole unit, so `make pnr` fails. `make pnr-pd_qos` at 60% utilization reaches global routing with 79,841 instances and an estimated 4.5 ps of setup and 30.0 ps of hold slack, and its detailed routing with four threads reached 80% of its first pass at 17.8 GB before it was stopped. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Its detailed routing could not share the machine's memory with that of `pd_rsp` and was given up for it, so whether it routes within 24 GB and keeps positive setup slack on the routed wires is not known. The worst path after global routing, from a deficit term of `pd_qos_dwrr` to a sustained regulator, crosses the parts of the unit, and a part laid out alone is timed only against the port delays of the SDC. |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs of the previous tree and was not run on this one, and the ownership cover was stopped before its cycle-60 covers on this tree. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
 | The coherence property "a way is reused only after its eviction snoops are answered" is proved in the form the specification allows: the evicted line is not installed again and no request to it passes until its snoops are answered. | The specification replaces an evicted way at once and keeps the evicted line in the tracker. |
 | `tel_full_rate` requires a counted request at AXI in all but 1 in 200 cycles per channel, not in every cycle. | The block leaves about 1 cycle in 500 empty per channel under balanced saturation. |
@@ -95,7 +95,7 @@ The layout and gate-level rows are detailed in Physical implementation.
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
 | A report describes a sharer's write to a line that the owner had read while it owned the block, with owner-may-hold set, reaching memory and completing without a snoop of the owner, in a random run at release size. It has not been reproduced, and no cause has been found, so it stays open as possible stale data at the owner. | `sf_omh_owned_lines` follows the report's steps (dirty add, 512 lines read by the owner and kept, 52,000 cycles of private traffic, three sharers added in one commit, hot-line traffic, late snoop answers and credits, short memory latency, regulated sharers). In that test on its seed and on variants (interleaved decoders, withheld credits, and, each alone on shorter runs with a free block, scrub of corrected and poisoned lines, port resets, reconfiguration of other blocks and several shared blocks) every such write snooped the owner first. The variants ran outside the test list, and two runs that combined scrub, reconfiguration and several shared blocks over 40,000 cycles of sharer traffic passed as well. The `pd_sf_coh` proof counts the owner as a holder and passes by k-induction in `make formal-deep`, so the lane snoops the owner whenever the descriptor carries owner-may-hold, and `pd_desc_sva` finds every descriptor unchanged from `pd_map` to `pd_mem` in the top-level list. The report does not give its decoder settings or the rest of its stimulus. |
-| `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 3,164 s against the 30-minute aim. | A clean clone of this tree passed it on eight cores shared with up to six other simulations (see Running). Its seven longest top-level tests, `sf_omh_owned_lines` among them, each took 1,226 to 1,437 s under coverage there, and the coverage run starts them first. |
+| `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 3,794 s against the 30-minute aim. | A clean clone of the test sources of this tree passed it on eight cores shared with five layout runs (see Running). Its seven longest top-level tests, `sf_omh_owned_lines` among them, took 1,226 to 1,437 s under coverage in the run before, and the coverage run starts them first. |
 | While a shared block's owner-may-hold is set, random traffic on the block is bounded near 0.75 of two lines a cycle (worked out from the snoop rate, not measured), and `sf_shared_flood` measures with the flag cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
 | Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. The completion-bound checks of reconfiguration wait for the responses of every request accepted before the commit, because such a request can be mapped in the new epoch, so no check ties a response of the old epoch to the cycle of the done source. The `unit-pd_qos` case with a tight lane-0 limit of host 1 holds hosts 0, 2 and 3 to their ratio within 3% and measures up to 1.020 on seeds 1 to 4, about 1% of margin. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
 | No planted faults have been drawn on the rewritten ready lists of `pd_rsp` or the new `pd_qos` modules, and M90 left the table with its line. | The table only grows by later draws, and none has been made since those changes. |
@@ -128,4 +128,4 @@ make lint coverage elab formal
 | `pnr` | layout unit by unit, because the block is past the size the flow routes in a few hours: every one of the fourteen units that `pd_top` instantiates is its own design from one configuration and one SDC, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`. It goes on past a unit that fails, prints one line per unit, and fails if any unit failed. The parts of `pd_qos` can also be laid out as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
-The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree passed `.ci/run` with an empty `HOME` ("135 passed, 0 failed") in 3,164 s on eight cores shared with up to six other top-level simulations.
+The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree's test sources passed `.ci/run` with an empty `HOME` ("135 passed, 0 failed") in 3,794 s on eight cores shared with five layout runs. The commits after it change only the layout configuration and scripts and the documents, which the test command does not read. `make pnr` needs about 23 GB of memory for the detailed routing of its largest units, one unit at a time.
