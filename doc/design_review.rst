@@ -769,9 +769,9 @@ literal port widths, and documents that kept the record of earlier trees.
      - The port-reset tests and ``unit-pd_rsp`` (drain timing, one host back
        to back from each buffer, list assertions). ``make pnr-pd_rsp
        PNR_TARGET=grt`` meets setup after clock tree synthesis (89.4 ps)
-       with the hold repair skipped, but the hold repair of the data RAM
-       write inputs cannot place its buffers, so ``pd_rsp`` has no layout
-       (see Physical implementation)
+       with the hold repair skipped. The hold repair of the data RAM write
+       inputs could not place its buffers until the macros were spaced
+       further apart (V23)
    * - V18
      - Detailed routing of ``pd_qos`` at 40% utilization outgrew the
        machine's 23 GB in two runs. The background buffer took 11,233 cells
