@@ -767,11 +767,10 @@ literal port widths, and documents that kept the record of earlier trees.
        still sends a line every cycle to any host. The unit fell from
        67,890 to 27,688 cells at its reduced size.
      - The port-reset tests and ``unit-pd_rsp`` (drain timing, one host back
-       to back from each buffer, list assertions). ``make pnr-pd_rsp
-       PNR_TARGET=grt`` meets setup after clock tree synthesis (89.4 ps)
-       with the hold repair skipped. The hold repair of the data RAM write
-       inputs could not place its buffers until the macros were spaced
-       further apart (V23)
+       to back from each buffer, list assertions). The hold repair of the
+       data RAM write inputs could not place its buffers until the macros
+       were spaced further apart, and ``make pnr-pd_rsp`` now reaches global
+       routing with 1.2 ps of estimated setup slack (V23)
    * - V18
      - Detailed routing of ``pd_qos`` at 40% utilization outgrew the
        machine's 23 GB in two runs. The background buffer took 11,233 cells
@@ -920,8 +919,9 @@ cores and 24 GB, stopped at the first unit whose flow failed.
      - medium
      - ``make pnr`` runs every unit that ``pd_top`` instantiates, goes on
        past a failed unit, and fails at the end if any failed. ``pd_dec_rev``
-       takes a die sized for its 1,365 ports. ``pd_wds`` takes the macro
-       spacing of ``pd_rsp`` and a larger hold-repair buffer count
+       takes a die sized for its 1,365 ports. ``pd_wds`` is spaced like
+       ``pd_rsp``, with a 6 um halo, and takes a larger hold-repair buffer
+       count
        (``syn/hold_repair.tcl``), because all 2,304 of its macro write-data
        pins are driven from ports.
      - ``make pnr-pd_dec_rev`` passes. ``make pnr-pd_wds`` repairs hold
@@ -936,15 +936,15 @@ cores and 24 GB, stopped at the first unit whose flow failed.
      - The summary fails on each of these, and on a route log with an error
        or without the report that the route step prints once every net is
        routed.
-     - 21 doctored copies of a finished layout, each failing the summary,
-       of which the previous summary passed 14 (see Physical
-       implementation)
+     - 21 doctored copies of the reports of a finished layout, each failing
+       the summary, of which the previous summary passed 14
    * - V26
      - Detailed routing of ``pd_tel`` with eight threads was stopped by the
        out-of-memory killer, and ``pd_sf``, ``pd_mem``, ``pd_qos`` and
-       ``pd_rsp`` need 17 to 20 GB with four to six.
+       ``pd_rsp`` need 17.8 to 22.3 GB with four to six.
      - medium
-     - ``make pnr`` runs ``pd_qos``, ``pd_sf``, ``pd_mem`` and ``pd_tel`` on
-       at most four cores, whatever ``FLOW_CORES`` gives.
+     - ``make pnr`` runs ``pd_qos``, ``pd_rsp``, ``pd_wds``, ``pd_sf``,
+       ``pd_mem`` and ``pd_tel`` on at most four cores, whatever
+       ``FLOW_CORES`` gives.
      - Not run with eight cores on this tree. ``pd_rsp`` routed with four
        threads alone at 22.3 GB in an unfinished run

@@ -67,7 +67,7 @@ Detailed routing holds most of the memory of a run. ``pd_sf`` needed
 with four, ``pd_rsp`` 22.3 GB (unfinished) with four, and ``pd_qos`` had reached
 17.8 GB with four when its run was stopped. ``pd_tel`` was stopped by the
 out-of-memory killer with eight threads. These units, and ``pd_wds``, which
-has the macro arrays of ``pd_rsp``, therefore run on at most four cores
+has as many RAM macros as ``pd_rsp`` (36), therefore run on at most four cores
 (``PNR_MAX_CORES_<unit>`` in ``mk/syn.mk``), so that ``make pnr``, which
 runs one unit at a time, fits a machine of 24 GB.
 
@@ -79,17 +79,21 @@ slack, minutes, cores, the clock period as timed, and the faults found). It
 fails when a unit lacks any of its reports, records or results, and on any of
 the following:
 
-* a router DRC violation, or a metric that is not a count;
+* a router DRC violation, or a metric that is not a count
 * a route log with an error, or without the design report that the route
   step prints only once every net is routed (the flow records no count of
-  unrouted or open nets, and its route step stops on either);
+  unrouted or open nets, and its route step stops on either)
 * a clock period in the final SDC other than that of
-  ``syn/constraints.sdc``;
+  ``syn/constraints.sdc``
 * a port of the final layout without both its minimum and maximum delay at
-  the values of ``syn/constraints.sdc``;
+  the values of ``syn/constraints.sdc``
 * a line of the corner report that does not parse, or a path group that is
-  not timed for setup and hold at both corners;
-* a negative setup or hold slack at either corner.
+  not timed for setup and hold at both corners
+* a negative setup or hold slack at either corner
+
+Each of these was shown to fail the summary on a doctored copy of the
+reports of a finished layout (21 cases), and the summary before these checks
+passed 14 of them.
 
 Configuration
 -------------
@@ -139,10 +143,17 @@ Configuration
      - a unit may set its own utilization as
        ``PD_CORE_UTILIZATION_<unit>``, or its die and core as
        ``PD_DIE_AREA_<unit>`` and ``PD_CORE_AREA_<unit>``, keyed by its
-       design name. ``pd_qos`` is placed at 60%.
+       design name. ``pd_qos`` is placed at 60%, ``pd_rsp`` at 30%, and
+       ``pd_wds`` and ``pd_dec_rev`` at 20%
    * - ``MACRO_PLACE_HALO``
      - 2 um by 2 um
-     -
+     - 4 um by 2 um for ``pd_map`` and ``pd_rsp``, 6 um by 2 um for
+       ``pd_wds`` (``PD_MACRO_PLACE_HALO_<unit>``)
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/hold_repair.tcl``
+     - only for a unit that sets ``PD_MAX_BUFFER_PERCENT_<unit>`` (60 for
+       ``pd_wds``), to let timing repair insert buffers up to that share of
+       the instances instead of the tool's 20%
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/corners.tcl``
      - writes the worst slack of every path group at each corner to
@@ -960,7 +971,8 @@ same RTL, whose steps up to global routing took 73 minutes more. The layouts
 made before the summary checked the route log, the clock period, the port
 delays and the path groups of every corner were judged by the checks that
 came before, and their build folders were not kept, so only ``pd_dec_rev``
-has been judged by the present summary. No RTL has changed since those
+has been judged by the present summary. Apart from the port widths named
+above, which leave the logic unchanged, no RTL has changed since those
 layouts.
 
 ``pd_tel`` was laid out from the RTL of this tree. Its steps up to global
@@ -1035,27 +1047,27 @@ The unit therefore has no finished layout, and whether its setup slack stays
 positive on the routed wires is not known.
 
 ``pd_wds`` is laid out at release size. Each of its four banks is 128 x 576
-bits on nine ``fakeregfile_128x64`` macros, and all 2,304 write-data pins
-of the 36 macros are driven from the unit's ports. It takes the macro
-spacing of ``pd_rsp`` with a 6 um halo at 20% utilization, a die of 248.0
-um. Clock tree synthesis builds the macro clock pins a tree of their own,
-whose clock at BC arrives up to about 120 ps after the register clock pin
-that the port delays are taken from, so before repair 2,182 macro pins
-fail hold by up to 112.5 ps against the 30 ps margin. The tool's hold repair
-stops at a buffer count of 20% of the instances, which it reached at 7,320
-buffers with 41.2 ps still to repair. ``syn/hold_repair.tcl`` raises that
-count for a unit that sets ``PD_MAX_BUFFER_PERCENT_<unit>``, 60% for
-``pd_wds``, and clock tree synthesis then repaired every endpoint to the
-margin with 10,864 buffers. It changes how many buffers repair may insert,
-not what is checked. Other settings of clock tree synthesis (macro clusters
-of two and four sinks at 30 um and 20 um, balanced levels, buffers every
-15 um, register clusters of ten sinks at 25 um) left the skew between 140 and
-235 ps, and without the macro insertion delay it grew to 319 ps. Global routing then inserted 7 more hold buffers and estimates 432.8 ps of
-setup and 31.3 ps of hold slack with 47,524 instances. Its detailed routing
-has not been run, because it could not share the machine's memory with that
-of ``pd_rsp``, so ``pd_wds`` has no finished layout. The run reached global
-routing from the settings of this tree, with the buffer count given on the
-command line through a copy of ``syn/hold_repair.tcl``.
+bits on nine ``fakeregfile_128x64`` macros, and all 2,304 write-data pins of
+the 36 macros are driven from the unit's ports. It is spaced like ``pd_rsp``,
+with a 6 um halo, at 20% utilization, a die of 248.0 um. Clock tree synthesis
+builds the macro clock pins a tree of their own, whose clock at BC arrives up
+to about 120 ps after the register clock pin that the port delays are taken
+from, so before repair 2,182 macro pins fail hold by up to 112.5 ps against
+the 30 ps margin. The tool's hold repair stops at a buffer count of 20% of the
+instances, which it reached at 7,320 buffers with 41.2 ps still to repair.
+``syn/hold_repair.tcl`` raises that count for a unit that sets
+``PD_MAX_BUFFER_PERCENT_<unit>``, 60% for ``pd_wds``, and clock tree synthesis
+then repaired every endpoint to the margin with 10,864 buffers. It changes how
+many buffers repair may insert, not what is checked. Other settings of clock
+tree synthesis (macro clusters of two and four sinks at 30 um and 20 um,
+balanced levels, buffers every 15 um, register clusters of ten sinks at 25 um)
+left the skew between 140 and 235 ps, and without the macro insertion delay it
+grew to 319 ps. Global routing then inserted 7 more hold buffers and estimates
+432.8 ps of setup and 31.3 ps of hold slack with 47,524 instances. Its
+detailed routing has not been run, because it could not share the machine's
+memory with that of ``pd_rsp``, so ``pd_wds`` has no finished layout. The run
+reached global routing from the settings of this tree, with the buffer count
+given on the command line through a copy of ``syn/hold_repair.tcl``.
 
 ``pd_dec_rev`` takes the decoder settings of every host, 1,365 ports on a
 unit of 4,457 cells, so its die is sized for its pins at 20% utilization
@@ -1098,15 +1110,16 @@ at a peak of 14.0 GB, with 14,754 violations after the first pass, 4,029
 after the second, 3,382 after the third, 255 after the fourth and none after
 the eighth. The steps before it took about 30 minutes and less than 1.4 GB.
 
-``pd_qos``, ``pd_rsp`` and ``pd_wds`` are listed misses. A unit run takes one to six hours on two to four shared cores
-here, and detailed routing of a unit of 35,000 cells or more, or of a unit
-with many macros, needs 10 to 22 GB, so only one such unit routes at a time
-on this machine. The logs of the finished runs show where the time goes: the
-router re-routes every net in its first three passes whatever the number of
-violations (79 of the 84 routing minutes of ``pd_csr``), and pin access runs
-twice (17% of the ``pd_csr`` run). The macro halo of 2 um leaves channels of
-4 to 6 um between facing pin edges of the RAM macros of ``pd_haz`` and
-``pd_map``, which the platform's 2 um row cut leaves with few or no rows.
+``pd_qos``, ``pd_rsp`` and ``pd_wds`` are listed misses. A unit run takes one
+to six hours on two to four shared cores here, and detailed routing of a unit
+of 35,000 cells or more, or of a unit with many macros, needs 10 to 22 GB, so
+only one such unit routes at a time on this machine. The logs of the finished
+runs show where the time goes: the router re-routes every net in its first
+three passes whatever the number of violations (79 of the 84 routing minutes
+of ``pd_csr``), and pin access runs twice (17% of the ``pd_csr`` run). The
+macro halo of 2 um leaves channels of 4 to 6 um between facing pin edges of
+the RAM macros of ``pd_haz``, which the platform's 2 um row cut leaves with
+few or no rows.
 
 Reduced builds in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,9 +10,9 @@ ORFS_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PD_ROOT=$(CURDIR)
 ORFS = $(ORFS_BASE) NUM_CORES=$(FLOW_CORES)
 
-# Detailed routing holds about 17 to 20 GB for these units with four threads
+# Detailed routing holds about 17 to 22 GB for these units with four threads
 # and more with each further thread, so they take at most four cores. pd_wds
-# has the macro arrays of pd_rsp and is held to the same.
+# has as many RAM macros as pd_rsp and is held to the same.
 PNR_MAX_CORES_pd_qos = 4
 PNR_MAX_CORES_pd_rsp = 4
 PNR_MAX_CORES_pd_wds = 4

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# one line per unit from the flow's reports; fails if a unit is incomplete or misses a limit
+# one line per unit from the flow's reports, failing on a missing report or a missed limit
 set -u
 work=$1
 shift
