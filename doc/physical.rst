@@ -1039,11 +1039,12 @@ global routing is 1.2 ps, on the path from ``hin_dc_cdt_ok[3]`` (375 ps
 input delay) through the host select and the front count of a ready list to
 the read address of a data RAM macro. The
 steps up to global routing took 68 minutes on two shared cores, synthesis
-included. Detailed routing with four threads, resumed from the globally
+included, with the halo and utilization of this configuration given on the
+command line. Detailed routing with four threads, resumed from the globally
 routed design (``make pnr-pd_rsp FLOW_CORES=4``), left 10,644 violations
 after its first pass of 40 minutes at a peak of 22.0 GB, and had brought
-them to 8,118 at 40% of the second pass at 22.3 GB, where this account ends.
-The unit therefore has no finished layout, and whether its setup slack stays
+them to 8,118 at 40% of the second pass at 22.3 GB, the last state recorded
+here. The unit therefore has no finished layout, and whether its setup slack stays
 positive on the routed wires is not known.
 
 ``pd_wds`` is laid out at release size. Each of its four banks is 128 x 576
@@ -1067,7 +1068,8 @@ grew to 319 ps. Global routing then inserted 7 more hold buffers and estimates
 detailed routing has not been run, because it could not share the machine's
 memory with that of ``pd_rsp``, so ``pd_wds`` has no finished layout. The run
 reached global routing from the settings of this tree, with the buffer count
-given on the command line through a copy of ``syn/hold_repair.tcl``.
+given on the command line through a file of the same effect as
+``syn/hold_repair.tcl``.
 
 ``pd_dec_rev`` takes the decoder settings of every host, 1,365 ports on a
 unit of 4,457 cells, so its die is sized for its pins at 20% utilization
