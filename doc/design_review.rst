@@ -769,8 +769,7 @@ literal port widths, and documents that kept the record of earlier trees.
      - The port-reset tests and ``unit-pd_rsp`` (drain timing, one host back
        to back from each buffer, list assertions). The hold repair of the
        data RAM write inputs could not place its buffers until the macros
-       were spaced further apart, and ``make pnr-pd_rsp`` now reaches global
-       routing with 1.2 ps of estimated setup slack (V23)
+       were spaced further apart, and ``make pnr-pd_rsp`` now passes (V23)
    * - V18
      - Detailed routing of ``pd_qos`` at 40% utilization outgrew the
        machine's 23 GB in two runs. The background buffer took 11,233 cells
@@ -909,9 +908,8 @@ cores and 24 GB, stopped at the first unit whose flow failed.
      - ``pd_rsp`` places its macros with a 4 um halo across the pin edge at
        30% utilization, which leaves at least 4 um of rows between facing
        macros.
-     - ``make pnr-pd_rsp`` places every hold buffer in clock tree synthesis
-       and reaches global routing with positive estimated slack. Its
-       detailed routing did not finish (README known issues)
+     - ``make pnr-pd_rsp`` passes: 57,174 cells, no router DRC violation,
+       60.9 ps of setup slack at WC and 16.0 ps of hold slack at BC
    * - V24
      - ``make pnr`` stopped at its first failed unit and so reported none
        of the units after it, and ``pd_wds`` and ``pd_dec_rev`` had no
@@ -941,10 +939,10 @@ cores and 24 GB, stopped at the first unit whose flow failed.
    * - V26
      - Detailed routing of ``pd_tel`` with eight threads was stopped by the
        out-of-memory killer, and ``pd_sf``, ``pd_mem``, ``pd_qos`` and
-       ``pd_rsp`` need 17.8 to 22.3 GB with four to six.
+       ``pd_rsp`` need 17.8 to 24.2 GB with four to six.
      - medium
      - ``make pnr`` runs ``pd_qos``, ``pd_rsp``, ``pd_wds``, ``pd_sf``,
        ``pd_mem`` and ``pd_tel`` on at most four cores, whatever
        ``FLOW_CORES`` gives.
      - Not run with eight cores on this tree. ``pd_rsp`` routed with four
-       threads alone at 22.3 GB in an unfinished run
+       threads alone at a peak of 24.2 GB

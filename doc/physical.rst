@@ -64,7 +64,7 @@ alone.
 
 Detailed routing holds most of the memory of a run. ``pd_sf`` needed
 20.3 GB with six router threads, ``pd_mem`` 17.8 GB and ``pd_tel`` 17.9 GB
-with four, ``pd_rsp`` 22.3 GB (unfinished) with four, and ``pd_qos`` had reached
+with four, ``pd_rsp`` 24.2 GB with four, and ``pd_qos`` had reached
 17.8 GB with four when its run was stopped. ``pd_tel`` was stopped by the
 out-of-memory killer with eight threads. These units, and ``pd_wds``, which
 has as many RAM macros as ``pd_rsp`` (36), therefore run on at most four cores
@@ -916,14 +916,14 @@ routing.
      - passes (``make pnr-pd_hin``)
    * - ``pd_rsp``
      - reduced (``PD_TRK_DEPTH`` 64)
-     - 57,210 (after global routing)
+     - 57,174
      - 36
-     - not routed
-     - 1.2 (after global routing)
-     -
-     -
-     - 28.1 (after global routing)
-     - detailed routing not finished, a listed miss
+     - 0
+     - 60.9
+     - 29.4
+     - 750.1
+     - 16.0
+     - passes (``make pnr-pd_rsp``)
    * - ``pd_wds``
      - release
      - 47,524 (after global routing)
@@ -963,15 +963,15 @@ globally routed design. Detailed routing took 77 minutes at a peak of
 after the next four and none after the sixth. The unit grew from 50,920 to
 55,370 cells.
 
-The eleven passing units have no router DRC violation and no negative slack at
+The twelve passing units have no router DRC violation and no negative slack at
 either corner. Earlier runs took 72 (``pd_dec``), 124 (``pd_csr``) and 228
 (``pd_rcfg``) minutes on two cores. The ``pd_rcfg`` run
 resumed from the placed and globally routed design of an earlier run of the
 same RTL, whose steps up to global routing took 73 minutes more. The layouts
 made before the summary checked the route log, the clock period, the port
 delays and the path groups of every corner were judged by the checks that
-came before, and their build folders were not kept, so only ``pd_dec_rev``
-has been judged by the present summary. Apart from the port widths named
+came before, and their build folders were not kept, so only ``pd_dec_rev`` and
+``pd_rsp`` have been judged by the present summary. Apart from the port widths named
 above, which leave the logic unchanged, no RTL has changed since those
 layouts.
 
@@ -1041,11 +1041,11 @@ the read address of a data RAM macro. The
 steps up to global routing took 68 minutes on two shared cores, synthesis
 included, with the halo and utilization of this configuration given on the
 command line. Detailed routing with four threads, resumed from the globally
-routed design (``make pnr-pd_rsp FLOW_CORES=4``), left 10,644 violations
-after its first pass of 40 minutes at a peak of 22.0 GB, and had brought
-them to 8,118 at 40% of the second pass at 22.3 GB, the last state recorded
-here. The unit therefore has no finished layout, and whether its setup slack stays
-positive on the routed wires is not known.
+routed design (``make pnr-pd_rsp FLOW_CORES=4``), took 116 minutes at a peak
+of 24.2 GB, with 10,644 violations after the first pass, 1,427 after the
+second and none after the eighth, and the unit passes with 60.9 ps of setup
+slack at WC and 16.0 ps of hold slack at BC. The summary line gives the 123
+minutes of the resumed run.
 
 ``pd_wds`` is laid out at release size. Each of its four banks is 128 x 576
 bits on nine ``fakeregfile_128x64`` macros, and all 2,304 write-data pins of
@@ -1112,7 +1112,7 @@ at a peak of 14.0 GB, with 14,754 violations after the first pass, 4,029
 after the second, 3,382 after the third, 255 after the fourth and none after
 the eighth. The steps before it took about 30 minutes and less than 1.4 GB.
 
-``pd_qos``, ``pd_rsp`` and ``pd_wds`` are listed misses. A unit run takes one
+``pd_qos`` and ``pd_wds`` are listed misses. A unit run takes one
 to six hours on two to four shared cores here, and detailed routing of a unit
 of 35,000 cells or more, or of a unit with many macros, needs 10 to 22 GB, so
 only one such unit routes at a time on this machine. The logs of the finished

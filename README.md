@@ -73,7 +73,7 @@ The test, coverage, proof and planted-fault figures are from one `.ci/run` on a 
 | planted faults | `make mutants-ci` | 98 of 100 rows killed or proved equivalent (M27 and M92 by eqy in 82 s and 243 s of processor time), M01 and M33 surviving under waivers | every row killed or equivalent, at most two waived |
 | protocol models (outside CI) | `make model`, `make model-negative` | three runs with no error, every negative variant fails | as stated |
 | synthesis of the whole block at release size, timed at WC without placement | `make synth` | 1,054,873 cells with 296 RAM macros, 85.0 ps of worst setup slack, no failing endpoint | no negative slack |
-| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | eleven of fourteen units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 8.5 ps of hold), five of them at the reduced sizes of `PD_REDUCED`, and ten of them judged by the earlier summary (Physical implementation). `pd_rsp`, `pd_wds` and the whole of `pd_qos` reach global routing with positive estimated slack, and their detailed routing did not finish or was not run. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` has no layout | every unit passes |
+| layout of each unit at 1,875 ps, both corners | `make pnr-<unit>` | twelve of fourteen units pass with every net routed, no router DRC violation and no negative slack (worst 30.5 ps of setup and 8.5 ps of hold), five of them at the reduced sizes of `PD_REDUCED`, and ten of them judged by the earlier summary (Physical implementation). `pd_rsp` passes with 60.9 ps of setup and 16.0 ps of hold slack. `pd_wds` and the whole of `pd_qos` reach global routing with positive estimated slack, and their detailed routing was not run to the end. Of the parts of `pd_qos`, `pd_qos_grant`, `pd_qos_bg_buf` and `pd_qos_buf` pass, and `pd_qos_regulators` has no layout | every unit passes |
 | gate level, netlist with 64 tag trackers per port | `make gate-reset`, `make gate-sim` | every control output known in each of 3,000 cycles after reset, and `smoke` seed 1 passes (3,107 checks) | every output known, the test passes |
 
 The layout and gate-level rows are detailed in Physical implementation.
@@ -83,7 +83,6 @@ The layout and gate-level rows are detailed in Physical implementation.
 | issue | reason |
 |---|---|
 | The shared-block idle read latency is 24 cycles, with and without scrub, and the guarantee share is 0.2505 against 0.25. | Both meet their target with no margin. |
-| `pd_rsp` has no finished layout, so `make pnr` fails. `make pnr-pd_rsp` places every hold buffer in clock tree synthesis and reaches global routing with an estimated 1.2 ps of setup and 28.1 ps of hold slack. Its detailed routing with four threads left 10,644 violations after the first pass, at a peak of 22.0 GB, and 8,118 at 40% of the second, at 22.3 GB, and did not finish. | Every pin of its RAM macros is on one edge, and its read data reaches their write-data pins straight from the ports, so hold repair needs rows beside the pins, which the wider macro spacing gives. The setup slack after global routing, on the path from `hin_dc_cdt_ok` through the host select to a data RAM read address, is too small to be sure of after routing, and detailed routing needs about 22 GB with four threads, close to the machine's 24 GB. |
 | `pd_wds` has no finished layout, so `make pnr` fails. `make pnr-pd_wds` reaches global routing at release size with 47,524 instances, 36 RAM macros and an estimated 432.8 ps of setup and 31.3 ps of hold slack, after 10,871 hold buffers. Its detailed routing has not been run. | It could not share the machine's memory with the detailed routing of `pd_rsp`. All 2,304 write-data pins of its macros are driven from ports, and the macro clock at BC arrives up to about 120 ps after the register clock that the port delays are taken from, so the unit needs a hold-repair buffer count of 60% of its instances (Physical implementation). |
 | `pd_qos` has no layout of the whole unit, so `make pnr` fails. `make pnr-pd_qos` at 60% utilization reaches global routing with 79,841 instances and an estimated 4.5 ps of setup and 30.0 ps of hold slack, and its detailed routing with four threads reached 80% of its first pass at 17.8 GB before it was stopped. Of its parts, `pd_qos_grant` (9,573 cells), `pd_qos_bg_buf` (4,725) and `pd_qos_buf` (9,707) pass, and `pd_qos_regulators` (25,595 cells after synthesis) has not been laid out. | Its detailed routing could not share the machine's memory with that of `pd_rsp` and was given up for it, so whether it routes within 24 GB and keeps positive setup slack on the routed wires is not known. The worst path after global routing, from a deficit term of `pd_qos_dwrr` to a sustained regulator, crosses the parts of the unit, and a part laid out alone is timed only against the port delays of the SDC. |
 | In CI the order, coherence and ownership proofs are bounded (depths 11, 10 and 40). The coherence proof reaches its write and eviction events, and the order and ownership proofs their recheck and second host, only in `make formal-deep` (outside CI). There the cover of an evicted line installed again after its snoops was not reached within the 3,600 s processor-time limit in two runs of the previous tree and was not run on this one, and the ownership cover was stopped before its cycle-60 covers on this tree. No proof reaches an access refused after a remove sharer: the depth-61 ownership proof does not, and a search to 81 cycles found no trace. | Each further bounded cycle costs about four times the one before, and the ownership and order harnesses have no strengthening invariants for induction. The refusal after a remove sharer rests on the simulation checkers, and the eviction cover is the longest search of the deep proofs. |
@@ -128,4 +127,4 @@ make lint coverage elab formal
 | `pnr` | layout unit by unit, because the block is past the size the flow routes in a few hours. Every one of the fourteen units that `pd_top` instantiates is its own design from one configuration and one SDC, with `pd_hin`, `pd_rsp`, `pd_qos`, `pd_bg`, `pd_sf`, `pd_tel` and `pd_rcfg` at the reduced sizes of `PD_REDUCED`. It goes on past a unit that fails, prints one line per unit, and fails if any unit failed. The parts of `pd_qos` can also be laid out as designs of their own (`make pnr-pd_qos_buf`, `pd_qos_bg_buf`, `pd_qos_regulators`, `pd_qos_grant`) (outside CI) |
 | `gate`, `gate-sim`, `gate-reset` | one top-level test on a synthesized netlist in Verilator, and the Icarus check from X that every control output is known after reset (outside CI) |
 
-The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree's test sources passed `.ci/run` with an empty `HOME` ("135 passed, 0 failed") in 3,794 s on eight cores shared with five layout runs. The commits after it change only the layout configuration and scripts, whose recipes the test command does not run, and the documents. `make pnr` needs about 23 GB of memory for the detailed routing of its largest units, one unit at a time.
+The test command needs Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys with yices, bitwuzla and abc, make, a C and C++ compiler and Python 3, and `make mutants-ci` also needs eqy. `.ci/run` installs make, the compilers and ccache from Debian when they are missing, and runs without ccache if it cannot. `make model` needs the Debian package `rumur`, the gate checks Icarus Verilog, and `synth`, `pnr` and `gate` the OpenROAD flow scripts with ASAP7 at `FLOW_HOME` and `jq`. A CI run needs about 5 GB of free disk (2.2 GB of coverage builds, 0.8 GB of top-level build and compiler cache, up to 1.5 GB of faulted copies). A clean clone of this tree's test sources passed `.ci/run` with an empty `HOME` ("135 passed, 0 failed") in 3,794 s on eight cores shared with five layout runs. The commits after it change only the layout configuration and scripts, whose recipes the test command does not run, and the documents. `make pnr` needs up to 24 GB of memory for the detailed routing of its largest units (`pd_rsp` peaked at 24.2 GB), one unit at a time.
