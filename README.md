@@ -93,7 +93,6 @@ The layout and gate-level rows are detailed in Physical implementation.
 | Some timings of the specification are approximate (error-log routing of about 20 and about 350 cycles, the commit hold, a scrub read's cap count). A `HOST_IRQ_ENABLE` write meeting an error-log report has no test. | The report's time is given only approximately, so no test can aim a write at it. |
 | A B beat that arrives before the W handshake of its write is taken as that write's response (`unit-pd_mem`, `unit-pd_mem_ids`). The W beat still follows, but the line's ordering is released at the B. | Such a memory breaks AXI4, which the specification requires of the memory. The block does not check the order. |
 | Beside a host streaming at a 4 MB channel stride, the other hosts keep 0.9427 of a run without that host, short of the 0.97 of design review row C1. | They send half their requests to each channel in order, so at most 0.9457 is possible whatever the design. The test holds them to 0.97 of a run with that host on random lines. |
-| A report describes a sharer's write to a line that the owner had read while it owned the block, with owner-may-hold set, reaching memory and completing without a snoop of the owner, in a random run at release size. It has not been reproduced, and no cause has been found, so it stays open as possible stale data at the owner. | `sf_omh_owned_lines` follows the report's steps (dirty add, 512 lines read by the owner and kept, 52,000 cycles of private traffic, three sharers added in one commit, hot-line traffic, late snoop answers and credits, short memory latency, regulated sharers). In that test on its seed and on variants (interleaved decoders, withheld credits, and, each alone on shorter runs with a free block, scrub of corrected and poisoned lines, port resets, reconfiguration of other blocks and several shared blocks) every such write snooped the owner first. The variants ran outside the test list, and two runs that combined scrub, reconfiguration and several shared blocks over 40,000 cycles of sharer traffic passed as well. The `pd_sf_coh` proof counts the owner as a holder and passes by k-induction in `make formal-deep`, so the lane snoops the owner whenever the descriptor carries owner-may-hold, and `pd_desc_sva` finds every descriptor unchanged from `pd_map` to `pd_mem` in the top-level list. The report does not give its decoder settings or the rest of its stimulus. |
 | `.ci/run` has not been timed on two cores, or on eight idle cores, on this tree, and its one run took 3,794 s against the 30-minute aim. | A clean clone of the test sources of this tree passed it on eight cores shared with five layout runs (see Running). Its seven longest top-level tests, `sf_omh_owned_lines` among them, took 1,226 to 1,437 s under coverage in the run before, and the coverage run starts them first. |
 | While a shared block's owner-may-hold is set, random traffic on the block is bounded near 0.75 of two lines a cycle (worked out from the snoop rate, not measured), and `sf_shared_flood` measures with the flag cleared. | With the flag set every line that enters the filter also records the owner, so nearly every eviction snoops the owner, and its port takes one snoop a cycle. The flag is meant to stand only until the owner has flushed its copies. |
 | Some checks are weaker than the rule they serve. `qos_oversub` assumes that the hosts without a guarantee always have a request ready, and the floors of `qos_guar_below` rest on a rate argument with slack and on channel 0 granting every cycle. The guarantee-limit cases of `unit-pd_qos` keep the guaranteed hosts always behind and judge eligibility conservatively. `sweep_starved` runs with the snoop time-out on only. The `pd_sf` bench takes its reset-clear timing, and its `sweep_parked_write` case the hold of the walk, from signals of the design. No top-level test checks when `host_ready` rises after a port reset. `rcfg_random_err` and `err_release` end before `RELEASE_DONE`. The completion-bound checks of reconfiguration wait for the responses of every request accepted before the commit, because such a request can be mapped in the new epoch, so no check ties a response of the old epoch to the cycle of the done source. The `unit-pd_qos` case with a tight lane-0 limit of host 1 holds hosts 0, 2 and 3 to their ratio within 3% and measures up to 1.020 on seeds 1 to 4, about 1% of margin. | Each was found in review of the checks and is left for later work. A sweep snooping a way that was refilled with a new line of the same block is argued unreachable, because a free way is chosen first and the sweep priority blocks evictions, but it is neither proved nor tested. |
